@@ -1,0 +1,18 @@
+rtl/hrt_pkg.sv
+rtl/hrt_sync.sv
+rtl/hrt_reset_sync.sv
+rtl/hrt_ram_sp.sv
+rtl/hrt_divider.sv
+rtl/hrt_pi_loop.sv
+rtl/hrt_droop_agent.sv
+rtl/hrt_actuator.sv
+rtl/hrt_config.sv
+rtl/hrt_sequencer.sv
+rtl/hrt_activity_estimator.sv
+rtl/hrt_calibration.sv
+rtl/hrt_limit_controller.sv
+rtl/hrt_thermal_limiter.sv
+rtl/hrt_allocator.sv
+rtl/hrt_ramp_limiter.sv
+rtl/hrt_monitor.sv
+rtl/hrt_pmc.sv
