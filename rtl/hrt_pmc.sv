@@ -64,6 +64,7 @@ module hrt_pmc
   level_t          [NUM_CORES-1:0]                   nonbudget_level;
   level_t          [NUM_CORES-1:0]                   trip_level;
   level_t          [NUM_CORES-1:0]                   thermal_level;
+  level_t          [NUM_CORES-1:0]                   guard_level;
   avail_t          [NUM_CORES-1:0]                   avail;
   count_t          [NUM_CORES-1:0]                   issue_live;
   logic [NUM_CORES-1:0][ACTIVITY_W-1:0]              activity;
@@ -253,6 +254,7 @@ module hrt_pmc
     .withheld_i      (withheld),
     .rail_limited_i  (rail_limited),
     .core_alloc_i    (core_alloc),
+    .guard_level_i   (guard_level),
     .trip_level_o    (trip_level),
     .package_budget_o(package_budget),
     .pl1_budget_o    (pl1_budget),
@@ -282,6 +284,7 @@ module hrt_pmc
     .seq_i            (seq),
     .therm_i          (therm_i),
     .core_alloc_i     (core_alloc),
+    .guard_level_i    (guard_level),
     .thermal_level_o  (thermal_level),
     .critical_o       (critical),
     .hotspot_temp_o   (hotspot_temp),
@@ -336,6 +339,7 @@ module hrt_pmc
     .slow_level_o      (slow_level),
     .target_level_o    (target_level),
     .nonbudget_level_o (nonbudget_level),
+    .guard_level_o     (guard_level),
     .avail_o           (avail),
     .emergency_o       (emergency_sync),
     .pstate_timeout_o  (pstate_timeout),
