@@ -1,0 +1,180 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through the plan and recomputed its budgets. A second
+reading of the plan against the requirements added the cases in the second
+table. Each row gives the failing case, its severity, the fix now in the design
+and the test or run that covers it. A row whose test does not exist yet says
+so.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A power-virus partition and a neighbour at its minimum on one rail. With
+       no rail term in the allocator, the rail floor throttled all eight cores
+       alike and held the neighbour near two thirds of its minimum. The
+       per-cluster thermal level did the same.
+     - high
+     - Rail loops produce rail budgets and the allocator cuts an over-budget
+       rail from the parts above the guaranteed portions. The trip and the
+       hotspot level hit cores above their guaranteed portion first. Demands
+       are capped by the non-budget limits.
+     - ``closed_virus_neighbor``, allocator unit test (rail cut case)
+   * - An emergency pulse in mid-sequence raised every slow level to 15, and the
+       ramp result from before the pulse, applied as absolute levels, dropped
+       every core from 15 to 2 in one cycle.
+     - high
+     - Grants are increments, never absolute levels, so a raise since stage R
+       read the cap is kept.
+     - ``dir_emergency_windows``
+   * - Emergency, rail floor and droop throttle released without a grant, and
+       reclaimed headroom was not charged, so 32 idle cores waking at once rose
+       by 64 to 96 sixteenths against a step of 32.
+     - high
+     - Every throttling source raises the slow level, so every release is a
+       grant. Slack is charged against the step, grants go only to cap-limited
+       cores, and the commit check requires a step of at least
+       32 x (headroom + 1).
+     - ``closed_wake_all``, ``dir_emergency_windows``
+   * - A commit from a 4096-cycle to a 512-cycle interval evaluated the long
+       window with the short window's coefficients, and a core remapped in the
+       same commit was charged to its new partition.
+     - high
+     - The window set is copied at the boundary before the commit is applied,
+       and estimation, calibration, charging and blame use it.
+     - ``closed_interval_commit``, ``closed_partition_delete``, configuration
+       unit test
+   * - The stage budgets summed to 472 cycles, eight water-fill and eight split
+       divisions took about 242 cycles, and a boundary could arrive in the
+       middle of a sequence with no rule.
+     - high
+     - Lambda by bisection with parallel multiplies, reciprocals of demand
+       beside it, one division per over-budget rail. The worst cases sum to
+       about 440 cycles, watchdog limits are commit-checked, and a boundary
+       before the end aborts the sequence with no grants.
+     - Allocator unit test (worst case), ``dir_watchdog``
+   * - A limit step from 50 to 100, held to +5 per interval by the ramp step,
+       wound the PI integrator up to 187 and overshot by 35%.
+     - high
+     - The ramp limiter reports increases withheld by the step, and no loop
+       integrates upward in such an interval.
+     - ``closed_limit_step``
+   * - Reset in mid-traffic released a running stretch and raised every core
+       from level 10 to 0 in one cycle. Zero reset values disabled stretch and
+       failed the commit check.
+     - high
+     - Fail-safe reset: throttle 15 and stretch asserted in reset, legal reset
+       values, slow levels start at 15.
+     - ``dir_reset_mid_traffic``, ``dir_reset_values``
+   * - A deep droop held the code at 0 past the fault time, so the faulted
+       agent dropped its stretch early. Idle cores with constant codes faulted
+       as stuck, and a dead sensor re-stretched its siblings every cycle.
+     - high
+     - An out-of-range code is a droop first, the fault time must exceed the
+       hold, a faulted agent finishes its hold and stops propagating, and stuck
+       counts only while a sibling's code changes.
+     - Droop agent unit test (deep droop, stuck on idle cluster, dead sensor)
+   * - New slow levels landing mid-window made reclaim and full-rate scaling
+       read 26% low, and a light core below its cap was scaled up 2.7 times.
+     - high
+     - Increases apply from the boundary, each core's available slots are
+       counted, and full-rate scaling applies only to cap-limited cores.
+     - Estimator unit test (full-rate demand), ``closed_main_path``
+   * - Droop blame looked only inside the cluster, so a ramping partition on one
+       cluster had a steady partition on the other cluster of its rail charged.
+     - high
+     - Blame spans the rail's eight cores and uses the rise over the last 64
+       cycles against the 64 before.
+     - Ramp limiter unit test (aggressor and victim on one rail)
+   * - At level 12 the full-rate demand multiplied a 0.25% dynamic error by 4,
+       putting partition demand off by 1.7%.
+     - high
+     - Four more fraction bits on the dynamic path and reciprocals with at least
+       16 fraction bits, proven against the floating-point model.
+     - Estimator unit test (demand at every level)
+   * - Minimums given first with the rest water-filled on top gave 70/30 where
+       weighted max-min with a floor of 40 gives 50/50.
+     - medium
+     - Shares are clamp(weight x lambda, lo, hi) with minimums as floors.
+     - Allocator unit test (floors that bind and that do not)
+   * - Watchdog limits below the stage time aborted every interval, a late
+       acknowledge could complete a dropped P-state request, the reserve
+       wrapped, a one-cycle commit check did not fit the clock, and the monitor
+       needed 240 RAM slots, not 208.
+     - medium
+     - Watchdog limits commit-checked, P-state request held until acknowledged,
+       reserve saturated and commit-checked, commit check registered over
+       several cycles with shadows frozen, monitor deadline and read latency
+       stated.
+     - Configuration unit test, ``dir_commit``
+   * - Gain and offset cannot be told apart at steady load with one figure per
+       rail per interval.
+     - low
+     - The error still goes to zero, and the calibration section states how the
+       two are updated.
+     - Estimator unit test (calibration case)
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Stage R reclaims from counts one window old. After one idle window
+       following full load, every core looked cap-limited, nothing was
+       reclaimed, and all cores woke at cap 16 at the next boundary, eight
+       times the step.
+     - high
+     - Just before each boundary the ramp limiter clamps every cap to the usage
+       of the ending window plus the headroom and trims the pending grants to
+       the step less the new slack.
+     - ``closed_wake_all`` (short idle), ramp limiter unit test
+   * - A penalized partition whose increases are refused every interval set the
+       withheld flag, so no loop could integrate upward and the package budget
+       stayed low for every tenant.
+     - high
+     - The withheld flag is raised only when the die-wide step cut the grants,
+       not when a partition's allowance or the per-core rate did.
+     - Ramp limiter unit test, ``closed_limit_step``
+   * - A rail budget pulled down by a transient could not recover while PL1 or
+       PL2 was the package minimum, because loops that are not the minimum only
+       integrate downward.
+     - high
+     - A rail loop integrates upward whenever its rail's budget cut its cores in
+       the last allocation.
+     - Limit controller unit test, ``closed_rail_limit``
+   * - The first trip stage and the hotspot level raised flagged cores of a
+       neighbour just above its minimum far past the level of its guaranteed
+       portion.
+     - high
+     - Stage X computes each core's guard level, the level of its guaranteed
+       portion, and first-stage trip and hotspot throttling stop there.
+     - ``closed_virus_neighbor``, limit controller unit test
+   * - Blame by issued count charged the victim when a virus kept its issue
+       count and switched to wide vector work.
+     - medium
+     - Blame ranks the rail's cores by the rise of a power-weighted activity
+       sum with programmable per-event weights.
+     - Ramp limiter unit test (weighted blame)
+   * - Nothing defined how the P-state target is chosen, and a slowed core was
+       never seen as cap-limited, so its demand stayed low.
+     - medium
+     - The P-state policy is specified and the target is held until
+       acknowledged. Available slots are counted in units of
+       (16 - level) x (8 - P-state), so the full-rate demand of a slowed core
+       is scaled to full speed.
+     - Estimator unit test (full-rate demand), ``dir_pstate``

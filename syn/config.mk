@@ -1,0 +1,27 @@
+export PLATFORM            = asap7
+export DESIGN_NAME         = hrt_pmc
+export DESIGN_NICKNAME     = hrt_pmc
+
+export VERILOG_FILES       = $(HRT_VERILOG_FILES)
+export VERILOG_DEFINES     = -DHRT_ASAP7_MACROS
+export SDC_FILE            = $(HRT_SYN_DIR)/constraint.sdc
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export SYNTH_HIERARCHICAL  = 1
+export ADDER_MAP_FILE      =
+
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
+export GDS_ALLOW_EMPTY     = fake.*
+
+export CORE_UTILIZATION    = 45
+export CORE_ASPECT_RATIO   = 1
+export PLACE_DENSITY       = 0.55
+export MACRO_PLACE_HALO    = 2 2
+export HOLD_SLACK_MARGIN   = 20
