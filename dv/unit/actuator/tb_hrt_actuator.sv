@@ -1,0 +1,782 @@
+// Unit testbench for the actuator against a behavioural model.
+module tb_hrt_actuator;
+  import hrt_pkg::*;
+
+  localparam int N = NUM_CORES;
+  localparam int WatchdogCycles = 2_000_000;
+
+  logic clk;
+  /* verilator lint_off SYNCASYNCNET */
+  logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+
+  hrt_cfg_t cfg;
+  hrt_seq_t seq;
+  logic emergency_in;
+  hrt_droop_rsp_t [N-1:0] droop;
+  level_t [N-1:0] trip;
+  level_t [N-1:0] thermal;
+  logic critical;
+  hrt_core_est_t [N-1:0] est;
+  hrt_core_alloc_t [N-1:0] alloc;
+  logic raise_valid;
+  level_t [N-1:0] raise_level;
+  logic grant_valid;
+  level_t [N-1:0] grant;
+  logic [N-1:0] ack;
+
+  level_t [N-1:0] throttle;
+  logic [N-1:0] pvalid;
+  pstate_t [N-1:0] ptarget;
+  pstate_t [N-1:0] pcurrent;
+  level_t [N-1:0] slow;
+  level_t [N-1:0] target;
+  level_t [N-1:0] nonbudget;
+  level_t [N-1:0] guard;
+  avail_t [N-1:0] avail;
+  logic emergency_out;
+  logic [N-1:0] ptimeout;
+  logic done;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  hrt_actuator #(
+      .cfg_t(hrt_cfg_t)
+  ) dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .seq_i            (seq),
+      .emergency_i      (emergency_in),
+      .droop_i          (droop),
+      .trip_level_i     (trip),
+      .thermal_level_i  (thermal),
+      .critical_i       (critical),
+      .est_i            (est),
+      .core_alloc_i     (alloc),
+      .raise_valid_i    (raise_valid),
+      .raise_level_i    (raise_level),
+      .grant_valid_i    (grant_valid),
+      .grant_i          (grant),
+      .pstate_ack_i     (ack),
+      .throttle_o       (throttle),
+      .pstate_valid_o   (pvalid),
+      .pstate_target_o  (ptarget),
+      .pstate_current_o (pcurrent),
+      .slow_level_o     (slow),
+      .target_level_o   (target),
+      .nonbudget_level_o(nonbudget),
+      .guard_level_o    (guard),
+      .avail_o          (avail),
+      .emergency_o      (emergency_out),
+      .pstate_timeout_o (ptimeout),
+      .done_o           (done)
+  );
+
+  // BEHAVIOURAL MODEL
+  // Values named m_* are what the outputs show in cycle k; step() turns the
+  // cycle-k state and inputs into cycle k+1.
+  int k;
+  int m_sync1, m_sync2;
+  int m_level[N];
+  int m_nonbudget[N];
+  int m_target[N];
+  int m_guard[N];
+  int m_done;
+  longint m_window[N];
+  longint m_avail[N];
+  int m_pending[N];
+  int m_pending_valid;
+  int m_applying[N];
+  int m_apply_active;
+  int m_next_core;
+  int m_next_due;
+  // P-state
+  int m_high_flag[N], m_zero_flag[N], m_high_run[N], m_zero_run[N];
+  int m_pvalid[N], m_ptarget[N], m_pcurrent[N], m_wait[N], m_ptimeout[N];
+  // Stage X
+  int x_busy, x_start;
+  int x_budget_level[N], x_guard_level[N], x_shadow_target[N], x_shadow_guard[N];
+
+  function automatic int imax(int a, int b);
+    return a > b ? a : b;
+  endfunction
+
+  // Smallest level whose power fits the limit, in exact integers scaled by 2^16
+  function automatic int search_level(longint leak, longint dyn, longint limit);
+    for (int l = 0; l < 16; l++) begin
+      if (leak * 256 + dyn * (16 - l) <= limit * 256) return l;
+    end
+    return 15;
+  endfunction
+
+  function automatic void model_reset();
+    k = 0;
+    m_sync1 = 0;
+    m_sync2 = 0;
+    for (int c = 0; c < N; c++) begin
+      m_level[c] = 15;
+      m_nonbudget[c] = 15;
+      m_target[c] = 15;
+      m_guard[c] = 15;
+      m_window[c] = 0;
+      m_avail[c] = 0;
+      m_pending[c] = 0;
+      m_applying[c] = 0;
+      m_high_flag[c] = 0;
+      m_zero_flag[c] = 0;
+      m_high_run[c] = 0;
+      m_zero_run[c] = 0;
+      m_pvalid[c] = 0;
+      m_ptarget[c] = 0;
+      m_pcurrent[c] = 0;
+      m_wait[c] = 0;
+      m_ptimeout[c] = 0;
+      x_shadow_target[c] = 15;
+      x_shadow_guard[c] = 15;
+    end
+    m_done = 0;
+    m_pending_valid = 0;
+    m_apply_active = 0;
+    m_next_core = 0;
+    m_next_due = 0;
+    x_busy = 0;
+    x_start = 0;
+  endfunction
+
+  function automatic void model_step();
+    int emergency_active;
+    int emergency_level;
+    int stagger;
+    int apply_core;
+    int apply_amount;
+    int next_level[N];
+    int next_nonbudget[N];
+    int next_done;
+    longint slots;
+
+    emergency_active = m_sync2 || critical;
+    emergency_level = emergency_active ? int'(cfg.emergency_level) : 0;
+    stagger = (cfg.stagger == 0) ? 1 : int'(cfg.stagger);
+
+    // Grant application this cycle
+    apply_core = -1;
+    apply_amount = 0;
+    if (seq.t0) begin
+      if (m_pending_valid) begin
+        apply_core   = 0;
+        apply_amount = m_pending[0];
+      end
+    end else if (m_apply_active && k == m_next_due) begin
+      apply_core   = m_next_core;
+      apply_amount = m_applying[m_next_core];
+    end
+
+    for (int c = 0; c < N; c++) begin
+      int lv;
+      int fault_level;
+      int source;
+      int park;
+      fault_level = droop[c].fault ? int'(cfg.fault_level) : 0;
+      source = imax(
+          imax(
+              droop[c].throttle ? int'(cfg.droop_level) : 0, fault_level
+          ),
+          imax(
+              int'(trip[c]), emergency_level)
+      );
+      lv = m_level[c];
+      if (apply_core == c && lv > m_target[c]) lv = imax(imax(lv - apply_amount, 0), m_target[c]);
+      if (raise_valid) lv = imax(lv, int'(raise_level[c]));
+      next_level[c] = imax(lv, source);
+      park = cfg.part_enable[cfg.core_part[c]] ? 0 : 15;
+      next_nonbudget[c] = imax(imax(int'(thermal[c]), int'(trip[c])),
+                               imax(imax(emergency_level, fault_level), park));
+    end
+
+    // Grant bookkeeping
+    if (seq.t0) begin
+      for (int c = 0; c < N; c++) m_applying[c] = m_pending[c];
+      m_apply_active = m_pending_valid;
+      m_next_core = 1;
+      m_next_due = k + stagger;
+      m_pending_valid = grant_valid;
+    end else begin
+      if (grant_valid) m_pending_valid = 1;
+      if (apply_core > 0) begin
+        if (m_next_core == N - 1) m_apply_active = 0;
+        m_next_core++;
+        m_next_due = k + stagger;
+      end
+    end
+    if (grant_valid) for (int c = 0; c < N; c++) m_pending[c] = int'(grant[c]);
+
+    // Available slots
+    for (int c = 0; c < N; c++) begin
+      slots = longint'(16 - m_level[c]) * longint'(8 - m_pcurrent[c]);
+      if (seq.t0) begin
+        m_avail[c]  = m_window[c] > 64'h7F_FFFF ? 64'h7F_FFFF : m_window[c];
+        m_window[c] = slots;
+      end else begin
+        m_window[c] = m_window[c] + slots;
+      end
+    end
+
+    // P-state
+    for (int c = 0; c < N; c++) begin
+      int high;
+      int zero;
+      int timeout_next;
+      high = m_level[c] >= int'(cfg.pstate_level);
+      zero = m_level[c] == 0;
+      timeout_next = m_pvalid[c] && !ack[c] && (m_wait[c] + 1 == int'(cfg.pstate_timeout));
+      if (m_pvalid[c]) begin
+        if (ack[c]) begin
+          m_pvalid[c]   = 0;
+          m_pcurrent[c] = m_ptarget[c];
+        end else if (m_wait[c] < 65535) begin
+          m_wait[c]++;
+        end
+      end
+      if (seq.t0) begin
+        int hr;
+        int zr;
+        int fw;
+        int cur;
+        int want;
+        int req;
+        hr   = m_high_flag[c] ? (m_high_run[c] < 15 ? m_high_run[c] + 1 : 15) : 0;
+        zr   = m_zero_flag[c] ? (m_zero_run[c] < 15 ? m_zero_run[c] + 1 : 15) : 0;
+        fw   = int'(cfg.pstate_target[c]);
+        // the request decision reads the state before this edge's acknowledge
+        cur  = m_pcurrent[c];
+        req  = 0;
+        want = cur;
+        if ((hr >= imax(int'(cfg.pstate_down_intervals), 1) && cur != 7) || fw > cur) begin
+          req  = 1;
+          want = cur + ((hr >= imax(int'(cfg.pstate_down_intervals), 1) && cur != 7) ? 1 : 0);
+          if (fw > want) want = fw;
+        end else if (zr >= imax(int'(cfg.pstate_up_intervals), 1) && cur > fw) begin
+          req  = 1;
+          want = cur - 1;
+        end
+        m_high_run[c]  = hr;
+        m_zero_run[c]  = zr;
+        m_high_flag[c] = high;
+        m_zero_flag[c] = zero;
+        if (req && !pending_before[c]) begin
+          m_pvalid[c] = 1;
+          m_ptarget[c] = want;
+          m_wait[c] = 0;
+          m_high_run[c] = 0;
+          m_zero_run[c] = 0;
+        end
+      end else begin
+        m_high_flag[c] = m_high_flag[c] && high;
+        m_zero_flag[c] = m_zero_flag[c] && zero;
+      end
+      m_ptimeout[c] = timeout_next;
+    end
+
+    // Stage X
+    next_done = 0;
+    if (seq.start[STAGE_ACTUATE] && !seq.abort) begin
+      x_busy  = 1;
+      x_start = k;
+    end else if (seq.abort) begin
+      x_busy = 0;
+    end
+    if (x_busy) begin
+      int c_issue;
+      int c_finish;
+      c_issue = k - x_start;
+      if (c_issue >= 0 && c_issue < N) begin
+        x_budget_level[c_issue] = search_level(
+            longint'(est[c_issue].leak),
+            longint'(est[c_issue].dyn_full),
+            longint'(alloc[c_issue].budget)
+        );
+        x_guard_level[c_issue] = search_level(
+            longint'(est[c_issue].leak),
+            longint'(est[c_issue].dyn_full),
+            longint'(alloc[c_issue].guaranteed)
+        );
+      end
+      c_finish = k - x_start - 2;
+      if (c_finish >= 0 && c_finish < N) begin
+        x_shadow_target[c_finish] = imax(x_budget_level[c_finish], m_nonbudget[c_finish]);
+        x_shadow_guard[c_finish]  = x_guard_level[c_finish];
+        if (c_finish == N - 1) begin
+          for (int c = 0; c < N; c++) begin
+            m_target[c] = x_shadow_target[c];
+            m_guard[c]  = x_shadow_guard[c];
+          end
+          next_done = 1;
+          x_busy = 0;
+        end
+      end
+    end
+
+    for (int c = 0; c < N; c++) begin
+      m_level[c] = next_level[c];
+      m_nonbudget[c] = next_nonbudget[c];
+    end
+    m_done  = next_done;
+    m_sync2 = m_sync1;
+    m_sync1 = emergency_in;
+    k++;
+  endfunction
+
+  // Whether a request was pending at the start of the cycle, for the t0 rule
+  int pending_before[N];
+
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      for (int c = 0; c < N; c++) pending_before[c] = m_pvalid[c];
+      model_step();
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // COMPARISON
+  string case_name;
+  int case_errors;
+  int total_failed;
+
+  task automatic fail(string what);
+    if (case_errors < 10) $display("  %s: cycle %0d: %s", case_name, k, what);
+    case_errors++;
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (emergency_out !== 1'(m_sync2)) fail("emergency_o");
+      if (done !== 1'(m_done)) fail($sformatf("done rtl %b model %0d", done, m_done));
+      for (int c = 0; c < N; c++) begin
+        if (throttle[c] !== level_t'(m_level[c]) || slow[c] !== level_t'(m_level[c]))
+          fail($sformatf("core %0d level rtl %0d/%0d model %0d", c, throttle[c], slow[c], m_level[c]
+               ));
+        if (nonbudget[c] !== level_t'(m_nonbudget[c]))
+          fail($sformatf("core %0d nonbudget rtl %0d model %0d", c, nonbudget[c], m_nonbudget[c]));
+        if (target[c] !== level_t'(m_target[c]) || guard[c] !== level_t'(m_guard[c]))
+          fail($sformatf(
+               "core %0d target/guard rtl %0d/%0d model %0d/%0d",
+               c,
+               target[c],
+               guard[c],
+               m_target[c],
+               m_guard[c]
+               ));
+        if (avail[c] !== avail_t'(m_avail[c]))
+          fail($sformatf("core %0d avail rtl %0d model %0d", c, avail[c], m_avail[c]));
+        if (pvalid[c] !== 1'(m_pvalid[c]) || pcurrent[c] !== pstate_t'(m_pcurrent[c]) ||
+            (m_pvalid[c] && ptarget[c] !== pstate_t'(m_ptarget[c])) ||
+            ptimeout[c] !== 1'(m_ptimeout[c]))
+          fail($sformatf(
+               "core %0d pstate rtl v%b t%0d c%0d to%b model v%0d t%0d c%0d to%0d",
+               c,
+               pvalid[c],
+               ptarget[c],
+               pcurrent[c],
+               ptimeout[c],
+               m_pvalid[c],
+               m_ptarget[c],
+               m_pcurrent[c],
+               m_ptimeout[c]
+               ));
+      end
+    end
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: run did not finish");
+  end
+
+  // DRIVERS
+  task automatic tick(int n = 1);
+    repeat (n) begin
+      @(negedge clk);
+      #1;
+      seq.t0 = 1'b0;
+      seq.pre_t0 = 1'b0;
+      seq.start = '0;
+      seq.abort = 1'b0;
+      grant_valid = 1'b0;
+      raise_valid = 1'b0;
+    end
+  endtask
+
+  function automatic hrt_cfg_t default_cfg();
+    hrt_cfg_t c;
+    c = '0;
+    c.droop_level = 4'd8;
+    c.fault_level = 4'd12;
+    c.emergency_level = 4'd15;
+    c.part_enable = 8'h01;
+    c.stagger = 8'd1;
+    c.pstate_level = 4'd12;
+    c.pstate_down_intervals = 4'd4;
+    c.pstate_up_intervals = 4'd4;
+    c.pstate_timeout = 16'd1024;
+    return c;
+  endfunction
+
+  task automatic start_case(string name);
+    case_name   = name;
+    case_errors = 0;
+  endtask
+
+  task automatic end_case();
+    if (case_errors == 0) $display("RESULT %s PASS", case_name);
+    else begin
+      $display("RESULT %s FAIL %0d mismatches", case_name, case_errors);
+      total_failed++;
+    end
+  endtask
+
+  task automatic quiet_inputs();
+    seq = '0;
+    emergency_in = 1'b0;
+    droop = '0;
+    trip = '0;
+    thermal = '0;
+    critical = 1'b0;
+    est = '0;
+    alloc = '0;
+    raise_valid = 1'b0;
+    raise_level = '0;
+    grant_valid = 1'b0;
+    grant = '0;
+    ack = '0;
+  endtask
+
+  task automatic do_reset(hrt_cfg_t c);
+    cfg = c;
+    quiet_inputs();
+    tick();
+    rst_n = 1'b0;
+    tick(2);
+    rst_n = 1'b1;
+    tick();
+  endtask
+
+  // Grant everything down to level 0 over a few intervals (target 0, stagger 1)
+  task automatic open_all(int interval);
+    for (int i = 0; i < 2; i++) begin
+      tick(interval - 10);
+      grant_valid = 1'b1;
+      grant = {N{4'd15}};
+      tick(9);
+      seq.t0 = 1'b1;
+      tick();
+    end
+    tick(40);
+  endtask
+
+  task automatic run_stage_x();
+    seq.start[STAGE_ACTUATE] = 1'b1;
+    tick(40);
+  endtask
+
+  // CASES
+  task automatic case_reset();
+    start_case("reset");
+    cfg = default_cfg();
+    quiet_inputs();
+    tick();
+    rst_n = 1'b0;
+    #1;
+    for (int c = 0; c < N; c++) begin
+      if (throttle[c] !== 4'd15) fail("throttle not 15 in reset");
+      if (pvalid[c] !== 1'b0) fail("P-state request in reset");
+    end
+    tick(2);
+    rst_n = 1'b1;
+    tick(20);
+    for (int c = 0; c < N; c++) if (throttle[c] !== 4'd15) fail("throttle left 15 without a grant");
+    end_case();
+  endtask
+
+  task automatic case_emergency();
+    int seen;
+    start_case("emergency");
+    do_reset(default_cfg());
+    run_stage_x();  // targets to 0 with zero estimates and zero budgets fit at level 0
+    open_all(600);
+    for (int c = 0; c < N; c++) if (throttle[c] !== 4'd0) fail($sformatf("core %0d not open", c));
+    emergency_in = 1'b1;  // cycle e
+    seen = -1;
+    for (int i = 1; i <= 6; i++) begin
+      tick();
+      if (i == 1) emergency_in = 1'b0;
+      if (throttle[5] == 4'd15 && seen < 0) seen = i;
+    end
+    // Synchronizer output in e+2, every core at the emergency level in e+3
+    if (seen != 3) fail($sformatf("emergency level reached at e+%0d, expected e+3", seen));
+    tick(50);
+    for (int c = 0; c < N; c++)
+      if (throttle[c] !== 4'd15) fail("emergency level released without a grant");
+    critical = 1'b1;
+    tick(3);
+    critical = 1'b0;
+    tick(10);
+    end_case();
+  endtask
+
+  task automatic case_grants();
+    hrt_cfg_t c;
+    start_case("grants");
+    c = default_cfg();
+    c.stagger = 8'd3;
+    do_reset(c);
+    run_stage_x();
+    // Grants of 5 levels, latched before t0, applied from core 0 at t0 + 3c
+    tick(100);
+    grant_valid = 1'b1;
+    grant = {N{4'd5}};
+    tick(5);
+    seq.t0 = 1'b1;  // cycle T
+    for (int i = 1; i <= 3 * N + 3; i++) begin
+      tick();
+      for (int core = 0; core < N; core++) begin
+        logic [3:0] want;
+        want = (i >= 3 * core + 1) ? 4'd10 : 4'd15;
+        if (throttle[core] !== want)
+          fail($sformatf("T+%0d core %0d at %0d, expected %0d", i, core, throttle[core], want));
+      end
+    end
+    // Raise and grant in one cycle: the raise wins
+    tick(200);
+    grant_valid = 1'b1;
+    grant = {N{4'd4}};
+    tick(3);
+    seq.t0 = 1'b1;
+    raise_valid = 1'b1;
+    raise_level = {N{4'd12}};
+    tick(2);
+    if (throttle[0] !== 4'd12)
+      fail($sformatf("raise with grant gave %0d, expected 12", throttle[0]));
+    // Stagger 255 in a 600-cycle interval: only cores 0 to 2 get theirs
+    c = cfg;
+    c.stagger = 8'd255;
+    cfg = c;
+    tick(300);
+    grant_valid = 1'b1;
+    grant = {N{4'd2}};
+    tick(10);
+    seq.t0 = 1'b1;
+    tick(600);
+    seq.t0 = 1'b1;
+    tick(5);
+    if (throttle[2] >= throttle[3]) fail("core 2 should be granted and core 3 dropped");
+    // A grant latched in the t0 cycle waits for the following t0
+    grant_valid = 1'b1;
+    seq.t0 = 1'b1;
+    grant = {N{4'd1}};
+    tick(20);
+    end_case();
+  endtask
+
+  task automatic case_stage_x();
+    hrt_cfg_t c;
+    int t_start;
+    int t_done;
+    start_case("stage_x");
+    c = default_cfg();
+    c.part_enable = 8'b0000_0101;
+    for (int core = 0; core < N; core++) c.core_part[core] = 3'(core % 4);
+    do_reset(c);
+    for (int round = 0; round < 40; round++) begin
+      for (int core = 0; core < N; core++) begin
+        est[core].leak = 20'($urandom_range(0, 3000));
+        est[core].dyn_full = 24'($urandom_range(0, 200000));
+        alloc[core].budget = 20'($urandom_range(0, 6000));
+        alloc[core].guaranteed = 20'($urandom_range(0, 3000));
+        if (round == 0) begin
+          // exact fits at chosen levels
+          est[core].leak = 20'd256;
+          est[core].dyn_full = 24'd4096 * 16;
+          alloc[core].budget = 20'(256 + 256 * (16 - (core % 16)));
+          alloc[core].guaranteed = 20'(256 + 256 * (16 - (core % 16)) - 1);
+        end
+        if (round == 1) begin
+          est[core].leak = 20'hFFFFF;
+          est[core].dyn_full = 24'hFFFFFF;
+          alloc[core].budget = 20'hFFFFF;
+          alloc[core].guaranteed = 20'd0;
+        end
+      end
+      thermal[round%N] = 4'($urandom_range(0, 15));
+      tick(3);
+      seq.start[STAGE_ACTUATE] = 1'b1;
+      t_start = k;
+      t_done = -1;
+      for (int i = 0; i < 45; i++) begin
+        if (round == 7 && i == 20) seq.abort = 1'b1;
+        tick();
+        if (done && t_done < 0) t_done = k - t_start;
+      end
+      if (round == 7) begin
+        if (t_done >= 0) fail("done after an abort");
+      end else if (t_done != 34) begin
+        fail($sformatf("done %0d cycles after start, expected 34", t_done));
+      end
+    end
+    end_case();
+  endtask
+
+  task automatic case_pstate();
+    hrt_cfg_t c;
+    start_case("pstate");
+    c = default_cfg();
+    c.pstate_down_intervals = 4'd2;
+    c.pstate_up_intervals = 4'd3;
+    c.pstate_timeout = 16'd40;
+    do_reset(c);
+    // Level 15 after reset: steps down, acknowledged after 10 cycles
+    for (int interval = 0; interval < 12; interval++) begin
+      tick(560);
+      seq.t0 = 1'b1;
+      tick(10);
+      if (interval != 5) ack = pvalid;
+      tick();
+      ack = '0;
+    end
+    // Firmware target slower than current goes straight out
+    c = cfg;
+    c.pstate_target[3] = 3'd7;
+    cfg = c;
+    tick(560);
+    seq.t0 = 1'b1;
+    tick(100);  // past the timeout
+    ack = pvalid;
+    tick();
+    ack = '0;
+    // Open the cores and walk back toward target 0 except core 3
+    c = cfg;
+    c.pstate_target[3] = 3'd0;
+    cfg = c;
+    run_stage_x();
+    for (int interval = 0; interval < 30; interval++) begin
+      tick(550);
+      grant_valid = 1'b1;
+      grant = {N{4'd15}};
+      tick(10);
+      seq.t0 = 1'b1;
+      tick(5);
+      ack = pvalid;
+      tick();
+      ack = '0;
+    end
+    end_case();
+  endtask
+
+  // Everything at random against the model
+  task automatic case_random(int seed);
+    hrt_cfg_t c;
+    int interval;
+    int phase;
+    int ack_delay[N];
+    start_case($sformatf("random_%0d", seed));
+    void'($urandom(seed));
+    c = default_cfg();
+    c.stagger = 8'd2;
+    do_reset(c);
+    interval = 520;
+    phase = 0;
+    for (int c2 = 0; c2 < N; c2++) ack_delay[c2] = -1;
+    for (int i = 0; i < 150_000; i++) begin
+      phase++;
+      if (phase == interval) begin
+        phase  = 0;
+        seq.t0 = 1'b1;
+        if ($urandom_range(0, 3) == 0) begin
+          c = cfg;
+          c.stagger = 8'($urandom_range(0, 20));
+          c.droop_level = 4'($urandom_range(0, 15));
+          c.fault_level = 4'($urandom_range(0, 15));
+          c.emergency_level = 4'($urandom_range(8, 15));
+          c.part_enable = 8'($urandom_range(0, 255)) | 8'h01;
+          for (int core = 0; core < N; core++) begin
+            c.core_part[core] = 3'($urandom_range(0, 7));
+            c.pstate_target[core] = 3'($urandom_range(0, 7));
+          end
+          c.pstate_level = 4'($urandom_range(4, 15));
+          c.pstate_down_intervals = 4'($urandom_range(0, 4));
+          c.pstate_up_intervals = 4'($urandom_range(0, 4));
+          c.pstate_timeout = 16'($urandom_range(0, 300));
+          cfg = c;
+        end
+      end
+      if (phase == 3) begin
+        for (int core = 0; core < N; core++) begin
+          est[core].leak = 20'($urandom_range(0, 2000));
+          est[core].dyn_full = 24'($urandom_range(0, 100000));
+          alloc[core].budget = 20'($urandom_range(0, 5000));
+          alloc[core].guaranteed = 20'($urandom_range(0, 2000));
+        end
+      end
+      if (phase == 300) seq.start[STAGE_ACTUATE] = 1'b1;
+      if (phase == 310 && $urandom_range(0, 9) == 0) seq.abort = 1'b1;
+      if (phase == interval - 8) seq.pre_t0 = 1'b1;
+      if (phase == interval - 5 && $urandom_range(0, 5) != 0) begin
+        grant_valid = 1'b1;
+        for (int core = 0; core < N; core++) grant[core] = 4'($urandom_range(0, 6));
+      end
+      if ($urandom_range(0, 199) == 0) begin
+        raise_valid = 1'b1;
+        for (int core = 0; core < N; core++) raise_level[core] = 4'($urandom_range(0, 15));
+      end
+      if ($urandom_range(0, 2999) == 0) emergency_in = ~emergency_in;
+      if ($urandom_range(0, 4999) == 0) critical = ~critical;
+      for (int core = 0; core < N; core++) begin
+        if ($urandom_range(0, 399) == 0) droop[core].throttle = ~droop[core].throttle;
+        if ($urandom_range(0, 2999) == 0) droop[core].fault = ~droop[core].fault;
+        if ($urandom_range(0, 999) == 0)
+          trip[core] = ($urandom_range(0, 1) == 0) ? 4'd0 : 4'($urandom_range(0, 15));
+        if ($urandom_range(0, 999) == 0) thermal[core] = 4'($urandom_range(0, 15));
+        ack[core] = 1'b0;
+        if (pvalid[core] && ack_delay[core] < 0) ack_delay[core] = $urandom_range(0, 400);
+        if (ack_delay[core] == 0) begin
+          ack[core] = 1'b1;
+          ack_delay[core] = -1;
+        end else if (ack_delay[core] > 0) begin
+          ack_delay[core]--;
+        end
+        if ($urandom_range(0, 999) == 0) ack[core] = 1'b1;  // stray acknowledge
+      end
+      if ($urandom_range(0, 49_999) == 0) begin
+        rst_n = 1'b0;
+        tick();
+        rst_n = 1'b1;
+        phase = 0;
+      end
+      tick();
+    end
+    end_case();
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    cfg   = default_cfg();
+    quiet_inputs();
+    total_failed = 0;
+    tick(2);
+    case_reset();
+    case_emergency();
+    case_grants();
+    case_stage_x();
+    case_pstate();
+    case_random(3);
+    case_random(11);
+    if (total_failed != 0) $fatal(1, "%0d actuator cases failed", total_failed);
+    $display("All actuator cases passed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,179 @@
+// P-state policy and request handshake of one core.
+module hrt_actuator_pstate
+  import hrt_pkg::*;
+(
+    // The assertions disable on the reset, which Verilator counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic           t0_i,
+    input  level_t         level_i,            // output level of the core this cycle
+    input  level_t         pstate_level_i,
+    input  logic    [ 3:0] down_intervals_i,
+    input  logic    [ 3:0] up_intervals_i,
+    input  logic    [15:0] timeout_i,
+    input  pstate_t        firmware_target_i,
+    input  logic           ack_i,
+    output logic           valid_o,
+    output pstate_t        target_o,
+    output pstate_t        current_o,
+    output logic           timeout_o
+);
+
+  localparam pstate_t Slowest = pstate_t'(PSTATE_STEPS - 1);
+
+  typedef logic [3:0] run_t;
+  typedef logic [15:0] wait_t;
+
+  // WINDOW FLAGS
+  // Each flag covers one window, from its t0 to the cycle before the next t0.
+  // Both reset low so the part window after reset never counts.
+  logic high_window_q;
+  logic zero_window_q;
+  logic level_high;
+  logic level_zero;
+
+  assign level_high = level_i >= pstate_level_i;
+  assign level_zero = level_i == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_window_q <= 1'b0;
+      zero_window_q <= 1'b0;
+    end else if (t0_i) begin
+      high_window_q <= level_high;
+      zero_window_q <= level_zero;
+    end else begin
+      high_window_q <= high_window_q && level_high;
+      zero_window_q <= zero_window_q && level_zero;
+    end
+  end
+
+  // POLICY AT T0
+  function automatic run_t at_least_one(run_t count);
+    return (count == '0) ? run_t'(1) : count;
+  endfunction
+
+  function automatic run_t count_up(run_t count);
+    return (count == '1) ? count : count + run_t'(1);
+  endfunction
+
+  run_t    high_run_q;
+  run_t    zero_run_q;
+  run_t    high_run;
+  run_t    zero_run;
+  logic    valid_q;
+  pstate_t target_q;
+  pstate_t current_q;
+  logic    step_down;
+  logic    step_up;
+  logic    firmware_slower;
+  logic    request;
+  pstate_t request_target;
+
+  assign high_run = high_window_q ? count_up(high_run_q) : '0;
+  assign zero_run = zero_window_q ? count_up(zero_run_q) : '0;
+
+  assign step_down = (high_run >= at_least_one(down_intervals_i)) && (current_q != Slowest);
+  assign step_up = (zero_run >= at_least_one(up_intervals_i)) && (current_q > firmware_target_i);
+  assign firmware_slower = firmware_target_i > current_q;
+
+  always_comb begin
+    request        = 1'b0;
+    request_target = current_q;
+    if (step_down || firmware_slower) begin
+      request        = 1'b1;
+      request_target = current_q + pstate_t'(step_down);
+      if (firmware_slower && firmware_target_i > request_target) begin
+        request_target = firmware_target_i;
+      end
+    end else if (step_up) begin
+      request        = 1'b1;
+      request_target = current_q - pstate_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_run_q <= '0;
+      zero_run_q <= '0;
+    end else if (t0_i) begin
+      if (!valid_q && request) begin
+        high_run_q <= '0;
+        zero_run_q <= '0;
+      end else begin
+        high_run_q <= high_run;
+        zero_run_q <= zero_run;
+      end
+    end
+  end
+
+  // HANDSHAKE
+  wait_t wait_q;
+  logic  timeout_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q   <= 1'b0;
+      target_q  <= '0;
+      current_q <= '0;
+      wait_q    <= '0;
+      timeout_q <= 1'b0;
+    end else begin
+      timeout_q <= valid_q && !ack_i && ({1'b0, wait_q} + 17'd1 == {1'b0, timeout_i});
+      if (valid_q) begin
+        if (ack_i) begin
+          valid_q   <= 1'b0;
+          current_q <= target_q;
+        end else if (wait_q != '1) begin
+          wait_q <= wait_q + wait_t'(1);
+        end
+      end else if (t0_i && request) begin
+        valid_q  <= 1'b1;
+        target_q <= request_target;
+        wait_q   <= '0;
+      end
+    end
+  end
+
+  assign valid_o   = valid_q;
+  assign target_o  = target_q;
+  assign current_o = current_q;
+  assign timeout_o = timeout_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Last cycle's request, kept here so the properties read plainly
+  logic    asked_q;
+  logic    acked_q;
+  pstate_t asked_target_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asked_q        <= 1'b0;
+      acked_q        <= 1'b0;
+      asked_target_q <= '0;
+    end else begin
+      asked_q        <= valid_o;
+      acked_q        <= valid_o && ack_i;
+      asked_target_q <= target_o;
+    end
+  end
+
+  request_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    asked_q && !acked_q |-> valid_o && (target_o == asked_target_q))
+  else $error("P-state request dropped or changed before its acknowledge");
+
+  request_done_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    acked_q |-> !valid_o && (current_o == asked_target_q))
+  else $error("P-state acknowledge not taken");
+
+  timeout_pulse_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_o |=> !timeout_o)
+  else $error("P-state timeout longer than one cycle");
+`endif
+
+endmodule
