@@ -7,7 +7,11 @@ module hrt_reset_sync #(
   output logic rst_no
 );
 
+  // The last stage is the reset of the whole block, so Verilator sees it both
+  // flopped here and used as an asynchronous reset downstream.
+  /* verilator lint_off SYNCASYNCNET */
   logic [Stages-1:0] chain_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

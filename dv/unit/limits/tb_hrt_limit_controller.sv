@@ -1,0 +1,972 @@
+module tb_hrt_limit_controller;
+  import hrt_pkg::*;
+
+  localparam int unsigned Seed = 32'd20515;
+  localparam int unsigned Ring = 32;
+  localparam int unsigned GainFrac = PI_GAIN_FRAC;
+  localparam longint PowerMax = longint'(POWER_MAX);
+
+  // Output latencies from the port cycle of a sample
+  localparam int unsigned LatDropout = 2;
+  localparam int unsigned LatTrip = 2;
+  localparam int unsigned LatVoltage = 2;
+  localparam int unsigned LatPower = 3;
+  localparam int unsigned LatLoop = 3;  // rail loop start
+  localparam int unsigned LatEma = 5;
+  localparam int unsigned LatBudget = 9;
+  localparam int unsigned LoopBusy = 5;  // a start this close to the last is dropped
+  localparam int unsigned LatEnergy = 2;
+
+  // DUT CONNECTIONS
+  logic                                                clk;
+  logic                                                rst_n;
+  hrt_cfg_t                                            cfg;
+  hrt_seq_t                                            seq;
+  hrt_vr_sample_t  [NUM_RAILS-1:0]                     vr;
+  power_t          [NUM_RAILS-1:0]                     rail_estimate;
+  logic                                                withheld;
+  logic            [NUM_RAILS-1:0]                     rail_limited;
+  hrt_core_alloc_t [NUM_CORES-1:0]                     core_alloc;
+  level_t          [NUM_CORES-1:0]                     guard_level;
+  level_t          [NUM_CORES-1:0]                     trip_level;
+  power_t                                              package_budget;
+  power_t                                              pl1_budget;
+  power_t                                              pl2_budget;
+  power_t          [NUM_RAILS-1:0]                     rail_budget;
+  power_t                                              pl1_power;
+  power_t                                              pl2_power;
+  power_t          [NUM_RAILS-1:0]                     rail_power;
+  logic            [NUM_RAILS-1:0][     VOLTAGE_W-1:0] rail_voltage;
+  logic            [NUM_RAILS-1:0][ RAIL_ENERGY_W-1:0] rail_energy;
+  logic            [NUM_RAILS-1:0][SAMPLE_COUNT_W-1:0] rail_samples;
+  logic            [NUM_RAILS-1:0]                     rail_dropped;
+  logic            [NUM_RAILS-1:0]                     dropout;
+  logic            [NUM_RAILS-1:0]                     rail_trip;
+  logic            [          1:0]                     binding;
+  logic                                                done;
+
+  hrt_limit_controller u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .seq_i           (seq),
+      .vr_i            (vr),
+      .rail_estimate_i (rail_estimate),
+      .withheld_i      (withheld),
+      .rail_limited_i  (rail_limited),
+      .core_alloc_i    (core_alloc),
+      .guard_level_i   (guard_level),
+      .trip_level_o    (trip_level),
+      .package_budget_o(package_budget),
+      .pl1_budget_o    (pl1_budget),
+      .pl2_budget_o    (pl2_budget),
+      .rail_budget_o   (rail_budget),
+      .pl1_power_o     (pl1_power),
+      .pl2_power_o     (pl2_power),
+      .rail_power_o    (rail_power),
+      .rail_voltage_o  (rail_voltage),
+      .rail_energy_o   (rail_energy),
+      .rail_samples_o  (rail_samples),
+      .rail_dropped_o  (rail_dropped),
+      .dropout_o       (dropout),
+      .rail_trip_o     (rail_trip),
+      .binding_o       (binding),
+      .done_o          (done)
+  );
+
+  // CLOCK
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // BOOKKEEPING
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned failed_cases;
+  bit          model_on;
+
+  `define CHECK(cond, msg) \
+    begin \
+      checks++; \
+      if (!(cond)) begin \
+        errors++; \
+        if (errors <= 20) $display("  mismatch at cycle %0d: %s", cycle, msg); \
+      end \
+    end
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors <= 20) $display("  mismatch at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic void report(string name);
+    if (errors == 0 && checks > 0) begin
+      $display("RESULT %s PASS checks=%0d", name, checks);
+    end else begin
+      $display("RESULT %s FAIL checks=%0d errors=%0d", name, checks, errors);
+      failed_cases++;
+    end
+    errors = 0;
+    checks = 0;
+  endfunction
+
+  // REFERENCE ARITHMETIC
+  // PI update: integrator gains ki x error unless held, clamps to [0, max],
+  // and the output is integrator + kp x error rounded to nearest and clamped.
+  function automatic void pi_step(inout longint integral, output longint out, input longint error,
+                                  input longint kp, input longint ki, input bit up_en,
+                                  input longint out_max);
+    longint sum;
+    sum = integral;
+    if (up_en || error < 0) sum = integral + error * ki;
+    if (sum < 0) sum = 0;
+    if (sum > (out_max <<< GainFrac)) sum = out_max <<< GainFrac;
+    integral = sum;
+    out = (sum + error * kp + (longint'(1) <<< (GainFrac - 1))) >>> GainFrac;
+    if (out < 0) out = 0;
+    if (out > out_max) out = out_max;
+  endfunction
+
+  function automatic longint ema_step(longint state, longint power, int shift);
+    return state - (state >>> shift) + (power <<< (16 - shift));
+  endfunction
+
+  function automatic longint ema_out(longint state);
+    longint whole = state >>> 16;
+    return (whole > PowerMax) ? PowerMax : whole;
+  endfunction
+
+  // MODEL STATE
+  longint m_power        [NUM_RAILS];
+  longint m_integral     [NUM_RAILS];
+  longint m_budget       [NUM_RAILS];
+  int     m_gap          [NUM_RAILS];
+  bit     m_dropout      [NUM_RAILS];
+  bit     m_good         [NUM_RAILS];
+  int     m_trip_state   [NUM_RAILS];
+  int     m_rail_level   [NUM_RAILS];
+  int     m_trip         [NUM_CORES];
+  longint m_last_loop    [NUM_RAILS];
+  longint m_pl1_state;
+  longint m_pl2_state;
+  longint m_pl1_integral;
+  longint m_pl2_integral;
+  longint m_energy_acc   [NUM_RAILS];
+  longint m_count_acc    [NUM_RAILS];
+  bit     m_seen_drop    [NUM_RAILS];
+
+  // pending work from the previous port cycle
+  bit     p_ema;
+  longint p_power        [NUM_RAILS];
+  bit     p_loop         [NUM_RAILS];
+  longint p_error        [NUM_RAILS];
+
+  // Expected outputs and the ring of scheduled changes
+  bit     e_dropout      [NUM_RAILS];
+  int     e_trip         [NUM_CORES];
+  bit     e_rail_trip    [NUM_RAILS];
+  longint e_voltage      [NUM_RAILS];
+  longint e_power        [NUM_RAILS];
+  longint e_budget       [NUM_RAILS];
+  longint e_pl1_power;
+  longint e_pl2_power;
+  longint e_energy       [NUM_RAILS];
+  longint e_samples      [NUM_RAILS];
+  bit     e_dropped      [NUM_RAILS];
+  longint e_pl1_budget;
+  longint e_pl2_budget;
+  longint e_package;
+  int     e_binding;
+
+  bit     r_dropout_v    [     Ring] [NUM_RAILS];
+  bit     r_dropout      [     Ring] [NUM_RAILS];
+  bit     r_trip_v       [     Ring] [NUM_RAILS];
+  int     r_trip         [     Ring] [NUM_CORES];
+  bit     r_rail_trip    [     Ring] [NUM_RAILS];
+  bit     r_voltage_v    [     Ring] [NUM_RAILS];
+  longint r_voltage      [     Ring] [NUM_RAILS];
+  bit     r_power_v      [     Ring] [NUM_RAILS];
+  longint r_power        [     Ring] [NUM_RAILS];
+  bit     r_budget_v     [     Ring] [NUM_RAILS];
+  longint r_budget       [     Ring] [NUM_RAILS];
+  bit     r_ema_v        [     Ring];
+  longint r_pl1          [     Ring];
+  longint r_pl2          [     Ring];
+  bit     r_energy_v     [     Ring] [NUM_RAILS];
+  longint r_energy       [     Ring] [NUM_RAILS];
+
+  function automatic int slot(int unsigned at);
+    return int'(at % Ring);
+  endfunction
+
+  task automatic model_reset();
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      m_power[r]      = 0;
+      m_integral[r]   = PowerMax <<< GainFrac;
+      m_budget[r]     = PowerMax;
+      m_gap[r]        = 1;  // reset release acts as a sample two cycles earlier
+      m_dropout[r]    = 0;
+      m_good[r]       = 0;
+      m_trip_state[r] = 0;
+      m_rail_level[r] = 0;
+      m_last_loop[r]  = -100;
+      m_energy_acc[r] = 0;
+      m_count_acc[r]  = 0;
+      m_seen_drop[r]  = 0;
+      p_loop[r]       = 0;
+      e_dropout[r]    = 0;
+      e_rail_trip[r]  = 0;
+      e_voltage[r]    = 0;
+      e_power[r]      = 0;
+      e_budget[r]     = PowerMax;
+      e_energy[r]     = 0;
+      e_samples[r]    = 0;
+      e_dropped[r]    = 0;
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      m_trip[c] = 0;
+      e_trip[c] = 0;
+    end
+    for (int s = 0; s < Ring; s++) begin
+      r_ema_v[s] = 0;
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        r_dropout_v[s][r] = 0;
+        r_trip_v[s][r]    = 0;
+        r_rail_trip[s][r] = 0;
+        r_voltage_v[s][r] = 0;
+        r_power_v[s][r]   = 0;
+        r_budget_v[s][r]  = 0;
+        r_energy_v[s][r]  = 0;
+      end
+    end
+    m_pl1_state    = 0;
+    m_pl2_state    = 0;
+    m_pl1_integral = PowerMax <<< GainFrac;
+    m_pl2_integral = PowerMax <<< GainFrac;
+    e_pl1_power    = 0;
+    e_pl2_power    = 0;
+    e_pl1_budget   = PowerMax;
+    e_pl2_budget   = PowerMax;
+    e_package      = PowerMax;
+    e_binding      = 0;
+    p_ema          = 0;
+  endtask
+
+  // Apply the changes scheduled for the cycle that starts now
+  always @(posedge clk) begin
+    int s;
+    cycle++;
+    s = slot(cycle);
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if (r_dropout_v[s][r]) e_dropout[r] = r_dropout[s][r];
+      if (r_trip_v[s][r]) begin
+        for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+          e_trip[r*CORES_PER_RAIL+lane] = r_trip[s][r*CORES_PER_RAIL+lane];
+        end
+      end
+      e_rail_trip[r] = r_rail_trip[s][r];
+      if (r_voltage_v[s][r]) e_voltage[r] = r_voltage[s][r];
+      if (r_power_v[s][r]) e_power[r] = r_power[s][r];
+      if (r_budget_v[s][r]) e_budget[r] = r_budget[s][r];
+      if (r_energy_v[s][r]) begin
+        e_samples[r] = r_energy[s][r] >> 40;
+        e_energy[r]  = r_energy[s][r] & 64'hFFFF_FFFF;
+      end
+      r_dropout_v[s][r] = 0;
+      r_trip_v[s][r]    = 0;
+      r_rail_trip[s][r] = 0;
+      r_voltage_v[s][r] = 0;
+      r_power_v[s][r]   = 0;
+      r_budget_v[s][r]  = 0;
+      r_energy_v[s][r]  = 0;
+    end
+    if (r_ema_v[s]) begin
+      e_pl1_power = r_pl1[s];
+      e_pl2_power = r_pl2[s];
+      r_ema_v[s]  = 0;
+    end
+  end
+
+  // Energy delay line, sample power at the port plus two cycles
+  bit     d_energy_v[LatEnergy+1][NUM_RAILS];
+  longint d_energy  [LatEnergy+1][NUM_RAILS];
+
+  // Model of one port cycle, run in the middle of the cycle
+  always @(negedge clk) begin
+    if (rst_n && model_on) model_cycle();
+  end
+
+  task automatic model_cycle();
+    bit          any_sample;
+    longint      snapshot    [NUM_RAILS];
+    int unsigned now = cycle;
+
+    // Dropout gaps and restores
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      bit was_dropped = m_dropout[r];
+      if (vr[r].valid) begin
+        m_gap[r] = 0;
+        if (m_dropout[r]) begin
+          if (m_good[r]) begin
+            m_dropout[r] = 0;
+            m_good[r]    = 0;
+          end else begin
+            m_good[r] = 1;
+          end
+        end
+      end else begin
+        m_gap[r]++;
+        if (m_gap[r] > int'(cfg.dropout_timeout)) begin
+          m_dropout[r] = 1;
+          m_good[r]    = 0;
+        end
+      end
+      if (was_dropped != m_dropout[r]) begin
+        r_dropout_v[slot(now+LatDropout)][r] = 1;
+        r_dropout[slot(now+LatDropout)][r]   = m_dropout[r];
+      end
+    end
+
+    // Pending loop starts and average update from the previous cycle
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if (p_loop[r]) begin
+        longint start_at = longint'(now) - 1 + LatLoop;
+        p_loop[r] = 0;
+        if (!m_dropout[r] && (start_at - m_last_loop[r] > LoopBusy)) begin
+          longint out;
+          bit up_en = (rail_limited[r] || e_binding == 2) && !withheld;
+          m_last_loop[r] = start_at;
+          pi_step(m_integral[r], out, p_error[r], cfg.rail_kp, cfg.rail_ki, up_en,
+                  longint'(cfg.rail_budget_max));
+          m_budget[r] = out;
+          r_budget_v[slot(now-1+LatBudget)][r] = 1;
+          r_budget[slot(now-1+LatBudget)][r] = out;
+        end
+      end
+    end
+    if (p_ema) begin
+      longint package_power = 0;
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        package_power += m_dropout[r] ? longint'(rail_estimate[r]) : p_power[r];
+      end
+      m_pl1_state = ema_step(m_pl1_state, package_power, int'(cfg.pl1_shift));
+      m_pl2_state = ema_step(m_pl2_state, package_power, int'(cfg.pl2_shift));
+      r_ema_v[slot(now-1+LatEma)] = 1;
+      r_pl1[slot(now-1+LatEma)] = ema_out(m_pl1_state);
+      r_pl2[slot(now-1+LatEma)] = ema_out(m_pl2_state);
+      p_ema = 0;
+    end
+
+    // Samples of this cycle
+    any_sample = 0;
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      d_energy_v[LatEnergy][r] = 0;
+      if (vr[r].valid) begin
+        longint current = longint'(vr[r].current);
+        longint voltage = longint'(vr[r].voltage);
+        longint limit = longint'(cfg.rail_current_limit[r]);
+        bit     over = current > limit;
+        any_sample                           = 1;
+        m_power[r]                           = (current * voltage) >>> RAIL_POWER_SHIFT;
+        r_power_v[slot(now+LatPower)][r]     = 1;
+        r_power[slot(now+LatPower)][r]       = m_power[r];
+        r_voltage_v[slot(now+LatVoltage)][r] = 1;
+        r_voltage[slot(now+LatVoltage)][r]   = voltage;
+        d_energy_v[LatEnergy][r]             = 1;
+        d_energy[LatEnergy][r]               = m_power[r];
+
+        // loop error in power terms
+        p_loop[r]                            = 1;
+        p_error[r]                           = ((limit - current) * voltage) >>> RAIL_POWER_SHIFT;
+
+        // trip stages
+        r_rail_trip[slot(now+LatTrip)][r]    = over;
+        if (!over) begin
+          m_trip_state[r] = 0;
+          m_rail_level[r] = 0;
+          for (int lane = 0; lane < CORES_PER_RAIL; lane++) m_trip[r*CORES_PER_RAIL+lane] = 0;
+        end else if (m_trip_state[r] == 0) begin
+          m_trip_state[r] = 1;
+          for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+            int core = r * CORES_PER_RAIL + lane;
+            int level = int'(cfg.trip_level);
+            if (int'(guard_level[core]) < level) level = int'(guard_level[core]);
+            m_trip[core] = core_alloc[core].above ? level : 0;
+          end
+        end else if (m_trip_state[r] == 1) begin
+          m_trip_state[r] = 2;
+          m_rail_level[r] = int'(cfg.trip_level);
+          for (int lane = 0; lane < CORES_PER_RAIL; lane++)
+          m_trip[r*CORES_PER_RAIL+lane] = m_rail_level[r];
+        end else begin
+          m_rail_level[r] = m_rail_level[r] + int'(cfg.trip_step);
+          if (m_rail_level[r] > 15) m_rail_level[r] = 15;
+          for (int lane = 0; lane < CORES_PER_RAIL; lane++)
+          m_trip[r*CORES_PER_RAIL+lane] = m_rail_level[r];
+        end
+        r_trip_v[slot(now+LatTrip)][r] = 1;
+        for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+          r_trip[slot(now+LatTrip)][r*CORES_PER_RAIL+lane] = m_trip[r*CORES_PER_RAIL+lane];
+        end
+      end
+      snapshot[r] = m_power[r];
+    end
+    if (any_sample) begin
+      p_ema = 1;
+      for (int r = 0; r < NUM_RAILS; r++) p_power[r] = snapshot[r];
+    end
+
+    // Window energy, sample count and dropout seen in the window
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if (seq.t0) begin
+        r_energy_v[slot(now+1)][r] = 1;
+        r_energy[slot(now+1)][r]   = (m_count_acc[r] << 40) | m_energy_acc[r];
+        e_dropped_next[r]          = m_seen_drop[r];
+        m_energy_acc[r]            = 0;
+        m_count_acc[r]             = 0;
+        m_seen_drop[r]             = e_dropout[r];
+      end else begin
+        m_seen_drop[r] = m_seen_drop[r] | e_dropout[r];
+      end
+      if (d_energy_v[0][r]) begin
+        m_energy_acc[r] += d_energy[0][r];
+        if (m_energy_acc[r] > 64'hFFFF_FFFF) m_energy_acc[r] = 64'hFFFF_FFFF;
+        if (m_count_acc[r] < 2047) m_count_acc[r]++;
+      end
+      for (int k = 0; k < LatEnergy; k++) begin
+        d_energy_v[k][r] = d_energy_v[k+1][r];
+        d_energy[k][r]   = d_energy[k+1][r];
+      end
+    end
+  endtask
+
+  bit e_dropped_next[NUM_RAILS];
+
+  always @(posedge clk) begin
+    if (seq.t0) begin
+      for (int r = 0; r < NUM_RAILS; r++) e_dropped[r] <= e_dropped_next[r];
+    end
+  end
+
+  // CONTINUOUS CHECKS
+  always @(negedge clk) begin
+    if (rst_n && model_on) begin
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        `CHECK(dropout[r] == e_dropout[r], $sformatf(
+               "dropout[%0d] %0b expected %0b", r, dropout[r], e_dropout[r]));
+        `CHECK(rail_trip[r] == e_rail_trip[r], $sformatf(
+               "rail_trip[%0d] %0b expected %0b", r, rail_trip[r], e_rail_trip[r]));
+        `CHECK(longint'(rail_voltage[r]) == e_voltage[r], $sformatf("rail_voltage[%0d]", r));
+        `CHECK(longint'(rail_power[r]) == e_power[r], $sformatf(
+               "rail_power[%0d] %0d expected %0d", r, rail_power[r], e_power[r]));
+        `CHECK(longint'(rail_budget[r]) == e_budget[r], $sformatf(
+               "rail_budget[%0d] %0d expected %0d", r, rail_budget[r], e_budget[r]));
+        `CHECK(longint'(rail_energy[r]) == e_energy[r], $sformatf(
+               "rail_energy[%0d] %0d expected %0d", r, rail_energy[r], e_energy[r]));
+        `CHECK(longint'(rail_samples[r]) == e_samples[r], $sformatf(
+               "rail_samples[%0d] %0d expected %0d", r, rail_samples[r], e_samples[r]));
+        `CHECK(rail_dropped[r] == e_dropped[r], $sformatf("rail_dropped[%0d]", r));
+      end
+      for (int c = 0; c < NUM_CORES; c++) begin
+        `CHECK(int'(trip_level[c]) == e_trip[c], $sformatf(
+               "trip_level[%0d] %0d expected %0d", c, trip_level[c], e_trip[c]));
+      end
+      `CHECK(longint'(pl1_power) == e_pl1_power, $sformatf(
+             "pl1_power %0d expected %0d", pl1_power, e_pl1_power));
+      `CHECK(longint'(pl2_power) == e_pl2_power, $sformatf(
+             "pl2_power %0d expected %0d", pl2_power, e_pl2_power));
+      `CHECK(longint'(pl1_budget) == e_pl1_budget, $sformatf(
+             "pl1_budget %0d expected %0d", pl1_budget, e_pl1_budget));
+      `CHECK(longint'(pl2_budget) == e_pl2_budget, $sformatf(
+             "pl2_budget %0d expected %0d", pl2_budget, e_pl2_budget));
+      `CHECK(longint'(package_budget) == e_package, $sformatf(
+             "package_budget %0d expected %0d", package_budget, e_package));
+      `CHECK(int'(binding) == e_binding, $sformatf("binding %0d expected %0d", binding, e_binding));
+    end
+  end
+
+  // DRIVERS
+  task automatic idle(int unsigned count);
+    repeat (count) @(posedge clk);
+    #1;
+  endtask
+
+  // One sample on each rail in the mask, in the same cycle
+  task automatic send(logic [NUM_RAILS-1:0] mask, int unsigned current, int unsigned voltage);
+    @(posedge clk);
+    #1;
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      vr[r].valid   = mask[r];
+      vr[r].current = CURRENT_W'(current);
+      vr[r].voltage = VOLTAGE_W'(voltage);
+    end
+    @(posedge clk);
+    #1;
+    for (int r = 0; r < NUM_RAILS; r++) vr[r].valid = 1'b0;
+  endtask
+
+  task automatic pulse_t0();
+    @(posedge clk);
+    #1;
+    seq.t0 = 1'b1;
+    @(posedge clk);
+    #1;
+    seq.t0 = 1'b0;
+  endtask
+
+  // Stage L with the model evaluated from the outputs visible at start
+  task automatic run_stage(output int unsigned cycles, input bit abort_at_3 = 0);
+    longint rail_sum;
+    longint out1;
+    longint out2;
+    longint minimum;
+    int     term;
+    longint pl1_int;
+    longint pl2_int;
+    bit     up1;
+    bit     up2;
+
+    @(posedge clk);
+    #1;
+    up1 = (e_binding == 0) && !withheld;
+    up2 = (e_binding == 1) && !withheld;
+    pl1_int = m_pl1_integral;
+    pl2_int = m_pl2_integral;
+    pi_step(pl1_int, out1, longint'(cfg.pl1_limit) - e_pl1_power, cfg.pl1_kp, cfg.pl1_ki, up1,
+            PowerMax);
+    pi_step(pl2_int, out2, longint'(cfg.pl2_limit) - e_pl2_power, cfg.pl2_kp, cfg.pl2_ki, up2,
+            PowerMax);
+    rail_sum = 0;
+    for (int r = 0; r < NUM_RAILS; r++) rail_sum += e_budget[r];
+    if (out1 <= out2 && out1 <= rail_sum) begin
+      minimum = out1;
+      term    = 0;
+    end else if (out2 <= rail_sum) begin
+      minimum = out2;
+      term    = 1;
+    end else begin
+      minimum = rail_sum;
+      term    = 2;
+    end
+
+    seq.start[STAGE_LIMITS] = 1'b1;
+    @(posedge clk);
+    #1;
+    seq.start[STAGE_LIMITS] = 1'b0;
+    cycles = 1;
+    while (!done && cycles < 40) begin
+      if (abort_at_3 && cycles == 3) seq.abort = 1'b1;
+      @(posedge clk);
+      #1;
+      seq.abort = 1'b0;
+      cycles++;
+    end
+    if (abort_at_3) begin
+      check(!done && cycles >= 40, "done after abort");
+      return;
+    end
+    check(done, "stage L never finished");
+    check(cycles <= WC_LIMITS, $sformatf("stage L took %0d cycles", cycles));
+    m_pl1_integral = pl1_int;
+    m_pl2_integral = pl2_int;
+    e_pl1_budget   = out1;
+    e_pl2_budget   = out2;
+    e_binding      = term;
+    e_package      = (minimum > longint'(cfg.reserve)) ? minimum - longint'(cfg.reserve) : 0;
+    @(posedge clk);
+    #1;
+    check(!done, "done longer than one cycle");
+  endtask
+
+  // CONFIGURATION
+  task automatic cfg_default();
+    cfg                 = '0;
+    cfg.pl1_limit       = power_t'(200 << POWER_FRAC);
+    cfg.pl2_limit       = power_t'(260 << POWER_FRAC);
+    cfg.reserve         = power_t'(4 << POWER_FRAC);
+    cfg.pl1_shift       = 4'd6;
+    cfg.pl2_shift       = 4'd2;
+    cfg.pl1_kp          = gain_t'(16'h0400);
+    cfg.pl1_ki          = gain_t'(16'h0100);
+    cfg.pl2_kp          = gain_t'(16'h0800);
+    cfg.pl2_ki          = gain_t'(16'h0200);
+    cfg.rail_kp         = gain_t'(16'h0200);
+    cfg.rail_ki         = gain_t'(16'h0080);
+    cfg.rail_budget_max = power_t'(120 << POWER_FRAC);
+    cfg.trip_level      = level_t'(6);
+    cfg.trip_step       = level_t'(4);
+    cfg.dropout_timeout = 8'd100;
+    for (int r = 0; r < NUM_RAILS; r++) cfg.rail_current_limit[r] = CURRENT_W'(80 << CURRENT_FRAC);
+  endtask
+
+  task automatic do_reset();
+    model_on = 0;
+    rst_n    = 1'b0;
+    seq      = '0;
+    vr       = '0;
+    idle(4);
+    model_reset();
+    for (int k = 0; k <= LatEnergy; k++) begin
+      for (int r = 0; r < NUM_RAILS; r++) d_energy_v[k][r] = 0;
+    end
+    for (int r = 0; r < NUM_RAILS; r++) e_dropped_next[r] = 0;
+    // release right after an edge, so the model runs from the first cycle
+    rst_n    = 1'b1;
+    model_on = 1;
+  endtask
+
+  // Random sample spaced on every rail so the loops never collide
+  task automatic random_traffic(int unsigned rounds, int unsigned current_max);
+    for (int k = 0; k < rounds; k++) begin
+      logic [NUM_RAILS-1:0] mask = NUM_RAILS'($urandom_range(1, (1 << NUM_RAILS) - 1));
+      send(mask, $urandom_range(0, current_max), $urandom_range(1400, 2047));
+      idle($urandom_range(6, 14));
+    end
+  endtask
+
+  // CASES
+  task automatic case_reset();
+    idle(3);
+    check(package_budget == POWER_MAX && pl1_budget == POWER_MAX && pl2_budget == POWER_MAX,
+          "package budgets not at full scale after reset");
+    for (int r = 0; r < NUM_RAILS; r++)
+      check(rail_budget[r] == POWER_MAX, "rail budget not at full scale");
+    check(trip_level == '0 && dropout == '0 && binding == 2'd0,
+          "trip, dropout or binding not clear");
+    report("reset_values");
+  endtask
+
+  task automatic case_rail_power();
+    random_traffic(150, 65535);
+    idle(12);
+    report("rail_power_and_loops");
+  endtask
+
+  task automatic case_ema();
+    for (int k = 0; k < 12; k++) begin
+      cfg.pl1_shift = 4'($urandom_range(0, 15));
+      cfg.pl2_shift = 4'($urandom_range(0, 4));
+      random_traffic(20, 12000);
+    end
+    idle(12);
+    report("package_averages");
+  endtask
+
+  task automatic case_coincident();
+    // every rail in one cycle is one average update
+    for (int k = 0; k < 10; k++) begin
+      send(4'hF, $urandom_range(2000, 9000), $urandom_range(1500, 2000));
+      idle(10);
+      send(4'b0101, $urandom_range(2000, 9000), $urandom_range(1500, 2000));
+      send(4'b1010, $urandom_range(2000, 9000), $urandom_range(1500, 2000));
+      idle(10);
+    end
+    report("coincident_samples");
+  endtask
+
+  task automatic case_window();
+    // t0 lands on the cycles around a sample's accumulate
+    for (int offset = 0; offset < 5; offset++) begin
+      random_traffic(6, 8000);
+      @(posedge clk);
+      #1;
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        vr[r].valid   = 1'b1;
+        vr[r].current = CURRENT_W'($urandom_range(1000, 6000));
+        vr[r].voltage = VOLTAGE_W'($urandom_range(1500, 2000));
+      end
+      repeat (offset) begin
+        @(posedge clk);
+        #1;
+        for (int r = 0; r < NUM_RAILS; r++) vr[r].valid = 1'b0;
+      end
+      seq.t0 = 1'b1;
+      @(posedge clk);
+      #1;
+      seq.t0 = 1'b0;
+      for (int r = 0; r < NUM_RAILS; r++) vr[r].valid = 1'b0;
+      idle(12);
+    end
+    pulse_t0();
+    idle(4);
+    report("window_energy");
+  endtask
+
+  task automatic case_trip();
+    int unsigned limit = 80 << CURRENT_FRAC;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      core_alloc[c].above = 1'($urandom_range(0, 1));
+      guard_level[c]      = level_t'($urandom_range(0, 15));
+    end
+    // rail 1 with flagged cores whose guard sits below the trip level
+    core_alloc[8].above  = 1'b1;
+    guard_level[8]       = level_t'(2);
+    core_alloc[9].above  = 1'b0;
+    core_alloc[10].above = 1'b1;
+    guard_level[10]      = level_t'(12);
+    send(4'hF, 100, 1800);
+    idle(4);
+    for (int round = 0; round < 3; round++) begin
+      send(4'b0010, limit + 1 + 40 * round, 1800);
+      idle(3);
+      check(trip_level[8] == level_t'(2) && trip_level[9] == '0 && trip_level[10] == cfg.trip_level,
+            "first stage levels");
+      send(4'b0010, limit + 200, 1800);
+      idle(3);
+      for (int c = 8; c < 16; c++) check(trip_level[c] == cfg.trip_level, "second stage levels");
+      send(4'b0010, limit + 200, 1800);
+      idle(3);
+      check(trip_level[11] == level_t'(10), "first escalation");
+      send(4'b0010, limit + 200, 1800);
+      idle(3);
+      check(trip_level[12] == level_t'(14), "second escalation");
+      send(4'b0010, limit + 200, 1800);
+      idle(3);
+      check(trip_level[13] == level_t'(15), "saturated escalation");
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (c < 8 || c >= 16) check(trip_level[c] == '0, "trip on another rail");
+      end
+      send(4'b0010, limit, 1800);
+      idle(3);
+      for (int c = 8; c < 16; c++) check(trip_level[c] == '0, "release on an under-limit sample");
+      idle(8);
+    end
+    // random currents around the limit on every rail
+    for (int k = 0; k < 200; k++) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        core_alloc[c].above = 1'($urandom_range(0, 1));
+        guard_level[c]      = level_t'($urandom_range(0, 15));
+      end
+      cfg.trip_level = level_t'($urandom_range(0, 15));
+      cfg.trip_step  = level_t'($urandom_range(0, 15));
+      send(NUM_RAILS'($urandom_range(1, 15)), $urandom_range(limit - 100, limit + 100), 1700);
+      idle(8);
+    end
+    cfg_default();
+    idle(4);
+    report("trip_sequence");
+  endtask
+
+  task automatic case_dropout();
+    int unsigned timeout = cfg.dropout_timeout;
+    for (int r = 0; r < NUM_RAILS; r++) rail_estimate[r] = power_t'((30 + 5 * r) << POWER_FRAC);
+    // rail 2 stops while the others keep sampling every 64 cycles
+    for (int k = 0; k < 8; k++) begin
+      send(4'b1011, $urandom_range(1000, 4000), 1800);
+      idle(62);
+      if (k == 3) pulse_t0();
+    end
+    check(dropout[2] && !dropout[0], "rail 2 not dropped out");
+    pulse_t0();
+    idle(2);
+    check(rail_dropped[2] && !rail_dropped[0], "dropped flag not captured");
+    // the held budget does not move on a single good sample
+    send(4'b0100, 200, 1800);
+    idle(12);
+    check(dropout[2], "restored after one good sample");
+    send(4'b0100, 200, 1800);
+    idle(12);
+    check(!dropout[2], "not restored after two good samples");
+    // a gap longer than the timeout between good samples restarts the count
+    idle(timeout + 8);
+    check(dropout[2], "second dropout missing");
+    send(4'b0100, 300, 1800);
+    idle(timeout + 4);
+    send(4'b0100, 300, 1800);
+    idle(8);
+    check(dropout[2], "restored across a gap");
+    send(4'b0100, 300, 1800);
+    idle(8);
+    check(!dropout[2], "not restored after the gap");
+    pulse_t0();
+    idle(4);
+    pulse_t0();
+    idle(4);
+    // random gaps on every rail
+    for (int k = 0; k < 60; k++) begin
+      send(NUM_RAILS'($urandom_range(1, 15)), $urandom_range(500, 6000), $urandom_range(1500, 2000
+           ));
+      idle($urandom_range(6, 3 * timeout));
+      if (k % 10 == 0) pulse_t0();
+    end
+    report("dropout_and_restore");
+  endtask
+
+  task automatic case_rail_windup();
+    power_t prior;
+    cfg.rail_kp = '0;
+    cfg.rail_ki = gain_t'(16'h0100);
+    // lift rail 3 from wherever earlier traffic left it, then pull it down
+    rail_limited[3] = 1'b1;
+    for (int k = 0; k < 10; k++) begin
+      send(4'b1000, 40 << CURRENT_FRAC, 1800);
+      idle(10);
+    end
+    rail_limited[3] = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      send(4'b1000, 90 << CURRENT_FRAC, 1800);
+      idle(10);
+    end
+    // under the limit but withheld, the budget must hold
+    withheld        = 1'b1;
+    rail_limited[3] = 1'b1;
+    prior           = rail_budget[3];
+    for (int k = 0; k < 6; k++) begin
+      send(4'b1000, 40 << CURRENT_FRAC, 1800);
+      idle(10);
+    end
+    check(rail_budget[3] == prior, "rail budget rose while withheld");
+    // not limited and the rail sum not binding, still held
+    withheld        = 1'b0;
+    rail_limited[3] = 1'b0;
+    for (int k = 0; k < 6; k++) begin
+      send(4'b1000, 40 << CURRENT_FRAC, 1800);
+      idle(10);
+    end
+    check(rail_budget[3] == prior, "rail budget rose while not limited");
+    // limited by the allocation, it recovers
+    rail_limited[3] = 1'b1;
+    for (int k = 0; k < 6; k++) begin
+      send(4'b1000, 40 << CURRENT_FRAC, 1800);
+      idle(10);
+    end
+    check(rail_budget[3] > prior, "rail budget did not recover");
+    // over the limit it may always fall
+    withheld = 1'b1;
+    prior = rail_budget[3];
+    send(4'b1000, 90 << CURRENT_FRAC, 1800);
+    idle(12);
+    check(rail_budget[3] < prior, "rail budget did not fall while withheld");
+    withheld = 1'b0;
+    cfg_default();
+    report("rail_anti_windup");
+  endtask
+
+  task automatic case_package();
+    int unsigned cycles;
+    for (int k = 0; k < 40; k++) begin
+      cfg.pl1_limit = power_t'($urandom_range(20, 400) << POWER_FRAC);
+      cfg.pl2_limit = power_t'($urandom_range(20, 400) << POWER_FRAC);
+      cfg.reserve   = power_t'($urandom_range(0, 60) << POWER_FRAC);
+      cfg.pl1_kp    = gain_t'($urandom_range(0, 16'h2000));
+      cfg.pl1_ki    = gain_t'($urandom_range(0, 16'h1000));
+      cfg.pl2_kp    = gain_t'($urandom_range(0, 16'h2000));
+      cfg.pl2_ki    = gain_t'($urandom_range(0, 16'h1000));
+      rail_limited  = NUM_RAILS'($urandom_range(0, 15));
+      withheld      = 1'($urandom_range(0, 3) == 0);
+      random_traffic(4, 20000);
+      idle(10);
+      run_stage(cycles);
+      idle(2);
+    end
+    // reserve above every term saturates at zero
+    cfg.reserve = POWER_MAX;
+    run_stage(cycles);
+    check(package_budget == '0, "reserve did not saturate at zero");
+    cfg.reserve = power_t'(4 << POWER_FRAC);
+    withheld    = 1'b0;
+    report("package_budget");
+  endtask
+
+  task automatic case_package_windup();
+    int unsigned       cycles;
+    power_t            pl1_before;
+    power_t            pl2_before;
+    logic        [1:0] binding_before;
+    cfg.pl1_kp    = '0;
+    cfg.pl1_ki    = gain_t'(16'h0800);
+    cfg.pl2_kp    = '0;
+    cfg.pl2_ki    = gain_t'(16'h0800);
+    cfg.pl1_limit = power_t'(300 << POWER_FRAC);
+    cfg.pl2_limit = power_t'(400 << POWER_FRAC);
+    cfg.pl1_shift = 4'd0;
+    cfg.pl2_shift = 4'd0;
+    // pull both loops down with power over both limits
+    for (int k = 0; k < 6; k++) begin
+      send(4'hF, 60000, 2000);
+      idle(10);
+      run_stage(cycles);
+    end
+    // light load, the rail loops recover first
+    rail_limited = '1;
+    for (int k = 0; k < 30; k++) begin
+      send(4'hF, 2000, 1800);
+      idle(10);
+    end
+    rail_limited = '0;
+    // withheld, neither loop may rise
+    withheld = 1'b1;
+    for (int k = 0; k < 4; k++) begin
+      pl1_before = pl1_budget;
+      pl2_before = pl2_budget;
+      run_stage(cycles);
+      check(pl1_budget <= pl1_before && pl2_budget <= pl2_before,
+            "a package loop rose while withheld");
+    end
+    // only the loop that was the minimum may rise
+    withheld = 1'b0;
+    for (int k = 0; k < 12; k++) begin
+      pl1_before     = pl1_budget;
+      pl2_before     = pl2_budget;
+      binding_before = binding;
+      run_stage(cycles);
+      check(binding_before == 2'd0 || pl1_budget <= pl1_before, "PL1 rose while not the minimum");
+      check(binding_before == 2'd1 || pl2_budget <= pl2_before, "PL2 rose while not the minimum");
+      check(binding_before != 2'd0 || pl1_budget > pl1_before || pl1_budget == POWER_MAX,
+            "PL1 did not rise while the minimum under its limit");
+    end
+    cfg_default();
+    report("package_anti_windup");
+  endtask
+
+  task automatic case_abort();
+    int unsigned cycles;
+    power_t      prior;
+    cfg.pl1_limit = power_t'(50 << POWER_FRAC);
+    send(4'hF, 9000, 1800);
+    idle(10);
+    prior = package_budget;
+    run_stage(cycles, 1'b1);
+    check(package_budget == prior, "abort changed the package budget");
+    run_stage(cycles);
+    report("stage_abort");
+  endtask
+
+  // MAIN
+  initial begin
+    void'($urandom(Seed));
+    cycle         = 0;
+    errors        = 0;
+    checks        = 0;
+    failed_cases  = 0;
+    withheld      = 1'b0;
+    rail_limited  = '0;
+    rail_estimate = '0;
+    core_alloc    = '0;
+    guard_level   = '0;
+    cfg_default();
+    do_reset();
+
+    case_reset();
+    case_rail_power();
+    case_ema();
+    case_coincident();
+    case_window();
+    case_trip();
+    case_dropout();
+    case_rail_windup();
+    case_package();
+    case_package_windup();
+    case_abort();
+
+    if (failed_cases != 0) begin
+      $fatal(1, "tb_hrt_limit_controller: %0d case(s) failed", failed_cases);
+    end
+    $display("tb_hrt_limit_controller: all cases passed after %0d cycles", cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,428 @@
+module tb_hrt_thermal_limiter;
+  import hrt_pkg::*;
+
+  localparam int unsigned Seed = 32'd7341;
+  localparam int unsigned GainFrac = PI_GAIN_FRAC;
+  localparam longint HeadroomFull = 240;
+  localparam int unsigned ScanSettle = 2 * NUM_SENSORS + 8;  // cycles for the scan to see a change
+
+  // DUT CONNECTIONS
+  logic                                 clk;
+  logic                                 rst_n;
+  hrt_cfg_t                             cfg;
+  hrt_seq_t                             seq;
+  hrt_therm_sample_t                    therm;
+  hrt_core_alloc_t   [   NUM_CORES-1:0] core_alloc;
+  level_t            [   NUM_CORES-1:0] guard_level;
+  level_t            [   NUM_CORES-1:0] thermal_level;
+  logic                                 critical;
+  temp_t             [NUM_HOTSPOTS-1:0] hotspot_temp;
+  logic              [NUM_HOTSPOTS-1:0] hotspot_invalid;
+  logic              [NUM_HOTSPOTS-1:0] hotspot_over;
+  logic                                 done;
+
+  hrt_thermal_limiter u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .seq_i            (seq),
+      .therm_i          (therm),
+      .core_alloc_i     (core_alloc),
+      .guard_level_i    (guard_level),
+      .thermal_level_o  (thermal_level),
+      .critical_o       (critical),
+      .hotspot_temp_o   (hotspot_temp),
+      .hotspot_invalid_o(hotspot_invalid),
+      .hotspot_over_o   (hotspot_over),
+      .done_o           (done)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // BOOKKEEPING
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned failed_cases;
+  bit          model_on;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors <= 20) $display("  mismatch at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic void report(string name);
+    if (errors == 0 && checks > 0) begin
+      $display("RESULT %s PASS checks=%0d", name, checks);
+    end else begin
+      $display("RESULT %s FAIL checks=%0d errors=%0d", name, checks, errors);
+      failed_cases++;
+    end
+    errors = 0;
+    checks = 0;
+  endfunction
+
+  function automatic void pi_step(inout longint integral, output longint out, input longint error,
+                                  input longint kp, input longint ki, input longint out_max);
+    longint sum = integral + error * ki;
+    if (sum < 0) sum = 0;
+    if (sum > (out_max <<< GainFrac)) sum = out_max <<< GainFrac;
+    integral = sum;
+    out = (sum + error * kp + (longint'(1) <<< (GainFrac - 1))) >>> GainFrac;
+    if (out < 0) out = 0;
+    if (out > out_max) out = out_max;
+  endfunction
+
+  // MODEL STATE
+  longint m_reading  [ NUM_SENSORS];
+  bit     m_seen     [ NUM_SENSORS];
+  longint m_captured [ NUM_SENSORS];  // port cycle of the last reading
+  longint m_integral [NUM_HOTSPOTS];
+  longint e_temp     [NUM_HOTSPOTS];
+  bit     e_invalid  [NUM_HOTSPOTS];
+  bit     e_critical;
+
+  // A sensor is valid in cycle x when enabled, read, in range and younger
+  // than the stale time, its age counting from two cycles after the port.
+  function automatic bit sensor_valid(int s, longint at);
+    longint age = at - (m_captured[s] + 2);
+    return cfg.sensor_enable[s] && m_seen[s]
+        && m_reading[s] >= longint'(cfg.temp_valid_min)
+        && m_reading[s] <= longint'(cfg.temp_valid_max)
+        && age < longint'(cfg.temp_stale_time);
+  endfunction
+
+  task automatic model_reset();
+    for (int s = 0; s < NUM_SENSORS; s++) begin
+      m_reading[s]  = 0;
+      m_seen[s]     = 0;
+      m_captured[s] = 0;
+    end
+    for (int h = 0; h < NUM_HOTSPOTS; h++) begin
+      m_integral[h] = HeadroomFull <<< GainFrac;
+      e_temp[h]     = 0;
+      e_invalid[h]  = 0;
+    end
+    e_critical = 0;
+  endtask
+
+  always @(posedge clk) cycle++;
+
+  // Critical flag, checked every cycle against the readings of the model
+  always @(negedge clk) begin
+    if (rst_n && model_on) begin
+      bit next_critical;
+      next_critical = 0;
+      check(critical == e_critical, $sformatf("critical %0b expected %0b", critical, e_critical));
+      for (int s = 0; s < NUM_SENSORS; s++) begin
+        if (sensor_valid(
+                s, longint'(cycle) + 1
+            ) && m_reading[s] > longint'(cfg.critical_limit)) begin
+          next_critical = 1;
+        end
+      end
+      e_critical = next_critical;
+      if (therm.valid && therm.id < NUM_SENSORS) begin
+        m_reading[therm.id]  = longint'(therm.reading);
+        m_seen[therm.id]     = 1;
+        m_captured[therm.id] = longint'(cycle);
+      end
+    end
+  end
+
+  // DRIVERS
+  task automatic idle(int unsigned count);
+    repeat (count) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic send(int unsigned id, int unsigned reading);
+    @(posedge clk);
+    #1;
+    therm.valid   = 1'b1;
+    therm.id      = SENSOR_ID_W'(id);
+    therm.reading = temp_t'(reading);
+    @(posedge clk);
+    #1;
+    therm.valid = 1'b0;
+  endtask
+
+  // Boundary and stage E, with the hotspots taken from the model at t0
+  task automatic interval(input bit abort_stage = 0);
+    int unsigned cycles;
+    longint      level  [NUM_HOTSPOTS];
+    bit          over   [NUM_HOTSPOTS];
+    level_t      prior  [   NUM_CORES];
+
+    @(posedge clk);
+    #1;
+    seq.t0 = 1'b1;
+    for (int h = 0; h < NUM_HOTSPOTS; h++) begin
+      longint hottest = -1;
+      for (int s = 0; s < NUM_SENSORS; s++) begin
+        if (int'(cfg.sensor_hotspot[s]) == h && sensor_valid(
+                s, longint'(cycle)
+            ) && m_reading[s] > hottest) begin
+          hottest = m_reading[s];
+        end
+      end
+      e_invalid[h] = (hottest < 0);
+      if (hottest >= 0) e_temp[h] = hottest;
+    end
+    @(posedge clk);
+    #1;
+    seq.t0 = 1'b0;
+    for (int h = 0; h < NUM_HOTSPOTS; h++) begin
+      check(longint'(hotspot_temp[h]) == e_temp[h], $sformatf(
+            "hotspot_temp[%0d] %0d expected %0d", h, hotspot_temp[h], e_temp[h]));
+      check(hotspot_invalid[h] == e_invalid[h], $sformatf("hotspot_invalid[%0d]", h));
+    end
+    idle(3);
+
+    for (int c = 0; c < NUM_CORES; c++) prior[c] = thermal_level[c];
+    for (int h = 0; h < NUM_HOTSPOTS; h++) begin
+      longint out;
+      over[h]  = !e_invalid[h] && e_temp[h] > longint'(cfg.thermal_limit) + longint'(cfg.thermal_margin);
+      level[h] = 0;
+      if (!e_invalid[h] && !abort_stage) begin
+        pi_step(m_integral[h], out, longint'(cfg.thermal_limit) - e_temp[h], cfg.thermal_kp,
+                cfg.thermal_ki, HeadroomFull);
+        level[h] = (HeadroomFull - out + 8) >>> 4;
+      end
+    end
+    seq.start[STAGE_ESTIMATE] = 1'b1;
+    @(posedge clk);
+    #1;
+    seq.start[STAGE_ESTIMATE] = 1'b0;
+    cycles = 1;
+    while (!done && cycles < 120) begin
+      if (abort_stage && cycles == 4) seq.abort = 1'b1;
+      @(posedge clk);
+      #1;
+      seq.abort = 1'b0;
+      cycles++;
+    end
+    if (abort_stage) begin
+      check(!done, "done after abort");
+      for (int c = 0; c < NUM_CORES; c++)
+      check(thermal_level[c] == prior[c], "abort changed a level");
+      return;
+    end
+    check(done && cycles <= WC_ESTIMATE, $sformatf("thermal stage took %0d cycles", cycles));
+    for (int c = 0; c < NUM_CORES; c++) begin
+      int h = c / CORES_PER_CLUSTER;
+      longint expected;
+      if (e_invalid[h]) expected = longint'(cfg.hotspot_safe_level);
+      else if (over[h]) expected = level[h];
+      else if (!core_alloc[c].above) expected = 0;
+      else expected = (longint'(guard_level[c]) < level[h]) ? longint'(guard_level[c]) : level[h];
+      check(longint'(thermal_level[c]) == expected, $sformatf(
+            "thermal_level[%0d] %0d expected %0d", c, thermal_level[c], expected));
+    end
+    for (int h = 0; h < NUM_HOTSPOTS; h++)
+      check(hotspot_over[h] == over[h], $sformatf("hotspot_over[%0d]", h));
+    idle(1);
+  endtask
+
+  task automatic cfg_default();
+    cfg               = '0;
+    cfg.sensor_enable = '1;
+    for (int s = 0; s < NUM_SENSORS; s++) cfg.sensor_hotspot[s] = HOTSPOT_IDX_W'(s / 5);
+    cfg.temp_valid_min     = temp_t'(10 << TEMP_FRAC);
+    cfg.temp_valid_max     = temp_t'(140 << TEMP_FRAC);
+    cfg.temp_stale_time    = 16'd2000;
+    cfg.thermal_limit      = temp_t'(95 << TEMP_FRAC);
+    cfg.thermal_margin     = temp_t'(5 << TEMP_FRAC);
+    cfg.critical_limit     = temp_t'(115 << TEMP_FRAC);
+    cfg.thermal_kp         = gain_t'(16'h0800);
+    cfg.thermal_ki         = gain_t'(16'h0100);
+    cfg.hotspot_safe_level = level_t'(9);
+  endtask
+
+  task automatic sweep_sensors(int unsigned low, int unsigned high);
+    for (int s = 0; s < NUM_SENSORS; s++) send(s, $urandom_range(low, high));
+  endtask
+
+  // CASES
+  task automatic case_reset();
+    idle(3);
+    check(thermal_level == '0 && !critical && hotspot_over == '0 && hotspot_invalid == '0,
+          "outputs not clear after reset");
+    report("thermal_reset");
+  endtask
+
+  task automatic case_hotspots();
+    for (int k = 0; k < 12; k++) begin
+      for (int s = 0; s < NUM_SENSORS; s++)
+      cfg.sensor_hotspot[s] = HOTSPOT_IDX_W'($urandom_range(0, 7));
+      for (int c = 0; c < NUM_CORES; c++) begin
+        core_alloc[c].above = 1'($urandom_range(0, 1));
+        guard_level[c]      = level_t'($urandom_range(0, 15));
+      end
+      sweep_sensors(60 << TEMP_FRAC, 112 << TEMP_FRAC);
+      idle(ScanSettle);
+      interval();
+    end
+    report("hotspot_maximum_and_levels");
+  endtask
+
+  task automatic case_invalid();
+    cfg_default();
+    sweep_sensors(70 << TEMP_FRAC, 90 << TEMP_FRAC);
+    // hotspot 2 loses every sensor: two disabled, three out of range
+    cfg.sensor_enable[10] = 1'b0;
+    cfg.sensor_enable[11] = 1'b0;
+    send(12, 5 << TEMP_FRAC);
+    send(13, 150 << TEMP_FRAC);
+    send(14, 0);
+    // ids past the last sensor are ignored, even with a critical reading
+    for (int id = NUM_SENSORS; id < 64; id++) send(id, 130 << TEMP_FRAC);
+    // hotspot 3 keeps one valid sensor among disabled hot ones
+    cfg.sensor_enable[15] = 1'b0;
+    cfg.sensor_enable[16] = 1'b0;
+    send(15, 125 << TEMP_FRAC);
+    idle(ScanSettle);
+    check(!critical, "critical from an ignored or disabled sensor");
+    interval();
+    check(hotspot_invalid[2] && !hotspot_invalid[3], "hotspot validity");
+    for (int c = 8; c < 12; c++) check(thermal_level[c] == cfg.hotspot_safe_level, "safe level");
+    cfg_default();
+    report("invalid_sensors");
+  endtask
+
+  task automatic case_stale();
+    cfg_default();
+    cfg.temp_stale_time = 16'd400;
+    sweep_sensors(70 << TEMP_FRAC, 90 << TEMP_FRAC);
+    idle(ScanSettle);
+    interval();
+    // hotspot 5 stops reporting while the others refresh
+    for (int round = 0; round < 4; round++) begin
+      for (int s = 0; s < NUM_SENSORS; s++) begin
+        if (s / 5 != 5) send(s, $urandom_range(70 << TEMP_FRAC, 90 << TEMP_FRAC));
+      end
+      idle(60);
+    end
+    idle(ScanSettle);
+    interval();
+    check(hotspot_invalid[5] && !hotspot_invalid[4], "stale hotspot not invalid");
+    sweep_sensors(70 << TEMP_FRAC, 90 << TEMP_FRAC);
+    idle(ScanSettle);
+    interval();
+    check(!hotspot_invalid[5], "fresh hotspot still invalid");
+    cfg_default();
+    report("stale_sensors");
+  endtask
+
+  task automatic case_critical();
+    cfg_default();
+    sweep_sensors(70 << TEMP_FRAC, 90 << TEMP_FRAC);
+    idle(4);
+    // rises two cycles after the port and holds while the reading stands
+    @(posedge clk);
+    #1;
+    therm.valid   = 1'b1;
+    therm.id      = SENSOR_ID_W'(21);
+    therm.reading = temp_t'(120 << TEMP_FRAC);
+    @(posedge clk);
+    #1;
+    therm.valid = 1'b0;
+    check(!critical, "critical one cycle after the port");
+    @(posedge clk);
+    #1;
+    check(critical, "critical not two cycles after the port");
+    idle(50);
+    check(critical, "critical dropped while the reading stands");
+    send(21, 100 << TEMP_FRAC);
+    idle(2);
+    check(!critical, "critical held after a cool reading");
+    // a hot sensor going stale or being disabled also clears it
+    cfg.temp_stale_time = 16'd300;
+    send(7, 118 << TEMP_FRAC);
+    idle(4);
+    check(critical, "critical missing");
+    idle(300);
+    check(!critical, "critical held by a stale sensor");
+    cfg.temp_stale_time = 16'd2000;
+    send(7, 118 << TEMP_FRAC);
+    idle(4);
+    cfg.sensor_enable[7] = 1'b0;
+    idle(3);
+    check(!critical, "critical held by a disabled sensor");
+    cfg_default();
+    // random readings around the limit
+    for (int k = 0; k < 400; k++) begin
+      send($urandom_range(0, 45), $urandom_range(100 << TEMP_FRAC, 130 << TEMP_FRAC));
+      idle($urandom_range(0, 5));
+      if (k % 50 == 0) cfg.sensor_enable = {$urandom(), $urandom()};
+    end
+    cfg_default();
+    sweep_sensors(70 << TEMP_FRAC, 90 << TEMP_FRAC);
+    idle(4);
+    report("critical_flag");
+  endtask
+
+  task automatic case_levels();
+    cfg_default();
+    // a hot hotspot over the margin throttles every core, one under it only flagged cores
+    for (int k = 0; k < 20; k++) begin
+      cfg.thermal_kp = gain_t'($urandom_range(0, 16'h2000));
+      cfg.thermal_ki = gain_t'($urandom_range(0, 16'h0800));
+      for (int c = 0; c < NUM_CORES; c++) begin
+        core_alloc[c].above = 1'($urandom_range(0, 1));
+        guard_level[c]      = level_t'($urandom_range(0, 15));
+      end
+      sweep_sensors(85 << TEMP_FRAC, 108 << TEMP_FRAC);
+      idle(ScanSettle);
+      interval();
+    end
+    report("hotspot_levels");
+  endtask
+
+  task automatic case_abort();
+    sweep_sensors(96 << TEMP_FRAC, 108 << TEMP_FRAC);
+    idle(ScanSettle);
+    interval(1'b1);
+    interval();
+    report("thermal_abort");
+  endtask
+
+  // MAIN
+  initial begin
+    void'($urandom(Seed));
+    cycle        = 0;
+    errors       = 0;
+    checks       = 0;
+    failed_cases = 0;
+    model_on     = 0;
+    seq          = '0;
+    therm        = '0;
+    core_alloc   = '0;
+    guard_level  = '0;
+    cfg_default();
+    rst_n = 1'b0;
+    idle(4);
+    model_reset();
+    rst_n    = 1'b1;
+    model_on = 1;
+
+    case_reset();
+    case_hotspots();
+    case_invalid();
+    case_stale();
+    case_critical();
+    case_levels();
+    case_abort();
+
+    if (failed_cases != 0) begin
+      $fatal(1, "tb_hrt_thermal_limiter: %0d case(s) failed", failed_cases);
+    end
+    $display("tb_hrt_thermal_limiter: all cases passed after %0d cycles", cycle);
+    $finish;
+  end
+
+endmodule

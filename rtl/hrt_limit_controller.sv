@@ -1,0 +1,527 @@
+// Rail and package limit loops with the rail current trip.
+module hrt_limit_controller
+  import hrt_pkg::*;
+#(
+    parameter type cfg_t       = hrt_cfg_t,
+    parameter type vr_sample_t = hrt_vr_sample_t
+) (
+    input  logic                                                clk_i,
+    // The assertions disable on the reset, which Verilator counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                                rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only the limit fields of the configuration are used here, and pre_t0 is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                                                cfg_i,
+    input  hrt_seq_t                                            seq_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  vr_sample_t      [NUM_RAILS-1:0]                     vr_i,
+    input  power_t          [NUM_RAILS-1:0]                     rail_estimate_i,
+    input  logic                                                withheld_i,
+    input  logic            [NUM_RAILS-1:0]                     rail_limited_i,
+    input  hrt_core_alloc_t [NUM_CORES-1:0]                     core_alloc_i,
+    input  level_t          [NUM_CORES-1:0]                     guard_level_i,
+    output level_t          [NUM_CORES-1:0]                     trip_level_o,
+    output power_t                                              package_budget_o,
+    output power_t                                              pl1_budget_o,
+    output power_t                                              pl2_budget_o,
+    output power_t          [NUM_RAILS-1:0]                     rail_budget_o,
+    output power_t                                              pl1_power_o,
+    output power_t                                              pl2_power_o,
+    output power_t          [NUM_RAILS-1:0]                     rail_power_o,
+    output logic            [NUM_RAILS-1:0][     VOLTAGE_W-1:0] rail_voltage_o,
+    output logic            [NUM_RAILS-1:0][ RAIL_ENERGY_W-1:0] rail_energy_o,
+    output logic            [NUM_RAILS-1:0][SAMPLE_COUNT_W-1:0] rail_samples_o,
+    output logic            [NUM_RAILS-1:0]                     rail_dropped_o,
+    output logic            [NUM_RAILS-1:0]                     dropout_o,
+    output logic            [NUM_RAILS-1:0]                     rail_trip_o,
+    output logic            [          1:0]                     binding_o,
+    output logic                                                done_o
+);
+
+  // FORMATS
+  localparam int unsigned ProductWidth = CURRENT_W + VOLTAGE_W;
+  localparam int unsigned MarginWidth = CURRENT_W + 1;
+  localparam int unsigned ErrorWidth = POWER_W + 1;
+  localparam int unsigned ErrorProductWidth = MarginWidth + VOLTAGE_W + 1;
+  localparam int unsigned AgeWidth = 9;
+  localparam int unsigned PackageWidth = POWER_W + $clog2(NUM_RAILS);
+  localparam int unsigned EmaFrac = 16;
+  localparam int unsigned EmaWidth = PackageWidth + EmaFrac + 1;
+  localparam int unsigned StageCountWidth = 4;
+
+  localparam logic [1:0] BindPl1 = 2'd0;
+  localparam logic [1:0] BindPl2 = 2'd1;
+  localparam logic [1:0] BindRailSum = 2'd2;
+
+  typedef logic [PackageWidth-1:0] package_t;
+  typedef logic [EmaWidth-1:0] ema_t;
+  typedef logic signed [ErrorWidth-1:0] error_t;
+
+  typedef enum logic [1:0] {
+    LimIdle,
+    LimLoops,
+    LimCompare,
+    LimSelect
+  } lim_state_e;
+
+  // TRIP STAGES
+  typedef enum logic [1:0] {
+    TripNone,
+    TripFirst,
+    TripRail
+  } trip_state_e;
+
+  logic [          1:0] binding_q;
+  logic                 rail_sum_binds;
+  logic [NUM_RAILS-1:0] rail_sample_done;  // power registered this cycle
+
+  assign rail_sum_binds = (binding_q == BindRailSum);
+
+  // PER-RAIL SAMPLE PATH
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    vr_sample_t                          sample_q;
+    logic                                product_valid_q;
+    logic        [     ProductWidth-1:0] power_product_q;
+    logic signed [      MarginWidth-1:0] margin_q;
+    logic                                error_valid_q;
+    logic signed [ErrorProductWidth-1:0] error_product_q;
+    power_t                              rail_power_q;
+    logic        [        VOLTAGE_W-1:0] rail_voltage_q;
+    logic        [    RAIL_ENERGY_W-1:0] energy_acc_q;
+    logic        [   SAMPLE_COUNT_W-1:0] sample_count_q;
+    logic        [    RAIL_ENERGY_W-1:0] rail_energy_q;
+    logic        [   SAMPLE_COUNT_W-1:0] rail_samples_q;
+    logic                                dropped_seen_q;
+    logic                                rail_dropped_q;
+    logic        [         AgeWidth-1:0] age_q;
+    logic                                dropout_q;
+    logic                                good_seen_q;
+    trip_state_e                         trip_state_q;
+    level_t                              rail_level_q;
+    level_t      [   CORES_PER_RAIL-1:0] trip_level_q;
+    logic                                rail_trip_q;
+
+    logic        [        CURRENT_W-1:0] current_limit;
+    logic                                over_limit;
+    logic                                gap_expired;
+    logic        [            LEVEL_W:0] escalated;
+    level_t                              next_rail_level;
+    power_t                              sample_power;
+    logic        [      RAIL_ENERGY_W:0] energy_sum;
+    logic        [    RAIL_ENERGY_W-1:0] energy_next;
+    logic        [   SAMPLE_COUNT_W-1:0] count_next;
+    logic                                loop_start;
+    logic                                loop_up_en;
+    logic                                loop_busy;
+    error_t                              loop_error;
+
+    assign current_limit   = cfg_i.rail_current_limit[r];
+    assign over_limit      = (sample_q.current > current_limit);
+    assign gap_expired     = (age_q >= AgeWidth'(cfg_i.dropout_timeout));
+
+    assign escalated       = {1'b0, rail_level_q} + {1'b0, cfg_i.trip_step};
+    assign next_rail_level = escalated[LEVEL_W] ? level_t'(LEVEL_MAX) : escalated[LEVEL_W-1:0];
+
+    // Port register
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sample_q <= '0;
+      end else begin
+        sample_q <= vr_i[r];
+      end
+    end
+
+    // Multiply stage
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        product_valid_q <= 1'b0;
+        power_product_q <= '0;
+        margin_q        <= '0;
+        rail_voltage_q  <= '0;
+        error_valid_q   <= 1'b0;
+        error_product_q <= '0;
+        rail_power_q    <= '0;
+      end else begin
+        product_valid_q <= sample_q.valid;
+        if (sample_q.valid) begin
+          power_product_q <= sample_q.current * sample_q.voltage;
+          margin_q        <= $signed({1'b0, current_limit}) - $signed({1'b0, sample_q.current});
+          rail_voltage_q  <= sample_q.voltage;
+        end
+
+        error_valid_q <= product_valid_q;
+        if (product_valid_q) begin
+          rail_power_q    <= power_t'(power_product_q >> RAIL_POWER_SHIFT);
+          error_product_q <= margin_q * $signed({1'b0, rail_voltage_q});
+        end
+      end
+    end
+
+    // Window energy
+    assign sample_power = power_t'(power_product_q >> RAIL_POWER_SHIFT);
+    assign energy_sum   = {1'b0, energy_acc_q} + (RAIL_ENERGY_W + 1)'(sample_power);
+    assign energy_next  = energy_sum[RAIL_ENERGY_W] ? '1 : energy_sum[RAIL_ENERGY_W-1:0];
+    assign count_next   = (&sample_count_q) ? sample_count_q : sample_count_q + 1'b1;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        energy_acc_q   <= '0;
+        sample_count_q <= '0;
+        rail_energy_q  <= '0;
+        rail_samples_q <= '0;
+        dropped_seen_q <= 1'b0;
+        rail_dropped_q <= 1'b0;
+      end else if (seq_i.t0) begin
+        rail_energy_q  <= energy_acc_q;
+        rail_samples_q <= sample_count_q;
+        rail_dropped_q <= dropped_seen_q;
+        energy_acc_q   <= product_valid_q ? RAIL_ENERGY_W'(sample_power) : '0;
+        sample_count_q <= SAMPLE_COUNT_W'(product_valid_q);
+        dropped_seen_q <= dropout_q;
+      end else begin
+        if (product_valid_q) begin
+          energy_acc_q   <= energy_next;
+          sample_count_q <= count_next;
+        end
+        dropped_seen_q <= dropped_seen_q | dropout_q;
+      end
+    end
+
+    // Dropout and restore
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        age_q       <= '0;
+        dropout_q   <= 1'b0;
+        good_seen_q <= 1'b0;
+      end else if (sample_q.valid) begin
+        age_q <= '0;
+        if (dropout_q) begin
+          good_seen_q <= !good_seen_q;
+          dropout_q   <= !good_seen_q;
+        end
+      end else begin
+        if (!(&age_q)) begin
+          age_q <= age_q + 1'b1;
+        end
+        if (gap_expired) begin
+          dropout_q   <= 1'b1;
+          good_seen_q <= 1'b0;
+        end
+      end
+    end
+
+    // Current trip
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        trip_state_q <= TripNone;
+        rail_level_q <= '0;
+        trip_level_q <= '0;
+        rail_trip_q  <= 1'b0;
+      end else begin
+        rail_trip_q <= sample_q.valid && over_limit;
+        if (sample_q.valid && !over_limit) begin
+          trip_state_q <= TripNone;
+          rail_level_q <= '0;
+          trip_level_q <= '0;
+        end else if (sample_q.valid) begin
+          unique case (trip_state_q)
+            TripNone: begin
+              trip_state_q <= TripFirst;
+              for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+                automatic int unsigned core = r * CORES_PER_RAIL + lane;
+                if (!core_alloc_i[core].above) begin
+                  trip_level_q[lane] <= '0;
+                end else if (guard_level_i[core] < cfg_i.trip_level) begin
+                  trip_level_q[lane] <= guard_level_i[core];
+                end else begin
+                  trip_level_q[lane] <= cfg_i.trip_level;
+                end
+              end
+            end
+
+            TripFirst: begin
+              trip_state_q <= TripRail;
+              rail_level_q <= cfg_i.trip_level;
+              trip_level_q <= {CORES_PER_RAIL{cfg_i.trip_level}};
+            end
+
+            default: begin
+              rail_level_q <= next_rail_level;
+              trip_level_q <= {CORES_PER_RAIL{next_rail_level}};
+            end
+          endcase
+        end
+      end
+    end
+
+    // Rail loop
+    // The error is the current margin in power terms, (limit - current) x voltage
+    // shifted into the power format. It fits 21 bits for every 16-bit current.
+    assign loop_error = error_t'(error_product_q >>> RAIL_POWER_SHIFT);
+    assign loop_start = error_valid_q && !dropout_q && !loop_busy;
+    assign loop_up_en = (rail_limited_i[r] || rail_sum_binds) && !withheld_i;
+
+    hrt_pi_loop #(
+        .ErrorWidth(ErrorWidth),
+        .OutWidth  (POWER_W),
+        .ResetOut  (POWER_MAX)
+    ) u_rail_loop (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .start_i  (loop_start),
+        .abort_i  (1'b0),
+        .error_i  (loop_error),
+        .kp_i     (cfg_i.rail_kp),
+        .ki_i     (cfg_i.rail_ki),
+        .up_en_i  (loop_up_en),
+        .out_max_i(cfg_i.rail_budget_max),
+        .out_o    (rail_budget_o[r]),
+        .busy_o   (loop_busy)
+    );
+
+    assign rail_sample_done[r]                            = error_valid_q;
+    assign rail_power_o[r]                                = rail_power_q;
+    assign rail_voltage_o[r]                              = rail_voltage_q;
+    assign rail_energy_o[r]                               = rail_energy_q;
+    assign rail_samples_o[r]                              = rail_samples_q;
+    assign rail_dropped_o[r]                              = rail_dropped_q;
+    assign dropout_o[r]                                   = dropout_q;
+    assign rail_trip_o[r]                                 = rail_trip_q;
+    assign trip_level_o[r*CORES_PER_RAIL+:CORES_PER_RAIL] = trip_level_q;
+  end
+
+  // PACKAGE AVERAGES
+  logic     package_valid_q;
+  package_t package_power_q;
+  ema_t     pl1_state_q;
+  ema_t     pl2_state_q;
+  package_t package_sum;
+
+  always_comb begin
+    package_sum = '0;
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      package_sum += dropout_o[r] ? package_t'(rail_estimate_i[r]) : package_t'(rail_power_o[r]);
+    end
+  end
+
+  // One update per cycle that registers any rail sample. The average keeps
+  // EmaFrac fraction bits and moves by state - state/2^k + power/2^k.
+  function automatic ema_t ema_step(ema_t state, package_t power, logic [3:0] shift);
+    ema_t scaled_power;
+    scaled_power = ema_t'(power) << (EmaFrac - 32'(shift));
+    return state - (state >> shift) + scaled_power;
+  endfunction
+
+  function automatic power_t ema_output(logic [EmaWidth-EmaFrac-1:0] whole);
+    if (|whole[EmaWidth-EmaFrac-1:POWER_W]) begin
+      return POWER_MAX;
+    end
+    return whole[POWER_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      package_valid_q <= 1'b0;
+      package_power_q <= '0;
+      pl1_state_q     <= '0;
+      pl2_state_q     <= '0;
+    end else begin
+      package_valid_q <= |rail_sample_done;
+      if (|rail_sample_done) begin
+        package_power_q <= package_sum;
+      end
+      if (package_valid_q) begin
+        pl1_state_q <= ema_step(pl1_state_q, package_power_q, cfg_i.pl1_shift);
+        pl2_state_q <= ema_step(pl2_state_q, package_power_q, cfg_i.pl2_shift);
+      end
+    end
+  end
+
+  assign pl1_power_o = ema_output(pl1_state_q[EmaWidth-1:EmaFrac]);
+  assign pl2_power_o = ema_output(pl2_state_q[EmaWidth-1:EmaFrac]);
+
+  // STAGE L
+  lim_state_e                   state_q;
+  package_t                     rail_sum_q;
+  logic                         pl1_le_pl2_q;
+  logic                         pl1_le_rail_q;
+  logic                         pl2_le_rail_q;
+  logic                         stage_start;
+  logic                         pl1_up_en;
+  logic                         pl2_up_en;
+  logic                         pl1_busy;
+  logic                         pl2_busy;
+  power_t                       pl1_loop_out;
+  power_t                       pl2_loop_out;
+  error_t                       pl1_error;
+  error_t                       pl2_error;
+  package_t                     rail_sum;
+  package_t                     minimum;
+  logic        [           1:0] minimum_term;
+  logic signed [PackageWidth:0] reserve_left;
+
+  assign stage_start = seq_i.start[STAGE_LIMITS] && !seq_i.abort && (state_q == LimIdle);
+  assign pl1_error   = $signed({1'b0, cfg_i.pl1_limit}) - $signed({1'b0, pl1_power_o});
+  assign pl2_error   = $signed({1'b0, cfg_i.pl2_limit}) - $signed({1'b0, pl2_power_o});
+  assign pl1_up_en   = (binding_q == BindPl1) && !withheld_i;
+  assign pl2_up_en   = (binding_q == BindPl2) && !withheld_i;
+
+  always_comb begin
+    rail_sum = '0;
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      rail_sum += package_t'(rail_budget_o[r]);
+    end
+  end
+
+  hrt_pi_loop #(
+      .ErrorWidth(ErrorWidth),
+      .OutWidth  (POWER_W),
+      .ResetOut  (POWER_MAX)
+  ) u_pl1_loop (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (stage_start),
+      .abort_i  (seq_i.abort),
+      .error_i  (pl1_error),
+      .kp_i     (cfg_i.pl1_kp),
+      .ki_i     (cfg_i.pl1_ki),
+      .up_en_i  (pl1_up_en),
+      .out_max_i(POWER_MAX),
+      .out_o    (pl1_loop_out),
+      .busy_o   (pl1_busy)
+  );
+
+  hrt_pi_loop #(
+      .ErrorWidth(ErrorWidth),
+      .OutWidth  (POWER_W),
+      .ResetOut  (POWER_MAX)
+  ) u_pl2_loop (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (stage_start),
+      .abort_i  (seq_i.abort),
+      .error_i  (pl2_error),
+      .kp_i     (cfg_i.pl2_kp),
+      .ki_i     (cfg_i.pl2_ki),
+      .up_en_i  (pl2_up_en),
+      .out_max_i(POWER_MAX),
+      .out_o    (pl2_loop_out),
+      .busy_o   (pl2_busy)
+  );
+
+  // Minimum of the three terms, ties to the lower index
+  always_comb begin
+    if (pl1_le_pl2_q && pl1_le_rail_q) begin
+      minimum      = package_t'(pl1_loop_out);
+      minimum_term = BindPl1;
+    end else if (pl2_le_rail_q) begin
+      minimum      = package_t'(pl2_loop_out);
+      minimum_term = BindPl2;
+    end else begin
+      minimum      = rail_sum_q;
+      minimum_term = BindRailSum;
+    end
+    reserve_left = $signed({1'b0, minimum}) - $signed({1'b0, package_t'(cfg_i.reserve)});
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q          <= LimIdle;
+      rail_sum_q       <= '0;
+      pl1_le_pl2_q     <= 1'b0;
+      pl1_le_rail_q    <= 1'b0;
+      pl2_le_rail_q    <= 1'b0;
+      binding_q        <= BindPl1;
+      pl1_budget_o     <= POWER_MAX;
+      pl2_budget_o     <= POWER_MAX;
+      package_budget_o <= POWER_MAX;
+      done_o           <= 1'b0;
+    end else begin
+      done_o <= 1'b0;
+      unique case (state_q)
+        LimIdle: begin
+          if (stage_start) begin
+            rail_sum_q <= rail_sum;
+            state_q    <= LimLoops;
+          end
+        end
+
+        LimLoops: begin
+          if (!pl1_busy && !pl2_busy) begin
+            state_q <= LimCompare;
+          end
+        end
+
+        LimCompare: begin
+          pl1_le_pl2_q  <= (pl1_loop_out <= pl2_loop_out);
+          pl1_le_rail_q <= (package_t'(pl1_loop_out) <= rail_sum_q);
+          pl2_le_rail_q <= (package_t'(pl2_loop_out) <= rail_sum_q);
+          state_q       <= LimSelect;
+        end
+
+        LimSelect: begin
+          pl1_budget_o     <= pl1_loop_out;
+          pl2_budget_o     <= pl2_loop_out;
+          binding_q        <= minimum_term;
+          package_budget_o <= reserve_left[PackageWidth] ? '0 : power_t'(reserve_left);
+          done_o           <= 1'b1;
+          state_q          <= LimIdle;
+        end
+
+        default: state_q <= LimIdle;
+      endcase
+
+      if (seq_i.abort) begin
+        state_q <= LimIdle;
+        done_o  <= 1'b0;
+      end
+    end
+  end
+
+  assign binding_o = binding_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [StageCountWidth-1:0] stage_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_cycles_q <= '0;
+    end else if (state_q == LimIdle) begin
+      stage_cycles_q <= '0;
+    end else if (!(&stage_cycles_q)) begin
+      stage_cycles_q <= stage_cycles_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_cycles_q < StageCountWidth'(WC_LIMITS))
+  else $error("hrt_limit_controller: stage L over WC_LIMITS");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_i.start[STAGE_LIMITS] |-> state_q == LimIdle)
+  else $error("hrt_limit_controller: start while stage L is busy");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> $past(state_q) == LimSelect)
+  else $error("hrt_limit_controller: done without a stage");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    package_budget_o <= pl1_budget_o && package_budget_o <= pl2_budget_o)
+  else $error("hrt_limit_controller: package budget above a package loop");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) binding_q != 2'd3)
+  else $error("hrt_limit_controller: binding code out of range");
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_trip_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+        trip_level_o[core] != '0
+    ) && $past(
+        g_rail[core/CORES_PER_RAIL].trip_state_q
+    ) == TripNone |-> trip_level_o[core] <= $past(
+        guard_level_i[core], 1
+    ))
+    else $error("hrt_limit_controller: first trip stage above the guard level");
+  end
+`endif
+
+endmodule
