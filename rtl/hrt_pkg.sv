@@ -102,7 +102,8 @@ package hrt_pkg;
   localparam int unsigned RATE_SCALE_FRAC = 20;
 
   // ESTIMATOR COEFFICIENTS
-  // feature = round((count - offset) * scale * 2^-24), signed with 12 fraction bits
+  // feature = round((count - offset) * scale * 2^-12), signed with 12 fraction bits,
+  // so with scale in UQ0.24 the real feature is (count - offset) * scale
   // dynamic = bias + sum(feature * weight), weight signed with 12 fraction bits
   localparam int unsigned EST_SCALE_W = 24;
   localparam int unsigned EST_SCALE_FRAC = 24;

@@ -1,0 +1,1189 @@
+// Unit testbench for the activity estimator and the calibration unit.
+module tb_hrt_activity_estimator;
+  import hrt_pkg::*;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ESTIMATOR PORTS
+  hrt_cfg_t                                                      cfg;
+  hrt_win_t                                                      win;
+  hrt_seq_t                                                      seq;
+  logic          [   NUM_CORES-1:0][NUM_EVENTS-1:0][EVENT_W-1:0] events;
+  avail_t        [   NUM_CORES-1:0]                              avail;
+  level_t        [   NUM_CORES-1:0]                              nonbudget;
+  logic          [   NUM_RAILS-1:0][ VOLTAGE_W-1:0]              rail_voltage;
+  temp_t         [NUM_HOTSPOTS-1:0]                              hotspot_temp;
+  gain_t         [   NUM_RAILS-1:0]                              est_gain;
+  spower_t       [   NUM_RAILS-1:0]                              est_offset;
+  hrt_core_est_t [   NUM_CORES-1:0]                              est;
+  count_t        [   NUM_CORES-1:0]                              issue_live;
+  logic          [   NUM_CORES-1:0][ACTIVITY_W-1:0]              activity;
+  logic                                                          est_done;
+
+  hrt_activity_estimator #(
+      .cfg_t(hrt_cfg_t),
+      .win_t(hrt_win_t)
+  ) u_estimator (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .win_i            (win),
+      .seq_i            (seq),
+      .events_i         (events),
+      .avail_i          (avail),
+      .nonbudget_level_i(nonbudget),
+      .rail_voltage_i   (rail_voltage),
+      .hotspot_temp_i   (hotspot_temp),
+      .cal_gain_i       (est_gain),
+      .cal_offset_i     (est_offset),
+      .est_o            (est),
+      .issue_live_o     (issue_live),
+      .activity_o       (activity),
+      .done_o           (est_done)
+  );
+
+  // CALIBRATION PORTS
+  hrt_core_est_t [NUM_CORES-1:0]                     cal_est;
+  logic          [NUM_RAILS-1:0][ RAIL_ENERGY_W-1:0] rail_energy;
+  logic          [NUM_RAILS-1:0][SAMPLE_COUNT_W-1:0] rail_samples;
+  logic          [NUM_RAILS-1:0]                     rail_dropped;
+  gain_t         [NUM_RAILS-1:0]                     cal_gain;
+  spower_t       [NUM_RAILS-1:0]                     cal_offset;
+  power_t        [NUM_RAILS-1:0]                     rail_estimate;
+  logic                                              cal_done;
+
+  hrt_calibration #(
+      .cfg_t(hrt_cfg_t)
+  ) u_calibration (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .seq_i          (seq),
+      .est_i          (cal_est),
+      .rail_energy_i  (rail_energy),
+      .rail_samples_i (rail_samples),
+      .rail_dropped_i (rail_dropped),
+      .gain_o         (cal_gain),
+      .offset_o       (cal_offset),
+      .rail_estimate_o(rail_estimate),
+      .done_o         (cal_done)
+  );
+
+  // RANDOM NUMBERS
+  // A local xorshift keeps every run reproducible from the seed alone.
+  typedef longint unsigned u64_t;
+
+  u64_t rng_state;
+
+  function automatic longint unsigned rnd64();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state;
+  endfunction
+
+  function automatic longint rnd_range(input longint low, input longint high);
+    return low + longint'(rnd64() % u64_t'(high - low + 1));
+  endfunction
+
+  function automatic real rnd_real(input real low, input real high);
+    return low + (high - low) * real'(rnd64() >> 11) / 9007199254740992.0;
+  endfunction
+
+  // RESULT BOOKKEEPING
+  int failures;
+  int case_errors;
+
+  task automatic report(input string name, input string detail);
+    if (case_errors == 0) begin
+      $display("RESULT %s PASS %s", name, detail);
+    end else begin
+      $display("RESULT %s FAIL %s errors=%0d", name, detail, case_errors);
+      failures++;
+    end
+    case_errors = 0;
+  endtask
+
+  task automatic error(input string text);
+    if (case_errors < 10) begin
+      $display("  error: %s", text);
+    end
+    case_errors++;
+  endtask
+
+  // WINDOW PARAMETERS
+  // The window being driven is "current"; the one whose stage E runs
+  // during it is "previous".
+  typedef struct {
+    int unsigned length;
+    int unsigned target[NUM_CORES][NUM_EVENTS];
+    hrt_win_t    coeffs;
+    avail_t      slots[NUM_CORES];
+    level_t      nonbudget[NUM_CORES];
+    int unsigned voltage[NUM_RAILS];
+    int unsigned temp[NUM_HOTSPOTS];
+    gain_t       gain[NUM_RAILS];
+    spower_t     offset[NUM_RAILS];
+    int unsigned issue_event;
+  } window_t;
+
+  window_t current;
+  window_t previous;
+
+  typedef enum int {
+    GenFullRange,
+    GenRealistic,
+    GenDemand,
+    GenBoundary,
+    GenSaturate
+  } generator_e;
+
+  generator_e generator;
+  int         window_index;
+  int         demand_combo;
+
+  // CHECK STATISTICS
+  real        max_estimate_error;
+  real        max_leak_error;
+  real        max_demand_ratio;
+  real        max_full_ratio;
+  int         saturated_features;
+  int         zero_dynamic;
+  int         cap_limited_seen;
+  int         max_est_cycles;
+  int         max_cal_cycles;
+  int         checked_cores;
+
+  // MODEL: FIXED-POINT FORMATS AS REALS
+  localparam real PowerLsb = 1.0 / 256.0;
+  localparam real DynLsb = 1.0 / 4096.0;
+  localparam real FeatureMax = 8.0 - 1.0 / 4096.0;
+  localparam real PowerMaxW = real'(POWER_MAX) / 256.0;
+  localparam real DynMaxW = 16777215.0 / 4096.0;
+  localparam real EstimateTol = 0.04;
+
+  // A window counter holds at its top value.
+  function automatic int unsigned counted(input int unsigned driven);
+    return (driven > 262143) ? 262143 : driven;
+  endfunction
+
+  function automatic real fabs(input real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  function automatic real clip(input real value, input real low, input real high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  // Position on one table axis, as index plus fraction.
+  function automatic void axis(input int unsigned value, input int unsigned base,
+                               input int unsigned shift, output int index, output real frac);
+    real position;
+    if (value < base) begin
+      index = 0;
+      frac  = 0.0;
+      return;
+    end
+    position = real'(value - base) / real'(1 << shift);
+    if (position >= 7.0) begin
+      index = 7;
+      frac  = 0.0;
+    end else begin
+      index = int'($floor(position));
+      frac  = position - real'(index);
+    end
+  endfunction
+
+  function automatic real model_leak(input int cluster, input window_t w);
+    int  vi;
+    int  ti;
+    int  vn;
+    int  tn;
+    real vf;
+    real tf;
+    real low;
+    real high;
+    axis(w.voltage[cluster/2], cfg.leak_v_base, cfg.leak_v_shift, vi, vf);
+    axis(w.temp[cluster], cfg.leak_t_base, cfg.leak_t_shift, ti, tf);
+    vn = (vi == 7) ? 7 : vi + 1;
+    tn = (ti == 7) ? 7 : ti + 1;
+    low  = real'(cfg.leak_table[ti][vi]) + (real'(cfg.leak_table[ti][vn]) - real'(cfg.leak_table[ti][vi])) * vf;
+    high = real'(cfg.leak_table[tn][vi]) + (real'(cfg.leak_table[tn][vn]) - real'(cfg.leak_table[tn][vi])) * vf;
+    return (low + (high - low) * tf) * PowerLsb;
+  endfunction
+
+  function automatic real model_dynamic(input int core, input window_t w, output int saturated);
+    real total;
+    saturated = 0;
+    total = real'($signed(w.coeffs.est_bias)) * DynLsb;
+    for (int e = 0; e < NUM_EVENTS; e++) begin
+      real feature;
+      feature = (real'(counted(w.target[core][e])) - real'(w.coeffs.est_offset[e])) *
+          real'(w.coeffs.est_scale[e]) / 16777216.0;  // 2^24
+      if (feature > FeatureMax || feature < -8.0) saturated++;
+      feature = clip(feature, -8.0, FeatureMax);
+      total += feature * real'($signed(w.coeffs.est_weight[e])) / 4096.0;
+    end
+    return clip(total, 0.0, DynMaxW);
+  endfunction
+
+  // Slot ratios above 256, only possible with fewer slots than half the
+  // interval, are held at the largest 16-fraction-bit value.
+  function automatic real ratio_limit(input real ratio);
+    return (ratio > 256.0 - 1.0 / 65536.0) ? 256.0 - 1.0 / 65536.0 : ratio;
+  endfunction
+
+  function automatic bit model_cap_limited(input longint unsigned slots,
+                                           input longint unsigned issued, input int unsigned shift);
+    longint unsigned triple;
+    if (slots == 0) return 1'b0;
+    triple = 3 * slots;
+    return 128 * issued >= triple - (triple >> shift);
+  endfunction
+
+  // COMPARE ONE STAGE E RESULT
+  task automatic check_estimates(input window_t w);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int cluster;
+      int rail;
+      int saturated;
+      real dynamic;
+      real leak;
+      real estimate;
+      real gain;
+      real leak_cal;
+      real dyn_cal;
+      real dyn_full;
+      real demand;
+      real got;
+      real tolerance;
+      bit cap;
+      longint unsigned issued;
+
+      cluster = core / 4;
+      rail = core / 8;
+      dynamic = model_dynamic(core, w, saturated);
+      leak = model_leak(cluster, w);
+      estimate = clip(dynamic + leak, 0.0, PowerMaxW);
+      gain = real'(w.gain[rail]) / 16384.0;
+      leak_cal = clip(gain * leak + real'(w.offset[rail]) * PowerLsb / 8.0, 0.0, PowerMaxW);
+      dyn_cal = gain * dynamic;
+      issued = counted(w.target[core][w.issue_event]);
+      cap = model_cap_limited(w.slots[core], issued, cfg.cap_tol_shift);
+      dyn_full = cap ?
+          dyn_cal * ratio_limit(128.0 * real'(w.coeffs.interval) / real'(w.slots[core])) : dyn_cal;
+      dyn_full = clip(dyn_full, 0.0, DynMaxW);
+      demand = clip(leak_cal + dyn_full * real'(16 - w.nonbudget[core]) / 16.0, 0.0, PowerMaxW);
+
+      saturated_features += saturated;
+      if (dynamic == 0.0) zero_dynamic++;
+      if (cap) cap_limited_seen++;
+      checked_cores++;
+
+      got = real'(est[core].estimate) * PowerLsb;
+      if (fabs(got - estimate) > max_estimate_error) max_estimate_error = fabs(got - estimate);
+      if (fabs(got - estimate) > EstimateTol) begin
+        error($sformatf(
+              "window %0d core %0d estimate %f model %f", window_index - 1, core, got, estimate));
+      end
+
+      got = real'(est[core].leak) * PowerLsb;
+      if (fabs(got - leak_cal) > max_leak_error) max_leak_error = fabs(got - leak_cal);
+      if (fabs(got - leak_cal) > EstimateTol) begin
+        error($sformatf(
+              "window %0d core %0d leak %f model %f", window_index - 1, core, got, leak_cal));
+      end
+
+      if (est[core].issued != count_t'(issued)) begin
+        error($sformatf(
+              "window %0d core %0d issued %0d driven %0d",
+              window_index - 1,
+              core,
+              est[core].issued,
+              issued
+              ));
+      end
+      if (est[core].cap_limited != cap) begin
+        error($sformatf(
+              "window %0d core %0d cap_limited %0b model %0b",
+              window_index - 1,
+              core,
+              est[core].cap_limited,
+              cap
+              ));
+      end
+
+      // The full-rate figures carry the estimate error times the slot ratio,
+      // so they are held to 1% of the model plus the output LSB.
+      got = real'(est[core].dyn_full) * DynLsb;
+      tolerance = 0.01 * dyn_full + DynLsb;
+      if (dyn_full > 0.5 && fabs(got - dyn_full) / dyn_full > max_full_ratio) begin
+        max_full_ratio = fabs(got - dyn_full) / dyn_full;
+      end
+      if (generator != GenFullRange && fabs(got - dyn_full) > tolerance) begin
+        error($sformatf(
+              "window %0d core %0d dyn_full %f model %f", window_index - 1, core, got, dyn_full));
+      end
+
+      got = real'(est[core].demand) * PowerLsb;
+      tolerance = 0.01 * demand + PowerLsb;
+      if (demand > 0.5 && fabs(got - demand) / demand > max_demand_ratio) begin
+        max_demand_ratio = fabs(got - demand) / demand;
+      end
+      if (generator != GenFullRange && fabs(got - demand) > tolerance) begin
+        error($sformatf(
+              "window %0d core %0d demand %f model %f (nb %0d slots %0d cap %0b)",
+              window_index - 1,
+              core,
+              got,
+              demand,
+              w.nonbudget[core],
+              w.slots[core],
+              cap
+              ));
+      end
+    end
+  endtask
+
+  // WINDOW GENERATORS
+  task automatic random_table();
+    for (int t = 0; t < LEAK_POINTS; t++) begin
+      for (int v = 0; v < LEAK_POINTS; v++) begin
+        cfg.leak_table[t][v] = power_t'(rnd_range(0, (generator == GenFullRange) ? 1048575 : 1536));
+      end
+    end
+    cfg.leak_v_base  = 12'(rnd_range(0, 1200));
+    cfg.leak_v_shift = 4'(rnd_range(4, 9));
+    cfg.leak_t_base  = temp_t'(rnd_range(0, 600));
+    cfg.leak_t_shift = 4'(rnd_range(3, 8));
+  endtask
+
+  task automatic generate_window();
+    int unsigned length;
+    case (generator)
+      GenBoundary: length = 65535;
+      GenSaturate: length = int'(rnd_range(20000, 30000));
+      GenFullRange: length = int'(rnd_range(512, 8192));
+      default: length = int'(rnd_range(512, 4096));
+    endcase
+    current.length = length;
+    current.issue_event = cfg.issue_event;
+
+    // Coefficients
+    for (int e = 0; e < NUM_EVENTS; e++) begin
+      if (generator == GenSaturate) begin
+        // Low offsets drive features to the top, high offsets to the bottom
+        current.coeffs.est_offset[e] =
+            count_t'((e % 2 == 0) ? rnd_range(0, 8000) : rnd_range(100000, 262143));
+        current.coeffs.est_scale[e] = 24'(rnd_range(4194304, 16777215));
+        current.coeffs.est_weight[e] = 16'(rnd64());
+      end else if (generator == GenFullRange) begin
+        current.coeffs.est_offset[e] = count_t'(rnd_range(0, 262143));
+        current.coeffs.est_scale[e]  = 24'(rnd64() >> (40 + rnd_range(0, 20)));
+        current.coeffs.est_weight[e] = 16'(rnd64());
+      end else begin
+        // Standardized features of a few units where the scale range allows
+        real scale;
+        scale = rnd_real(0.3, 3.0) * 16777216.0 / real'(3 * length);
+        if (scale > 16777215.0) scale = 16777215.0;
+        current.coeffs.est_offset[e] = count_t'(rnd_range(0, 3 * length / 2));
+        current.coeffs.est_scale[e]  = 24'(longint'(scale));
+        current.coeffs.est_weight[e] = 16'(rnd_range(-2048, 6144));
+      end
+    end
+    case (generator)
+      GenFullRange: current.coeffs.est_bias = 24'(rnd64());
+      GenSaturate: current.coeffs.est_bias = 24'(rnd_range(1100 * 4096, 1200 * 4096));
+      default: current.coeffs.est_bias = 24'(rnd_range(8192, 24576));
+    endcase
+    current.coeffs.interval = interval_t'((length > 65535) ? 65535 : length);
+
+    // Counts, slots and levels
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int level;
+      int pstate;
+      int combo;
+      for (int e = 0; e < NUM_EVENTS; e++) begin
+        current.target[core][e] = (generator == GenSaturate && e % 2 == 0) ?
+            int'(rnd_range(3 * length / 2, 3 * length)) : int'(rnd_range(0, 3 * length));
+      end
+      combo = demand_combo + core;
+      level = (generator == GenDemand) ? (combo / 16) % 16 : int'(rnd_range(0, 15));
+      pstate = (generator == GenDemand) ? int'(rnd_range(0, 3)) : int'(rnd_range(0, 7));
+      current.nonbudget[core] = level_t'((generator == GenDemand) ? combo % 16 : rnd_range(0, 15));
+      current.slots[core] = avail_t'(length * (16 - level) * (8 - pstate));
+      if (generator != GenFullRange) begin
+        // Within the tolerance for most cores, clearly below it for the rest
+        longint unsigned top;
+        top = (3 * longint'(current.slots[core]) + 127) / 128;
+        if (rnd_range(0, 3) != 0) begin
+          current.target[core][cfg.issue_event] = int'(top - rnd_range(0, top / 200));
+        end else begin
+          current.target[core][cfg.issue_event] = int'(rnd_range(0, top * 3 / 4));
+        end
+      end
+    end
+    if (generator == GenDemand) demand_combo += NUM_CORES;
+
+    // Slots below half the interval saturate the ratio, and zero slots are
+    // never cap-limited
+    if (generator == GenRealistic) begin
+      current.slots[30] = avail_t'(rnd_range(1, length / 2));
+      current.slots[31] = '0;
+      current.target[30][cfg.issue_event] = int'((3 * longint'(current.slots[30]) + 127) / 128);
+    end
+
+    // Rail and hotspot inputs for stage E
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      current.voltage[rail] = int'(rnd_range(1000, 2800));
+      current.gain[rail]    = gain_t'(rnd_range(12000, 22000));
+      current.offset[rail]  = spower_t'(rnd_range(-4096, 4096));
+    end
+    for (int hotspot = 0; hotspot < NUM_HOTSPOTS; hotspot++) begin
+      current.temp[hotspot] = int'(rnd_range(200, 2000));
+    end
+
+    // The boundary window runs one core at the counter limit
+    if (generator == GenBoundary) begin
+      for (int e = 0; e < NUM_EVENTS; e++) begin
+        current.target[5][e] = 3 * length;
+      end
+      current.slots[5] = avail_t'(length * 128);
+    end
+  endtask
+
+  // EVENT DRIVE
+  // Events are spread evenly so that a window's count is exactly its target.
+  function automatic logic [EVENT_W-1:0] spread(
+      input int unsigned target, input int unsigned length, input int unsigned cycle);
+    longint unsigned so_far;
+    longint unsigned through;
+    so_far  = longint'(target) * cycle / length;
+    through = longint'(target) * (cycle + 1) / length;
+    return EVENT_W'(through - so_far);
+  endfunction
+
+  // Reference running issue count and activity, checked every cycle.
+  int unsigned issue_model[NUM_CORES][NUM_EVENTS];
+  int switch_issue_event;  // applied after the t0 cycle when not negative
+  bit live_checks;
+  int live_errors;
+  int live_cycles;
+
+  task automatic tick(input bit t0, input bit start_estimate);
+    logic        [NUM_CORES-1:0][ACTIVITY_W-1:0] activity_expect;
+    int unsigned                                 issue_expect    [NUM_CORES];
+    seq.t0 = t0;
+    seq.start = '0;
+    seq.start[STAGE_ESTIMATE] = start_estimate;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int unsigned sum;
+      sum = 0;
+      for (int e = 0; e < NUM_EVENTS; e++) begin
+        sum += int'(events[core][e]) * int'(cfg.blame_weight[e]);
+      end
+      activity_expect[core] = ACTIVITY_W'(sum);
+      for (int e = 0; e < NUM_EVENTS; e++) begin
+        if (t0) issue_model[core][e] = 0;
+        issue_model[core][e] = counted(issue_model[core][e] + int'(events[core][e]));
+      end
+      issue_expect[core] = issue_model[core][cfg.issue_event];
+    end
+    @(posedge clk);
+    #1;
+    if (live_checks) begin
+      live_cycles++;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (issue_live[core] != count_t'(issue_expect[core])) begin
+          live_errors++;
+          if (live_errors < 5)
+            $display(
+                "  error: core %0d issue_live %0d model %0d",
+                core,
+                issue_live[core],
+                issue_expect[core]
+            );
+        end
+        if (activity[core] != activity_expect[core]) begin
+          live_errors++;
+          if (live_errors < 5)
+            $display(
+                "  error: core %0d activity %0d model %0d",
+                core,
+                activity[core],
+                activity_expect[core]
+            );
+        end
+      end
+    end
+    #4;
+  endtask
+
+  // Runs one window of events, and stage E for the previous window during it.
+  task automatic run_window(input bit check, input int abort_at);
+    int start_cycle;
+    int done_cycle;
+    bit stage_open;
+
+    start_cycle = int'(rnd_range(1, 4));
+    done_cycle  = -1;
+    stage_open  = check;
+
+    // The window set and the captured inputs of the previous window
+    if (check) begin
+      win   = previous.coeffs;
+      avail = '0;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        avail[core]     = previous.slots[core];
+        nonbudget[core] = previous.nonbudget[core];
+      end
+      for (int rail = 0; rail < NUM_RAILS; rail++) begin
+        rail_voltage[rail] = VOLTAGE_W'(previous.voltage[rail]);
+        est_gain[rail]     = previous.gain[rail];
+        est_offset[rail]   = previous.offset[rail];
+      end
+      for (int hotspot = 0; hotspot < NUM_HOTSPOTS; hotspot++) begin
+        hotspot_temp[hotspot] = temp_t'(previous.temp[hotspot]);
+      end
+    end
+
+    for (int cycle = 0; cycle < int'(current.length); cycle++) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        for (int e = 0; e < NUM_EVENTS; e++) begin
+          events[core][e] = spread(current.target[core][e], current.length, cycle);
+        end
+      end
+      seq.abort = (abort_at >= 0) && (cycle == start_cycle + abort_at);
+      tick(cycle == 0, check && cycle == start_cycle);
+      if (cycle == 0 && switch_issue_event >= 0) begin
+        cfg.issue_event = EVENT_IDX_W'(switch_issue_event);
+        current.issue_event = switch_issue_event;
+        switch_issue_event = -1;
+      end
+      seq.abort = 1'b0;
+      if (stage_open && est_done) begin
+        done_cycle = cycle;
+        stage_open = 1'b0;
+        if (abort_at >= 0) begin
+          error("done after abort");
+        end else begin
+          if (done_cycle + 1 - start_cycle > max_est_cycles) begin
+            max_est_cycles = done_cycle + 1 - start_cycle;
+          end
+          check_estimates(previous);
+        end
+      end
+    end
+    if (check && abort_at < 0 && done_cycle < 0) error("no done within the window");
+  endtask
+
+  task automatic run_windows(input int count);
+    window_index = 0;
+    generate_window();
+    run_window(1'b0, -1);
+    for (int w = 1; w <= count; w++) begin
+      window_index = w;
+      previous = current;
+      generate_window();
+      run_window(1'b1, -1);
+    end
+  endtask
+
+  task automatic reset_statistics();
+    max_estimate_error = 0.0;
+    max_leak_error     = 0.0;
+    max_demand_ratio   = 0.0;
+    max_full_ratio     = 0.0;
+    saturated_features = 0;
+    zero_dynamic       = 0;
+    cap_limited_seen   = 0;
+    checked_cores      = 0;
+  endtask
+
+  // CALIBRATION MODEL
+  // Integer evaluation of the update rule, written from its definition.
+  function automatic int ceil_log2(input longint unsigned value);
+    int k;
+    k = 0;
+    while ((u64_t'(1) << k) < value) k++;
+    return k;
+  endfunction
+
+  typedef struct {
+    longint gain;
+    longint offset;
+    longint estimate;
+  } cal_result_t;
+
+  longint load_mean  [NUM_RAILS];
+  bit     mean_valid;
+
+  function automatic cal_result_t model_calibration(
+      input int rail, input longint gain, input longint offset, input longint sum,
+      input longint energy, input longint samples, input bit dropped);
+    cal_result_t result;
+    longint      departure;
+    bit          attribute;
+    bit          gain_down;
+    longint      compensation;
+    longint      predicted;
+    longint      err;
+    longint      magnitude;
+    longint      gain_step;
+    longint      offset_step;
+    int          shift;
+    longint      gain_step_max;
+    longint      offset_step_max;
+    longint      gain_min;
+    longint      gain_max;
+    longint      offset_max;
+    gain_step_max = longint'(cfg.cal_gain_step);
+    offset_step_max = longint'(cfg.cal_offset_step);
+    gain_min = longint'(cfg.cal_gain_min);
+    gain_max = longint'(cfg.cal_gain_max);
+    offset_max = longint'(cfg.cal_offset_max);
+    predicted = ((gain * sum + 8192) >>> 14) + offset;
+    result.estimate = (predicted < 0) ? 0 : (predicted > longint'(POWER_MAX)) ? longint'(POWER_MAX) : predicted;
+    result.gain = gain;
+    result.offset = offset;
+    departure = mean_valid ? sum - load_mean[rail] : 0;
+    attribute = mean_valid && ((departure < 0 ? -departure : departure) >= (load_mean[rail] >>> 3));
+    if (dropped || samples == 0) return result;
+    err = energy - predicted * samples;
+    magnitude = (err < 0) ? -err : err;
+    shift = ceil_log2(samples) + ceil_log2(sum);
+    gain_step = (sum == 0) ? 0 : ((shift >= 13) ? (magnitude >> (shift - 13)) : (magnitude << (13 - shift)));
+    if (gain_step > gain_step_max) gain_step = gain_step_max;
+    offset_step = ((magnitude >> ceil_log2(samples)) + 3) >> 2;
+    if (offset_step > offset_step_max) offset_step = offset_step_max;
+    gain_down = attribute ? ((err < 0) != (departure < 0)) : (err < 0);
+    compensation = attribute ? (gain_step * load_mean[rail] + 8192) >>> 14 : 0;
+    if (compensation > 2097151) compensation = 2097151;
+    result.gain = gain_down ? gain - gain_step : gain + gain_step;
+    if (result.gain > gain_max) result.gain = gain_max;
+    if (result.gain < gain_min) result.gain = gain_min;
+    result.offset = ((err < 0) ? offset - offset_step : offset + offset_step)
+                    + (gain_down ? compensation : -compensation);
+    if (result.offset > offset_max) result.offset = offset_max;
+    if (result.offset < -offset_max) result.offset = -offset_max;
+    return result;
+  endfunction
+
+  // Runs one stage C with the given rail loads and measured energies.
+  task automatic run_calibration(input longint sums[NUM_RAILS], input longint energy[NUM_RAILS],
+                                 input longint samples[NUM_RAILS], input bit dropped[NUM_RAILS]);
+    cal_result_t expect_result[NUM_RAILS];
+    gain_t       gain_before  [NUM_RAILS];
+    longint      offset_bound [NUM_RAILS];
+    spower_t     offset_before[NUM_RAILS];
+    int          cycles;
+
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      longint remaining;
+      remaining = sums[rail];
+      for (int slot = 0; slot < CORES_PER_RAIL; slot++) begin
+        longint share;
+        share = (slot == CORES_PER_RAIL - 1) ? remaining : rnd_range(0, remaining / 2);
+        if (share > POWER_MAX) share = POWER_MAX;
+        cal_est[rail*8+slot].estimate = power_t'(share);
+        remaining -= share;
+      end
+      rail_energy[rail] = RAIL_ENERGY_W'(energy[rail]);
+      rail_samples[rail] = SAMPLE_COUNT_W'(samples[rail]);
+      rail_dropped[rail] = dropped[rail];
+      gain_before[rail] = cal_gain[rail];
+      offset_before[rail] = cal_offset[rail];
+      offset_bound[rail] = longint'(cfg.cal_offset_step)
+                           + (mean_valid ? (longint'(cfg.cal_gain_step) * load_mean[rail] + 8192) >>> 14 : 0);
+      expect_result[rail] = model_calibration(
+          rail,
+          cal_gain[rail],
+          cal_offset[rail],
+          sums[rail],
+          energy[rail],
+          samples[rail],
+          dropped[rail]
+      );
+    end
+
+    // Running load mean, advanced whatever the rail's state
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      load_mean[rail] = mean_valid ? load_mean[rail] + ((sums[rail] - load_mean[rail]) >>> 3)
+                                   : sums[rail];
+    end
+    mean_valid = 1'b1;
+
+    seq.start = '0;
+    seq.start[STAGE_CALIBRATE] = 1'b1;
+    @(posedge clk);
+    #5;
+    seq.start = '0;
+    cycles = 1;
+    while (!cal_done && cycles < 40) begin
+      @(posedge clk);
+      #5;
+      cycles++;
+    end
+    if (!cal_done) error("no calibration done");
+    if (cycles > max_cal_cycles) max_cal_cycles = cycles;
+
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      longint gain_move;
+      longint offset_move;
+      if (longint'(cal_gain[rail]) != expect_result[rail].gain
+          || longint'(cal_offset[rail]) != expect_result[rail].offset
+          || longint'(rail_estimate[rail]) != expect_result[rail].estimate) begin
+        error($sformatf(
+              "rail %0d gain %0d offset %0d estimate %0d, model %0d %0d %0d",
+              rail,
+              cal_gain[rail],
+              cal_offset[rail],
+              rail_estimate[rail],
+              expect_result[rail].gain,
+              expect_result[rail].offset,
+              expect_result[rail].estimate
+              ));
+      end
+      gain_move   = longint'(cal_gain[rail]) - longint'(gain_before[rail]);
+      offset_move = longint'(cal_offset[rail]) - longint'(offset_before[rail]);
+      if (gain_move > longint'(cfg.cal_gain_step) || -gain_move > longint'(cfg.cal_gain_step)) begin
+        error($sformatf("rail %0d gain moved by %0d", rail, gain_move));
+      end
+      if (offset_move > offset_bound[rail] || -offset_move > offset_bound[rail]) begin
+        error($sformatf("rail %0d offset moved by %0d", rail, offset_move));
+      end
+      if (dropped[rail] && (gain_move != 0 || offset_move != 0)) begin
+        error($sformatf("rail %0d moved while dropped", rail));
+      end
+    end
+    @(posedge clk);
+    #5;
+  endtask
+
+  // DEFAULT CONFIGURATION
+  task automatic default_config();
+    cfg = '0;
+    cfg.issue_event = EVENT_IDX_W'(rnd_range(0, 15));
+    cfg.cap_tol_shift = 3'(rnd_range(3, 6));
+    for (int e = 0; e < NUM_EVENTS; e++) begin
+      cfg.blame_weight[e] = BLAME_WEIGHT_W'(rnd_range(0, 15));
+    end
+    cfg.cal_gain_min    = 16'h2000;
+    cfg.cal_gain_max    = 16'h8000;
+    cfg.cal_gain_step   = 16'd512;
+    cfg.cal_offset_max  = power_t'(8 * 256);
+    cfg.cal_offset_step = power_t'(64);
+    random_table();
+  endtask
+
+  task automatic apply_reset();
+    mean_valid = 1'b0;
+    issue_model = '{default: '{default: 0}};
+    rst_n = 1'b0;
+    seq = '0;
+    events = '0;
+    repeat (4) @(posedge clk);
+    #5;
+    rst_n = 1'b1;
+  endtask
+
+  // TEST CASES
+  initial begin
+    int seed;
+    string detail;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 64'h9e3779b97f4a7c15 ^ u64_t'(seed);
+    failures = 0;
+    case_errors = 0;
+    max_est_cycles = 0;
+    max_cal_cycles = 0;
+    live_checks = 1'b0;
+    live_errors = 0;
+    live_cycles = 0;
+    switch_issue_event = -1;
+
+    generator = GenFullRange;
+    default_config();
+    avail = '0;
+    nonbudget = '0;
+    rail_voltage = '0;
+    hotspot_temp = '0;
+    est_gain = '0;
+    est_offset = '0;
+    win = '0;
+    cal_est = '0;
+    rail_energy = '0;
+    rail_samples = '0;
+    rail_dropped = '0;
+    apply_reset();
+
+    // Reset values
+    if (est_done || est != '0 || issue_live != '0 || activity != '0)
+      error("estimator reset values");
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      if (cal_gain[rail] != 16'h4000 || cal_offset[rail] != '0) error("calibration reset values");
+    end
+    report("reset_values", "");
+
+    // Full-range coefficients
+    generator = GenFullRange;
+    default_config();
+    reset_statistics();
+    live_checks = 1'b1;
+    run_windows(6);
+    detail = $sformatf(
+        "cores=%0d max_err=%.4fW leak_err=%.4fW saturated_features=%0d zero_dynamic=%0d",
+        checked_cores,
+        max_estimate_error,
+        max_leak_error,
+        saturated_features,
+        zero_dynamic
+    );
+    report("estimate_full_range", detail);
+
+    // Features saturated at both ends with a positive dynamic figure
+    generator = GenSaturate;
+    default_config();
+    reset_statistics();
+    run_windows(2);
+    detail = $sformatf(
+        "cores=%0d max_err=%.4fW saturated_features=%0d zero_dynamic=%0d",
+        checked_cores,
+        max_estimate_error,
+        saturated_features,
+        zero_dynamic
+    );
+    report("estimate_saturation", detail);
+
+    // Standardized coefficients
+    generator = GenRealistic;
+    default_config();
+    reset_statistics();
+    run_windows(8);
+    detail = $sformatf(
+        "cores=%0d max_err=%.4fW leak_err=%.4fW full_rel=%.5f demand_rel=%.5f cap_limited=%0d",
+        checked_cores,
+        max_estimate_error,
+        max_leak_error,
+        max_full_ratio,
+        max_demand_ratio,
+        cap_limited_seen
+    );
+    report("estimate_standardized", detail);
+
+    // Full-rate demand at every non-budget level and cap level
+    generator = GenDemand;
+    default_config();
+    reset_statistics();
+    demand_combo = 0;
+    run_windows(8);
+    detail = $sformatf(
+        "combos=%0d max_err=%.4fW full_rel=%.5f demand_rel=%.5f cap_limited=%0d",
+        checked_cores,
+        max_estimate_error,
+        max_full_ratio,
+        max_demand_ratio,
+        cap_limited_seen
+    );
+    report("demand_levels", detail);
+
+    // Counter at its largest count at a boundary
+    begin
+      generator = GenBoundary;
+      default_config();
+      reset_statistics();
+      window_index = 0;
+      generate_window();
+      run_window(1'b0, -1);
+      window_index = 1;
+      previous = current;
+      current.length = 600;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        for (int e = 0; e < NUM_EVENTS; e++) current.target[core][e] = 0;
+      end
+      for (int e = 0; e < NUM_EVENTS; e++) current.target[5][e] = 1800;
+      if (issue_live[5] != count_t'(196605)) begin
+        error($sformatf("issue_live before the boundary %0d", issue_live[5]));
+      end
+      run_window(1'b1, -1);
+      if (est[5].issued != count_t'(196605)) error($sformatf("issued %0d", est[5].issued));
+      report("counter_limit_boundary", $sformatf(
+             "issued=%0d max_err=%.4fW", est[5].issued, max_estimate_error));
+    end
+
+    // Counter held at its top in a window longer than any legal interval
+    begin
+      generator = GenRealistic;
+      default_config();
+      reset_statistics();
+      window_index = 0;
+      generate_window();
+      current.length = 90000;
+      current.coeffs.interval = 16'hffff;
+      for (int e = 0; e < NUM_EVENTS; e++) current.target[9][e] = 3 * 90000;
+      run_window(1'b0, -1);
+      if (issue_live[9] != count_t'(262143)) begin
+        error($sformatf("issue_live at the top %0d", issue_live[9]));
+      end
+      window_index = 1;
+      previous = current;
+      generate_window();
+      run_window(1'b1, -1);
+      if (est[9].issued != count_t'(262143)) error($sformatf("held count %0d", est[9].issued));
+      report("counter_saturation", $sformatf(
+             "issued=%0d max_err=%.4fW", est[9].issued, max_estimate_error));
+    end
+
+    // Reset in the middle of stage E and of a window, then a start in the
+    // first cycle after reset with every count at zero
+    begin
+      hrt_core_est_t [NUM_CORES-1:0] zero_est;
+      generator = GenRealistic;
+      default_config();
+      reset_statistics();
+      window_index = 0;
+      generate_window();
+      run_window(1'b0, -1);
+      previous = current;
+      window_index = 1;
+      generate_window();
+      fork
+        run_window(1'b1, -1);
+        begin
+          repeat (int'(rnd_range(10, 60))) @(posedge clk);
+          #3;
+          rst_n = 1'b0;
+        end
+      join_any
+      disable fork;
+      #1;
+      zero_est = '0;
+      if (est != zero_est || est_done || issue_live != '0 || activity != '0) begin
+        error("outputs not at reset values during reset");
+      end
+      if (cal_gain != {NUM_RAILS{16'h4000}} || cal_offset != '0) error("calibration not reset");
+      @(posedge clk);
+      #5;
+      mean_valid = 1'b0;
+      issue_model = '{default: '{default: 0}};
+      events = '0;
+      seq = '0;
+      rst_n = 1'b1;
+
+      // The window that ends at the next boundary starts from zero counts
+      for (int core = 0; core < NUM_CORES; core++) begin
+        for (int e = 0; e < NUM_EVENTS; e++) previous.target[core][e] = 0;
+      end
+      begin
+        int cycles;
+        win = previous.coeffs;
+        for (int core = 0; core < NUM_CORES; core++) begin
+          avail[core]     = previous.slots[core];
+          nonbudget[core] = previous.nonbudget[core];
+        end
+        for (int rail = 0; rail < NUM_RAILS; rail++) begin
+          rail_voltage[rail] = VOLTAGE_W'(previous.voltage[rail]);
+          est_gain[rail]     = previous.gain[rail];
+          est_offset[rail]   = previous.offset[rail];
+        end
+        for (int hotspot = 0; hotspot < NUM_HOTSPOTS; hotspot++) begin
+          hotspot_temp[hotspot] = temp_t'(previous.temp[hotspot]);
+        end
+        tick(1'b0, 1'b1);
+        cycles = 1;
+        while (!est_done && cycles < 200) begin
+          tick(1'b0, 1'b0);
+          cycles++;
+        end
+        if (!est_done) error("no done after a start in the first cycle after reset");
+        else check_estimates(previous);
+      end
+
+      // Normal windows resume
+      window_index = 2;
+      generate_window();
+      run_window(1'b0, -1);
+      previous = current;
+      window_index = 3;
+      generate_window();
+      run_window(1'b1, -1);
+      report("reset_mid_stage", $sformatf("max_err=%.4fW", max_estimate_error));
+    end
+
+    // Commit of a new issue event at a boundary: the ended window keeps the
+    // old event, and the live count follows the new one from the boundary
+    begin
+      int old_event;
+      generator = GenRealistic;
+      default_config();
+      reset_statistics();
+      window_index = 0;
+      generate_window();
+      run_window(1'b0, -1);
+      for (int trial = 0; trial < 3; trial++) begin
+        old_event = int'(cfg.issue_event);
+        window_index++;
+        previous = current;
+        generate_window();
+        switch_issue_event = (old_event + int'(rnd_range(1, 15))) % NUM_EVENTS;
+        run_window(1'b1, -1);
+        if (est[3].issued != count_t'(counted(previous.target[3][old_event]))) begin
+          error($sformatf("issued %0d for the old event %0d", est[3].issued, old_event));
+        end
+      end
+      window_index++;
+      previous = current;
+      generate_window();
+      run_window(1'b1, -1);
+      report("issue_event_commit", $sformatf("max_err=%.4fW", max_estimate_error));
+    end
+
+    // Abort in the middle of stage E, then a clean stage right after
+    begin
+      hrt_core_est_t [NUM_CORES-1:0] held;
+      generator = GenRealistic;
+      default_config();
+      reset_statistics();
+      window_index = 0;
+      generate_window();
+      run_window(1'b0, -1);
+      for (int trial = 0; trial < 4; trial++) begin
+        held = est;
+        window_index++;
+        previous = current;
+        generate_window();
+        run_window(1'b1, int'(rnd_range(0, 70)));
+        if (est != held) error("outputs changed after abort");
+        window_index++;
+        previous = current;
+        generate_window();
+        run_window(1'b1, -1);
+      end
+      report("abort_mid_stage", $sformatf("max_err=%.4fW", max_estimate_error));
+    end
+
+    // Issue count and activity, checked every cycle of the cases above
+    live_checks = 1'b0;
+    case_errors = live_errors;
+    report("issue_live_activity", $sformatf("cycles=%0d", live_cycles));
+
+    // Worst-case stage E cycles
+    if (max_est_cycles > WC_ESTIMATE) error($sformatf("stage E took %0d cycles", max_est_cycles));
+    report("estimate_cycles", $sformatf("max=%0d limit=%0d", max_est_cycles, WC_ESTIMATE));
+
+    // Calibration against a rail with a gain error under varying load
+    begin
+      longint sums       [NUM_RAILS];
+      longint energy     [NUM_RAILS];
+      longint samples    [NUM_RAILS];
+      bit     dropped    [NUM_RAILS];
+      real    true_gain  [NUM_RAILS];
+      real    true_offset[NUM_RAILS];
+      real    last_error [NUM_RAILS];
+      real    worst_late;
+
+      default_config();
+      apply_reset();
+      true_gain   = '{1.18, 0.84, 1.0, 1.05};
+      true_offset = '{0.0, 0.0, 2.5, -1.5};
+      worst_late  = 0.0;
+      for (int interval = 0; interval < 60; interval++) begin
+        for (int rail = 0; rail < NUM_RAILS; rail++) begin
+          real true_power;
+          sums[rail] = rnd_range(20 * 256, 110 * 256);
+          samples[rail] = rnd_range(8, 1024);
+          dropped[rail] = 1'b0;
+          true_power = true_gain[rail] * real'(sums[rail]) + true_offset[rail] * 256.0;
+          energy[rail] = longint'(true_power * real'(samples[rail]));
+          last_error[rail] = fabs(real'(longint'(cal_gain[rail])) / 16384.0 * real'(sums[rail])
+                                  + real'(cal_offset[rail]) - true_power) / true_power;
+          if (interval >= 50 && last_error[rail] > worst_late) worst_late = last_error[rail];
+        end
+        run_calibration(sums, energy, samples, dropped);
+      end
+      if (worst_late > 0.005) error($sformatf("rail error %f after 50 intervals", worst_late));
+      report("calibration_converge", $sformatf(
+             "late_rel_error=%.5f gains=%0h,%0h,%0h,%0h",
+             worst_late,
+             cal_gain[0],
+             cal_gain[1],
+             cal_gain[2],
+             cal_gain[3]
+             ));
+    end
+
+    // Calibration frozen on dropout and on an empty window, clamped at its limits
+    begin
+      longint sums   [NUM_RAILS];
+      longint energy [NUM_RAILS];
+      longint samples[NUM_RAILS];
+      bit     dropped[NUM_RAILS];
+
+      for (int interval = 0; interval < 20; interval++) begin
+        for (int rail = 0; rail < NUM_RAILS; rail++) begin
+          sums[rail]    = rnd_range(0, 200 * 256);
+          samples[rail] = (rail == 1) ? 0 : rnd_range(1, 2047);
+          dropped[rail] = (rail == 0) || (rnd_range(0, 3) == 0);
+          energy[rail]  = (rail == 3) ? 64'hffff_ffff : rnd_range(0, 64'hffff_ffff);
+        end
+        run_calibration(sums, energy, samples, dropped);
+      end
+      report("calibration_dropout_bounds", $sformatf(
+             "gain=%0h,%0h,%0h,%0h", cal_gain[0], cal_gain[1], cal_gain[2], cal_gain[3]));
+    end
+
+    // Reset in the middle of stage C, then a stage C in the first cycle after
+    begin
+      longint sums   [NUM_RAILS];
+      longint energy [NUM_RAILS];
+      longint samples[NUM_RAILS];
+      bit     dropped[NUM_RAILS];
+
+      for (int rail = 0; rail < NUM_RAILS; rail++) begin
+        sums[rail]    = rnd_range(20 * 256, 110 * 256);
+        samples[rail] = rnd_range(8, 1024);
+        dropped[rail] = 1'b0;
+        energy[rail]  = sums[rail] * samples[rail] * 5 / 4;
+      end
+      fork
+        run_calibration(sums, energy, samples, dropped);
+        begin
+          repeat (int'(rnd_range(2, 10))) @(posedge clk);
+          #3;
+          rst_n = 1'b0;
+        end
+      join_any
+      disable fork;
+      #1;
+      if (cal_done || cal_gain != {NUM_RAILS{16'h4000}} || cal_offset != '0
+          || rail_estimate != '0) begin
+        error("calibration outputs not at reset values during reset");
+      end
+      @(posedge clk);
+      #5;
+      mean_valid = 1'b0;
+      seq = '0;
+      rst_n = 1'b1;
+      for (int interval = 0; interval < 3; interval++) begin
+        run_calibration(sums, energy, samples, dropped);
+      end
+      report("calibration_reset", $sformatf(
+             "gain=%0h,%0h,%0h,%0h", cal_gain[0], cal_gain[1], cal_gain[2], cal_gain[3]));
+    end
+
+    if (max_cal_cycles > WC_CALIBRATE) error($sformatf("stage C took %0d cycles", max_cal_cycles));
+    report("calibration_cycles", $sformatf("max=%0d limit=%0d", max_cal_cycles, WC_CALIBRATE));
+
+    if (failures != 0) $fatal(1, "%0d case(s) failed", failures);
+    $finish;
+  end
+
+endmodule
