@@ -1,0 +1,278 @@
+Verification plan
+=================
+
+Hirta-PMC is verified at the top level in one testbench, ``hrt_tb``, which
+places the block in a closed loop with a model of the die: 32 cores, the
+power delivery network of the 4 rails, the regulators, an RC thermal network
+and the thermal sensor bus. A transaction-level reference model with real
+arithmetic predicts what the block must report, and the tests compare the
+block with it at the ports and registers. The testbench and the model are
+written from the interface specification and the package, never from the
+unit bodies.
+
+Testbench structure
+-------------------
+
+``hrt_tb`` instantiates the block as ``u_dut`` with default parameters and
+drives it from a 2.2 ns clock. Every test runs in the same binary and is
+chosen with ``+test=NAME``.
+
+==========================  ===============================================================
+Part                        Content
+==========================  ===============================================================
+``u_dut``                   ``hrt_pmc``
+``u_apb``                   APB4 master with ``write`` and ``read`` tasks
+``gen_core[c].u_core``      Core plant, one per core
+``gen_rail[r].u_pdn``       Power delivery network of rail r and the sensor codes of its cores
+``gen_rail[r].u_vr``        Regulator telemetry of rail r
+``u_rc_thermal``            RC thermal network, one node per cluster
+``u_thermal``               Thermal sensor bus
+``hrt_ref_pkg``             Register map, configuration mirror and reference model
+==========================  ===============================================================
+
+The testbench provides these tasks to every test:
+
+==================================  ==========================================================
+Task                                Use
+==================================  ==========================================================
+``reset_dut(cycles)``               Holds ``rst_ni`` low, the plant keeps running
+``wait_cycles(n)``                  Waits n clock edges
+``wait_boundary()``                 Waits for the next interval boundary, aligning first
+``test_fail(msg)``                  Ends the test with ``RESULT <name> FAIL <msg>``
+``test_check(cond, msg)``           Fails with msg when cond is false
+``reg_write``, ``reg_read``         APB access that fails the test on ``pslverr`` or unknown data
+``commit_config(wait, accepted)``   Commit of the shadow set, mirrored at the boundary
+``observe_interval(est, alloc)``    Reads the status of the last window and scores it
+``emergency_pulse(width, offset)``  Asynchronous emergency pulse off the clock edge
+==================================  ==========================================================
+
+A run ends with exactly one line, ``RESULT <name> PASS`` or
+``RESULT <name> FAIL <reason>``, and a failing run exits through ``$fatal``.
+An unknown test name fails. A watchdog fails a test that runs past its cycle
+budget, which each test sets and ``+max_cycles=N`` overrides. ``+seed=N``
+(default 1) seeds ``$urandom``. Measured figures are printed as ``MEASURE``
+lines. Builds use ``--x-initial unique`` and runs may add
+``+verilator+rand+reset+2``.
+
+Before the test is dispatched the plant is reset and the block is held in
+reset for 8 cycles. Closed-loop tests leave one idle cycle between APB
+transfers, because back-to-back transfers of the master lose ``psel`` in the
+setup phase under Verilator.
+
+Finding the boundary
+~~~~~~~~~~~~~~~~~~~~
+
+The testbench tracks interval boundaries without looking inside the block.
+It counts every event of every core as the block samples it, and keeps the
+running sums for the last 64 clock edges. To align, ``INTERVAL_COUNT`` is
+read back to back until it changes, which places a boundary within a few
+edges. The running sums at every candidate edge, and one interval later, are
+kept. After the following boundary ``CORE_ISSUED`` of all 32 cores is read,
+and exactly one candidate must give the same window counts on every core.
+Later boundaries follow from the mirrored ``INTERVAL``, and every scored
+window checks ``CORE_ISSUED`` against the plant again, so a lost alignment
+fails the test. The plant must issue while the testbench aligns.
+
+Configuration mirror
+~~~~~~~~~~~~~~~~~~~~
+
+Every write through ``reg_write`` is decoded into a shadow mirror. An
+accepted commit is copied into the active mirror at the next boundary, and
+at every boundary the window set is taken from the active mirror before the
+commit lands, as the specification orders it. Commits are requested early in
+a window so that the check ends well before the boundary.
+
+Plant models
+------------
+
+Core
+~~~~
+
+Each core has a workload that sets the issue rate it asks for and the mix of
+events it produces.
+
+=========  ======================  ===============================================
+Workload   Issue rate (per cycle)  Event mix
+=========  ======================  ===============================================
+idle       0.05                    base mix
+light      0.6                     base mix
+heavy      2.4                     base mix
+virus      2.9                     0.55 of every event per issued instruction
+vector     1.5                     0.7 of each vector event (4 to 7)
+=========  ======================  ===============================================
+
+Each cycle three issue slots are drawn, each wanted with probability rate/3.
+The issue is limited by a credit bucket filled by (16 - L)/16 x 3 x
+(8 - p)/8 per cycle, where L is the throttle output and p the acknowledged
+P-state, and capped at 3. The issued count of any window therefore stays
+within 3 of the integrated cap. A stretched cycle issues nothing. Event 0
+counts issued instructions, events 1 to 14 are drawn per issued instruction
+from the mix with stochastic rounding, and event 15 counts cycles in which
+the core wanted to issue and could not.
+
+The P-state acknowledge is a one-cycle pulse 16 cycles after a valid
+request, and the target becomes the present P-state with it. Acknowledges
+can be withheld per core.
+
+Core power is the sum over events of count times a fixed power per event,
+scaled by (V/0.85)^2, plus leakage of 0.6 W x (V/0.85)^3 x exp(0.02 (T - 60)).
+The current is power over rail voltage.
+
+Power delivery
+~~~~~~~~~~~~~~
+
+Each rail is a series R-L from a 0.85 V regulator into the rail capacitance,
+driven by the sum of its 8 core currents and stepped once per cycle. The
+ring period is about 2,000 cycles and the damping ratio about 0.3, with
+0.3 mOhm of DC drop. Each core's sensor code is 176 + 1,200 x (V - 0.85) plus
+a fixed offset of up to 4 codes per core and 1 code of noise, so a lower
+voltage gives a lower code. A test can add a sag to a rail or force a core's
+code.
+
+Regulators
+~~~~~~~~~~
+
+A regulator sends the inductor current and the rail voltage every 64 cycles,
+rounded to the port formats. Rail r has phase 0, 23, 52 or 11 and the
+phases stay apart. A test can stop the samples of a rail for any span.
+
+Thermal
+~~~~~~~
+
+The RC network has one node per cluster with 1 K/W to a 45 C ambient, a time
+constant of 3,000 cycles and coupling to the neighbouring clusters. A test
+can add heat to a node. The sensor bus sends one reading every other cycle,
+cycling through the 40 sensors. Sensor s reads the temperature of hotspot
+s/5 with a fixed offset and 0.25 C of uniform noise. A sensor can be made
+invalid (code 0xFFF) or stale (skipped on the bus).
+
+Emergency
+~~~~~~~~~
+
+``emergency_pulse`` raises ``emergency_i`` at an offset in nanoseconds from
+the call, off the clock edge, for a width in nanoseconds.
+
+Reference model
+---------------
+
+The model in ``hrt_ref_pkg`` evaluates the specification in floating point.
+
+- Estimate. Each feature is (count - offset) x scale x 2^-36, clamped to
+  [-8, 8 - 2^-12]. The dynamic power is the bias plus the sum of feature x
+  weight, clamped to the dynamic format, all from the window set. Leakage is
+  interpolated bilinearly in the leakage table of the active set, with the
+  position on each axis clamped to the table. The estimate is dynamic plus
+  leakage, limited to the power format. The voltage is the last
+  regulator sample of the rail before the boundary and the temperature is
+  ``HOTSPOT_TEMP`` of the core's cluster.
+- Shares. For each enabled partition lo = min(minimum, D) and
+  hi = min(cap, D), where D is the sum of ``CORE_DEMAND`` over its cores by
+  the active map. The share is clamp(weight x lambda, lo, hi) for the largest
+  lambda whose shares fit the budget, found by bisection in reals. When the
+  sum of lo exceeds the budget, every lo is scaled by budget over that sum.
+  The budget is ``PACKAGE_BUDGET``.
+- Split. Each share is divided among the partition's cores in proportion to
+  their demand.
+- Ramp. The total issue rate of a window in sixteenths is 16 x issued /
+  (3 x interval), from the issued counts the plant drove.
+
+How the targets are measured
+----------------------------
+
+=====================================  ==================================================================
+Target                                 Measurement
+=====================================  ==================================================================
+Estimate within 0.25% of full scale    Every core's ``CORE_ESTIMATE`` against the model, 0.04 W
+Share within 1% of the model           ``PART_SHARE`` against the model, 1% of the model's share plus
+                                       1 LSB, from the 11th interval of constant demand
+Core budget                            ``CORE_BUDGET`` against the split, 1% plus 2 LSB, on rails whose
+                                       ``RAIL_BUDGET`` exceeds the model's core budgets by 1%
+Shares never over the budget           Integer sum of ``PART_SHARE`` at or below ``PACKAGE_BUDGET``
+Settling within 2% in 20 intervals     Mean package power per window from the regulator samples
+Short-window overshoot at most 5%      Average of package power updated at every sample with alpha 1/4
+Rail over its limit at most 2 samples  Consecutive samples at the port above ``RAIL_CURRENT_LIMIT``
+Issue rate step                        Window issue rate at most the previous one plus ``RAMP_STEP``,
+                                       plus 96 issues (3 per core) for the plant's credit bucket
+Levels fall only through grants        A fall of a throttle output is allowed only from the boundary to
+                                       8 + c x ``STAGGER`` edges after it on core c, with 4 edges of
+                                       slack before the next boundary
+Stretch latency                        Edges from the code below ``DROOP_TH2`` to stretch, 2 on the core
+                                       and 3 on its siblings
+Stretch hold                           Every stretch lasts at least ``DROOP_HOLD`` cycles
+=====================================  ==================================================================
+
+Closed-loop tests
+-----------------
+
+Every closed-loop test runs on seed 1 and uses the 512-cycle interval unless
+it needs time to read the full scoreboard. The estimator scale makes each
+feature 0.12 times the event's rate per cycle, the largest factor that fits
+the 24-bit scale at 512 cycles. The weights are 0.7 times the plant's power
+per event over 0.12, which keeps them under 8, and calibration makes up the
+rest. Events 1 and 2 carry offsets of an eighth of the interval, given back
+through the bias. The leakage table is sampled from the plant's leakage law.
+
+=============================  ============================================================================
+Test                           What it checks
+=============================  ============================================================================
+closed_main_path               Four partitions (heavy, virus, light, vector) with minimums and caps under a
+                               binding PL1 on a 1,024-cycle interval. Estimates of every window, shares
+                               and core budgets from the 11th window, the share sum in every sequence,
+                               ``CORE_ISSUED`` against the plant, the issue-rate and level invariants.
+closed_limit_step              PL1 of 110 W steps to 77 W and back under a load far above both. Settling
+                               within 20 intervals and overshoot at most 5% after each step.
+closed_rail_limit              A virus on rail 0 under a 50 A limit. No rail over its limit for more
+                               than 2 consecutive samples over 30 intervals.
+closed_virus_neighbor          A virus partition and a neighbour with an 18 W minimum on one rail and
+                               one hotspot, with the rail, the package limit and the hotspot binding.
+                               The neighbour's share stays at or above its minimum, and its plant power
+                               at or above 98% of it, which leaves room for calibration error.
+closed_wake_all                32 idle cores wake to a virus at once, then one idle window follows full
+                               load. Issue-rate invariant in every window.
+closed_partition_delete        A throttled partition is deleted and one of its cores moved in the same
+                               commit. Parked cores at level 15 with no budget or share after the first
+                               sequence, their issue within the one-sixteenth cap, and the moved core
+                               lowered by at most one grant.
+closed_interval_commit         A commit from 1,024 to 512 cycles with new coefficients mid-traffic. The
+                               window that closes at the commit is estimated with the old set.
+closed_dropout                 Rail 1 stops sending for three intervals mid-window under a binding PL1.
+                               Flag after the timeout, calibration and rail budget held, plant package
+                               power within 5% of PL1, flag cleared after two good samples.
+closed_droop_in_throttle       A code below threshold 2 on core 5 while every core is budget-throttled.
+                               Stretch latency, hold on the core and its siblings, droop throttle, and
+                               levels coming back only through grants.
+closed_counter_wrap            Cores 0 to 3 drive 3 counts on every event in every cycle over two
+                               65,535-cycle windows. ``CORE_ISSUED`` of 196,605 and estimates against
+                               the model.
+=============================  ============================================================================
+
+Directed tests are listed with their own plan in ``dv/tests/top`` and share
+this testbench.
+
+Cover points
+------------
+
+The tests report these as ``MEASURE`` lines or check that they happen.
+
+- A budget throttle above level 0 before a droop and before a partition is
+  deleted.
+- Binding PL1, binding rail current limit, and a hotspot above its limit.
+- Shares at a floor, at a cap and on lambda in one sequence.
+- An interval change and a coefficient change in one commit.
+- A counter at 196,605 at a boundary.
+- A dropout starting mid-window and ending mid-window.
+- Every core waking in one window.
+
+Not yet covered
+---------------
+
+- Calibration convergence against the plant under varying load.
+- The monitor: energy counters, charging of a moved core's last window to
+  its old partition, the event log and the interrupt line.
+- Emergency and critical readings inside each stage window.
+- Thermal sensors invalid or stale in closed loop, and P-state timeouts.
+- Scaled minimums in closed loop.
+- Leakage is scored with the last regulator voltage before the boundary.
+  The specification does not yet say which voltage sample the estimator
+  takes, so a design that uses another sample can differ when the rail
+  voltage moves within the window.

@@ -1,0 +1,805 @@
+// Top-level testbench of Hirta-PMC with the closed-loop plant and the reference model.
+module hrt_tb;
+  import hrt_pkg::*;
+  import hrt_ref_pkg::*;
+
+  localparam int unsigned RingDepth = 64;
+  localparam int unsigned AlignSlack = 8;
+  localparam int unsigned AlignCandidates = 40;
+  localparam int unsigned EstimateReadDelay = 100;  // cycles after a boundary
+  localparam int unsigned AllocReadDelay = 440;  // after the worst-case sequence
+  localparam longint DefaultMaxCycles = 400000;
+
+  // CLOCK AND RESETS
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic plant_rst_n = 1'b0;
+
+  always #1.1ns clk = ~clk;
+
+  // DUT PORTS
+  hrt_apb_req_t                      apb_req;
+  hrt_apb_rsp_t                      apb_rsp;
+  hrt_core_req_t     [NUM_CORES-1:0] core_req;
+  hrt_core_rsp_t     [NUM_CORES-1:0] core_rsp;
+  hrt_vr_sample_t    [NUM_RAILS-1:0] vr;
+  hrt_therm_sample_t                 therm;
+  logic                              emergency = 1'b0;
+  logic                              irq;
+
+  hrt_pmc u_dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .apb_req_i  (apb_req),
+      .apb_rsp_o  (apb_rsp),
+      .core_req_i (core_req),
+      .core_rsp_o (core_rsp),
+      .vr_i       (vr),
+      .therm_i    (therm),
+      .emergency_i(emergency),
+      .irq_o      (irq)
+  );
+
+  hrt_apb_master u_apb (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_o (apb_req),
+      .rsp_i (apb_rsp)
+  );
+
+  // PLANT SETTINGS
+  int                     core_workload        [   NUM_CORES];
+  real                    core_rate            [   NUM_CORES];
+  logic [  NUM_CORES-1:0] core_ack_enable = '1;
+  logic [  NUM_CORES-1:0] core_saturate = '0;
+  real                    rail_droop           [   NUM_RAILS];
+  int                     code_force           [   NUM_CORES];
+  logic [  NUM_RAILS-1:0] rail_dropout = '0;
+  logic [NUM_SENSORS-1:0] sensor_invalid = '0;
+  logic [NUM_SENSORS-1:0] sensor_stale = '0;
+  real                    cluster_heat         [NUM_CLUSTERS];
+
+  initial begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      core_workload[c] = 0;
+      core_rate[c] = -1.0;
+      code_force[c] = -1;
+    end
+    for (int r = 0; r < NUM_RAILS; r++) rail_droop[r] = 0.0;
+    for (int k = 0; k < NUM_CLUSTERS; k++) cluster_heat[k] = 0.0;
+  end
+
+  // PLANT
+  real core_power[NUM_CORES];
+  real core_current[NUM_CORES];
+  real rail_load[NUM_RAILS];
+  real rail_voltage[NUM_RAILS];
+  real rail_regulator_current[NUM_RAILS];
+  real cluster_power[NUM_CLUSTERS];
+  real cluster_temp[NUM_CLUSTERS];
+  logic [NUM_RAILS-1:0][CORES_PER_RAIL-1:0][CODE_W-1:0] rail_codes;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core
+    logic [NUM_EVENTS-1:0][EVENT_W-1:0] events;
+    logic                               pstate_ack;
+
+    hrt_core_model #(
+        .CoreIndex(c)
+    ) u_core (
+        .clk_i            (clk),
+        .rst_ni           (plant_rst_n),
+        .rsp_i            (core_rsp[c]),
+        .voltage_i        (rail_voltage[c/CORES_PER_RAIL]),
+        .temp_i           (cluster_temp[c/CORES_PER_CLUSTER]),
+        .workload_i       (core_workload[c]),
+        .rate_i           (core_rate[c]),
+        .ack_enable_i     (core_ack_enable[c]),
+        .saturate_events_i(core_saturate[c]),
+        .events_o         (events),
+        .pstate_ack_o     (pstate_ack),
+        .power_o          (core_power[c]),
+        .current_o        (core_current[c])
+    );
+
+    assign core_req[c].code = rail_codes[c/CORES_PER_RAIL][c%CORES_PER_RAIL];
+    assign core_req[c].events = events;
+    assign core_req[c].pstate_ack = pstate_ack;
+  end
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : gen_rail
+    int force_codes[CORES_PER_RAIL];
+
+    always_comb begin
+      for (int i = 0; i < CORES_PER_RAIL; i++) force_codes[i] = code_force[r*CORES_PER_RAIL+i];
+    end
+
+    hrt_pdn_model #(
+        .RailIndex(r)
+    ) u_pdn (
+        .clk_i              (clk),
+        .rst_ni             (plant_rst_n),
+        .load_current_i     (rail_load[r]),
+        .droop_i            (rail_droop[r]),
+        .force_code_i       (force_codes),
+        .voltage_o          (rail_voltage[r]),
+        .regulator_current_o(rail_regulator_current[r]),
+        .code_o             (rail_codes[r])
+    );
+
+    // Phases 0, 23, 52 and 11 keep the rails apart
+    hrt_vr_model #(
+        .Phase((r * 23 + (r / 2) * 6) % 64)
+    ) u_vr (
+        .clk_i    (clk),
+        .rst_ni   (plant_rst_n),
+        .current_i(rail_regulator_current[r]),
+        .voltage_i(rail_voltage[r]),
+        .dropout_i(rail_dropout[r]),
+        .sample_o (vr[r])
+    );
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_RAILS; r++) rail_load[r] = 0.0;
+    for (int k = 0; k < NUM_CLUSTERS; k++) cluster_power[k] = 0.0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      rail_load[c/CORES_PER_RAIL] += core_current[c];
+      cluster_power[c/CORES_PER_CLUSTER] += core_power[c];
+    end
+  end
+
+  hrt_rc_thermal u_rc_thermal (
+      .clk_i       (clk),
+      .rst_ni      (plant_rst_n),
+      .power_i     (cluster_power),
+      .extra_heat_i(cluster_heat),
+      .temp_o      (cluster_temp)
+  );
+
+  hrt_thermal_model u_thermal (
+      .clk_i    (clk),
+      .rst_ni   (plant_rst_n),
+      .temp_i   (cluster_temp),
+      .invalid_i(sensor_invalid),
+      .stale_i  (sensor_stale),
+      .sample_o (therm)
+  );
+
+  // TEST STATE
+  string       test_name = "";
+  longint      max_cycles = DefaultMaxCycles;
+  bit          max_cycles_forced = 1'b0;
+  bit          finished = 1'b0;
+  longint      cycle = 0;
+  longint      test_start_cycle = 0;
+
+  // CONFIGURATION MIRRORS
+  ref_cfg_t    shadow_cfg;
+  ref_cfg_t    active_cfg;
+  ref_cfg_t    commit_cfg;
+  bit          commit_armed = 1'b0;
+
+  // PORT MONITORS
+  // Cumulative event counts as sampled by the DUT, one entry per clock edge.
+  longint      cum_events                    [NUM_CORES] [NUM_EVENTS];
+  longint      cum_ring                      [RingDepth] [ NUM_CORES] [NUM_EVENTS];
+
+  // Plant power per core, summed over the present window
+  real         core_energy                   [NUM_CORES];
+
+  // Regulator samples seen at the port
+  real         rail_power_sum                [NUM_RAILS];
+  int unsigned rail_power_count              [NUM_RAILS];
+  real         rail_last_power               [NUM_RAILS];
+  int unsigned rail_last_voltage             [NUM_RAILS];
+  int unsigned rail_over_run                 [NUM_RAILS];
+  int unsigned rail_over_run_max             [NUM_RAILS];
+  int unsigned rail_over_samples             [NUM_RAILS];
+  int unsigned rail_samples                  [NUM_RAILS];
+
+  // BOUNDARY TRACKING
+  bit          aligned = 1'b0;
+  longint      next_boundary = 0;
+  longint      boundary_cycle = 0;
+  int unsigned boundary_index = 0;
+  event        boundary_event;
+
+  // Figures of the last completed window, taken at its closing boundary
+  longint      cum_at_boundary               [NUM_CORES] [NUM_EVENTS];
+  longint      window_counts                 [NUM_CORES] [NUM_EVENTS];
+  int unsigned window_interval = 0;
+  int unsigned window_voltage                [NUM_RAILS];
+  real         window_core_power             [NUM_CORES];
+  real         window_plant_power = 0.0;
+  real         window_package_power = 0.0;
+  real         window_rail_power             [NUM_RAILS];
+  ref_cfg_t    window_set;
+  ref_cfg_t    window_active;
+
+  // Issue-rate invariant on issued counts
+  bit          issue_check_enable = 1'b1;
+  bit          issue_have_previous = 1'b0;
+  real         issue_rate_previous = 0.0;
+  real         issue_rate = 0.0;
+  real         issue_rise_max = -1.0e9;
+  int unsigned issue_violations = 0;
+  int unsigned issue_windows = 0;
+  int unsigned issue_step = 0;
+
+  // TEST SERVICES
+  function automatic void test_fail(input string msg);
+    if (finished) return;
+    finished = 1'b1;
+    $display("RESULT %s FAIL %s", test_name, msg);
+    $fatal(1, "test %s failed", test_name);
+  endfunction
+
+  function automatic void test_check(input bit condition, input string msg);
+    if (!condition) test_fail(msg);
+  endfunction
+
+  function automatic void test_pass();
+    if (finished) return;
+    finished = 1'b1;
+    $display("RESULT %s PASS", test_name);
+    $finish;
+  endfunction
+
+  function automatic void measure(input string name, input real value, input string unit);
+    $display("MEASURE %s %s %0.4f %s", test_name, name, value, unit);
+  endfunction
+
+  // A +max_cycles given on the command line wins over the test's figure.
+  function automatic void set_watchdog(input longint cycles);
+    if (!max_cycles_forced) max_cycles = cycles;
+  endfunction
+
+  task automatic wait_cycles(input int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic wait_until_cycle(input longint target);
+    while (cycle < target) @(posedge clk);
+  endtask
+
+  // Holds the DUT in reset. The plant keeps running, so a reset in
+  // mid-traffic sees live events, samples and readings.
+  task automatic reset_dut(input int unsigned cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    aligned = 1'b0;
+    commit_armed = 1'b0;
+    issue_have_previous = 1'b0;
+    shadow_cfg = ref_reset_cfg();
+    active_cfg = ref_reset_cfg();
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic plant_reset();
+    plant_rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    plant_rst_n = 1'b1;
+  endtask
+
+  // Asynchronous emergency pulse, placed off the clock edge.
+  task automatic emergency_pulse(input real width_ns, input real offset_ns);
+    #(offset_ns * 1ns);
+    emergency = 1'b1;
+    #(width_ns * 1ns);
+    emergency = 1'b0;
+  endtask
+
+  // REGISTER ACCESS
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
+    logic err;
+    u_apb.write(addr, data, 4'hF, err);
+    if (err !== 1'b0) test_fail($sformatf("pslverr on write of 0x%08h to 0x%04h", data, addr));
+    if (addr >= 16'h0100 && addr < 16'h0800) ref_cfg_write(shadow_cfg, addr, data);
+  endtask
+
+  task automatic reg_write_status(input logic [15:0] addr, input logic [31:0] data,
+                                  output logic err);
+    u_apb.write(addr, data, 4'hF, err);
+    if (err === 1'b0 && addr >= 16'h0100 && addr < 16'h0800) ref_cfg_write(shadow_cfg, addr, data);
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+    logic err;
+    u_apb.read(addr, data, err);
+    if (err !== 1'b0) test_fail($sformatf("pslverr on read of 0x%04h", addr));
+    if ($isunknown(data)) test_fail($sformatf("unknown read data at 0x%04h", addr));
+  endtask
+
+  // Requests a commit of the shadow set and waits for its check. An accepted
+  // commit is mirrored at the next boundary, and with wait_apply the task
+  // also waits for that boundary and checks that it was applied. A commit is
+  // only requested early in a window, so the check ends well before the
+  // boundary that applies it.
+  task automatic commit_config(input bit wait_apply, output bit accepted);
+    logic   [31:0] status;
+    longint        started;
+
+    if (aligned && (cycle - boundary_cycle) > longint'(active_cfg.interval) - 200) wait_boundary();
+    reg_write(REG_COMMIT, 32'h1);
+    started = cycle;
+    do begin
+      reg_read(REG_COMMIT_STATUS, status);
+      if (cycle - started > 150) test_fail("commit check did not finish within 150 cycles");
+    end while (status[COMMIT_PENDING_BIT] && !status[COMMIT_ACCEPTED_BIT]);
+    accepted = status[COMMIT_ACCEPTED_BIT] || status[COMMIT_APPLIED_BIT];
+    if (status[COMMIT_REJECTED_BIT] && !status[COMMIT_PENDING_BIT]) accepted = 1'b0;
+    if (!accepted) return;
+    commit_cfg   = shadow_cfg;
+    commit_armed = 1'b1;
+    if (!wait_apply) return;
+    wait_boundary();
+    wait_cycles(AlignSlack);
+    reg_read(REG_COMMIT_STATUS, status);
+    test_check(!status[COMMIT_PENDING_BIT] && status[COMMIT_APPLIED_BIT], $sformatf(
+               "commit not applied at the boundary, COMMIT_STATUS 0x%08h", status));
+  endtask
+
+  task automatic commit_or_fail();
+    bit accepted;
+    commit_config(1'b1, accepted);
+    if (!accepted) test_fail("commit rejected");
+  endtask
+
+  // PORT MONITORS
+  initial begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      core_energy[c] = 0.0;
+      for (int e = 0; e < NUM_EVENTS; e++) cum_events[c][e] = 0;
+    end
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      rail_power_sum[r] = 0.0;
+      rail_power_count[r] = 0;
+      rail_last_power[r] = 0.0;
+      rail_last_voltage[r] = 0;
+      rail_over_run[r] = 0;
+      rail_over_run_max[r] = 0;
+      rail_over_samples[r] = 0;
+      rail_samples[r] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if (vr[r].valid) begin
+        rail_last_power[r]   = real'(vr[r].current) * real'(vr[r].voltage) / 131072.0;
+        rail_last_voltage[r] = vr[r].voltage;
+        rail_power_sum[r] += rail_last_power[r];
+        rail_power_count[r]++;
+        rail_samples[r]++;
+        if (int'(vr[r].current) > int'(active_cfg.rail_current_limit[r])) begin
+          rail_over_run[r]++;
+          rail_over_samples[r]++;
+          if (rail_over_run[r] > rail_over_run_max[r]) rail_over_run_max[r] = rail_over_run[r];
+        end else begin
+          rail_over_run[r] = 0;
+        end
+      end
+    end
+  end
+
+  // Short-window average of package power, updated at every rail sample
+  // with alpha 2^-shift like the PL2 average.
+  int unsigned short_shift = 2;
+  real         short_average = 0.0;
+  real         short_average_max = 0.0;
+
+  always @(posedge clk) begin
+    if (|{vr[0].valid, vr[1].valid, vr[2].valid, vr[3].valid}) begin
+      short_average <= short_average
+                     + (package_power_now() - short_average) / real'(1 << short_shift);
+      if (short_average > short_average_max) short_average_max <= short_average;
+    end
+  end
+
+  // Output levels fall only where grants land, from the boundary through
+  // the staggered application. A fall anywhere else is counted.
+  int unsigned stagger = 1;
+  int unsigned level_drop_violations = 0;
+  level_t      level_previous            [NUM_CORES];
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (rst_n && aligned && core_rsp[c].throttle < level_previous[c]) begin
+        longint since;
+        since = cycle - boundary_cycle;
+        if (since > longint'(8 + c * stagger) && since < longint'(active_cfg.interval) - 4) begin
+          level_drop_violations++;
+          $display("LEVEL_DROP %s core %0d from %0d to %0d, %0d cycles after a boundary",
+                   test_name, c, level_previous[c], core_rsp[c].throttle, since);
+        end
+      end
+      level_previous[c] <= core_rsp[c].throttle;
+    end
+  end
+
+  function automatic void clear_rail_overruns();
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      rail_over_run[r] = 0;
+      rail_over_run_max[r] = 0;
+      rail_over_samples[r] = 0;
+    end
+  endfunction
+
+  // Sum of the latest sample of every rail
+  function automatic real package_power_now();
+    real total = 0.0;
+    for (int r = 0; r < NUM_RAILS; r++) total += rail_last_power[r];
+    return total;
+  endfunction
+
+  // EVENT COUNTS AND BOUNDARY SNAPSHOT
+  // Event counts are summed as the DUT samples them, one ring entry per
+  // clock edge. At each tracked boundary the window's counts and figures are taken, the
+  // window set is copied from the active mirror before a commit is applied,
+  // and the issue-rate invariant is checked against the previous window.
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      core_energy[c] += core_power[c];
+      for (int e = 0; e < NUM_EVENTS; e++) begin
+        cum_events[c][e] = cum_events[c][e] + longint'(core_req[c].events[e]);
+        cum_ring[(cycle+1)%RingDepth][c][e] = cum_events[c][e];
+      end
+    end
+
+    if (aligned && rst_n && cycle + 1 == next_boundary) begin
+      longint issued;
+      real    tolerance;
+
+      issued = 0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        for (int e = 0; e < NUM_EVENTS; e++) begin
+          window_counts[c][e]   = cum_events[c][e] - cum_at_boundary[c][e];
+          cum_at_boundary[c][e] = cum_events[c][e];
+        end
+        issued += window_counts[c][0];
+      end
+      window_interval = active_cfg.interval;
+      window_plant_power = 0.0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        window_core_power[c] = core_energy[c] / real'(window_interval);
+        window_plant_power += window_core_power[c];
+        core_energy[c] = 0.0;
+      end
+      window_package_power = 0.0;
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        window_voltage[r] = rail_last_voltage[r];
+        window_rail_power[r] = (rail_power_count[r] != 0) ?
+            rail_power_sum[r] / real'(rail_power_count[r]) : rail_last_power[r];
+        window_package_power += window_rail_power[r];
+        rail_power_sum[r]   = 0.0;
+        rail_power_count[r] = 0;
+      end
+
+      // Grants of this window were computed under the step active before it
+      issue_step = active_cfg.ramp_step;
+      issue_rate = ref_issue_rate(issued, window_interval);
+      tolerance  = ref_issue_rate(longint'(ISSUE_PEAK * NUM_CORES), window_interval);
+      if (issue_check_enable && issue_have_previous) begin
+        issue_windows++;
+        if (issue_rate - issue_rate_previous > issue_rise_max) begin
+          issue_rise_max = issue_rate - issue_rate_previous;
+        end
+        if (issue_rate > issue_rate_previous + real'(issue_step) + tolerance) begin
+          issue_violations++;
+          $display("ISSUE_RATE %s window %0d rate %0.2f previous %0.2f step %0d", test_name,
+                   boundary_index, issue_rate, issue_rate_previous, issue_step);
+        end
+      end
+      issue_rate_previous = issue_rate;
+      issue_have_previous = 1'b1;
+
+      window_set = active_cfg;
+      if (commit_armed) begin
+        active_cfg   = commit_cfg;
+        commit_armed = 1'b0;
+      end
+      window_active  = active_cfg;
+      boundary_cycle = cycle + 1;
+      boundary_index++;
+      next_boundary = cycle + 1 + longint'(active_cfg.interval);
+      ->boundary_event;
+    end
+  end
+
+  // BOUNDARY ALIGNMENT
+  // The boundary is found without looking inside the DUT. INTERVAL_COUNT is
+  // polled back to back, which places a boundary within a few cycles. The
+  // cumulative issue counts at every candidate edge are kept, and after the
+  // following boundary CORE_ISSUED of all 32 cores picks the one candidate
+  // whose window counts match exactly. Later boundaries follow from the
+  // mirrored interval. The plant must issue during alignment.
+  longint align_start[AlignCandidates][NUM_CORES][NUM_EVENTS];
+  longint align_end  [AlignCandidates][NUM_CORES][NUM_EVENTS];
+
+  task automatic align_boundaries();
+    logic        [31:0] count_before;
+    logic        [31:0] count_now;
+    logic        [31:0] issued_read    [NUM_CORES];
+    longint             previous_start;
+    longint             read_start;
+    longint             begin_cycle;
+    longint             low;
+    longint             high;
+    longint             interval;
+    int                 match;
+    int                 match_count;
+    int unsigned        issue_event;
+
+    aligned = 1'b0;
+    interval = longint'(active_cfg.interval);
+    issue_event = active_cfg.issue_event;
+    begin_cycle = cycle;
+    reg_read(REG_INTERVAL_COUNT, count_before);
+    previous_start = cycle;
+    forever begin
+      read_start = cycle;
+      reg_read(REG_INTERVAL_COUNT, count_now);
+      if (count_now != count_before) break;
+      previous_start = read_start;
+      if (cycle - begin_cycle > 2 * interval + 1000) begin
+        test_fail("INTERVAL_COUNT did not advance");
+      end
+    end
+
+    // Candidate edges around the observed change
+    low  = previous_start - AlignSlack;
+    high = cycle + AlignSlack;
+    if (high - low + 1 > AlignCandidates) test_fail("boundary poll too slow to align");
+    wait_until_cycle(high + 1);
+    for (longint c = low; c <= high; c++) align_start[c-low] = cum_ring[c%RingDepth];
+    wait_until_cycle(high + interval + 1);
+    for (longint c = low; c <= high; c++) align_end[c-low] = cum_ring[(c+interval)%RingDepth];
+
+    // Window figures of the following boundary
+    wait_until_cycle(low + interval + EstimateReadDelay + 2 * AlignSlack);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      reg_read(REG_CORE_ISSUED + 16'(4 * core), issued_read[core]);
+    end
+
+    match_count = 0;
+    match = -1;
+    for (longint c = low; c <= high; c++) begin
+      bit same;
+      same = 1'b1;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        longint window;
+        window = align_end[c-low][core][issue_event] - align_start[c-low][core][issue_event];
+        if (COUNT_W'(window) != COUNT_W'(issued_read[core])) same = 1'b0;
+      end
+      if (same) begin
+        match_count++;
+        if (match < 0) match = int'(c - low);
+      end
+    end
+    if (match_count == 0) test_fail("no boundary candidate match_count CORE_ISSUED");
+    if (match_count > 1) test_fail("boundary ambiguous, plant issue too regular to align");
+
+    cum_at_boundary = align_end[match];
+    boundary_cycle = low + longint'(match) + interval;
+    next_boundary = boundary_cycle + interval;
+    boundary_index = count_now + 1;
+    issue_have_previous = 1'b0;
+    aligned = 1'b1;
+    $display("ALIGN %s boundary at edge %0d, %0d candidates", test_name, boundary_cycle,
+             high - low + 1);
+  endtask
+
+  // Waits for the next boundary, aligning first when needed.
+  task automatic wait_boundary();
+    if (!aligned) align_boundaries();
+    @(boundary_event);
+  endtask
+
+  // SCOREBOARD
+  real est_error_max = 0.0;     // fraction of full scale
+  real share_error_max = 0.0;   // fraction of the model's share
+  int unsigned est_checks = 0;
+  int unsigned share_checks = 0;
+  int unsigned budget_checks = 0;
+  real budget_error_max = 0.0;
+
+  logic [31:0] read_issued[NUM_CORES];
+  logic [31:0] read_estimate[NUM_CORES];
+  logic [31:0] read_demand[NUM_CORES];
+  logic [31:0] read_budget[NUM_CORES];
+  logic [31:0] read_share[NUM_PARTS];
+  logic [31:0] read_hotspot[NUM_HOTSPOTS];
+  logic [31:0] read_package_budget;
+  logic [31:0] read_rail_budget[NUM_RAILS];
+
+  // Observes the window that closed at the last boundary. With check_estimate
+  // the estimates are compared with the reference model. With check_alloc at
+  // 1 the sum of the shares of the same sequence is checked against
+  // PACKAGE_BUDGET, and at 2 every share and core budget is compared with
+  // the reference model as well.
+  task automatic observe_interval(input bit check_estimate, input int check_alloc);
+    longint base;
+    ref_cfg_t win;
+    ref_cfg_t act;
+    longint counts[NUM_EVENTS];
+    longint window[NUM_CORES][NUM_EVENTS];
+    int unsigned index;
+
+    base = boundary_cycle;
+    index = boundary_index;
+    win = window_set;
+    act = window_active;
+    window = window_counts;
+
+    wait_until_cycle(base + EstimateReadDelay);
+    for (int c = 0; c < NUM_CORES; c++) reg_read(REG_CORE_ISSUED + 16'(4 * c), read_issued[c]);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      test_check(COUNT_W'(read_issued[c]) == COUNT_W'(window[c][win.issue_event]), $sformatf(
+                 "window %0d core %0d CORE_ISSUED %0d, plant issued %0d",
+                 index,
+                 c,
+                 read_issued[c],
+                 window[c][win.issue_event]
+                 ));
+    end
+
+    if (check_estimate) begin
+      for (int k = 0; k < NUM_HOTSPOTS; k++)
+      reg_read(REG_HOTSPOT_TEMP + 16'(4 * k), read_hotspot[k]);
+      for (int c = 0; c < NUM_CORES; c++)
+      reg_read(REG_CORE_ESTIMATE + 16'(4 * c), read_estimate[c]);
+      for (int c = 0; c < NUM_CORES; c++) begin
+        real expected;
+        real seen;
+        real error;
+        counts = window[c];
+        expected = ref_estimate(
+            win,
+            act,
+            counts,
+            window_voltage[c/CORES_PER_RAIL],
+            read_hotspot[c/CORES_PER_CLUSTER][TEMP_W-1:0]
+        );
+        seen = real'(read_estimate[c][POWER_W-1:0]) * POWER_LSB;
+        error = (seen - expected) / CORE_FULL_SCALE;
+        if (error < 0.0) error = -error;
+        if (error > est_error_max) est_error_max = error;
+        est_checks++;
+        if (error > 0.0025) begin
+          $display(
+              "ESTIMATE window %0d core %0d issued %0d dynamic %0.4f W leakage %0.4f W at %0d, %0d",
+              index, c, counts[0], ref_dynamic(win, counts), ref_leakage(
+              act, window_voltage[c/CORES_PER_RAIL], read_hotspot[c/CORES_PER_CLUSTER][TEMP_W-1:0]
+              ), window_voltage[c/CORES_PER_RAIL], read_hotspot[c/CORES_PER_CLUSTER][TEMP_W-1:0]);
+        end
+        test_check(error <= 0.0025, $sformatf(
+                   "window %0d core %0d estimate %0.4f W, model %0.4f W (%0.3f%% of full scale)",
+                   index,
+                   c,
+                   seen,
+                   expected,
+                   100.0 * error
+                   ));
+      end
+    end
+
+    if (check_alloc > 0) begin
+      real demand[NUM_CORES];
+      real part_demand[NUM_PARTS];
+      real share[NUM_PARTS];
+      real core_budget[NUM_CORES];
+      real budget;
+      real share_sum;
+      longint share_code_sum;
+
+      for (int c = 0; c < NUM_CORES; c++) reg_read(REG_CORE_DEMAND + 16'(4 * c), read_demand[c]);
+      wait_until_cycle(base + AllocReadDelay);
+      reg_read(REG_PACKAGE_BUDGET, read_package_budget);
+      for (int p = 0; p < NUM_PARTS; p++) reg_read(REG_PART_SHARE + 16'(4 * p), read_share[p]);
+      for (int c = 0; c < NUM_CORES; c++) reg_read(REG_CORE_BUDGET + 16'(4 * c), read_budget[c]);
+      for (int r = 0; r < NUM_RAILS; r++)
+      reg_read(REG_RAIL_BUDGET + 16'(4 * r), read_rail_budget[r]);
+
+      for (int p = 0; p < NUM_PARTS; p++) part_demand[p] = 0.0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        demand[c] = real'(read_demand[c][POWER_W-1:0]) * POWER_LSB;
+        part_demand[act.core_part[c]] += demand[c];
+      end
+      budget = real'(read_package_budget[POWER_W-1:0]) * POWER_LSB;
+      void'(ref_shares(act, part_demand, budget, share));
+      ref_split(act, share, demand, core_budget);
+
+      share_code_sum = 0;
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        real seen;
+        real error;
+        seen = real'(read_share[p][POWER_W-1:0]) * POWER_LSB;
+        share_code_sum += longint'(read_share[p][POWER_W-1:0]);
+        error = seen - share[p];
+        if (error < 0.0) error = -error;
+        if (check_alloc < 2) continue;
+        if (share[p] > 0.0 && error / share[p] > share_error_max)
+          share_error_max = error / share[p];
+        share_checks++;
+        test_check(error <= 0.01 * share[p] + POWER_LSB, $sformatf(
+                   "sequence %0d partition %0d share %0.4f W, model %0.4f W, budget %0.4f W",
+                   index,
+                   p,
+                   seen,
+                   share[p],
+                   budget
+                   ));
+      end
+      test_check(share_code_sum <= longint'(read_package_budget[POWER_W-1:0]), $sformatf(
+                 "sequence %0d shares sum to %0d, above PACKAGE_BUDGET %0d",
+                 index,
+                 share_code_sum,
+                 read_package_budget[POWER_W-1:0]
+                 ));
+
+      // Core budgets, on rails whose budget does not cut them
+      for (int r = 0; r < NUM_RAILS && check_alloc >= 2; r++) begin
+        real rail_sum;
+        rail_sum = 0.0;
+        for (int i = 0; i < CORES_PER_RAIL; i++) rail_sum += core_budget[r*CORES_PER_RAIL+i];
+        if (rail_sum < 0.99 * real'(read_rail_budget[r][POWER_W-1:0]) * POWER_LSB) begin
+          for (int i = 0; i < CORES_PER_RAIL; i++) begin
+            int  c;
+            real seen;
+            real error;
+            c = r * CORES_PER_RAIL + i;
+            seen = real'(read_budget[c][POWER_W-1:0]) * POWER_LSB;
+            error = seen - core_budget[c];
+            if (error < 0.0) error = -error;
+            if (core_budget[c] > 0.0 && error / core_budget[c] > budget_error_max) begin
+              budget_error_max = error / core_budget[c];
+            end
+            budget_checks++;
+            test_check(error <= 0.01 * core_budget[c] + 2.0 * POWER_LSB, $sformatf(
+                       "sequence %0d core %0d budget %0.4f W, model %0.4f W",
+                       index,
+                       c,
+                       seen,
+                       core_budget[c]
+                       ));
+          end
+        end
+      end
+    end
+  endtask
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (!finished && cycle - test_start_cycle > max_cycles) begin
+      test_fail($sformatf("watchdog after %0d cycles", max_cycles));
+    end
+  end
+
+  // TESTS
+  `include "hrt_tests_closed.svh"
+  `include "hrt_tests_directed.svh"
+
+  initial begin : main
+    int unsigned seed;
+    bit          found;
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if ($value$plusargs("max_cycles=%d", max_cycles)) max_cycles_forced = 1'b1;
+    void'($urandom(seed));
+
+    plant_reset();
+    reset_dut(8);
+    test_start_cycle = cycle;
+
+    found = 1'b0;
+    if (test_name != "") run_closed_test(test_name, found);
+    if (!found && test_name != "") run_directed_test(test_name, found);
+    if (!found) test_fail("unknown test");
+    test_pass();
+  end
+
+endmodule

@@ -1,0 +1,146 @@
+// WORKLOAD KINDS
+localparam int WorkIdle = 0;
+localparam int WorkLight = 1;
+localparam int WorkHeavy = 2;
+localparam int WorkVirus = 3;
+localparam int WorkVector = 4;
+
+// Watts per count per cycle of each event in the core plant, the weights
+// the estimator is given.
+localparam real PlantEventPower[NUM_EVENTS] = '{
+    1.10,
+    0.30,
+    0.55,
+    0.45,
+    0.90,
+    0.90,
+    0.90,
+    0.90,
+    0.20,
+    0.70,
+    1.30,
+    0.75,
+    0.60,
+    0.95,
+    0.30,
+    0.10
+};
+
+// SHARED SETUP
+function automatic logic [31:0] watts(input real value);
+  return 32'(int'(value * 256.0 + 0.5));
+endfunction
+
+function automatic void set_workloads(input int first, input int last, input int kind);
+  for (int c = first; c <= last; c++) begin
+    core_workload[c] = kind;
+    core_rate[c] = -1.0;
+  end
+endfunction
+
+// Estimator coefficients matched to the plant. A feature is the event's
+// per-cycle rate times 0.12, and the weights are the plant's power per
+// event times gain over 0.12. Gain must stay below 0.76 to keep every weight
+// under 8. Events 1 and 2 carry offsets of an eighth of the interval, which
+// makes their features negative on quiet cores, and the bias gives them back.
+localparam real FeaturePerRate = 0.12;
+
+task automatic write_estimator(input int unsigned interval, input real gain);
+  int unsigned scale;
+  real         unit;
+  scale = int'(FeaturePerRate * 16777216.0 / real'(interval) + 0.5);
+  unit  = real'(scale) * real'(interval) / 16777216.0;
+  reg_write(REG_INTERVAL, interval);
+  reg_write(REG_RATE_SCALE, (16 * (1 << 20)) / (3 * interval));
+  for (int e = 0; e < NUM_EVENTS; e++) begin
+    int offset;
+    offset = (e == 1 || e == 2) ? int'(interval / 8) : 0;
+    reg_write(REG_EST_OFFSET + 16'(4 * e), offset);
+    reg_write(REG_EST_SCALE + 16'(4 * e), scale);
+    reg_write(REG_EST_WEIGHT + 16'(4 * e),
+              32'(int'(PlantEventPower[e] * gain / unit * 4096.0 + 0.5)) & 32'hFFFF);
+  end
+  reg_write(REG_EST_BIAS,
+            32'(int'((0.25 + gain * (PlantEventPower[1] + PlantEventPower[2]) / 8.0)
+                                   * 4096.0 + 0.5)) & 32'hFF_FFFF);
+endtask
+
+// Leakage table sampled from the plant's leakage law. Voltage breakpoints
+// are 0.760 V apart by 32 codes, temperature breakpoints 40 C apart by 8 C.
+task automatic write_leakage();
+  reg_write(REG_LEAK_V_BASE, 1556);
+  reg_write(REG_LEAK_V_SHIFT, 5);
+  reg_write(REG_LEAK_T_BASE, 640);
+  reg_write(REG_LEAK_T_SHIFT, 7);
+  for (int t = 0; t < LEAK_POINTS; t++) begin
+    for (int v = 0; v < LEAK_POINTS; v++) begin
+      real volts;
+      real degrees;
+      real leak;
+      volts = real'(1556 + 32 * v) / 2048.0;
+      degrees = real'(640 + 128 * t) / 16.0;
+      leak = 0.6 * (volts / 0.85) ** 3 * $exp(0.02 * (degrees - 60.0));
+      reg_write(REG_LEAK_TABLE + 16'(4 * (LEAK_POINTS * t + v)), watts(leak));
+    end
+  end
+endtask
+
+task automatic write_partition(input int part, input int first, input int last, input int weight,
+                               input real minimum, input real cap);
+  for (int c = first; c <= last; c++) reg_write(REG_CORE_PART + 16'(4 * c), part);
+  reg_write(REG_PART_WEIGHT + 16'(4 * part), weight);
+  reg_write(REG_PART_MIN + 16'(4 * part), watts(minimum));
+  reg_write(REG_PART_CAP + 16'(4 * part), (cap <= 0.0) ? 32'hFFFFF : watts(cap));
+endtask
+
+task automatic write_limits(input real pl1, input real pl2);
+  reg_write(REG_PL1_LIMIT, watts(pl1));
+  reg_write(REG_PL2_LIMIT, watts(pl2));
+endtask
+
+task automatic write_plant_model(input int unsigned interval);
+  write_estimator(interval, 0.7);
+  write_leakage();
+endtask
+
+// Shares the per-test reporting of the issue-rate invariant.
+task automatic report_invariants();
+  measure("issue_rise_max", issue_rise_max, "sixteenths");
+  measure("issue_windows", real'(issue_windows), "windows");
+  test_check(issue_windows > 0, "issue-rate invariant never evaluated");
+  test_check(issue_violations == 0, $sformatf(
+             "issue rate rose by more than the step in %0d windows", issue_violations));
+  test_check(level_drop_violations == 0, $sformatf(
+             "%0d output level falls away from grant application", level_drop_violations));
+endtask
+
+`include "test_closed_main_path.svh"
+`include "test_closed_limit_step.svh"
+`include "test_closed_rail_limit.svh"
+`include "test_closed_virus_neighbor.svh"
+`include "test_closed_wake_all.svh"
+`include "test_closed_partition_delete.svh"
+`include "test_closed_interval_commit.svh"
+`include "test_closed_dropout.svh"
+`include "test_closed_droop_in_throttle.svh"
+`include "test_closed_counter_wrap.svh"
+
+task automatic run_closed_test(input string name, output bit found);
+  // One idle cycle between transfers. Back to back, the master's setup
+  // phase loses psel under Verilator and the port sees penable alone.
+  u_apb.idle_min = 1;
+  found = 1'b1;
+  case (name)
+    "closed_main_path":         test_closed_main_path();
+    "closed_limit_step":        test_closed_limit_step();
+    "closed_rail_limit":        test_closed_rail_limit();
+    "closed_virus_neighbor":    test_closed_virus_neighbor();
+    "closed_wake_all":          test_closed_wake_all();
+    "closed_partition_delete":  test_closed_partition_delete();
+    "closed_interval_commit":   test_closed_interval_commit();
+    "closed_dropout":           test_closed_dropout();
+    "closed_droop_in_throttle": test_closed_droop_in_throttle();
+    "closed_counter_wrap":      test_closed_counter_wrap();
+    default:                    found = 1'b0;
+  endcase
+endtask
