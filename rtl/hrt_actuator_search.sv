@@ -22,7 +22,7 @@ module hrt_actuator_search
 
   // Candidate power at level L is leak + dyn_full * k / 16 with k = 16 - L.
   // Scaled by 2^16 this is (leak << 8) + dyn_full * k, exact in integers, so
-  // the search compares dyn_full * k against (budget - leak) << 8.
+  // the search compares dyn_full * k against max(budget - leak, 0) << 8.
   localparam int unsigned Steps = CAP_FULL;
   localparam int unsigned ProductW = DPOWER_W + 4;
   localparam int unsigned HeadroomW = POWER_W + 1;
@@ -104,10 +104,12 @@ module hrt_actuator_search
   end
 
   // STAGE 2: compares of the shifted multiples, and the two that need a second add
+  // Leakage cannot be throttled, so a budget below it leaves no room for the
+  // dynamic part but still lets a core with no dynamic figure run at level 0.
   function automatic logic fits(product_t power, headroom_t room);
     product_t limit;
-    limit = {room[POWER_W-1:0], 8'b0};
-    return !room[HeadroomW-1] && (power <= limit);
+    limit = room[HeadroomW-1] ? '0 : {room[POWER_W-1:0], 8'b0};
+    return power <= limit;
   endfunction
 
   product_t multiple[Steps+1];

@@ -182,9 +182,12 @@ Stage X
 ~~~~~~~
 
 For each core, the budget level is the smallest L in 0 to 15 for which
-leak + dyn_full x (16 - L)/16 <= budget, and 15 when none fits. The compare is
-exact, done in integers as 256 x leak + dyn_full x (16 - L) <= 256 x budget
-with leak and budget in 1/256 W and dyn_full in 1/4096 W. The guard level is the
+dyn_full x (16 - L)/16 <= max(budget - leak, 0), and 15 when none fits.
+Leakage cannot be throttled, so a budget below the leakage leaves no room for
+the dynamic part, and a core with no dynamic figure then runs at level 0. The
+compare is exact, done in integers as dyn_full x (16 - L) <= 256 x
+max(budget - leak, 0) with leak and budget in 1/256 W and dyn_full in
+1/4096 W. The guard level is the
 same search against the guaranteed portion. The target level is the larger of
 the budget level and the core's non-budget level.
 

@@ -12,10 +12,18 @@ module hrt_tb;
 
   // CLOCK AND RESETS
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n;
   logic plant_rst_n = 1'b0;
 
   always #1.1ns clk = ~clk;
+
+  // Reset is driven high and then low before the first clock edge, so the
+  // asynchronous reset sees a falling edge whatever the random initial state.
+  initial begin
+    rst_n = 1'b1;
+    #100ps;
+    rst_n = 1'b0;
+  end
 
   // DUT PORTS
   hrt_apb_req_t                      apb_req;

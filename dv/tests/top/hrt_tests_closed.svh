@@ -125,22 +125,86 @@ endtask
 `include "test_closed_droop_in_throttle.svh"
 `include "test_closed_counter_wrap.svh"
 
+// TEST PROCESSES
+// Each test runs in a process of its own. Called from one task, every test
+// would be inlined into a single C++ function too large to compile.
+int closed_selected = -1;
+bit closed_finished = 1'b0;
+
+initial begin : closed_main_path_process
+  wait (closed_selected == 0);
+  test_closed_main_path();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_limit_step_process
+  wait (closed_selected == 1);
+  test_closed_limit_step();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_rail_limit_process
+  wait (closed_selected == 2);
+  test_closed_rail_limit();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_virus_neighbor_process
+  wait (closed_selected == 3);
+  test_closed_virus_neighbor();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_wake_all_process
+  wait (closed_selected == 4);
+  test_closed_wake_all();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_partition_delete_process
+  wait (closed_selected == 5);
+  test_closed_partition_delete();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_interval_commit_process
+  wait (closed_selected == 6);
+  test_closed_interval_commit();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_dropout_process
+  wait (closed_selected == 7);
+  test_closed_dropout();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_droop_in_throttle_process
+  wait (closed_selected == 8);
+  test_closed_droop_in_throttle();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_counter_wrap_process
+  wait (closed_selected == 9);
+  test_closed_counter_wrap();
+  closed_finished = 1'b1;
+end
+
 task automatic run_closed_test(input string name, output bit found);
-  // One idle cycle between transfers. Back to back, the master's setup
-  // phase loses psel under Verilator and the port sees penable alone.
-  u_apb.idle_min = 1;
   found = 1'b1;
   case (name)
-    "closed_main_path":         test_closed_main_path();
-    "closed_limit_step":        test_closed_limit_step();
-    "closed_rail_limit":        test_closed_rail_limit();
-    "closed_virus_neighbor":    test_closed_virus_neighbor();
-    "closed_wake_all":          test_closed_wake_all();
-    "closed_partition_delete":  test_closed_partition_delete();
-    "closed_interval_commit":   test_closed_interval_commit();
-    "closed_dropout":           test_closed_dropout();
-    "closed_droop_in_throttle": test_closed_droop_in_throttle();
-    "closed_counter_wrap":      test_closed_counter_wrap();
-    default:                    found = 1'b0;
+    "closed_main_path":          closed_selected = 0;
+    "closed_limit_step":         closed_selected = 1;
+    "closed_rail_limit":         closed_selected = 2;
+    "closed_virus_neighbor":     closed_selected = 3;
+    "closed_wake_all":           closed_selected = 4;
+    "closed_partition_delete":   closed_selected = 5;
+    "closed_interval_commit":    closed_selected = 6;
+    "closed_dropout":            closed_selected = 7;
+    "closed_droop_in_throttle":  closed_selected = 8;
+    "closed_counter_wrap":       closed_selected = 9;
+    default: found = 1'b0;
   endcase
+  if (found) wait (closed_finished);
 endtask

@@ -106,7 +106,7 @@ module tb_hrt_actuator;
   // Smallest level whose power fits the limit, in exact integers scaled by 2^16
   function automatic int search_level(longint leak, longint dyn, longint limit);
     for (int l = 0; l < 16; l++) begin
-      if (leak * 256 + dyn * (16 - l) <= limit * 256) return l;
+      if (dyn * (16 - l) <= ((limit > leak) ? (limit - leak) : 0) * 256) return l;
     end
     return 15;
   endfunction

@@ -1,0 +1,91 @@
+SHELL := /bin/bash
+
+BUILD ?= build
+JOBS ?= 4
+SEED ?= 1
+TEST ?= dir_reset_values
+
+RTL_F := rtl/hrt_pmc.f
+TB_F := dv/tb/hrt_tb.f
+WAIVERS := rtl/lint/verilator.vlt
+MACRO_BLACKBOX = $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_128x64.sv
+
+VERILATOR_SIM := verilator --binary -j $(JOBS) --assert --timing -Wno-fatal \
+  --x-assign unique --x-initial unique -CFLAGS -O0 --output-split 3000 --output-split-cfuncs 3000
+
+UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
+
+export TMPDIR := /tmp
+
+.PHONY: all ci lint lint-verilator lint-slang elab test test-units test-top top top-build \
+  mutants clean $(addprefix unit-,$(UNITS))
+
+all: ci
+
+ci: lint elab test
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall $(WAIVERS) -f $(RTL_F) --top-module hrt_pmc
+	@test -f "$(MACRO_BLACKBOX)" || { echo "lint: missing $(MACRO_BLACKBOX)"; exit 1; }
+	verilator --lint-only -Wall -DHRT_ASAP7_MACROS $(WAIVERS) $(MACRO_BLACKBOX) -f $(RTL_F) \
+	  --top-module hrt_pmc
+
+lint-slang:
+	slang --top hrt_pmc -Werror -f $(RTL_F)
+	@test -f "$(MACRO_BLACKBOX)" || { echo "lint: missing $(MACRO_BLACKBOX)"; exit 1; }
+	slang --top hrt_pmc -Werror -DHRT_ASAP7_MACROS $(MACRO_BLACKBOX) -f $(RTL_F)
+
+# ELABORATION
+elab:
+	scripts/elab.sh $(RTL_F) $(BUILD)/elab
+
+# TESTS
+test:
+	rm -rf $(BUILD)/results
+	$(MAKE) --no-print-directory -k test-units test-top || true
+	scripts/summary.sh $(BUILD)/results dv/known_failures.txt
+
+test-units:
+	@mkdir -p $(BUILD)/results
+	printf '%s\n' $(UNITS) | xargs -r -P $(JOBS) -I{} scripts/run_unit.sh {} $(BUILD) $(SEED)
+
+$(addprefix unit-,$(UNITS)): unit-%:
+	@mkdir -p $(BUILD)/results
+	scripts/run_unit.sh $* $(BUILD) $(SEED)
+	@cat $(BUILD)/results/unit-$*.txt
+
+top-build:
+	@mkdir -p $(BUILD)/top
+	$(VERILATOR_SIM) -Mdir $(BUILD)/top/obj -o hrt_tb +incdir+dv/tests/top \
+	  -f $(RTL_F) -f $(TB_F) --top-module hrt_tb > $(BUILD)/top/build.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/top/build.log; exit 1; }
+
+test-top:
+	@mkdir -p $(BUILD)/results
+	if $(MAKE) --no-print-directory top-build; then \
+	  scripts/top_tests.sh | xargs -r -P $(JOBS) -I{} scripts/run_top.sh {} $(BUILD) $(SEED); \
+	else \
+	  scripts/top_tests.sh | while read -r name; do \
+	    echo "RESULT $$name FAIL (top-level build failed)" > $(BUILD)/results/top-$$name.txt; \
+	  done; \
+	fi
+
+top: top-build
+	@mkdir -p $(BUILD)/results
+	scripts/run_top.sh $(TEST) $(BUILD) $(SEED)
+	@cat $(BUILD)/top/$(TEST).log
+
+# FORMAL
+.PHONY: formal
+formal:
+	scripts/formal.sh $(BUILD)/formal
+
+# MUTANTS
+mutants:
+	python3 scripts/mutants_run.py dv/mutants/mutants.tsv $(BUILD)/mutants --jobs $(JOBS) --seed $(SEED)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,150 @@
+// PORT RECORDER
+// Every edge stores the values the DUT saw in the cycle that the edge ends,
+// so entry t holds cycle t of the recording.
+bit                                  dir_recording = 1'b0;
+logic   [NUM_CORES-1:0][ CODE_W-1:0] dir_rec_code         [$];
+logic   [NUM_CORES-1:0]              dir_rec_stretch      [$];
+logic   [NUM_CORES-1:0][LEVEL_W-1:0] dir_rec_throttle     [$];
+logic                                dir_rec_emergency    [$];
+longint                              dir_rec_cycle        [$];
+
+always @(posedge clk) begin
+  if (dir_recording) begin
+    logic [NUM_CORES-1:0][ CODE_W-1:0] codes;
+    logic [NUM_CORES-1:0]              stretches;
+    logic [NUM_CORES-1:0][LEVEL_W-1:0] levels;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      codes[core] = core_req[core].code;
+      stretches[core] = core_rsp[core].stretch;
+      levels[core] = core_rsp[core].throttle;
+    end
+    dir_rec_code.push_back(codes);
+    dir_rec_stretch.push_back(stretches);
+    dir_rec_throttle.push_back(levels);
+    dir_rec_emergency.push_back(emergency);
+    dir_rec_cycle.push_back(cycle);
+  end
+end
+
+function automatic void dir_record_start();
+  dir_rec_code.delete();
+  dir_rec_stretch.delete();
+  dir_rec_throttle.delete();
+  dir_rec_emergency.delete();
+  dir_rec_cycle.delete();
+  dir_recording = 1'b1;
+endfunction
+
+function automatic void dir_record_stop();
+  dir_recording = 1'b0;
+endfunction
+
+// Entry of the recording that holds a given cycle
+function automatic int dir_rec_index(input longint at_cycle);
+  if (dir_rec_cycle.size() == 0) return -1;
+  return int'(at_cycle - dir_rec_cycle[0]);
+endfunction
+
+// Cycle 0 is the first cycle after the internal reset is released, and
+// with the reset interval the boundaries fall on multiples of 512 from it.
+longint dir_cycle0 = 0;
+
+task automatic dir_reset(input int unsigned cycles);
+  reset_dut(cycles);
+  dir_cycle0 = cycle;
+endtask
+
+function automatic longint dir_boundary(input int index);
+  return dir_cycle0 + longint'(INTERVAL_MIN) * index;
+endfunction
+
+// Sets every core's sensor code, -1 gives the codes back to the plant
+function automatic void dir_force_codes(input int code);
+  for (int core = 0; core < NUM_CORES; core++) code_force[core] = code;
+endfunction
+
+`include "test_dir_regmap.svh"
+`include "test_dir_regs.svh"
+`include "test_dir_commit.svh"
+`include "test_dir_droop.svh"
+`include "test_dir_emergency.svh"
+`include "test_dir_reset.svh"
+`include "test_dir_irq.svh"
+
+// TEST PROCESSES
+// Each test runs in its own process, started by the dispatcher, so Verilator
+// emits every test as a separate coroutine. Calling them all from the main
+// process made one C++ function of close to a million lines.
+int dir_selected = -1;
+bit dir_finished = 1'b0;
+
+initial begin : dir_reset_values_process
+  wait (dir_selected == 0);
+  test_dir_reset_values();
+  dir_finished = 1'b1;
+end
+
+initial begin : dir_reg_rw_process
+  wait (dir_selected == 1);
+  test_dir_reg_rw();
+  dir_finished = 1'b1;
+end
+
+initial begin : dir_pslverr_process
+  wait (dir_selected == 2);
+  test_dir_pslverr();
+  dir_finished = 1'b1;
+end
+
+initial begin : dir_commit_process
+  wait (dir_selected == 3);
+  test_dir_commit();
+  dir_finished = 1'b1;
+end
+
+initial begin : dir_stretch_latency_process
+  wait (dir_selected == 4);
+  test_dir_stretch_latency();
+  dir_finished = 1'b1;
+end
+
+initial begin : dir_emergency_windows_process
+  wait (dir_selected == 5);
+  test_dir_emergency_windows();
+  dir_finished = 1'b1;
+end
+
+initial begin : dir_watchdog_process
+  wait (dir_selected == 6);
+  test_dir_watchdog();
+  dir_finished = 1'b1;
+end
+
+initial begin : dir_reset_mid_traffic_process
+  wait (dir_selected == 7);
+  test_dir_reset_mid_traffic();
+  dir_finished = 1'b1;
+end
+
+initial begin : dir_irq_log_process
+  wait (dir_selected == 8);
+  test_dir_irq_log();
+  dir_finished = 1'b1;
+end
+
+task automatic run_directed_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "dir_reset_values":      dir_selected = 0;
+    "dir_reg_rw":            dir_selected = 1;
+    "dir_pslverr":           dir_selected = 2;
+    "dir_commit":            dir_selected = 3;
+    "dir_stretch_latency":   dir_selected = 4;
+    "dir_emergency_windows": dir_selected = 5;
+    "dir_watchdog":          dir_selected = 6;
+    "dir_reset_mid_traffic": dir_selected = 7;
+    "dir_irq_log":           dir_selected = 8;
+    default:                 found = 1'b0;
+  endcase
+  if (found) wait (dir_finished);
+endtask

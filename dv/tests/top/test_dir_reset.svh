@@ -1,0 +1,244 @@
+// WATCHDOG AT THE WORST CASE
+// Every legal limit is at or above its stage's worst case, and the worst
+// cases and handoffs fit the shortest interval of 512 cycles, so no legal
+// configuration can make the watchdog fire. The test commits every limit at
+// its worst case under full traffic and checks that sequences finish, that
+// no stage reports more cycles than its limit and that grants keep coming.
+task automatic test_dir_watchdog();
+  int unsigned worst[NUM_STAGES] = '{
+      WC_ESTIMATE,
+      WC_CALIBRATE,
+      WC_LIMITS,
+      WC_ALLOCATE,
+      WC_ACTUATE,
+      WC_RAMP
+  };
+  logic [31:0] stage_cycles;
+  logic [31:0] level;
+  longint earliest;
+  longint latest;
+  int total;
+  int released = 0;
+
+  set_watchdog(200000);
+  dir_force_codes(DirCodeHigh);
+  dir_set_workload(3);
+  dir_reset(8);
+
+  for (int stage = 0; stage < NUM_STAGES; stage++) begin
+    dir_write(ADDR_WD_LIMIT + 16'(4 * stage), worst[stage]);
+  end
+  dir_commit_applied("watchdog limits at the worst case");
+
+  for (int window = 0; window < 12; window++) begin
+    dir_find_boundary(earliest, latest);
+    wait_cycles(500 - int'(cycle - earliest));
+    total = 0;
+    for (int stage = 0; stage < NUM_STAGES; stage++) begin
+      dir_read(ADDR_STAGE_CYCLES + 16'(4 * stage), stage_cycles);
+      test_check(stage_cycles <= worst[stage] && stage_cycles != 0, $sformatf(
+                 "sequence %0d stage %0d took %0d cycles, worst case %0d",
+                 window,
+                 stage,
+                 stage_cycles,
+                 worst[stage]
+                 ));
+      total += int'(stage_cycles) + 1;
+    end
+    test_check(total < 512, $sformatf("sequence %0d took %0d cycles with handoffs", window, total));
+  end
+
+  // Grants were applied, which an aborted sequence never does
+  for (int core = 0; core < NUM_CORES; core++) begin
+    dir_read(ADDR_CORE_LEVEL + 16'(4 * core), level);
+    if (level[7:4] < 4'd15) released++;
+  end
+  if (released != NUM_CORES) begin
+    logic [31:0] flags;
+    logic [31:0] issued;
+    logic [31:0] budget;
+    logic [31:0] demand;
+    logic [31:0] package_budget;
+    dir_read(ADDR_FLAGS, flags);
+    dir_read(ADDR_CORE_ISSUED, issued);
+    dir_read(ADDR_CORE_LEVEL, level);
+    dir_read(16'h0980, budget);
+    dir_read(16'h0900, demand);
+    dir_read(16'h0AA0, package_budget);
+    begin
+      logic [31:0] share;
+      longint demand_sum = 0;
+      longint budget_sum = 0;
+      dir_read(16'h0A80, share);
+      for (int core = 0; core < NUM_CORES; core++) begin
+        logic [31:0] value;
+        dir_read(16'h0900 + 16'(4 * core), value);
+        demand_sum += value;
+        dir_read(16'h0980 + 16'(4 * core), value);
+        budget_sum += value;
+      end
+      $display("DIR partition 0 share 0x%05h, demand sum 0x%05h, core budget sum 0x%05h", share,
+               demand_sum, budget_sum);
+    end
+    test_fail($sformatf(
+              {
+                "only %0d cores granted below level 15 in 12 intervals (core 0: CORE_LEVEL",
+                " 0x%08h, issued %0d, demand 0x%05h, budget 0x%05h, PACKAGE_BUDGET 0x%05h,",
+                " FLAGS 0x%08h)"
+              },
+              released,
+              level,
+              issued,
+              demand,
+              budget,
+              package_budget,
+              flags
+              ));
+  end
+endtask
+
+// RESET IN MID-TRAFFIC
+bit dir_traffic_on = 1'b0;
+
+// Shadow writes and reads back to back, with random idle cycles
+task automatic dir_apb_traffic();
+  logic [31:0] data;
+  logic err;
+  u_apb.idle_max = 2;
+  while (dir_traffic_on) begin
+    logic [15:0] addr = 16'h014C + 16'(4 * $urandom_range(15));
+    case ($urandom_range(
+        2
+    ))
+      0: u_apb.write(addr, $urandom(), 4'hF, err);
+      1: u_apb.read(addr, data, err);
+      default: u_apb.read(ADDR_CORE_LEVEL + 16'(4 * $urandom_range(31)), data, err);
+    endcase
+  end
+  u_apb.idle_max = 0;
+endtask
+
+task automatic dir_reset_in_traffic(input int reset_cycles, input string what);
+  string why;
+  string detail;
+  int cycles_in_reset = 0;
+  int bad = 0;
+  int first_access_wait = -1;
+  logic first_access_err = 1'b1;
+  logic [31:0] data;
+
+  dir_record_start();
+  fork
+    dir_reset(reset_cycles);
+    begin
+      // Fail-safe outputs while reset is asserted
+      wait (rst_n === 1'b0);
+      while (rst_n === 1'b0) begin
+        @(posedge clk);
+        if (rst_n === 1'b0 && !dir_outputs_fail_safe(detail)) begin
+          if (bad == 0) why = $sformatf("%s in reset cycle %0d", detail, cycles_in_reset);
+          bad++;
+        end
+        cycles_in_reset++;
+      end
+    end
+    begin
+      // A droop and an access in the first cycle after the internal reset
+      // is released, which is the second edge after rst_ni rises
+      wait (rst_n === 1'b0);
+      dir_traffic_on = 1'b0;
+      @(posedge rst_n);
+      @(posedge clk);
+      @(negedge clk);
+      code_force[13] = 40;
+      @(posedge clk);
+      u_apb.idle_max = 0;
+      u_apb.write(ADDR_DROOP_LEVEL, 32'd11, 4'hF, first_access_err);
+      first_access_wait = u_apb.last_wait;
+    end
+  join
+  test_check(bad == 0, $sformatf(
+             "%s: outputs not fail-safe in %0d of %0d reset cycles (first: %s)",
+             what,
+             bad,
+             cycles_in_reset,
+             why
+             ));
+  test_check(first_access_err === 1'b0 && first_access_wait == 0, $sformatf(
+             "%s: first write after reset err %b with %0d wait states",
+             what,
+             first_access_err,
+             first_access_wait
+             ));
+  dir_expect(ADDR_DROOP_LEVEL, 32'd11, {what, ": DROOP_LEVEL written in the first cycle"});
+  dir_expect(ADDR_EST_OFFSET, 32'h0, {what, ": EST_OFFSET[0] after reset"});
+  dir_expect(ADDR_LOCK, 32'h0, {what, ": LOCK after reset"});
+
+  // The droop keeps its core stretched while its code stays low
+  wait_cycles(400);
+  code_force[13] = DirCodeHigh;
+  wait_cycles(20);
+  dir_record_stop();
+  begin
+    int release_index = dir_rec_index(cycle) - 20;
+    int low = dir_first_below(13, 64, 0);
+    int run;
+
+    // No grant lowers a level before the first sequence after reset ends
+    for (int index = low; index < low + 400 && index < dir_rec_throttle.size(); index++) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        test_check(dir_rec_throttle[index][core] == 4'd15, $sformatf(
+                   "%s: core %0d level %0d %0d cycles after reset, expected 15",
+                   what,
+                   core,
+                   dir_rec_throttle[index][core],
+                   index - low
+                   ));
+      end
+    end
+
+    test_check(low >= 0, $sformatf("%s: core 13 never saw its low code", what));
+    run = dir_stretch_run(13, low + 2);
+    test_check(
+        low + 2 + run >= release_index, $sformatf(
+        "%s: core 13 released its stretch %0d cycles after the droop, code still low", what, run));
+    dir_check_release(13, release_index, 16, what);
+  end
+endtask
+
+task automatic test_dir_reset_mid_traffic();
+  longint earliest;
+  longint latest;
+
+  set_watchdog(200000);
+  dir_force_codes(DirCodeHigh);
+  dir_set_workload(2);
+  dir_reset(8);
+
+  // Traffic, ramping levels and a held droop on core 2
+  dir_find_boundary(earliest, latest);
+  wait_cycles(3 * 512);
+  code_force[2]  = 30;
+  dir_traffic_on = 1'b1;
+  fork
+    dir_apb_traffic();
+    begin
+      wait_cycles(100 + $urandom_range(300));
+      dir_reset_in_traffic(5, "reset in a sequence");
+    end
+  join
+  code_force[2] = DirCodeHigh;
+
+  // A second reset close to a boundary, one cycle long
+  wait_cycles(4 * 512);
+  dir_find_boundary(earliest, latest);
+  wait_cycles(512 - int'(cycle - earliest) - 3);
+  dir_traffic_on = 1'b1;
+  fork
+    dir_apb_traffic();
+    begin
+      wait_cycles(2);
+      dir_reset_in_traffic(1, "one-cycle reset at a boundary");
+    end
+  join
+endtask

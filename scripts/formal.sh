@@ -1,0 +1,79 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build=$(realpath -m "${1:-build/formal}")
+jobs=${JOBS:-2}
+seed=${SEED:-1}
+export TMPDIR=/tmp
+mkdir -p "$build"
+status=0
+
+shopt -s nullglob
+proofs=("$root"/formal/*/*.sby)
+if [[ ${#proofs[@]} -eq 0 ]]; then
+  echo "FORMAL none FAIL (no .sby file under formal/)"
+  exit 1
+fi
+
+# Source files of a proof, as listed in its [files] section
+sources() {
+  awk '/^\[/ { in_files = ($0 == "[files]"); next } in_files && NF { print $1 }' "$1"
+}
+
+# PROOFS
+for sby in "${proofs[@]}"; do
+  dir=$(dirname "$sby")
+  name=$(basename "$sby" .sby)
+  mode=$(awk '$1 == "mode" { print $2 }' "$sby")
+  depth=$(awk '$1 == "depth" { print $2 }' "$sby")
+  log=$build/$name.log
+
+  (cd "$dir" && timeout 1800 sby -f -d "$build/$name" "$name.sby") > "$log" 2>&1 < /dev/null
+  result=$(sed -n 's/.*DONE (\([A-Z]*\),.*/\1/p' "$log" | tail -n 1)
+  [[ -n $result ]] || result=MISSING
+
+  case $mode in
+    prove) kind="k-induction, depth $depth" ;;
+    bmc) kind="bmc, depth $depth" ;;
+    *) kind="mode ${mode:-unset}, depth ${depth:-unset}" ;;
+  esac
+  echo "FORMAL $name $result ($kind)"
+  [[ $result == PASS ]] || status=1
+done
+
+# SIMULATION OF THE SAME PROPERTIES
+for bench in "$root"/formal/*/tb_*.sv; do
+  dir=$(dirname "$bench")
+  name=$(basename "$dir")
+  top=$(basename "$bench" .sv)
+  work=$build/sim_$name
+  mkdir -p "$work"
+  files=()
+  while read -r file; do
+    files+=("$dir/$file")
+  done < <(sources "$dir/$name.sby")
+
+  if ! verilator --binary -j "$jobs" --assert --timing -Wno-fatal -Mdir "$work/obj" -o "$top" \
+    "${files[@]}" "$bench" --top-module "$top" > "$work/build.log" 2>&1 < /dev/null; then
+    echo "SIM $name FAIL (build failed, see $work/build.log)"
+    status=1
+    continue
+  fi
+
+  timeout 600 "$work/obj/$top" +seed="$seed" > "$work/run.log" 2>&1 < /dev/null
+  rc=$?
+  line=$(grep -E '^RESULT [^ ]+ (PASS|FAIL)' "$work/run.log" | tail -n 1)
+  if [[ $rc -ne 0 ]] || grep -qE '^%Error|Assertion failed' "$work/run.log"; then
+    echo "SIM $name FAIL (exit $rc or assertion, see $work/run.log)"
+    status=1
+  elif [[ -z $line ]]; then
+    echo "SIM $name FAIL (no RESULT line in $work/run.log)"
+    status=1
+  else
+    echo "SIM $name ${line#RESULT * }"
+    [[ $line == *" PASS"* ]] || status=1
+  fi
+done
+
+exit $status

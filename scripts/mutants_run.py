@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+
+COLUMNS = ["id", "unit", "file", "line", "operator", "class", "old", "new", "test", "waiver"]
+ROOT = os.getcwd()
+
+
+def read_table(path):
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.rstrip("\n").split("\t")
+            if line.startswith("#") or fields[0] == "id" or len(fields) < 9:
+                continue
+            rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
+    return rows
+
+
+def run(command, work, limit):
+    """Run in its own process group so a time-out takes the simulator down too."""
+    process = subprocess.Popen(command, cwd=work, stdout=subprocess.DEVNULL,
+                               stderr=subprocess.DEVNULL, start_new_session=True)
+    try:
+        return process.wait(timeout=limit)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return None
+
+
+def built(folder):
+    for path, _, files in os.walk(folder):
+        if os.path.basename(path) == "obj":
+            if any(os.access(os.path.join(path, name), os.X_OK) and "." not in name for name in files):
+                return True
+    return False
+
+
+# BUILD AND RUN ONE COPY
+def run_copy(work, test, options):
+    """Verdict of one copy against one test: (pass|fail|no-build|timeout, detail)."""
+    if os.path.isdir(os.path.join(work, "dv", "unit", test)):
+        status = run([os.path.join(ROOT, "scripts", "run_unit.sh"), test, "build", options.seed],
+                     work, options.timeout)
+        result = os.path.join(work, "build", "results", f"unit-{test}.txt")
+        logs = os.path.join(work, "build", "unit", test)
+    else:
+        status = run(["make", "--no-print-directory", "-f", os.path.join(ROOT, "Makefile"), "BUILD=build",
+                      f"JOBS={os.environ['VERILATOR_JOBS']}", "top-build"], work, options.timeout)
+        if status is None:
+            return "timeout", "top-level build"
+        if status != 0:
+            return "no-build", "top level"
+        status = run([os.path.join(ROOT, "scripts", "run_top.sh"), test, "build", options.seed],
+                     work, options.timeout)
+        result = os.path.join(work, "build", "results", f"top-{test}.txt")
+        logs = os.path.join(work, "build", "top")
+
+    compiled = built(logs)
+    for path, folders, _ in os.walk(logs):
+        if "obj" in folders:
+            shutil.rmtree(os.path.join(path, "obj"))
+            folders.remove("obj")
+    if status is None:
+        return "timeout", "wall clock"
+    if not compiled:
+        return "no-build", result
+    text = open(result).read() if os.path.exists(result) else ""
+    if re.search(r"\(exit 124 |wall-clock", text):
+        return "timeout", "wall clock"
+
+    failed = re.findall(r"^RESULT (\S+) FAIL ?(.*)", text, re.MULTILINE)
+    passed = re.findall(r"^RESULT (\S+) PASS", text, re.MULTILINE)
+    if not failed:
+        return ("pass", f"{len(passed)} cases") if passed else ("fail", "no result")
+    log = ""
+    for path, _, files in os.walk(logs):
+        for name in files:
+            if name.endswith(".log") and name != "build.log":
+                log += open(os.path.join(path, name), errors="replace").read()
+    if "watchdog" in log:
+        return "fail", "watchdog"
+    assertion = re.search(r"%Error:.*Assertion failed in [\w.\[\]$]*?(\w+)(?::|$)", log, re.MULTILINE)
+    if assertion:
+        return "fail", "assertion " + assertion.group(1)
+    cases = [name.split(".")[-1] for name, reason in failed if not reason.startswith("(")]
+    shown = " ".join(cases[:3]) + (f" and {len(cases) - 3} more" if len(cases) > 3 else "")
+    return "fail", shown or "exit status"
+
+
+def fresh_copy(work):
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    # The configuration bench also builds against the register header in sw/
+    for folder in ("rtl", "dv", "sw"):
+        if os.path.isdir(os.path.join(ROOT, folder)):
+            shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
+
+
+# BASELINE
+def run_base(test, options):
+    work = os.path.join(options.build, f"base-{test}")
+    fresh_copy(work)
+    return run_copy(work, test, options)
+
+
+# MUTANT
+def run_row(row, options):
+    work = os.path.join(options.build, row["id"])
+    fresh_copy(work)
+    path = os.path.join(work, row["file"])
+    number = int(row["line"])
+    lines = open(path).read().split("\n") if os.path.exists(path) else []
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return "line gone"
+
+    current = lines[number - 1]
+    lines[number - 1] = current[:len(current) - len(current.lstrip())] + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    kind, detail = run_copy(work, row["test"], options)
+    if kind == "fail":
+        return f"killed ({detail})"
+    if kind == "pass":
+        return f"survived ({detail})" + (f", waived: {row['waiver']}" if row["waiver"] else "")
+    if kind == "no-build":
+        return f"not built ({detail})"
+    return f"timed out ({detail})"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Apply each mutant of the table to a copy and run its test.")
+    parser.add_argument("table", nargs="?", default="dv/mutants/mutants.tsv")
+    parser.add_argument("build", nargs="?", default="build/mutants")
+    parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("-s", "--seed", default="1")
+    parser.add_argument("-u", "--unit", action="append", default=[], help="rows of this unit only")
+    parser.add_argument("-i", "--id", action="append", default=[], help="this row only")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per build and per run")
+    options = parser.parse_args()
+
+    if not os.path.exists("rtl/hrt_pkg.sv") or not os.path.exists(options.table):
+        sys.exit(f"mutants: run from the repository root with a table ({options.table})")
+    options.build = os.path.abspath(options.build)
+    os.environ.setdefault("VERILATOR_JOBS", "2")
+
+    rows = read_table(options.table)
+    if sum(1 for row in rows if row["waiver"]) > 2:
+        sys.exit("mutants: more than two rows waived")
+    selected = [row for row in rows
+                if (not options.unit or row["unit"] in options.unit) and (not options.id or row["id"] in options.id)]
+    if not selected:
+        sys.exit("mutants: no rows selected")
+    tests = sorted({row["test"] for row in selected})
+
+    # Unchanged copies run beside the mutants
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        bases = {test: pool.submit(run_base, test, options) for test in tests}
+        verdicts = {row["id"]: pool.submit(run_row, row, options) for row in selected}
+
+    # A test that fails unchanged cannot tell a mutant apart
+    for test in tests:
+        kind, detail = bases[test].result()
+        print(f"unchanged {test}: {kind} {detail}")
+    counts = {}
+    for row in selected:
+        verdict = verdicts[row["id"]].result()
+        if verdict.startswith(("killed", "survived")) and bases[row["test"]].result()[0] != "pass":
+            verdict = f"not run (test {row['test']} fails unchanged)"
+        key = "waived" if "waived:" in verdict else verdict.split(" (")[0]
+        counts[key] = counts.get(key, 0) + 1
+        print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{row['operator']}\t{row['test']}\t{verdict}")
+
+    print(", ".join(f"{counts.get(key, 0)} {key}" for key in ("line gone", "timed out", "not run", "waived")))
+    print(f"{counts.get('killed', 0)} killed, {counts.get('survived', 0) + counts.get('waived', 0)} survived, "
+          f"{counts.get('not built', 0)} not built")
+    return 1 if counts.get("survived") or counts.get("timed out") or counts.get("not run") else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
