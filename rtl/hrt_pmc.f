@@ -5,14 +5,26 @@ rtl/hrt_ram_sp.sv
 rtl/hrt_divider.sv
 rtl/hrt_pi_loop.sv
 rtl/hrt_droop_agent.sv
+rtl/hrt_actuator_search.sv
+rtl/hrt_actuator_pstate.sv
 rtl/hrt_actuator.sv
+rtl/hrt_config_regs.sv
+rtl/hrt_config_check.sv
 rtl/hrt_config.sv
 rtl/hrt_sequencer.sv
+rtl/hrt_estimator_leakage.sv
+rtl/hrt_estimator_scale.sv
+rtl/hrt_estimator_mac.sv
 rtl/hrt_activity_estimator.sv
 rtl/hrt_calibration.sv
 rtl/hrt_limit_controller.sv
 rtl/hrt_thermal_limiter.sv
+rtl/hrt_allocator_search.sv
+rtl/hrt_allocator_bank.sv
 rtl/hrt_allocator.sv
+rtl/hrt_ramp_blame.sv
 rtl/hrt_ramp_limiter.sv
+rtl/hrt_monitor_log.sv
+rtl/hrt_monitor_counters.sv
 rtl/hrt_monitor.sv
 rtl/hrt_pmc.sv

@@ -9,6 +9,7 @@ module hrt_tb;
   localparam int unsigned EstimateReadDelay = 100;  // cycles after a boundary
   localparam int unsigned AllocReadDelay = 440;  // after the worst-case sequence
   localparam longint DefaultMaxCycles = 400000;
+  localparam longint ResetBoundaryEdges = 518;
 
   // CLOCK AND RESETS
   logic clk = 1'b0;
@@ -209,6 +210,7 @@ module hrt_tb;
   bit          aligned = 1'b0;
   longint      next_boundary = 0;
   longint      boundary_cycle = 0;
+  longint      release_cycle = 0;
   int unsigned boundary_index = 0;
   event        boundary_event;
 
@@ -282,6 +284,7 @@ module hrt_tb;
     active_cfg = ref_reset_cfg();
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
+    release_cycle = cycle;
     repeat (3) @(posedge clk);
   endtask
 
@@ -588,6 +591,31 @@ module hrt_tb;
       end
     end
     if (match_count == 0) test_fail("no boundary candidate match_count CORE_ISSUED");
+
+    // A regular plant can match several candidates. While the reset interval
+    // is still in force, the boundaries keep the phase of the first one, which
+    // the testbench sees at edge release + ResetBoundaryEdges (the 512-cycle
+    // interval, the two synchronizer edges and the edge numbering used here,
+    // as measured on runs that aligned without ambiguity).
+    if (match_count > 1 && interval == longint'(INTERVAL_MIN)) begin
+      match_count = 0;
+      for (longint c = low; c <= high; c++) begin
+        if ((c + interval - release_cycle - ResetBoundaryEdges) % interval == 0) begin
+          bit same;
+          same = 1'b1;
+          for (int core = 0; core < NUM_CORES; core++) begin
+            longint window;
+            window = align_end[c-low][core][issue_event] - align_start[c-low][core][issue_event];
+            if (COUNT_W'(window) != COUNT_W'(issued_read[core])) same = 1'b0;
+          end
+          if (same) begin
+            match_count++;
+            match = int'(c - low);
+          end
+        end
+      end
+      if (match_count == 0) test_fail("boundary ambiguous and off the reset phase");
+    end
     if (match_count > 1) test_fail("boundary ambiguous, plant issue too regular to align");
 
     cum_at_boundary = align_end[match];

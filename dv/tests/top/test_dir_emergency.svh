@@ -45,8 +45,11 @@ task automatic dir_check_releases(input string what);
                  level_before - level_now,
                  DirRateLimit
                  ));
-      test_check(!dir_rec_emergency[index] && (index < 3 || !dir_rec_emergency[index-3]), $sformatf(
-                 "%s: core %0d released during the emergency", what, core));
+      // The input reaches the output through two synchronizer flops and the
+      // output register, so only an input high on both edges three and four
+      // cycles back is sure to hold the level in this cycle.
+      test_check(index < 4 || !(dir_rec_emergency[index-3] && dir_rec_emergency[index-4]),
+                 $sformatf("%s: core %0d released during the emergency", what, core));
     end
   end
 endtask

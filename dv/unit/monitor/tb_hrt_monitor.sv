@@ -1,0 +1,419 @@
+// Unit testbench for the monitor: interrupts, event log and counters through the register bus.
+module tb_hrt_monitor;
+  import hrt_pkg::*;
+
+  localparam int WatchdogCycles = 200_000;
+  localparam int ReadBound = 3;  // cycles from the first cycle of valid to ready
+
+  localparam logic [15:0] AddrIrqStatus = 16'h1000;
+  localparam logic [15:0] AddrIrqEnable = 16'h1004;
+  localparam logic [15:0] AddrLogStatus = 16'h1008;
+  localparam logic [15:0] AddrLogPop = 16'h100C;
+  localparam logic [15:0] AddrLogDataLo = 16'h1010;
+  localparam logic [15:0] AddrLogDataHi = 16'h1014;
+  localparam logic [15:0] AddrTimestamp = 16'h1018;
+  localparam logic [15:0] AddrCounter = 16'h1100;
+
+  logic                                             clk;
+  // Reset is asynchronous in the design and also gates the testbench checks
+  /* verilator lint_off SYNCASYNCNET */
+  logic                                             rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+
+  hrt_cfg_t                                         cfg;
+  hrt_win_t                                         win;
+  hrt_seq_t                                         seq;
+  hrt_regbus_req_t                                  req;
+  hrt_regbus_rsp_t                                  rsp;
+  hrt_mon_events_t                                  events;
+  level_t          [ NUM_CORES-1:0]                 throttle;
+  logic            [ NUM_CORES-1:0]                 stretch;
+  hrt_core_est_t   [ NUM_CORES-1:0]                 est;
+  logic                                             charge_valid;
+  logic            [PART_IDX_W-1:0]                 charge_part;
+  logic            [ NUM_CORES-1:0][PART_IDX_W-1:0] blamed_part;
+  logic                                             irq;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  hrt_monitor #(
+      .cfg_t(hrt_cfg_t),
+      .win_t(hrt_win_t)
+  ) dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .win_i         (win),
+      .seq_i         (seq),
+      .reg_req_i     (req),
+      .reg_rsp_o     (rsp),
+      .events_i      (events),
+      .throttle_i    (throttle),
+      .stretch_i     (stretch),
+      .est_i         (est),
+      .charge_valid_i(charge_valid),
+      .charge_part_i (charge_part),
+      .blamed_part_i (blamed_part),
+      .irq_o         (irq)
+  );
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: run did not finish in %0d cycles", WatchdogCycles);
+  end
+
+  // CASE BOOKKEEPING
+  string case_name;
+  int    case_errors;
+  int    case_checks;
+  int    total_failed;
+
+  task automatic start_case(string name);
+    case_name   = name;
+    case_errors = 0;
+    case_checks = 0;
+  endtask
+
+  task automatic fail(string text);
+    if (case_errors < 10) $display("  %s: %s (time %0t)", case_name, text, $time);
+    case_errors++;
+  endtask
+
+  task automatic check(string what, longint got, longint want);
+    case_checks++;
+    if (got != want) fail($sformatf("%s is 0x%0h, expected 0x%0h", what, got, want));
+  endtask
+
+  task automatic end_case();
+    if (case_errors == 0) begin
+      $display("RESULT %s PASS %0d checks", case_name, case_checks);
+    end else begin
+      $display("RESULT %s FAIL %0d mismatches in %0d checks", case_name, case_errors, case_checks);
+      total_failed++;
+    end
+  endtask
+
+  // DRIVERS
+  task automatic tick(int n = 1);
+    repeat (n) begin
+      @(negedge clk);
+      #1;
+    end
+  endtask
+
+  // Register access as the configuration unit makes it: valid held until
+  // ready, and dropped in the cycle after ready. Event pulses given in
+  // with_events are driven in the first cycle of valid.
+  int last_latency;
+
+  task automatic access (input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                         output logic [31:0] rdata, output bit error,
+                         input hrt_mon_events_t with_events = '0);
+    int waited = 0;
+    req.valid = 1'b1;
+    req.write = write;
+    req.addr  = addr;
+    req.wdata = wdata;
+    req.strb  = write ? 4'hF : 4'h0;
+    events    = with_events;
+    tick();
+    events = '0;
+    while (!rsp.ready) begin
+      waited++;
+      if (waited > 1000) begin
+        fail($sformatf("no ready for address 0x%0h", addr));
+        break;
+      end
+      tick();
+    end
+    last_latency = waited + 1;
+    rdata = rsp.rdata;
+    error = rsp.error;
+    tick();
+    req = '0;
+  endtask
+
+  task automatic rd(input logic [15:0] addr, output logic [31:0] data);
+    bit error;
+    access (1'b0, addr, '0, data, error);
+    if (error) fail($sformatf("read of 0x%0h returned an error", addr));
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data);
+    logic [31:0] unused;
+    bit error;
+    access (1'b1, addr, data, unused, error);
+    if (error) fail($sformatf("write of 0x%0h returned an error", addr));
+  endtask
+
+  task automatic reset_dut();
+    rst_n        = 1'b0;
+    req          = '0;
+    events       = '0;
+    seq          = '0;
+    throttle     = '0;
+    stretch      = '0;
+    est          = '0;
+    charge_valid = 1'b0;
+    charge_part  = '0;
+    blamed_part  = '0;
+    cfg          = '0;
+    win          = '0;
+    tick(3);
+    rst_n = 1'b1;
+    tick();
+  endtask
+
+  // CASES
+  task automatic case_irq();
+    logic [31:0] data;
+    logic [31:0] unused;
+    bit error;
+    hrt_mon_events_t pulse;
+    start_case("irq_w1c_set_wins");
+    reset_dut();
+    // Wait out the clearing walk with a timestamp read, which does not wait
+    tick(140);
+    pulse = '0;
+    pulse.commit_applied = 1'b1;
+    events = pulse;
+    tick();
+    events = '0;
+    tick(2);
+    rd(AddrIrqStatus, data);
+    check("status after commit_applied", data[IRQ_COMMIT_APPLIED], 1);
+    check("irq while disabled", irq, 0);
+    wr(AddrIrqEnable, 32'(1 << IRQ_COMMIT_APPLIED));
+    tick(2);
+    check("irq when enabled", irq, 1);
+
+    // Plain clear
+    wr(AddrIrqStatus, 32'(1 << IRQ_COMMIT_APPLIED));
+    tick(2);
+    rd(AddrIrqStatus, data);
+    check("status after W1C", data[IRQ_COMMIT_APPLIED], 0);
+    check("irq after W1C", irq, 0);
+
+    // Clear in the same cycle as a new set: the set wins
+    access (1'b1, AddrIrqStatus, 32'(1 << IRQ_COMMIT_APPLIED), unused, error, pulse);
+    check("W1C error", error, 0);
+    tick(2);
+    rd(AddrIrqStatus, data);
+    check("status after W1C against a set", data[IRQ_COMMIT_APPLIED], 1);
+    check("irq after W1C against a set", irq, 1);
+
+    // Level edges: fault rising sets SENSOR_FAULT once
+    events.fault[7] = 1'b1;
+    tick(5);
+    wr(AddrIrqStatus, 32'(1 << IRQ_SENSOR_FAULT));
+    rd(AddrIrqStatus, data);
+    check("fault held high sets nothing more", data[IRQ_SENSOR_FAULT], 0);
+    events = '0;
+    end_case();
+  endtask
+
+  task automatic case_log();
+    logic [31:0] data;
+    logic [31:0] high;
+    logic [31:0] stamp;
+    bit error;
+    logic [31:0] unused;
+    start_case("log_push_pop");
+    reset_dut();
+    tick(140);
+    rd(AddrTimestamp, stamp);
+    // Three events in one cycle drain in source order after reset
+    events.droop[5]       = 1'b1;
+    events.watchdog       = 1'b1;
+    events.watchdog_stage = 3'd3;
+    events.commit_reject  = 1'b1;
+    events.reject_code    = 4'd8;
+    tick();
+    events = '0;
+    tick(6);
+    rd(AddrLogStatus, data);
+    check("entries", data[7:0], 3);
+    check("dropped", data[31:16], 0);
+    rd(AddrIrqStatus, data);
+    check("non-empty status", data[IRQ_LOG_NONEMPTY], 1);
+
+    rd(AddrLogDataLo, data);
+    rd(AddrLogDataHi, high);
+    check("first code", data[31:24], EV_DROOP);
+    check("first source", data[23:16], 5);
+    if (high <= stamp || high > stamp + 40) fail($sformatf("timestamp %0d after %0d", high, stamp));
+    case_checks++;
+    wr(AddrLogPop, 32'd0);
+
+    rd(AddrLogDataLo, data);
+    check("second code", data[31:24], EV_WATCHDOG);
+    check("second data", data[15:0], 3);
+    wr(AddrLogPop, 32'd0);
+    rd(AddrLogDataLo, data);
+    check("third code", data[31:24], EV_COMMIT_REJECT);
+    check("third data", data[15:0], 8);
+    wr(AddrLogPop, 32'd0);
+
+    rd(AddrLogStatus, data);
+    check("entries after pops", data[7:0], 0);
+    rd(AddrLogDataLo, data);
+    rd(AddrLogDataHi, high);
+    check("empty read low", data, 0);
+    check("empty read high", high, 0);
+    wr(AddrLogPop, 32'd0);
+    rd(AddrLogStatus, data);
+    check("pop of an empty log", data[7:0], 0);
+    rd(AddrIrqStatus, data);
+    check("non-empty status when empty", data[IRQ_LOG_NONEMPTY], 0);
+
+    // Register errors
+    access (1'b1, AddrTimestamp, 32'd1, unused, error);
+    check("write to a read-only register", error, 1);
+    access (1'b0, 16'h1500, 32'd0, data, error);
+    check("read of an unmapped offset", error, 1);
+    access (1'b0, AddrLogPop, 32'd0, data, error);
+    check("read of LOG_POP error", error, 0);
+    check("read of LOG_POP data", data, 0);
+    end_case();
+  endtask
+
+  // 160 droop entries, 32 at a time with room to drain: 128 kept, 32 dropped
+  task automatic case_overflow();
+    logic [31:0] data;
+    start_case("log_overflow");
+    reset_dut();
+    tick(140);
+    for (int burst = 0; burst < 5; burst++) begin
+      events.droop = '1;
+      tick();
+      events = '0;
+      tick(40);
+    end
+    rd(AddrLogStatus, data);
+    check("entries when full", data[7:0], 128);
+    check("dropped", data[31:16], 32);
+    rd(AddrIrqStatus, data);
+    check("overflow status", data[IRQ_LOG_OVERFLOW], 1);
+    // A pop makes room for exactly one more
+    wr(AddrLogPop, 32'd0);
+    events.rail_trip[2] = 1'b1;
+    tick();
+    events = '0;
+    tick(4);
+    rd(AddrLogStatus, data);
+    check("entries after a pop and a push", data[7:0], 128);
+    check("dropped after a pop and a push", data[31:16], 32);
+    end_case();
+  endtask
+
+  // Counters: known throttle, stretch and charge activity, one walk, then reads
+  task automatic case_counters();
+    logic [31:0] low;
+    logic [31:0] high;
+    longint energy[NUM_CORES];
+    longint part_energy[NUM_PARTS];
+    int max_latency;
+    start_case("counter_read_latch");
+    reset_dut();
+
+    // First access after reset waits for the clearing walk
+    rd(AddrCounter, low);
+    check("counter after reset", low, 0);
+    if (last_latency > 128 + ReadBound + 2) fail($sformatf("first read took %0d", last_latency));
+
+    win.interval = 16'd40000;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      est[core].estimate = power_t'(20'hF0000 + core * 1000);
+      win.core_part[core] = 3'(core % 8);
+      blamed_part[core] = 3'((core + 1) % 8);
+      energy[core] = longint'(est[core].estimate) * 40000;
+    end
+    for (int part = 0; part < NUM_PARTS; part++) part_energy[part] = 0;
+    for (int core = 0; core < NUM_CORES; core++) part_energy[core%8] += energy[core];
+
+    // Core c throttled for c + 1 cycles and stretched for 2c + 3 cycles
+    for (int cycle = 0; cycle < 70; cycle++) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        throttle[core] = (cycle < core + 1) ? level_t'(3) : '0;
+        stretch[core]  = cycle < 2 * core + 3;
+      end
+      charge_valid = cycle < 10;
+      charge_part  = 3'(cycle % 3);
+      tick();
+    end
+    throttle = '0;
+    stretch = '0;
+    charge_valid = 1'b0;
+
+    seq.start[STAGE_CALIBRATE] = 1'b1;
+    tick();
+    seq = '0;
+    tick(260);
+
+    max_latency = 0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      rd(AddrCounter + 16'(8 * core), low);
+      if (last_latency > max_latency) max_latency = last_latency;
+      rd(AddrCounter + 16'(8 * core + 4), high);
+      check($sformatf("energy of core %0d", core), {high, low}, energy[core]);
+      rd(AddrCounter + 16'(8 * (40 + core)), low);
+      check($sformatf("throttled cycles of core %0d", core), low, core + 1);
+      rd(AddrCounter + 16'(8 * (72 + core)), low);
+      check($sformatf("stretched cycles of core %0d", core), low, 2 * core + 3);
+    end
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      int charged = 0;
+      int stretch_cycles = 0;
+      rd(AddrCounter + 16'(8 * (32 + part)), low);
+      rd(AddrCounter + 16'(8 * (32 + part) + 4), high);
+      check($sformatf("energy of partition %0d", part), {high, low}, part_energy[part]);
+      for (int cycle = 0; cycle < 10; cycle++) if (cycle % 3 == part) charged++;
+      rd(AddrCounter + 16'(8 * (104 + part)), low);
+      check($sformatf("droops charged to partition %0d", part), low, charged);
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if ((core + 1) % 8 == part) stretch_cycles += 2 * core + 3;
+      end
+      rd(AddrCounter + 16'(8 * (112 + part)), low);
+      check($sformatf("stretch cycles charged to partition %0d", part), low, stretch_cycles);
+    end
+    if (max_latency > ReadBound) fail($sformatf("counter read took %0d cycles", max_latency));
+    case_checks++;
+
+    // A second walk adds a second interval of energy, and reads during the
+    // walk see whole values
+    seq.start[STAGE_CALIBRATE] = 1'b1;
+    tick();
+    seq = '0;
+    max_latency = 0;
+    for (int n = 0; n < 40; n++) begin
+      rd(AddrCounter + 16'(8 * 3), low);
+      if (last_latency > max_latency) max_latency = last_latency;
+      rd(AddrCounter + 16'(8 * 3 + 4), high);
+      if ({high, low} != energy[3] && {high, low} != 2 * energy[3]) begin
+        fail($sformatf("torn energy read 0x%0h", {high, low}));
+      end
+      case_checks++;
+    end
+    if (max_latency > ReadBound)
+      fail($sformatf("counter read during a walk took %0d cycles", max_latency));
+    tick(300);
+    rd(AddrCounter + 16'(8 * 3), low);
+    rd(AddrCounter + 16'(8 * 3 + 4), high);
+    check("energy of core 3 after two walks", {high, low}, 2 * energy[3]);
+    end_case();
+  endtask
+
+  initial begin
+    total_failed = 0;
+    reset_dut();
+    case_irq();
+    case_log();
+    case_overflow();
+    case_counters();
+    if (total_failed != 0) $fatal(1, "%0d monitor cases failed", total_failed);
+    $display("monitor: all cases passed");
+    $finish;
+  end
+
+endmodule

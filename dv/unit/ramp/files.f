@@ -1,0 +1,4 @@
+rtl/hrt_pkg.sv
+rtl/hrt_ramp_blame.sv
+rtl/hrt_ramp_limiter.sv
+dv/unit/ramp/tb_hrt_ramp_limiter.sv

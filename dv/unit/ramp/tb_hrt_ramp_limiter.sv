@@ -1,0 +1,1146 @@
+// Unit testbench for the ramp limiter against a model written from the specification.
+module tb_hrt_ramp_limiter;
+  import hrt_pkg::*;
+
+  localparam int Window = 192;  // cycles per test window
+  localparam int RampStart = 3;  // window cycle of start[STAGE_RAMP]
+  localparam int PreLead = PRE_T0_LEAD;
+  localparam int WatchdogCycles = 2_000_000;
+  localparam int Sixteenths = CAP_FULL;
+
+  logic                                            clk;
+  // Reset is asynchronous in the design and also gates the testbench checks
+  /* verilator lint_off SYNCASYNCNET */
+  logic                                            rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+
+  hrt_cfg_t                                        cfg;
+  hrt_win_t                                        win;
+  hrt_seq_t                                        seq;
+  hrt_core_est_t  [ NUM_CORES-1:0]                 est;
+  count_t         [ NUM_CORES-1:0]                 issue_live;
+  logic           [ NUM_CORES-1:0][ACTIVITY_W-1:0] activity;
+  hrt_droop_rsp_t [ NUM_CORES-1:0]                 droop;
+  level_t         [ NUM_CORES-1:0]                 slow_level;
+  level_t         [ NUM_CORES-1:0]                 target_level;
+  logic                                            raise_valid;
+  level_t         [ NUM_CORES-1:0]                 raise_level;
+  logic                                            grant_valid;
+  level_t         [ NUM_CORES-1:0]                 grant;
+  logic                                            withheld;
+  logic                                            charge_valid;
+  logic           [PART_IDX_W-1:0]                 charge_part;
+  logic           [ NUM_CORES-1:0][PART_IDX_W-1:0] blamed_part;
+  logic           [ NUM_PARTS-1:0]                 penalized;
+  logic           [ NUM_PARTS-1:0]                 penalty;
+  logic                                            done;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  hrt_ramp_limiter #(
+      .cfg_t(hrt_cfg_t),
+      .win_t(hrt_win_t)
+  ) dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .win_i         (win),
+      .seq_i         (seq),
+      .est_i         (est),
+      .issue_live_i  (issue_live),
+      .activity_i    (activity),
+      .droop_i       (droop),
+      .slow_level_i  (slow_level),
+      .target_level_i(target_level),
+      .raise_valid_o (raise_valid),
+      .raise_level_o (raise_level),
+      .grant_valid_o (grant_valid),
+      .grant_o       (grant),
+      .withheld_o    (withheld),
+      .charge_valid_o(charge_valid),
+      .charge_part_o (charge_part),
+      .blamed_part_o (blamed_part),
+      .penalized_o   (penalized),
+      .penalty_o     (penalty),
+      .done_o        (done)
+  );
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: run did not finish in %0d cycles", WatchdogCycles);
+  end
+
+  // RANDOM NUMBERS
+  // A fixed xorshift keeps every run identical whatever the simulator seed.
+  int unsigned rng_state = 32'h1234_5678;
+
+  function automatic int unsigned rand32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + int'(rand32() % 32'(high - low + 1));
+  endfunction
+
+  // CASE BOOKKEEPING
+  string case_name;
+  int    case_errors;
+  int    total_failed;
+  int    case_checks;
+
+  task automatic start_case(string name);
+    case_name   = name;
+    case_errors = 0;
+    case_checks = 0;
+  endtask
+
+  task automatic fail(string text);
+    if (case_errors < 10) $display("  %s: %s (time %0t)", case_name, text, $time);
+    case_errors++;
+  endtask
+
+  task automatic check_int(string what, int got, int want);
+    case_checks++;
+    if (got != want) fail($sformatf("%s is %0d, expected %0d", what, got, want));
+  endtask
+
+  task automatic end_case(int min_checks = 1);
+    if (case_checks < min_checks) begin
+      fail($sformatf("only %0d checks ran, expected at least %0d", case_checks, min_checks));
+    end
+    if (case_errors == 0) begin
+      $display("RESULT %s PASS %0d checks", case_name, case_checks);
+    end else begin
+      $display("RESULT %s FAIL %0d mismatches in %0d checks", case_name, case_errors, case_checks);
+      total_failed++;
+    end
+  endtask
+
+  // REFERENCE MODEL
+  // Usage is ceil(count * scale / 2^20) sixteenths, at most 16. The rounding
+  // excess ceil(usage) - usage is charged in 1/16 steps rounded up, and the
+  // charge sum is rounded up to whole sixteenths before it is taken from the step.
+  int model_pointer[NUM_PARTS];
+
+  typedef struct {
+    int level[NUM_CORES];    // slow level after the decreases
+    int grant[NUM_CORES];    // grants after the trim
+    int prefix[NUM_CORES];   // grants of lower cores
+    int budget;
+    bit withheld;
+    int pointer[NUM_PARTS];
+  } ramp_result_t;
+
+  function automatic longint product_of(int count, int scale);
+    return longint'(count) * longint'(scale);
+  endfunction
+
+  function automatic int usage_model(int count, int scale);
+    longint product = product_of(count, scale);
+    longint whole = (product + (64'd1 << RATE_SCALE_FRAC) - 1) >> RATE_SCALE_FRAC;
+    return (whole > Sixteenths) ? Sixteenths : int'(whole);
+  endfunction
+
+  // Excess in 1/256 of a core: ceil(16 * (ceil(u) - u))
+  function automatic int excess_model(int count, int scale);
+    longint product = product_of(count, scale);
+    longint unit_frac = 64'd1 << RATE_SCALE_FRAC;
+    longint rest;
+    if (product % unit_frac == 0 || product >= longint'(Sixteenths) * unit_frac) return 0;
+    rest = unit_frac - (product % unit_frac);
+    return int'((rest * 16 + unit_frac - 1) / unit_frac);
+  endfunction
+
+  function automatic int budget_model(int step, int charge_sum);
+    int whole = (charge_sum + 15) / 16;
+    return (step > whole) ? step - whole : 0;
+  endfunction
+
+  function automatic int min2(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic int max2(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic ramp_result_t ramp_model(int slow[NUM_CORES], int target[NUM_CORES],
+                                              int issued[NUM_CORES], bit limited[NUM_CORES],
+                                              hrt_cfg_t c, int scale, bit pen[NUM_PARTS]);
+    ramp_result_t r;
+    int room[NUM_CORES];
+    int left[NUM_PARTS];
+    int charges = 0;
+    int pool = 0;
+    int budget_left;
+    int total = 0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int cap = Sixteenths - slow[core];
+      int target_cap = Sixteenths - target[core];
+      int used = usage_model(issued[core], scale);
+      int new_cap = min2(cap, target_cap);
+      if (!limited[core])
+        new_cap = min2(new_cap, max2(1, min2(Sixteenths, used + c.ramp_headroom)));
+      r.level[core] = Sixteenths - new_cap;
+      charges += 16 * max2(0, new_cap - used) + excess_model(issued[core], scale);
+      room[core] = (limited[core] && new_cap < target_cap) ?
+          min2(c.core_rate_limit, target_cap - new_cap) : 0;
+      r.grant[core] = 0;
+    end
+    r.budget = budget_model(c.ramp_step, charges);
+
+    // Pass 1, round robin inside every partition
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      left[part] = pen[part] ? (c.part_allowance[part] >> c.penalty_shift) : c.part_allowance[part];
+      r.pointer[part] = model_pointer[part];
+      for (int step = 0; step < NUM_CORES; step++) begin
+        int core = (model_pointer[part] + step) % NUM_CORES;
+        if (c.core_part[core] == part && room[core] > 0 && left[part] > 0) begin
+          int given = min2(room[core], left[part]);
+          r.grant[core] = given;
+          room[core] -= given;
+          left[part] -= given;
+          r.pointer[part] = (core + 1) % NUM_CORES;
+        end
+      end
+      if (c.part_enable[part]) pool += left[part];
+    end
+
+    // Pass 2 in core order, then the budget in core order
+    budget_left = r.budget;
+    r.withheld  = 1'b0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int part = c.core_part[core];
+      int wanted = r.grant[core];
+      if (!pen[part] && c.part_enable[part]) begin
+        int extra = min2(room[core], pool);
+        pool -= extra;
+        wanted += extra;
+      end
+      r.grant[core] = min2(wanted, budget_left);
+      if (r.grant[core] < wanted) r.withheld = 1'b1;
+      budget_left -= r.grant[core];
+      r.prefix[core] = total;
+      total += r.grant[core];
+    end
+    return r;
+  endfunction
+
+  // Clamp at the boundary: levels, budget and the trimmed grants
+  typedef struct {
+    int level[NUM_CORES];
+    int budget;
+    int grant[NUM_CORES];
+    bit cut;
+  } clamp_result_t;
+
+  function automatic clamp_result_t clamp_model(int slow[NUM_CORES], int live[NUM_CORES],
+                                                hrt_cfg_t c, bit use_grants, ramp_result_t pending);
+    clamp_result_t r;
+    int charges = 0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int used = usage_model(live[core], c.rate_scale);
+      int cap = min2(Sixteenths - slow[core], max2(1, min2(Sixteenths, used + c.ramp_headroom)));
+      r.level[core] = Sixteenths - cap;
+      charges += 16 * max2(0, cap - used) + excess_model(live[core], c.rate_scale);
+    end
+    r.budget = budget_model(c.ramp_step, charges);
+    r.cut = 1'b0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (!use_grants) begin
+        r.grant[core] = 0;
+      end else begin
+        r.grant[core] = min2(pending.grant[core], max2(0, r.budget - pending.prefix[core]));
+        if (r.grant[core] < pending.grant[core]) r.cut = 1'b1;
+      end
+    end
+    return r;
+  endfunction
+
+  // DRIVER STATE
+  // The testbench plays the actuator and the cores. A raise seen in cycle k
+  // takes effect in cycle k + 1, and grants latched at grant_valid are applied
+  // all at once at the next t0, never below the target level.
+  int slow_model[NUM_CORES];
+  int target_model[NUM_CORES];
+  int latched_grant[NUM_CORES];
+  bit raise_due;
+  int raise_due_level[NUM_CORES];
+
+  // Core model: load in sixteenths of peak, issue = min(load, cap) * 3 / 16 a cycle
+  bit closed_loop;
+  int load[NUM_CORES];
+  int issue_acc[NUM_CORES];  // sixteenths of an instruction
+  int window_issue[NUM_CORES];  // completed window
+  bit window_limited[NUM_CORES];
+  bit limited_now[NUM_CORES];
+
+  // Directed inputs when the core model is off
+  int plan_issued[NUM_CORES];
+  bit plan_limited[NUM_CORES];
+  int plan_live[NUM_CORES];
+  int plan_target[NUM_CORES];
+
+  // Window results seen at the ports
+  int seen_ramp_raise[NUM_CORES];
+  bit seen_ramp_raise_valid;
+  int seen_done_cycle;
+  int seen_clamp_raise[NUM_CORES];
+  int seen_clamp_cycle;
+  int seen_grant[NUM_CORES];
+  int seen_grant_cycle;
+  int seen_grant_count;
+  int seen_raise_count;
+  bit seen_withheld;
+
+  // Checks of the step invariant
+  int invariant_windows;
+  int invariant_fails;
+  longint closest_margin;  // least bound less issue seen
+  longint previous_issue_total;
+  bit previous_valid;
+  bit check_invariant;
+
+  task automatic push_levels();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      slow_level[core]   = level_t'(slow_model[core]);
+      target_level[core] = level_t'(target_model[core]);
+    end
+  endtask
+
+  // One clock cycle: settle, let the actuator model act on the last outputs,
+  // advance the core model and drive the new inputs.
+  task automatic tick();
+    @(negedge clk);
+    #1;
+    if (raise_due) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        slow_model[core] = max2(slow_model[core], raise_due_level[core]);
+      end
+      raise_due = 1'b0;
+    end
+    if (raise_valid) begin
+      raise_due = 1'b1;
+      for (int core = 0; core < NUM_CORES; core++) raise_due_level[core] = int'(raise_level[core]);
+    end
+    if (closed_loop) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        int cap = Sixteenths - slow_model[core];
+        issue_acc[core] += 3 * min2(load[core], cap);
+        if (load[core] >= cap) limited_now[core] = 1'b1;
+        issue_live[core] = count_t'(issue_acc[core] / Sixteenths);
+      end
+    end
+    push_levels();
+  endtask
+
+  task automatic pulse_clear();
+    seq.t0     = 1'b0;
+    seq.pre_t0 = 1'b0;
+    seq.start  = '0;
+    seq.abort  = 1'b0;
+  endtask
+
+  function automatic hrt_cfg_t default_cfg();
+    hrt_cfg_t c;
+    c                   = '0;
+    c.interval          = interval_t'(Window);
+    c.rate_scale        = 16'((64'd16 << RATE_SCALE_FRAC) / (3 * Window));
+    c.ramp_step         = 10'd64;
+    c.ramp_headroom     = 4'd1;
+    c.core_rate_limit   = 4'd4;
+    c.stagger           = 8'd1;
+    c.blame_count       = 4'd4;
+    c.blame_intervals   = 4'd8;
+    c.penalty_shift     = 2'd1;
+    c.penalty_intervals = 8'd4;
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      c.part_allowance[part] = 8'd128;
+      c.part_enable[part]    = 1'b1;
+    end
+    for (int core = 0; core < NUM_CORES; core++) c.core_part[core] = '0;
+    return c;
+  endfunction
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    pulse_clear();
+    est         = '0;
+    issue_live  = '0;
+    activity    = '0;
+    droop       = '0;
+    closed_loop = 1'b0;
+    raise_due   = 1'b0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      slow_model[core]    = LEVEL_MAX;
+      target_model[core]  = 0;
+      latched_grant[core] = 0;
+      issue_acc[core]     = 0;
+      load[core]          = 0;
+      plan_issued[core]   = 0;
+      plan_limited[core]  = 1'b0;
+      plan_live[core]     = 0;
+      plan_target[core]   = 0;
+    end
+    for (int part = 0; part < NUM_PARTS; part++) model_pointer[part] = 0;
+    push_levels();
+    win            = '0;
+    win.interval   = cfg.interval;
+    win.rate_scale = cfg.rate_scale;
+    win.core_part  = cfg.core_part;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    tick();
+  endtask
+
+  // ONE WINDOW
+  // Cycle 0 is t0. Grants of the last boundary are applied at t0, the ended
+  // window's estimate is presented in cycle 1, stage R starts in cycle 3 and
+  // may be aborted abort_after cycles later. The clamp runs from pre_t0.
+  task automatic run_window(input bit do_ramp, input int abort_after = -1,
+                            input bit use_penalty = 1'b1, input int ramp_at = RampStart);
+    int                  slow_at_ramp         [NUM_CORES];
+    int                  slow_at_clamp        [NUM_CORES];
+    int                  issued_now           [NUM_CORES];
+    bit                  limited_ended        [NUM_CORES];
+    int                  live_at_pre          [NUM_CORES];
+    bit                  pen                  [NUM_PARTS];
+    ramp_result_t        expected_ramp;
+    clamp_result_t       expected_clamp;
+    bit                  ramp_ok;
+    bit                  use_grants;
+    static ramp_result_t pending_ramp;
+    static bit           pending_valid = 1'b0;
+
+    seen_ramp_raise_valid = 1'b0;
+    seen_done_cycle       = -1;
+    seen_clamp_cycle      = -1;
+    seen_grant_cycle      = -1;
+    seen_grant_count      = 0;
+    seen_raise_count      = 0;
+    ramp_ok               = 1'b0;
+
+    for (int cycle = 0; cycle < Window; cycle++) begin
+      pulse_clear();
+
+      // Boundary: apply grants, capture the window, present the new window set
+      if (cycle == 0) begin
+        seq.t0 = 1'b1;
+        for (int core = 0; core < NUM_CORES; core++) begin
+          slow_model[core] = max2(target_model[core], slow_model[core] - latched_grant[core]);
+          latched_grant[core] = 0;
+        end
+        if (closed_loop) begin
+          longint total = 0;
+          for (int core = 0; core < NUM_CORES; core++) begin
+            window_issue[core]   = issue_acc[core] / Sixteenths;
+            window_limited[core] = limited_now[core];
+            total += window_issue[core];
+            issue_acc[core]   = 0;
+            limited_now[core] = 1'b0;
+          end
+          if (check_invariant && previous_valid) begin
+            longint bound = previous_issue_total + (longint'(cfg.ramp_step) * 3 * Window) / 16;
+            case_checks++;
+            invariant_windows++;
+            if (bound - total < closest_margin) closest_margin = bound - total;
+            if (total > bound) begin
+              invariant_fails++;
+              fail($sformatf(
+                   "window issue %0d above previous %0d plus the step (bound %0d)",
+                   total,
+                   previous_issue_total,
+                   bound
+                   ));
+            end
+          end
+          previous_issue_total = total;
+          previous_valid = 1'b1;
+        end
+        push_levels();
+      end
+
+      if (cycle == 1) begin
+        win.interval   = cfg.interval;
+        win.rate_scale = cfg.rate_scale;
+        win.core_part  = cfg.core_part;
+        for (int core = 0; core < NUM_CORES; core++) begin
+          issued_now[core]      = closed_loop ? window_issue[core] : plan_issued[core];
+          limited_ended[core]   = closed_loop ? window_limited[core] : plan_limited[core];
+          est[core].issued      = count_t'(issued_now[core]);
+          est[core].cap_limited = limited_ended[core];
+          if (!closed_loop) target_model[core] = plan_target[core];
+        end
+        push_levels();
+      end
+
+      if (do_ramp && cycle == ramp_at) begin
+        seq.start[STAGE_RAMP] = 1'b1;
+        for (int core = 0; core < NUM_CORES; core++) slow_at_ramp[core] = slow_model[core];
+        for (int part = 0; part < NUM_PARTS; part++) pen[part] = use_penalty && penalized[part];
+        expected_ramp = ramp_model(slow_at_ramp, target_model, issued_now, limited_ended, cfg,
+                                   int'(win.rate_scale), pen);
+      end
+      if (do_ramp && abort_after >= 0 && cycle == ramp_at + abort_after) begin
+        seq.abort = 1'b1;
+      end
+
+      if (!closed_loop && cycle == Window - PreLead - 1) begin
+        for (int core = 0; core < NUM_CORES; core++) issue_live[core] = count_t'(plan_live[core]);
+      end
+
+      if (cycle == Window - PreLead) begin
+        seq.pre_t0 = 1'b1;
+        for (int core = 0; core < NUM_CORES; core++) begin
+          slow_at_clamp[core] = slow_model[core];
+          live_at_pre[core]   = int'(issue_live[core]);
+        end
+        use_grants = pending_valid;
+      end
+
+      tick();
+
+      // Outputs now seen belong to the next cycle
+      if (raise_valid) begin
+        seen_raise_count++;
+        if (cycle + 1 < Window - PreLead) begin
+          seen_ramp_raise_valid = 1'b1;
+          for (int core = 0; core < NUM_CORES; core++)
+          seen_ramp_raise[core] = int'(raise_level[core]);
+        end else begin
+          seen_clamp_cycle = cycle + 1;
+          for (int core = 0; core < NUM_CORES; core++)
+          seen_clamp_raise[core] = int'(raise_level[core]);
+        end
+      end
+      if (done) begin
+        seen_done_cycle = cycle + 1;
+        seen_withheld   = withheld;
+        ramp_ok         = 1'b1;
+        pending_ramp    = expected_ramp;
+        pending_valid   = 1'b1;
+        for (int part = 0; part < NUM_PARTS; part++)
+        model_pointer[part] = expected_ramp.pointer[part];
+      end
+      if (grant_valid) begin
+        seen_grant_count++;
+        seen_grant_cycle = cycle + 1;
+        for (int core = 0; core < NUM_CORES; core++) begin
+          seen_grant[core]    = int'(grant[core]);
+          latched_grant[core] = int'(grant[core]);
+        end
+      end
+    end
+
+    // Checks of stage R
+    if (do_ramp && abort_after < 0) begin
+      check_int("R done seen", int'(seen_done_cycle >= 0), 1);
+      if (seen_done_cycle - ramp_at > WC_RAMP) begin
+        fail($sformatf("R took %0d cycles", seen_done_cycle - ramp_at));
+      end
+      check_int("R raise seen", int'(seen_ramp_raise_valid), 1);
+      for (int core = 0; core < NUM_CORES; core++) begin
+        check_int($sformatf("R level of core %0d", core), seen_ramp_raise[core], max2(
+                  expected_ramp.level[core], 0));
+      end
+      check_int("withheld after R", int'(seen_withheld), int'(expected_ramp.withheld));
+    end else if (do_ramp) begin
+      check_int("done after abort", int'(seen_done_cycle >= 0), 0);
+    end
+
+    // Checks of the clamp and the delivery
+    expected_clamp = clamp_model(slow_at_clamp, live_at_pre, cfg, use_grants, pending_ramp);
+    check_int("clamp raise cycle", seen_clamp_cycle, Window - 3);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      check_int($sformatf("clamp level of core %0d", core), seen_clamp_raise[core],
+                expected_clamp.level[core]);
+    end
+    check_int("grant_valid count", seen_grant_count, 1);
+    check_int("grant_valid cycle", seen_grant_cycle, Window - 1);
+    begin
+      int sum = 0;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        check_int($sformatf("grant of core %0d", core), seen_grant[core],
+                  expected_clamp.grant[core]);
+        if (seen_grant[core] > cfg.core_rate_limit)
+          fail($sformatf("grant of core %0d above rate", core));
+        sum += seen_grant[core];
+      end
+      if (sum > expected_clamp.budget)
+        fail($sformatf("grant sum %0d above step less slack %0d", sum, expected_clamp.budget));
+    end
+    if (use_grants && expected_clamp.cut) check_int("withheld after a trim", int'(withheld), 1);
+    pending_valid = 1'b0;
+  endtask
+
+  // CASES
+  task automatic case_decrease_to_target();
+    start_case("decrease_to_target");
+    cfg = default_cfg();
+    reset_dut();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      slow_model[core]   = 0;
+      plan_target[core]  = core % 16;
+      plan_limited[core] = 1'b1;
+      plan_issued[core]  = 3 * Window;
+      plan_live[core]    = 3 * (Window - PreLead);
+    end
+    run_window(1'b0);
+    run_window(1'b1);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      check_int($sformatf("slow level of core %0d after R", core), seen_ramp_raise[core],
+                core % 16);
+    end
+    end_case(64);
+  endtask
+
+  task automatic case_reclaim();
+    start_case("reclaim_to_usage");
+    cfg               = default_cfg();
+    cfg.ramp_headroom = 4'd2;
+    cfg.ramp_step     = 10'd96;
+    reset_dut();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      slow_model[core]   = (core < 16) ? 0 : 12;
+      plan_target[core]  = 0;
+      plan_limited[core] = 1'b0;
+      // Usage from 0 to 15 sixteenths, with a partial count on odd cores
+      plan_issued[core]  = ((core % 16) * 3 * Window) / 16 + (core % 2);
+      plan_live[core]    = plan_issued[core];
+    end
+    run_window(1'b0);
+    run_window(1'b1);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int used = (core % 16) + (core % 2);
+      int cap = min2((core < 16) ? 16 : 4, max2(1, min2(16, used + 2)));
+      check_int($sformatf("reclaimed level of core %0d", core), seen_ramp_raise[core], 16 - cap);
+    end
+    // Headroom 0 keeps an idle core at one sixteenth
+    cfg.ramp_headroom = 4'd0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      plan_issued[core] = 0;
+      plan_live[core]   = 0;
+    end
+    run_window(1'b1);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      check_int($sformatf("idle level of core %0d", core), seen_ramp_raise[core], 15);
+    end
+    end_case(100);
+  endtask
+
+  // Partition 1 holds cores 8 to 11, all cap-limited with room, allowance 4
+  task automatic case_round_robin();
+    int winner[3];
+    start_case("round_robin_partition");
+    cfg = default_cfg();
+    for (int part = 0; part < NUM_PARTS; part++) cfg.part_allowance[part] = 8'd0;
+    cfg.part_allowance[1] = 8'd4;
+    for (int core = 8; core < 12; core++) cfg.core_part[core] = 3'd1;
+    cfg.ramp_step = 10'd96;
+    reset_dut();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      slow_model[core]   = 8;
+      plan_target[core]  = 0;
+      plan_limited[core] = (core >= 8 && core < 12);
+      plan_issued[core]  = plan_limited[core] ? Window : 0;
+      plan_live[core]    = plan_limited[core] ? (Window - PreLead) : 0;
+    end
+    run_window(1'b0);
+    for (int interval = 0; interval < 3; interval++) begin
+      run_window(1'b1);
+      winner[interval] = -1;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (seen_grant[core] != 0) begin
+          if (winner[interval] != -1)
+            fail($sformatf("two cores granted in interval %0d", interval));
+          winner[interval] = core;
+          check_int("grant size", seen_grant[core], 4);
+        end
+      end
+    end
+    check_int("first winner", winner[0], 8);
+    check_int("second winner", winner[1], 9);
+    check_int("third winner", winner[2], 10);
+    end_case(100);
+  endtask
+
+  // Partition 0 has no allowance of its own, partition 1 has 10 and no
+  // eligible core, partition 2 is disabled with 100 that must not be pooled.
+  task automatic case_second_pass();
+    start_case("allowance_second_pass");
+    cfg = default_cfg();
+    for (int part = 0; part < NUM_PARTS; part++) cfg.part_allowance[part] = 8'd0;
+    cfg.part_allowance[1] = 8'd10;
+    cfg.part_allowance[2] = 8'd100;
+    cfg.part_enable[2]    = 1'b0;
+    cfg.core_rate_limit   = 4'd3;
+    for (int core = 16; core < 24; core++) cfg.core_part[core] = 3'd1;
+    cfg.core_part[31] = 3'd2;
+    reset_dut();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      slow_model[core]   = 10;
+      plan_target[core]  = 0;
+      plan_limited[core] = (core < 8);
+      plan_issued[core]  = plan_limited[core] ? (6 * 3 * Window) / 16 : 0;
+      plan_live[core]    = plan_limited[core] ? (6 * 3 * (Window - PreLead)) / 16 + 1 : 0;
+    end
+    run_window(1'b0);
+    run_window(1'b1);
+    // Pool of 10 at 3 a core in core order: 3, 3, 3, 1
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int want = (core < 3) ? 3 : (core == 3) ? 1 : 0;
+      check_int($sformatf("pass 2 grant of core %0d", core), seen_grant[core], want);
+    end
+    end_case(100);
+  endtask
+
+  task automatic case_rate_limit();
+    start_case("core_rate_limit");
+    cfg                 = default_cfg();
+    cfg.core_rate_limit = 4'd3;
+    cfg.ramp_step       = 10'd200;
+    reset_dut();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      slow_model[core]   = 12;
+      plan_target[core]  = (core == 5) ? 10 : 0;
+      plan_limited[core] = 1'b1;
+      plan_issued[core]  = (4 * 3 * Window) / 16;
+      plan_live[core]    = plan_issued[core];
+    end
+    run_window(1'b0);
+    run_window(1'b1);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int want = (core == 5) ? 2 : 3;
+      check_int($sformatf("rate-limited grant of core %0d", core), seen_grant[core], want);
+    end
+    end_case(64);
+  endtask
+
+  // Every core has slack, so the step less the slack cuts the grants from
+  // the highest core index down.
+  task automatic case_withheld();
+    start_case("withheld_by_step");
+    cfg               = default_cfg();
+    cfg.ramp_step     = 10'd64;
+    cfg.ramp_headroom = 4'd1;
+    reset_dut();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      slow_model[core]   = 8;
+      plan_target[core]  = 0;
+      plan_limited[core] = 1'b1;
+      // Cores 0 to 15 used 6 of a cap of 8, the rest ran at the cap
+      plan_issued[core]  = (((core < 16) ? 6 : 8) * 3 * Window) / 16;
+      plan_live[core]    = (8 * 3 * (Window - PreLead)) / 16;
+    end
+    run_window(1'b0);
+    run_window(1'b1);
+    check_int("withheld", int'(withheld), 1);
+    check_int("grant of core 0", seen_grant[0], 4);
+    check_int("grant of core 31", seen_grant[31], 0);
+    end_case(64);
+  endtask
+
+  task automatic case_abort();
+    start_case("abort_no_grants");
+    cfg = default_cfg();
+    reset_dut();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      slow_model[core]   = 8;
+      plan_target[core]  = 0;
+      plan_limited[core] = 1'b1;
+      plan_issued[core]  = (8 * 3 * Window) / 16;
+      plan_live[core]    = (8 * 3 * (Window - PreLead)) / 16;
+    end
+    run_window(1'b0);
+    run_window(1'b1, 20);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      check_int($sformatf("grant of core %0d after abort", core), seen_grant[core], 0);
+    end
+    // The next full sequence grants again
+    run_window(1'b1);
+    begin
+      int sum = 0;
+      for (int core = 0; core < NUM_CORES; core++) sum += seen_grant[core];
+      check_int("grants after a full sequence", int'(sum > 0), 1);
+    end
+    end_case(64);
+  endtask
+
+  // Stage R ends 59 cycles after its start. Started 67 cycles before t0 it
+  // ends before pre_t0 and its grants are delivered; one cycle later it ends
+  // in the pre_t0 cycle and the boundary carries zero grants.
+  task automatic case_late_ramp();
+    int sum;
+    start_case("late_ramp_boundary");
+    cfg = default_cfg();
+    reset_dut();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      slow_model[core]   = 8;
+      plan_target[core]  = 0;
+      plan_limited[core] = 1'b1;
+      plan_issued[core]  = (8 * 3 * Window) / 16;
+      plan_live[core]    = (8 * 3 * (Window - PreLead)) / 16;
+    end
+    run_window(1'b0);
+    run_window(1'b1, -1, 1'b1, Window - 67);
+    sum = 0;
+    for (int core = 0; core < NUM_CORES; core++) sum += seen_grant[core];
+    check_int("grants of an R ending before pre_t0", int'(sum > 0), 1);
+    run_window(1'b1, -1, 1'b1, Window - 66);
+    sum = 0;
+    for (int core = 0; core < NUM_CORES; core++) sum += seen_grant[core];
+    check_int("grants of an R ending at pre_t0", sum, 0);
+    end_case(64);
+  endtask
+
+  task automatic case_random_stage(int windows);
+    start_case("random_stage_r");
+    cfg = default_cfg();
+    reset_dut();
+    for (int window = 0; window < windows; window++) begin
+      // New policy now and then, always legal for the commit check
+      if (window % 8 == 0) begin
+        cfg.ramp_headroom   = 4'(rand_range(0, 3));
+        cfg.ramp_step       = 10'(rand_range(32 * (cfg.ramp_headroom + 1), 400));
+        cfg.core_rate_limit = 4'(rand_range(1, 15));
+        for (int part = 0; part < NUM_PARTS; part++) begin
+          cfg.part_allowance[part] = 8'(rand_range(0, 40));
+          cfg.part_enable[part]    = (part == 0) || (rand_range(0, 3) != 0);
+        end
+        for (int core = 0; core < NUM_CORES; core++) cfg.core_part[core] = 3'(rand_range(0, 7));
+      end
+      for (int core = 0; core < NUM_CORES; core++) begin
+        plan_target[core]  = (rand_range(0, 3) == 0) ? rand_range(0, 15) : rand_range(0, 3);
+        plan_limited[core] = rand_range(0, 1);
+        plan_issued[core]  = rand_range(0, 3 * Window);
+        plan_live[core]    = rand_range(0, 3 * (Window - PreLead));
+        if (rand_range(0, 7) == 0) slow_model[core] = rand_range(0, 15);
+      end
+      run_window(1'b1, (rand_range(0, 15) == 0) ? rand_range(1, 40) : -1);
+    end
+    end_case(windows * 64);
+  endtask
+
+  // All 32 cores run flat out, then idle for one window, then wake together.
+  // The clamp before the boundary that follows the idle window must hold the
+  // total cap within the step.
+  task automatic case_short_idle();
+    int cap_sum;
+    start_case("clamp_short_idle");
+    cfg               = default_cfg();
+    cfg.ramp_step     = 10'd64;
+    cfg.ramp_headroom = 4'd1;
+    reset_dut();
+    closed_loop = 1'b1;
+    check_invariant = 1'b0;
+    previous_valid = 1'b0;
+    invariant_windows = 0;
+    invariant_fails = 0;
+    closest_margin = 64'h7fff_ffff;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      slow_model[core]   = 0;
+      target_model[core] = 0;
+      load[core]         = 16;
+    end
+    repeat (3) run_window(1'b1);
+    for (int core = 0; core < NUM_CORES; core++) load[core] = 0;
+    run_window(1'b1);
+    // Clamped to one sixteenth each, so the caps of the next window sum to
+    // 32 plus the grants
+    cap_sum = 0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      check_int($sformatf("clamped level of core %0d", core), seen_clamp_raise[core], 15);
+      cap_sum += 1 + seen_grant[core];
+    end
+    if (cap_sum > int'(cfg.ramp_step)) fail($sformatf("cap sum %0d above the step", cap_sum));
+    for (int core = 0; core < NUM_CORES; core++) load[core] = 16;
+    check_invariant = 1'b1;
+    repeat (6) run_window(1'b1);
+    $display("  %s: %0d windows checked, %0d over the step, least margin %0d issued", case_name,
+             invariant_windows, invariant_fails, closest_margin);
+    end_case(20);
+  endtask
+
+  // Random loads in closed loop with the step invariant on issued counts
+  task automatic case_closed_loop(int windows);
+    start_case("closed_loop_invariant");
+    cfg               = default_cfg();
+    cfg.ramp_step     = 10'd96;
+    cfg.ramp_headroom = 4'd2;
+    for (int core = 0; core < NUM_CORES; core++) cfg.core_part[core] = 3'(core / 4);
+    for (int part = 0; part < NUM_PARTS; part++) cfg.part_allowance[part] = 8'(rand_range(4, 24));
+    reset_dut();
+    closed_loop = 1'b1;
+    check_invariant = 1'b1;
+    previous_valid = 1'b0;
+    invariant_windows = 0;
+    invariant_fails = 0;
+    closest_margin = 64'h7fff_ffff;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      slow_model[core] = LEVEL_MAX;
+      load[core] = 16;
+    end
+    for (int window = 0; window < windows; window++) begin
+      if (rand_range(0, 3) == 0) begin
+        for (int core = 0; core < NUM_CORES; core++) begin
+          int choice = rand_range(0, 3);
+          load[core] = (choice == 0) ? 0 : (choice == 1) ? 16 : rand_range(1, 15);
+        end
+      end
+      run_window(1'b1, (rand_range(0, 19) == 0) ? rand_range(1, 40) : -1);
+    end
+    $display("  %s: %0d windows checked, %0d over the step, least margin %0d issued", case_name,
+             invariant_windows, invariant_fails, closest_margin);
+    end_case(windows);
+  endtask
+
+  // DROOP BLAME
+  // Span sums are aligned to reset release, so the tests place activity and
+  // droops by the span clock kept here.
+  int span_clock;
+
+  task automatic blame_tick();
+    tick();
+    span_clock++;
+  endtask
+
+  task automatic wait_span_start(int offset);
+    while ((span_clock % 64) != offset) blame_tick();
+  endtask
+
+  // Run one span with the given activity per core of one rail, others zero
+  task automatic run_span(int rail, int level[CORES_PER_RAIL]);
+    for (int cycle = 0; cycle < 64; cycle++) begin
+      activity = '0;
+      for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+        activity[rail*CORES_PER_RAIL+lane] = ACTIVITY_W'(level[lane]);
+      end
+      blame_tick();
+    end
+  endtask
+
+  task automatic expect_charges(int parts[$], string what);
+    int seen[$];
+    for (int cycle = 0; cycle < 40; cycle++) begin
+      blame_tick();
+      if (charge_valid) seen.push_back(int'(charge_part));
+    end
+    check_int({what, " charge count"}, seen.size(), parts.size());
+    parts.sort();
+    seen.sort();
+    for (int i = 0; i < parts.size() && i < seen.size(); i++) begin
+      check_int($sformatf("%s charge %0d", what, i), seen[i], parts[i]);
+    end
+  endtask
+
+  task automatic blame_reset(hrt_cfg_t c);
+    cfg = c;
+    reset_dut();
+    // One rising edge has passed since reset release
+    span_clock = 1;
+  endtask
+
+  task automatic case_blame_rail();
+    int earlier[CORES_PER_RAIL];
+    int after[CORES_PER_RAIL];
+    hrt_cfg_t c;
+    start_case("blame_rail_rise");
+    c = default_cfg();
+    c.penalty_intervals = 8'd0;  // no cuts in this case
+    for (int core = 0; core < NUM_CORES; core++) c.core_part[core] = 3'(core % 8);
+    // Rail 1: aggressor core 9 in cluster 2 is partition 1, victim core 13 in cluster 3 is partition 5
+    blame_reset(c);
+    wait_span_start(0);
+    earlier = '{default: 50};
+    after = '{default: 50};
+    after[1] = 400;  // core 9 ramps
+    after[6] = 60;  // core 14 rises a little
+    run_span(1, earlier);
+    run_span(1, after);
+    activity = '0;
+    repeat (6) blame_tick();
+    droop[13].droop_event = 1'b1;
+    blame_tick();
+    droop[13].droop_event = 1'b0;
+    expect_charges('{1}, "aggressor");
+    check_int("blamed partition of core 13", int'(blamed_part[13]), 1);
+
+    // No rise on the rail: the droop is charged to the core's own partition
+    wait_span_start(0);
+    earlier = '{default: 200};
+    run_span(1, earlier);
+    run_span(1, earlier);
+    repeat (6) blame_tick();
+    droop[13].droop_event = 1'b1;
+    blame_tick();
+    droop[13].droop_event = 1'b0;
+    expect_charges('{5}, "no rise");
+
+    // Equal rises on cores 10 and 12: the lower index (partition 2) is charged
+    wait_span_start(0);
+    earlier = '{default: 10};
+    after = '{default: 10};
+    after[2] = 300;
+    after[4] = 300;
+    run_span(1, earlier);
+    run_span(1, after);
+    activity = '0;
+    repeat (6) blame_tick();
+    droop[15].droop_event = 1'b1;
+    blame_tick();
+    droop[15].droop_event = 1'b0;
+    expect_charges('{2}, "tie");
+
+    // Another rail is not blamed: rail 0 is quiet, so core 3 charges itself
+    droop[3].droop_event = 1'b1;
+    blame_tick();
+    droop[3].droop_event = 1'b0;
+    expect_charges('{3}, "other rail");
+
+    // Three droops in one cycle are all charged, one a cycle
+    droop[0].droop_event  = 1'b1;
+    droop[4].droop_event  = 1'b1;
+    droop[21].droop_event = 1'b1;
+    blame_tick();
+    droop = '0;
+    expect_charges('{0, 4, 5}, "same cycle");
+    end_case(10);
+  endtask
+
+  // Partition 2 collects blame_count droops within the window and loses
+  // half its allowance for penalty_intervals boundaries.
+  task automatic case_penalty();
+    hrt_cfg_t c;
+    int cut_seen;
+    start_case("penalty_and_expiry");
+    c                   = default_cfg();
+    c.blame_count       = 4'd3;
+    c.blame_intervals   = 4'd2;
+    c.penalty_shift     = 2'd1;
+    c.penalty_intervals = 8'd3;
+    for (int core = 0; core < NUM_CORES; core++) c.core_part[core] = 3'(core / 4);
+    blame_reset(c);
+    cut_seen = 0;
+
+    // Two droops in one interval, one in the next: the third starts the cut
+    for (int n = 0; n < 2; n++) begin
+      droop[8].droop_event = 1'b1;
+      blame_tick();
+      droop = '0;
+      repeat (10) blame_tick();
+    end
+    check_int("penalized before the third droop", int'(penalized[2]), 0);
+    seq.t0 = 1'b1;
+    blame_tick();
+    seq.t0 = 1'b0;
+    droop[9].droop_event = 1'b1;
+    blame_tick();
+    droop = '0;
+    for (int cycle = 0; cycle < 10; cycle++) begin
+      blame_tick();
+      if (penalty[2]) cut_seen++;
+      if (penalty & ~8'b0000_0100) fail("penalty on another partition");
+    end
+    check_int("penalty pulses", cut_seen, 1);
+    check_int("penalized after the third droop", int'(penalized[2]), 1);
+    check_int("other partitions penalized", int'(penalized & ~8'b0000_0100), 0);
+
+    // Expiry after three boundaries
+    for (int n = 0; n < 3; n++) begin
+      check_int($sformatf("penalized before boundary %0d", n), int'(penalized[2]), 1);
+      seq.t0 = 1'b1;
+      blame_tick();
+      seq.t0 = 1'b0;
+      blame_tick();
+    end
+    check_int("penalized after expiry", int'(penalized[2]), 0);
+
+    // Droops spread wider than the window never start a cut
+    for (int n = 0; n < 6; n++) begin
+      droop[8].droop_event = 1'b1;
+      blame_tick();
+      droop = '0;
+      repeat (10) blame_tick();
+      seq.t0 = 1'b1;
+      blame_tick();
+      seq.t0 = 1'b0;
+      blame_tick();
+      seq.t0 = 1'b1;
+      blame_tick();
+      seq.t0 = 1'b0;
+    end
+    check_int("penalized with sparse droops", int'(penalized[2]), 0);
+    end_case(8);
+  endtask
+
+  // The allowance cut reaches stage R: partition 2 has cores 8 to 11, an
+  // allowance of 8 and a shift of 1, so it grants 4 while penalized and
+  // gets nothing from the pool.
+  task automatic case_penalty_grants();
+    hrt_cfg_t c;
+    int sum;
+    start_case("penalty_cuts_allowance");
+    c                   = default_cfg();
+    c.blame_count       = 4'd1;
+    c.blame_intervals   = 4'd1;
+    c.penalty_shift     = 2'd1;
+    c.penalty_intervals = 8'd8;
+    c.core_rate_limit   = 4'd2;
+    c.ramp_step         = 10'd200;
+    for (int part = 0; part < NUM_PARTS; part++) c.part_allowance[part] = 8'd0;
+    c.part_allowance[2] = 8'd8;
+    c.part_allowance[0] = 8'd20;  // leftover for the pool
+    for (int core = 0; core < NUM_CORES; core++)
+      c.core_part[core] = (core >= 8 && core < 12) ? 3'd2 : 3'd0;
+    blame_reset(c);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      slow_model[core]   = 10;
+      plan_target[core]  = 0;
+      plan_limited[core] = (core >= 8 && core < 12);
+      plan_issued[core]  = plan_limited[core] ? (6 * 3 * Window) / 16 : 0;
+      plan_live[core]    = plan_limited[core] ? (6 * 3 * (Window - PreLead)) / 16 + 1 : 0;
+    end
+    droop[10].droop_event = 1'b1;
+    blame_tick();
+    droop = '0;
+    repeat (10) blame_tick();
+    check_int("penalized", int'(penalized[2]), 1);
+    run_window(1'b0);
+    run_window(1'b1);
+    sum = 0;
+    for (int core = 8; core < 12; core++) sum += seen_grant[core];
+    check_int("grants of the penalized partition", sum, 4);
+    end_case(60);
+  endtask
+
+  initial begin
+    rst_n        = 1'b0;
+    cfg          = default_cfg();
+    total_failed = 0;
+    pulse_clear();
+
+    case_decrease_to_target();
+    case_reclaim();
+    case_round_robin();
+    case_second_pass();
+    case_rate_limit();
+    case_withheld();
+    case_abort();
+    case_late_ramp();
+    case_short_idle();
+    case_closed_loop(300);
+    case_random_stage(400);
+    case_blame_rail();
+    case_penalty();
+    case_penalty_grants();
+
+    if (total_failed != 0) $fatal(1, "%0d ramp limiter cases failed", total_failed);
+    $display("ramp limiter: all cases passed");
+    $finish;
+  end
+
+endmodule

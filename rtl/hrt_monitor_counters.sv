@@ -1,0 +1,308 @@
+// Monitor counters: per-interval accumulators and the read-modify-write walk of the counter RAM.
+module hrt_monitor_counters
+  import hrt_pkg::*;
+#(
+    parameter type win_t = hrt_win_t
+) (
+    input  logic                                           clk_i,
+    // The assertions disable on the reset, which Verilator counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only the interval and the partition map of the window set are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  win_t                                           win_i,
+    input  hrt_seq_t                                       seq_i,
+    input  hrt_core_est_t [ NUM_CORES-1:0]                 est_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  level_t        [ NUM_CORES-1:0]                 throttle_i,
+    input  logic          [ NUM_CORES-1:0]                 stretch_i,
+    input  logic                                           charge_valid_i,
+    input  logic          [PART_IDX_W-1:0]                 charge_part_i,
+    input  logic          [ NUM_CORES-1:0][PART_IDX_W-1:0] blamed_part_i,
+    input  logic                                           read_i,
+    input  logic          [           6:0]                 read_index_i,
+    output logic                                           read_taken_o,
+    output logic                                           read_valid_o,
+    output logic          [          63:0]                 read_data_o,
+    output logic                                           clearing_o
+);
+
+  localparam int unsigned Slots = 128;
+  localparam int unsigned Counters = 120;
+  localparam int unsigned IndexW = $clog2(Slots);
+  localparam int unsigned CycleAccW = 18;
+  localparam int unsigned ChargeAccW = CycleAccW + CORE_IDX_W + 1;
+  localparam int unsigned EnergyW = POWER_W + INTERVAL_W;
+  localparam int unsigned PartEnergyW = EnergyW + CORE_IDX_W;
+
+  // Counter groups after the core energies at 0, by first index
+  localparam int unsigned CntEnergyPart = 32;
+  localparam int unsigned CntThrottled = 40;
+  localparam int unsigned CntStretched = 72;
+  localparam int unsigned CntDroopPart = 104;
+  localparam int unsigned CntStretchPart = 112;
+
+  typedef logic [IndexW-1:0] index_t;
+  typedef logic [CycleAccW-1:0] cycle_acc_t;
+  typedef logic [ChargeAccW-1:0] charge_acc_t;
+
+  typedef enum logic [1:0] {
+    WALK_CLEAR,
+    WALK_IDLE,
+    WALK_READ,
+    WALK_WRITE
+  } walk_state_e;
+
+  // CONTROL
+  walk_state_e state;
+  index_t      index;
+  logic        with_energy;
+  logic        request;
+  logic        request_energy;
+  logic        walked;  // a walk was requested in this window
+  logic        trigger;
+  logic        trigger_energy;
+  logic        apb_read;
+  logic        walk_read;
+
+  // Stage C starts once the estimate is valid, so that is when energy is
+  // taken. A window whose sequence aborts before C still has its cycle
+  // counts moved, with no energy.
+  assign trigger_energy = seq_i.start[STAGE_CALIBRATE];
+  assign trigger        = trigger_energy || (seq_i.abort && !walked);
+
+  // APB reads take the port between two read-modify-write pairs
+  assign apb_read       = read_i && (state == WALK_IDLE || state == WALK_READ);
+  assign walk_read      = (state == WALK_READ) && !read_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state          <= WALK_CLEAR;
+      index          <= '0;
+      with_energy    <= 1'b0;
+      request        <= 1'b0;
+      request_energy <= 1'b0;
+      walked         <= 1'b0;
+    end else begin
+      if (seq_i.t0) begin
+        walked <= 1'b0;
+      end else if (trigger) begin
+        walked <= 1'b1;
+      end
+
+      if (trigger) begin
+        request        <= 1'b1;
+        request_energy <= trigger_energy;
+      end
+
+      unique case (state)
+        WALK_CLEAR: begin
+          index <= index + 1'b1;
+          if (&index) state <= WALK_IDLE;
+        end
+        WALK_IDLE: begin
+          if (request && !read_i) begin
+            state       <= WALK_READ;
+            index       <= '0;
+            with_energy <= request_energy;
+            request     <= trigger;
+          end
+        end
+        WALK_READ: begin
+          if (walk_read) state <= WALK_WRITE;
+        end
+        WALK_WRITE: begin
+          if (index == index_t'(Counters - 1)) begin
+            state <= WALK_IDLE;
+          end else begin
+            state <= WALK_READ;
+            index <= index + 1'b1;
+          end
+        end
+        default: state <= WALK_IDLE;
+      endcase
+    end
+  end
+
+  assign clearing_o = state == WALK_CLEAR;
+
+  // ACCUMULATORS
+  // Each one is read and restarted in the read slot of its counter, so an
+  // event in that cycle counts toward the next update and nothing is lost.
+  cycle_acc_t  [NUM_CORES-1:0]                 throttled;
+  cycle_acc_t  [NUM_CORES-1:0]                 stretched;
+  cycle_acc_t  [NUM_PARTS-1:0]                 droops;
+  charge_acc_t [NUM_PARTS-1:0]                 stretch_charged;
+  logic        [NUM_CORES-1:0]                 stretch_seen;
+  logic        [NUM_CORES-1:0][PART_IDX_W-1:0] stretch_part;
+  logic        [NUM_PARTS-1:0][  CORE_IDX_W:0] stretch_count;
+  logic        [         63:0]                 increment;
+  logic        [         63:0]                 taken;
+
+  always_comb begin
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      stretch_count[part] = '0;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        stretch_count[part] += (CORE_IDX_W + 1)'(stretch_seen[core]
+                                                && stretch_part[core] == PART_IDX_W'(part));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      throttled       <= '0;
+      stretched       <= '0;
+      droops          <= '0;
+      stretch_charged <= '0;
+      stretch_seen    <= '0;
+      stretch_part    <= '0;
+    end else begin
+      stretch_seen <= stretch_i;
+      stretch_part <= blamed_part_i;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        automatic cycle_acc_t base_throttled = throttled[core];
+        automatic cycle_acc_t base_stretched = stretched[core];
+        if (walk_read && int'(index) == CntThrottled + core) base_throttled = '0;
+        if (walk_read && int'(index) == CntStretched + core) base_stretched = '0;
+        throttled[core] <= base_throttled + cycle_acc_t'(throttle_i[core] != '0);
+        stretched[core] <= base_stretched + cycle_acc_t'(stretch_i[core]);
+      end
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        automatic cycle_acc_t  base_droops = droops[part];
+        automatic charge_acc_t base_charged = stretch_charged[part];
+        if (walk_read && int'(index) == CntDroopPart + part) base_droops = '0;
+        if (walk_read && int'(index) == CntStretchPart + part) base_charged = '0;
+        droops[part] <= base_droops
+                      + cycle_acc_t'(charge_valid_i && charge_part_i == PART_IDX_W'(part));
+        stretch_charged[part] <= base_charged + charge_acc_t'(stretch_count[part]);
+      end
+    end
+  end
+
+  // ENERGY
+  // One multiplier forms estimate x interval for the core about to be read,
+  // and partition sums collect them by the window set's map.
+  logic [  EnergyW-1:0]                  core_energy;
+  logic [NUM_PARTS-1:0][PartEnergyW-1:0] part_energy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_energy <= '0;
+      part_energy <= '0;
+    end else begin
+      core_energy <= EnergyW'(est_i[index[CORE_IDX_W-1:0]].estimate) * EnergyW'(win_i.interval);
+      if (state == WALK_IDLE) begin
+        part_energy <= '0;
+      end else if (state == WALK_WRITE && with_energy && int'(index) < CntEnergyPart) begin
+        part_energy[win_i.core_part[index[CORE_IDX_W-1:0]]] <=
+          part_energy[win_i.core_part[index[CORE_IDX_W-1:0]]] + PartEnergyW'(core_energy);
+      end
+    end
+  end
+
+  always_comb begin
+    automatic int unsigned i = int'(index);
+    increment = '0;
+    if (i < CntEnergyPart) begin
+      increment = with_energy ? 64'(core_energy) : '0;
+    end else if (i < CntThrottled) begin
+      increment = with_energy ? 64'(part_energy[i-CntEnergyPart]) : '0;
+    end else if (i < CntStretched) begin
+      increment = 64'(throttled[i-CntThrottled]);
+    end else if (i < CntDroopPart) begin
+      increment = 64'(stretched[i-CntStretched]);
+    end else if (i < CntStretchPart) begin
+      increment = 64'(droops[i-CntDroopPart]);
+    end else if (i < Counters) begin
+      increment = 64'(stretch_charged[i-CntStretchPart]);
+    end
+  end
+
+  // Cycle counts are taken in the read slot, energy in the write slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken <= '0;
+    end else if (walk_read) begin
+      taken <= increment;
+    end
+  end
+
+  // COUNTER RAM
+  logic          ram_req;
+  logic          ram_we;
+  index_t        ram_addr;
+  logic   [63:0] ram_wdata;
+  logic   [63:0] ram_rdata;
+  logic   [63:0] added;
+
+  assign added = ram_rdata + ((int'(index) < CntThrottled) ? increment : taken);
+
+  always_comb begin
+    ram_req   = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = index;
+    ram_wdata = '0;
+    unique case (state)
+      WALK_CLEAR: begin
+        ram_req = 1'b1;
+        ram_we  = 1'b1;
+      end
+      WALK_WRITE: begin
+        ram_req   = 1'b1;
+        ram_we    = 1'b1;
+        ram_wdata = added;
+      end
+      default: begin
+        ram_req  = apb_read || walk_read;
+        ram_addr = apb_read ? index_t'(read_index_i) : index;
+      end
+    endcase
+  end
+
+  hrt_ram_sp #(
+      .Depth(Slots),
+      .Width(64)
+  ) u_counter_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_o <= 1'b0;
+    end else begin
+      read_valid_o <= apb_read;
+    end
+  end
+
+  assign read_taken_o = apb_read;
+  assign read_data_o  = ram_rdata;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_walk_before_boundary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_i.t0 |-> (state == WALK_IDLE || state == WALK_CLEAR) && !request);
+
+  a_read_index_mapped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> read_index_i < 7'(Counters));
+
+  a_read_held_until_served :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (read_i && !apb_read) |=> read_i && $stable(
+      read_index_i
+  ));
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_acc_checks
+    a_throttled_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !throttled[core][CycleAccW-1]);
+  end
+`endif
+
+endmodule
