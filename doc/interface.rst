@@ -62,24 +62,24 @@ Ports
 Per-core and per-rail ports are packed arrays of structs whose types are
 parameters of ``hrt_pmc`` with defaults from ``hrt_pkg``.
 
-=================  =========  ==================  ======================================================
-Port               Direction  Type                Content
-=================  =========  ==================  ======================================================
-``clk_i``          in         logic               Uncore clock
-``rst_ni``         in         logic               Asynchronous active-low reset
-``apb_req_i``      in         ``hrt_apb_req_t``   APB4 request: psel, penable, pwrite, paddr[15:0],
-                                                  pwdata[31:0], pstrb[3:0], pprot[2:0]
-``apb_rsp_o``      out        ``hrt_apb_rsp_t``   APB4 response: pready, prdata[31:0], pslverr
-``core_req_i``     in         ``hrt_core_req_t``  Per core: code[7:0], events[15:0][1:0], pstate_ack
+=================  =========  ======================  ======================================================
+Port               Direction  Type                    Content
+=================  =========  ======================  ======================================================
+``clk_i``          in         logic                   Uncore clock
+``rst_ni``         in         logic                   Asynchronous active-low reset
+``apb_req_i``      in         ``hrt_apb_req_t``       APB4 request: psel, penable, pwrite, paddr[15:0],
+                                                      pwdata[31:0], pstrb[3:0], pprot[2:0]
+``apb_rsp_o``      out        ``hrt_apb_rsp_t``       APB4 response: pready, prdata[31:0], pslverr
+``core_req_i``     in         ``hrt_core_req_t``      Per core: code[7:0], events[15:0][1:0], pstate_ack
                               x 32
-``core_rsp_o``     out        ``hrt_core_rsp_t``  Per core: throttle[3:0], stretch, pstate_valid,
-                              x 32                pstate_target[2:0], all registered
-``vr_i``           in         ``hrt_vr_sample_t`` Per rail: valid, current[15:0], voltage[11:0]
+``core_rsp_o``     out        ``hrt_core_rsp_t``      Per core: throttle[3:0], stretch, pstate_valid,
+                              x 32                    pstate_target[2:0], all registered
+``vr_i``           in         ``hrt_vr_sample_t``     Per rail: valid, current[15:0], voltage[11:0]
                               x 4
 ``therm_i``        in         ``hrt_therm_sample_t``  valid, id[5:0], reading[11:0]
-``emergency_i``    in         logic               Asynchronous, active high
-``irq_o``          out        logic               Level, OR of the enabled interrupt status bits
-=================  =========  ==================  ======================================================
+``emergency_i``    in         logic                   Asynchronous, active high
+``irq_o``          out        logic                   Level, OR of the enabled interrupt status bits
+=================  =========  ======================  ======================================================
 
 Sensor code
   An 8-bit delay-monitor code per core, sampled every cycle. A lower code
@@ -176,18 +176,18 @@ Range            Content
 Control registers
 ~~~~~~~~~~~~~~~~~
 
-======  ==============  ======  =========  ==========================================================
-Offset  Name            Access  Reset      Meaning
-======  ==============  ======  =========  ==========================================================
-0x0000  ID              RO      0x48525450 Block identifier
-0x0004  VERSION         RO      0x00010000 Major version in bits 31:16, minor in 15:0
-0x0008  COMMIT          WO      -          Writing 1 to bit 0 requests a commit of the shadow set
-0x000C  COMMIT_STATUS   RO      0          [0] pending, [1] accepted and waiting for the boundary,
-                                           [7:4] reason code of the last rejection,
-                                           [8] last commit rejected, [9] last commit applied
-0x0010  LOCK            W1S     0          [0] PL1_LIMIT, [1] PL2_LIMIT, [2] RESERVE,
-                                           [3] RAIL_CURRENT_LIMIT, [4] THERMAL_LIMIT and CRITICAL_LIMIT
-======  ==============  ======  =========  ==========================================================
+======  ==============  ======  ==========  ==========================================================
+Offset  Name            Access  Reset       Meaning
+======  ==============  ======  ==========  ==========================================================
+0x0000  ID              RO      0x48525450  Block identifier
+0x0004  VERSION         RO      0x00010000  Major version in bits 31:16, minor in 15:0
+0x0008  COMMIT          WO      -           Writing 1 to bit 0 requests a commit of the shadow set
+0x000C  COMMIT_STATUS   RO      0           [0] pending, [1] accepted and waiting for the boundary,
+                                            [7:4] reason code of the last rejection,
+                                            [8] last commit rejected, [9] last commit applied
+0x0010  LOCK            W1S     0           [0] PL1_LIMIT, [1] PL2_LIMIT, [2] RESERVE,
+                                            [3] RAIL_CURRENT_LIMIT, [4] THERMAL_LIMIT and CRITICAL_LIMIT
+======  ==============  ======  ==========  ==========================================================
 
 Shadow configuration registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -288,8 +288,8 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 Status registers
 ~~~~~~~~~~~~~~~~
 
-Status registers are read-only and show the live value in the cycle of the
-access. Figures written by a stage are valid from that stage's end until its
+Status registers are read-only and show the live value in the setup cycle of
+the access. Figures written by a stage are valid from that stage's end until its
 next run.
 
 ======  ===============  =====  ===============================================================
@@ -396,6 +396,1888 @@ Watchdog
   stand, the ``WATCHDOG`` interrupt is raised and the event is logged with the
   stage.
 
+
+Fast path
+---------
+
+The fast path is the 32 droop agents and the actuator. Each droop agent watches
+its core's sensor code and drives that core's stretch request directly. It
+also asks the actuator for a throttle level, both for itself and on behalf of
+its three cluster siblings. The actuator combines every throttling source into
+one registered level per core. It also converts budgets to levels in stage X,
+counts available issue slots and runs the P-state handshake.
+
+Cycle t is the cycle between rising edges t and t+1. An input "in cycle t" is
+sampled at edge t+1, and an output "in cycle t" is valid from edge t. Cycle 0
+is the first cycle in which the internal reset is released.
+
+Droop agent
+~~~~~~~~~~~
+
+The sensor code is registered at the port, so the registered code in cycle t+1
+is the code presented in cycle t. Threshold 2 (the deep one) is compared with
+the registered code. Threshold 1 is compared with a filtered code, the minimum
+of the registered code and the three registered codes before it. A falling code
+therefore reaches the filter at once, and a rising code shows after at most
+three more cycles.
+
+Both compares read the thresholds active in the cycle of the compare. A commit
+changes them at the end of the boundary cycle, so a code presented in the
+boundary cycle meets the new thresholds. The compare never pauses and never
+skips a cycle.
+
+=================================================  ==========================================
+Code below the threshold in cycle t                Result
+=================================================  ==========================================
+Below ``DROOP_TH2``                                ``stretch``, ``deep`` and ``droop_event``
+                                                   in t+2, siblings' ``stretch`` in t+3
+Below ``DROOP_TH1`` (filtered)                     ``throttle`` and ``shallow`` in t+2,
+                                                   siblings' ``throttle`` in t+3
+=================================================  ==========================================
+
+Requests and holds
+^^^^^^^^^^^^^^^^^^
+
+Each agent keeps four requests. The own requests follow the agent's code, and
+the sibling requests follow the ``deep`` and ``shallow`` outputs of the three
+other agents of the cluster. ``stretch`` is the OR of the two stretch requests
+and ``throttle`` the OR of the two throttle requests, both from one register.
+
+The release points are R2 = min(``DROOP_TH2`` + ``DROOP_HYST2``, 255) and
+R1 = min(``DROOP_TH1`` + ``DROOP_HYST1``, 255).
+
+==================  ==========================================  =============================================
+Request             Raised by cycle k when                      Released at the end of cycle k when
+==================  ==========================================  =============================================
+Own stretch         registered code < ``DROOP_TH2``, agent not  hold has run, and registered code >= R2 or the
+                    faulted                                     agent is faulted
+Sibling stretch     any sibling's ``deep`` is high              hold has run
+Own throttle        filtered code < ``DROOP_TH1``, agent not    hold has run, and filtered code >= R1 or the
+                    faulted                                     agent is faulted
+Sibling throttle    any sibling's ``shallow`` is high           hold has run
+==================  ==========================================  =============================================
+
+A raise in cycle k asserts the request from k+1 and takes the hold H from
+``DROOP_HOLD`` as it is in cycle k. A raise while the request is active takes a
+new hold, so the hold counts from the last raise. The hold has run in cycle j
+when j >= k + H for the last raise k. A request raised once therefore stays
+asserted for at least H cycles (k+1 to k+H). The droop agent asserts that a
+stretch never falls while a hold is still owed to it.
+
+``deep`` is the threshold 2 compare with hysteresis. It is high in k+1 when the
+registered code in cycle k is below ``DROOP_TH2``, or when ``deep`` was high in
+k and the code is still below R2. ``shallow`` is the same on the filtered code
+with ``DROOP_TH1`` and R1. Both are forced low from the first faulted cycle. A
+sibling's propagated request therefore lasts until the origin's code is back
+above its release point, and then for its own hold.
+
+``droop_event`` pulses for one cycle in k+1 when the own stretch is raised in
+cycle k while ``deep`` is low, which is the first compare of a new droop. A
+propagated stretch never gives an event, and neither does a faulted agent.
+
+``changed`` is high in k+1 when the registered code in cycle k differs from the
+one in cycle k-1. It is first valid in cycle 3.
+
+Sensor faults
+^^^^^^^^^^^^^
+
+A code outside [``CODE_VALID_MIN``, ``CODE_VALID_MAX``] is compared with the
+thresholds like any other code, so a sensor reading 0 stretches first. The
+fault rules are based on the registered code.
+
+==============  ===================================================================
+Rule            Definition
+==============  ===================================================================
+Out of range    The registered code is out of range in cycles k-F to k, which is F+1
+                consecutive cycles with F = ``FAULT_TIME``. ``fault`` is high from
+                k+1. Counting starts in cycle 1.
+Stuck           A counted cycle has the agent's own ``changed`` low and at least one
+                sibling's ``changed`` high. An own ``changed`` restarts the count.
+                ``fault`` is high in the cycle after the S-th counted cycle, with
+                S = ``STUCK_TIME`` (0 acts as 1). A cluster where no code changes
+                never counts.
+Changing        The code is changing in cycle k when ``changed`` is high in one of
+                the cycles k-63 to k.
+Clear           A faulted cycle qualifies when the registered code is in range and
+                changing. ``fault`` is low from k+1 when cycle k is the C-th
+                consecutive qualifying cycle, with C = ``FAULT_CLEAR_TIME`` (0 acts
+                as 1). Any other faulted cycle restarts the count.
+==============  ===================================================================
+
+The range and stuck counts are held at 0 while the agent is faulted. A faulted
+agent behaves as follows:
+
+- Its own requests take no new raise. A hold that is already running is
+  finished, and the request then falls whatever the code is.
+- ``deep``, ``shallow`` and ``droop_event`` are low, so the siblings are no
+  longer stretched or throttled by it.
+- ``fault`` is high, and the actuator applies ``FAULT_LEVEL`` to the core.
+- The sibling requests still work. A faulted core is still stretched and
+  throttled when a healthy sibling droops.
+
+A deep droop that outlasts the fault time keeps its stretch until the hold from
+the last raise before the fault has run. ``FAULT_TIME`` must exceed
+``DROOP_HOLD``, which the commit check enforces.
+
+Reset
+^^^^^
+
+While reset is asserted ``stretch`` and ``throttle`` are high, ``deep``,
+``shallow``, ``fault``, ``droop_event`` and ``changed`` are low, and no code is
+registered. On release the own stretch and own throttle requests behave as if
+raised in cycle -1 with a hold of 255, whatever ``DROOP_HOLD`` holds. Stretch is
+therefore high in cycles 0 to 254 and falls at the end of cycle 254 at the
+earliest, once the code is at or above R2.
+
+Actuator
+~~~~~~~~
+
+Output and slow level
+^^^^^^^^^^^^^^^^^^^^^
+
+Any source that lifts the output above the slow level lifts the slow level in
+the same cycle, so the two are always equal. One register per core drives both
+``throttle`` and ``slow_level_o``. From cycle k to k+1 it moves as follows:
+
+1. A grant applied to the core in cycle k (see below) lowers it by at most the
+   increment and never below the core's ``target_level_o``. It has no effect
+   when the level is already at or below the target.
+2. With ``raise_valid_i`` high in cycle k, the result is raised to at least
+   ``raise_level_i``.
+3. The result is raised to at least the fast source level of cycle k, the
+   largest of ``DROOP_LEVEL`` when the agent's ``throttle`` is high,
+   ``FAULT_LEVEL`` when its ``fault`` is high, ``trip_level_i``, and
+   ``EMERGENCY_LEVEL`` while the emergency is active.
+
+Nothing else lowers the level, and the actuator asserts that every fall comes
+from a grant. Stretch comes from the droop agent alone and does not pass
+through the actuator. The register is 15 in reset.
+
+Emergency
+^^^^^^^^^
+
+``emergency_i`` passes a two-flop synchronizer, and ``emergency_o`` is its
+output. The emergency is active while ``emergency_o`` or ``critical_i`` is high.
+An input first seen high in cycle e gives ``emergency_o`` in e+2 and every core
+at ``EMERGENCY_LEVEL`` or above in e+3. ``critical_i`` in cycle k gives the
+level in k+1. The assertion checks one cycle, inside the stated bound of four
+cycles after the synchronizer output. The level stays after the emergency
+ends and comes down only through grants.
+
+Grant application
+^^^^^^^^^^^^^^^^^
+
+``grant_i`` is latched in every cycle with ``grant_valid_i`` high, and a later
+latch before the boundary replaces an earlier one. At the next boundary T the
+latched increments start. Core c gets its increment in cycle T + c x s, where s
+is ``STAGGER`` (0 acts as 1), so its level changes in T + c x s + 1. The spacing
+after each application is read in the cycle of that application, so a commit at
+T changes the spacing from core 1 onward. Increments not yet applied when the
+following boundary arrives are dropped. A boundary with no latch since the one
+before applies nothing. A ``grant_valid_i`` in a boundary cycle is latched for
+the following boundary, while the set latched earlier starts at this one.
+
+Stage X
+^^^^^^^
+
+For each core, the budget level is the smallest L in 0 to 15 for which
+dyn_full x (16 - L)/16 <= max(budget - leak, 0), and 15 when none fits.
+Leakage cannot be throttled, so a budget below the leakage leaves no room for
+the dynamic part, and a core with no dynamic figure then runs at level 0. The
+compare is exact, done in integers as dyn_full x (16 - L) <= 256 x
+max(budget - leak, 0) with leak and budget in 1/256 W and dyn_full in
+1/4096 W. The guard level is the
+same search against the guaranteed portion. The target level is the larger of
+the budget level and the core's non-budget level.
+
+==========================================  ==============================
+Step after start in cycle S                 Cycle
+==========================================  ==============================
+``est_i[c]`` and ``core_alloc_i[c]`` read   S + c
+``nonbudget_level_o[c]`` read               S + c + 2
+``target_level_o``, ``guard_level_o``       S + 34, every core together
+``done_o`` (one cycle)                      S + 34
+==========================================  ==============================
+
+The stage thus ends 34 cycles after its start, against a worst case of 36,
+which is asserted. An abort before the results land leaves both outputs
+unchanged and gives no done. An abort in the start cycle cancels the start.
+Both outputs are 15 in reset.
+
+Non-budget level
+^^^^^^^^^^^^^^^^
+
+``nonbudget_level_o`` is registered every cycle. In k+1 it is the largest of
+``thermal_level_i``, ``trip_level_i``, ``EMERGENCY_LEVEL`` while the emergency is
+active, ``FAULT_LEVEL`` while the agent is faulted, and 15 when the core is
+parked (``PART_ENABLE[CORE_PART[c]]`` is 0 in the active configuration), all
+as they are in cycle k. It is 15 in reset.
+
+Available slots
+^^^^^^^^^^^^^^^
+
+Every cycle core c has (16 - L) x (8 - P) slots, with L its output level and P
+its acknowledged P-state in that cycle. At a boundary T, ``avail_o[c]`` takes the
+sum over the cycles from the previous boundary to T-1, saturated at 2^23 - 1,
+and holds it from T+1 until the next boundary. The slots of cycle T count in the
+new window. The first window after reset starts in cycle 0, and ``avail_o`` is 0
+until the first boundary.
+
+P-state
+^^^^^^^
+
+The policy runs at each boundary T with the configuration active in T. A window
+is high when the core's level was at or above ``PSTATE_LEVEL`` in every cycle
+from the previous boundary to T-1, and zero when it was 0 in all of them. The
+part window after reset is neither. Two counts per core go up by one (to at
+most 15) for each high or zero window, and restart at 0 after any other window.
+
+When no request is pending in cycle T:
+
+- A step down is due when the high count is at least
+  ``PSTATE_DOWN_INTERVALS`` (0 acts as 1) and the P-state is below 7.
+- The firmware target is slower when ``PSTATE_TARGET[c]`` is above the present
+  P-state.
+- If either holds, the request is the larger of the present P-state plus one
+  (for a step down) and the firmware target (when slower).
+- Otherwise, when the zero count is at least ``PSTATE_UP_INTERVALS`` (0 acts as
+  1) and the present P-state is above the firmware target, the request is the
+  present P-state less one.
+- Both counts restart at 0 when a request is made.
+
+A request raises ``pstate_valid`` in T+1 with ``pstate_target`` stable. Both
+hold until ``pstate_ack`` is high with the request valid. After an acknowledge
+in cycle a, ``pstate_valid`` is low and ``pstate_current_o`` equals the target
+from a+1. An acknowledge without a request is ignored. When the request is
+first valid in cycle v and no acknowledge comes in cycles v to v+N-1, with
+N = ``PSTATE_TIMEOUT``, ``pstate_timeout_o`` pulses in v+N and the request
+stays valid. N = 0 disables the flag. In reset no request is valid and the
+present P-state is 0.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+============================================  ============================================================
+Requests in one cycle                         Outcome
+============================================  ============================================================
+Commit and a code compare                     The compare uses the thresholds active in its own cycle
+Raise and the end of a hold                   The raise wins, and the hold restarts
+Fault and a droop raise                       The raise counts and its hold is finished after the fault
+Grant application and ``raise_valid_i``       The grant is applied first, then the raise, then the fast
+                                              sources, so the largest of the three stands
+Grant application and a fast source           The source wins, and the slow level keeps the raised value
+``grant_valid_i`` and a boundary              The new set waits for the following boundary
+Stage X start and abort                       The abort wins and the stage does not run
+P-state acknowledge and a boundary            The acknowledge completes, and no new request is made at
+                                              that boundary
+============================================  ============================================================
+
+Verification
+~~~~~~~~~~~~
+
+The droop agent has a unit testbench (``dv/unit/droop_agent``). It builds one
+cluster of four agents wired as in the top level and compares every output of
+every agent in every cycle against a behavioural model written from this text,
+which keeps raise cycles and hold lengths rather than counters. The directed
+cases also check explicit cycle counts.
+
+===================  ==================================================================  ======
+Case                 Checks                                                              Result
+===================  ==================================================================  ======
+reset_release        Stretch in reset, 255 cycles of stretch after release               pass
+latency              Own stretch in t+2, not t+1; siblings in t+3; one droop event       pass
+latency_commit       Thresholds changed in the compare cycle, both ways; no glitch       pass
+hysteresis           Held one code below R2, released at R2; sibling hold after that     pass
+hold_8, hold_255     One-cycle dip gives exactly the hold, own and sibling               pass
+propagation          Shallow droop throttles own core in t+2 and siblings in t+3         pass
+deep_long            Code 0 past a 300-cycle fault time, stretch to the end of the hold  pass
+stuck_idle           No fault on an idle cluster; stuck fault after 50 counted cycles;   pass
+                     a pause longer than 64 cycles restarts the clear count
+dead_sensor          Dead sensor from reset never re-stretches its siblings              pass
+reset_mid_droop      Reset during a droop, stretch held through reset and 255 cycles     pass
+random_1, random_7   40,000 cycles of random codes, commits and resets                   pass
+===================  ==================================================================  ======
+
+Eleven one-line faults in the agent (hold length, hysteresis, filter, range and
+stuck counts, clear rule, event, propagation) were each caught by the testbench
+or an assertion. The actuator has no unit testbench in this tree.
+
+Configuration and sequencing
+----------------------------
+
+The configuration unit is the only APB4 slave of the block. It holds three
+copies of the configuration: the shadow set that firmware writes, the active
+set that every unit uses, and the window set that the interval stages use for
+the window that has just ended. The sequencer divides time into control
+intervals and walks the stages of each interval in order under a watchdog.
+
+Cycle t is the cycle between rising edges t and t+1. An input in cycle t is
+sampled at edge t+1, and an output in cycle t is valid from edge t. Cycle 0 is
+the first cycle in which the internal reset is released.
+
+APB timing
+~~~~~~~~~~
+
+Every transfer starts with a setup cycle S, followed by access cycles A1, A2
+and so on. The port decodes the address in S, so ``pslverr`` is decided from
+the pending and lock state of cycle S.
+
+=========================================  =====================  ============================
+Access                                     ``pready`` high in     Effect
+=========================================  =====================  ============================
+Write to a control or shadow register      A1 (no wait state)     Register written at the end
+                                                                  of A1
+Read of a control, shadow or status        A2 (one wait state)    Value of cycle S
+register
+Access to an unmapped or read-only         A1 for a write, A2     ``pslverr`` high, no effect,
+address                                    for a read             ``prdata`` zero
+Access to 0x1000 to 0x1FFF                 M + 1                  As the monitor answers
+=========================================  =====================  ============================
+
+For the monitor range the register bus request is valid from A1 until the
+monitor answers. M is the cycle in which the monitor raises ``ready``, so a
+monitor that answers k cycles after A1 gives k + 1 wait states. The read data
+and the error are registered from the monitor's answer, and ``pslverr`` is the
+monitor's ``error``.
+
+The read path is a two-level registered mux. The first level picks one word in
+each 32-word block from the setup address, and the second picks the block in
+A1. A status register therefore shows ``status_i`` as it was in cycle S.
+
+Write data and strobes are taken in A1. Each byte lane is written only when
+its ``pstrb`` bit is set, and bits above a register's field width are dropped.
+``pready`` is low while the internal reset is asserted, and a transfer whose
+setup cycle is cycle 0 is served normally. An access phase that does not
+follow a setup phase is never answered.
+
+Errors
+^^^^^^
+
+``pslverr`` is returned in exactly these cases, with no effect on any
+register:
+
+- an address that is not in the register map (0x0014 to 0x00FF, 0x0650 to
+  0x07FF, the gaps of the status range, 0x0C00 to 0x0FFF and 0x2000 up)
+- a write to ``ID``, ``VERSION``, ``COMMIT_STATUS`` or a status register
+- a write to a shadow register or to ``COMMIT`` while a commit is pending
+- a write to a register whose lock bit is set
+- an error answer from the monitor
+
+A read of ``COMMIT`` returns zero without an error. A write to ``COMMIT`` with
+bit 0 clear, or with ``pstrb[0]`` clear, does nothing and returns no error.
+
+Locks
+^^^^^
+
+``LOCK`` is write-one-to-set through byte lane 0 and cleared only by reset.
+Writing zeros never clears a bit. A set bit refuses writes to the shadow
+registers it protects.
+
+===  ===========================================
+Bit  Protected registers
+===  ===========================================
+0    ``PL1_LIMIT``
+1    ``PL2_LIMIT``
+2    ``RESERVE``
+3    ``RAIL_CURRENT_LIMIT`` (all four elements)
+4    ``THERMAL_LIMIT`` and ``CRITICAL_LIMIT``
+===  ===========================================
+
+Commit timing
+~~~~~~~~~~~~~
+
+Let w be the cycle A1 of a write of 1 to ``COMMIT`` bit 0. The shadow set at
+the end of cycle w is the set that is checked and later applied.
+
+==============================  ================================================================
+Cycle                           Event
+==============================  ================================================================
+w + 1                           ``COMMIT_STATUS`` pending set. Shadow and ``COMMIT`` writes whose
+                                setup cycle is w + 1 or later are refused.
+w + 1 to w + 4                  The check runs in four registered stages: field compares and pair
+                                sums of the enabled minimums, quad sums, total, then the compare
+                                of the total with both limits less the reserve and the priority
+                                of the reasons.
+w + 5, rejected                 ``commit_reject_o`` pulses with ``reject_code_o``. Pending clears,
+                                ``COMMIT_STATUS`` shows the code in [7:4] and sets [8], clears [9].
+w + 5, accepted                 ``COMMIT_STATUS`` [1] set, the commit waits for a boundary.
+T, the first boundary at or     The shadow set is copied to the active set at the end of T, after
+after w + 5                     the window set has taken the old active values.
+T + 1                           New active set on ``cfg_o``. ``commit_applied_o`` pulses, pending
+                                and [1] clear, [9] set, [8] clears.
+==============================  ================================================================
+
+A boundary that falls in w + 1 to w + 4 does not apply the commit, which waits
+for the next one. The reason code in [7:4] is kept until the next rejection or
+a reset. The reset configuration passes the check.
+
+The check takes the first failing reason in the order RESERVE, MIN_SUM, then
+codes 3 to 10. RESERVE goes first because the limits less the reserve have
+wrapped when it fails. The sum of the minimums is 23 bits wide, so it cannot
+overflow. ``ISSUE_EVENT`` is 4 bits wide and can never exceed 15, so code 10
+has no hardware compare for it.
+
+Window set
+^^^^^^^^^^
+
+At every boundary T the window set (``INTERVAL``, ``EST_OFFSET``,
+``EST_SCALE``, ``EST_WEIGHT``, ``EST_BIAS``, ``RATE_SCALE``, ``CORE_PART``) is
+copied from the active set at the end of T. Both ``win_o`` and ``cfg_o`` change
+together from T + 1, and after a commit at T the window set holds the values
+that were active before it for one interval.
+
+Sequencer timing
+~~~~~~~~~~~~~~~~
+
+The interval timer counts from cycle 0. The first boundary is cycle 512, one
+reset-default interval after release. Each later boundary comes ``INTERVAL``
+cycles after the previous one, where ``INTERVAL`` is the active value from
+the cycle after that previous boundary. A commit applied at boundary T with a
+new interval therefore sets the length of the window that starts at T.
+
+=============================  ===================================================
+Signal                         Timing
+=============================  ===================================================
+``seq_o.t0``                   One cycle at each boundary T
+``seq_o.pre_t0``               One cycle at T - 8
+``interval_count_o``           Counts boundaries since reset, new value from T + 1
+``seq_o.start[E]``             T + 1, for the estimator and the thermal limiter
+``seq_o.start[s]``, s after E  One cycle after the cycle in which stage s - 1
+                               ended
+``seq_o.abort``,               The same one-cycle pulse, see below
+``watchdog_o``
+``watchdog_stage_o``           Set with the abort and held until the next abort
+``stage_cycles_o[s]``          Updated in the cycle after stage s ends
+=============================  ===================================================
+
+Stage E ends in the cycle in which the later of ``done_i[E]`` and
+``thermal_done_i`` arrives, in either order or together. Every other stage ends
+with its own ``done_i``. A stage started in cycle a that ends in cycle d
+reports d - a in ``stage_cycles_o``. A ``done_i`` outside its running stage is
+ignored. With no waiting the chain takes the sum of the stage times plus six
+cycles, so a sequence fits when that sum is at most ``INTERVAL`` - 7.
+
+Watchdog
+^^^^^^^^
+
+A stage started in cycle a with limit L = ``WD_LIMIT[s]`` may end up to cycle
+a + L. If it has not ended by then, ``seq_o.abort`` and ``watchdog_o`` pulse in
+cycle a + L + 1 with ``watchdog_stage_o`` = s, and the stage reports L + 1
+cycles, saturated at 511.
+
+A sequence must end with the done of stage R no later than the cycle before the
+next boundary. Otherwise the abort pulses in the boundary cycle itself.
+``watchdog_stage_o`` is the stage running at that point, which reports the
+cycles it ran up to the boundary. When a stage other than R ends in the cycle
+before the boundary, the stage that would have started in the boundary cycle
+is reported instead, and it is not started.
+
+After an abort no stage starts until the next boundary, and stages that were
+not reached keep the figures of their last run. A new sequence starts at
+T + 1 as usual, also when the abort came in the boundary cycle T. A stage whose
+watchdog expires in the boundary cycle gives one abort, not two.
+
+Activity estimator and calibration
+----------------------------------
+
+The activity estimator (``hrt_activity_estimator``) counts the activity events
+of every core over each window and, in stage E, turns the counts into a raw
+power estimate, a calibrated leakage figure, a full-rate dynamic figure and a
+demand per core. The calibration unit (``hrt_calibration``) runs in stage C and
+keeps a gain and an offset per rail that bring the estimates of the rail's
+eight cores in line with the regulator energy.
+
+The estimator arithmetic follows the fixed-point model of the reference paper
+"In-filter Computing For Designing Ultra-light Acoustic Pattern Recognizers"
+(section "FPGA Implementation of our SVM classifier"). The windowed event
+counts are standardized by an offset and a scale that are computed offline,
+multiplied by weights and summed with a bias, and one pipeline per cluster is
+shared by its four cores.
+
+The estimator is split over four files: ``hrt_activity_estimator`` (counters,
+control, staging), ``hrt_estimator_mac`` (one per cluster),
+``hrt_estimator_scale`` (one per cluster, with one ``hrt_divider``) and
+``hrt_estimator_leakage`` (one for the die).
+
+Ports
+~~~~~
+
+.. list-table:: ``hrt_activity_estimator``
+   :header-rows: 1
+
+   * - port
+     - direction
+     - use
+   * - ``events_i``
+     - in
+     - 16 events of 2 bits per core, counted every cycle
+   * - ``avail_i``
+     - in
+     - available slots of the ended window, read during stage E
+   * - ``nonbudget_level_i``
+     - in
+     - sampled at start
+   * - ``rail_voltage_i``, ``hotspot_temp_i``
+     - in
+     - sampled at start, cluster k uses rail k/2 and hotspot k
+   * - ``cal_gain_i``, ``cal_offset_i``
+     - in
+     - sampled at start, from the previous calibration
+   * - ``est_o``
+     - out
+     - all fields written at the clock edge that raises ``done_o``
+   * - ``issue_live_o``
+     - out
+     - registered running count of ``cfg.issue_event`` in the present window
+   * - ``activity_o``
+     - out
+     - registered sum over events of count times ``cfg.blame_weight``
+   * - ``done_o``
+     - out
+     - one-cycle pulse, 78 cycles after start
+
+.. list-table:: ``hrt_calibration``
+   :header-rows: 1
+
+   * - port
+     - direction
+     - use
+   * - ``est_i``
+     - in
+     - only ``estimate`` is read, at start
+   * - ``rail_energy_i``, ``rail_samples_i``, ``rail_dropped_i``
+     - in
+     - sampled at start
+   * - ``gain_o``, ``offset_o``
+     - out
+     - reset to 1.0 (``0x4000``) and 0, updated at the clock edge that raises
+       ``done_o``
+   * - ``rail_estimate_o``
+     - out
+     - updated with ``gain_o`` and ``offset_o``
+   * - ``done_o``
+     - out
+     - one-cycle pulse, 13 cycles after start
+
+Event counters
+~~~~~~~~~~~~~~
+
+Every core has 16 counters of ``COUNT_W`` = 18 bits. A counter adds its event
+input every cycle. At ``seq.t0`` the running count is copied to the window
+count and the counter restarts with the event of the t0 cycle, so that event
+counts in the new window. The longest window is 65,535 cycles at 3 counts a
+cycle, which is 196,605 and below 2^18. A counter that would pass
+2^18 - 1 holds there. This can only happen if boundaries stop arriving.
+
+``issue_live_o[c]`` is registered from the next value of the counter selected
+by ``cfg.issue_event``, so it equals that counter. The issued count of the
+ended window (``est_o.issued``) is taken from it at t0, which is before a
+commit can change ``cfg.issue_event``.
+
+``activity_o[c]`` is the sum over the 16 events of the event input times
+``cfg.blame_weight[e]``, registered once. It is at most 16 x 3 x 15 = 720, which
+fits ``ACTIVITY_W`` = 10 bits.
+
+Stage E
+~~~~~~~
+
+All quantities below are integers in the units of their format. Rounding is
+round half up, written ``round(x) = floor(x + 1/2)``, and ``sat[a, b]`` clamps
+to the range.
+
+Dynamic power
+^^^^^^^^^^^^^
+
+For core c, event e, window count n(c, e) and the window set ``win``:
+
+.. code-block:: none
+
+   feature(c, e) = sat[-2^15, 2^15 - 1]( round( (n - est_offset[e]) * est_scale[e] * 2^-12 ) )
+   acc(c)        = est_bias * 2^12 + sum over e of feature(c, e) * est_weight[e]
+   dynamic(c)    = sat[0, 2^24 - 1]( round( acc(c) * 2^-12 ) )
+
+``feature`` has 12 fraction bits, ``est_weight`` is signed with 12 fraction
+bits, ``est_bias`` is signed with 12 fraction bits and ``dynamic`` is a
+``dpower_t`` (1/4096 W). ``est_scale`` is UQ0.24, so the real feature is
+(n - offset) x scale and a scale of 1/sigma gives the standardized feature
+directly. A scale of 2^-12 or more moves the feature by one LSB or more per
+count.
+
+Leakage
+^^^^^^^
+
+Cluster k uses the voltage v of rail k/2 and the temperature t of hotspot k,
+both sampled at start. On each axis the breakpoints are
+``base + i * 2^shift`` for i = 0 to 7. With d = v - ``leak_v_base``:
+
+- d < 0 gives index 0 and fraction 0.
+- d >> shift of 7 or more gives index 7 and fraction 0.
+- Otherwise the index is d >> shift and the fraction is
+  (d mod 2^shift) / 2^shift, held exactly in 16 bits.
+
+The temperature axis uses the same rule. With table entries T[t][v] (``power_t``),
+indices (i, j) and fractions (fv, ft) in units of 2^-16, and i+ = min(i + 1, 7):
+
+.. code-block:: none
+
+   row_low  = round( (T[j][i] * 2^16 + (T[j][i+] - T[j][i]) * fv) * 2^-12 )
+   row_high = round( (T[j+][i] * 2^16 + (T[j+][i+] - T[j+][i]) * fv) * 2^-12 )
+   leak     = round( (row_low * 2^16 + (row_high - row_low) * ft) * 2^-20 )
+
+The rows keep 4 fraction bits beyond ``power_t``. Every core of a cluster gets
+the cluster's leakage.
+
+Outputs
+^^^^^^^
+
+With g the rail gain (UQ2.14), o the rail offset (``spower_t``), N =
+``win.interval``, A = ``avail_i[c]`` and h = 16 - ``nonbudget_level_i[c]``:
+
+.. code-block:: none
+
+   estimate    = sat[0, 2^20 - 1]( round(dynamic * 2^-4) + leak )
+   leak_cal    = sat[0, 2^20 - 1]( round( g * leak * 2^-14 + o / 8 ) )
+   cap_limited = A != 0 and 128 * issued >= 3A - ((3A) >> cfg.cap_tol_shift)
+   ratio       = 2^24 - 1                   when 2A <= N
+               = floor( N * 2^7 * 2^16 / A ) otherwise
+   factor      = round( g * ratio * 2^-14 ) when cap_limited
+               = g * 4                      otherwise
+   dyn_full    = sat[0, 2^24 - 1]( round( dynamic * factor * 2^-16 ) )
+   demand      = sat[0, 2^20 - 1]( leak_cal + round( dyn_full * h * 2^-8 ) )
+
+``est_o.leak`` is ``leak_cal`` and ``est_o.dyn_full`` is ``dyn_full``, so the
+calibrated dynamic figure of a core that is not cap-limited is
+round(g x dynamic x 2^-14). ``ratio`` has 16 fraction bits and ``factor`` 16
+fraction bits, and the gain and the ratio are folded into one factor to keep
+one multiply per core. The ratio is 1.0 for a core that ran unthrottled at
+full clock and reaches 128 for level 15 at P-state 7. A ratio of 256 or more
+needs fewer slots than half the interval, which the actuator never reports,
+and it saturates instead of dividing.
+
+Number formats
+~~~~~~~~~~~~~~
+
+Every intermediate is exact except at the roundings named above. The table
+gives the width and the bound that fixes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - width
+     - bound
+   * - n - est_offset
+     - 19 signed
+     - both operands below 2^18
+   * - (n - est_offset) x est_scale
+     - 43 signed, as two 19 x 13 partial products
+     - 2^18 x 2^24
+   * - feature x est_weight
+     - 32 signed
+     - 2^15 x 2^15
+   * - acc
+     - 38 signed
+     - 16 x 2^30 + 2^35 < 2^37
+   * - dynamic x factor
+     - 50, as two 24 x 13 partial products
+     - factor < 2^26 because g < 4 and ratio < 2^24
+   * - dyn_full x h
+     - 29
+     - 2^24 x 16
+   * - leakage lerp sums
+     - 38 and 42 signed
+     - 2^20 x 2^16 and 2^24 x 2^16
+   * - g x leak + o x 2^11
+     - 38 signed
+     - 2^36 + 2^31
+
+Accuracy against the floating-point model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The floating-point model evaluates the same equations in real arithmetic
+without any rounding, clamping the real feature to [-8, 8 - 2^-12] and the real
+dynamic figure to its range. Clamping is 1-Lipschitz, so each rounding error
+passes through it unchanged or smaller.
+
+- A feature is off by at most 2^-13 feature units. Times a weight of at most
+  8 W per unit over 16 events, the sum is off by at most 2^-6 W.
+- ``dynamic`` adds 2^-13 W, and the step to ``power_t`` adds 2^-9 W.
+- The voltage fractions are exact. The rows are off by at most 2^-13 W and
+  the temperature lerp is a convex combination, so ``leak`` is off by at most
+  2^-9 + 2^-13 W.
+
+The raw estimate is therefore within 2^-6 + 2^-13 + 2^-9 + 2^-9 + 2^-13 = 0.0197 W of
+the model over the full coefficient range, which is under the 0.04 W (0.25% of
+the 16 W full scale) target. With weights of a realistic size the feature term
+is far smaller.
+
+The full-rate demand multiplies the dynamic error by the ratio, so its
+relative error is what matters. The ratio is off by less than 2^-16 and the
+factor by less than 2^-17 against values of at least 0.5, so both add at most
+2^-15 in relative terms. The rounding of ``dynamic`` (2^-13 W) times the
+largest ratio of 128 is 2^-6 W, and the four extra fraction bits of
+``dpower_t`` keep it there. The relative error of the demand is the relative
+error of the dynamic estimate plus about 2^-15, plus 2^-9 W from the final
+rounding, at every level.
+
+Cycle figures
+~~~~~~~~~~~~~
+
+Stage E has a fixed latency of 78 cycles from the start pulse to ``done_o``,
+against ``WC_ESTIMATE`` = 90.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle after start
+     - event
+   * - 1 to 64
+     - walk of 4 cores x 16 events, the same step in all eight clusters
+   * - 1 to 18
+     - leakage for the eight clusters, one per cycle, then calibration
+   * - 1 to 4
+     - cap-limited test, three registered steps
+   * - 5 to 64
+     - slot ratios, 15 cycles per core in each cluster (launch, 12 radix-4
+       steps, done, factor)
+   * - 2 to 70
+     - MAC pipeline (select and offset, two multiply halves, rounding sum,
+       saturation, weight multiply, accumulate)
+   * - 23 to 76
+     - per-core output pipeline of 6 cycles, starting every 16 cycles
+   * - 77
+     - staging copied to ``est_o`` at the end of the cycle
+   * - 78
+     - ``done_o``
+
+Assertions in ``hrt_estimator_mac`` check that the leakage and each core's
+factor are ready when the output pipeline reads them. The worst margin is
+3 cycles, for the factor of the first core (ready in cycle 20, read in cycle
+23), so the walk order must not change without moving the divisions earlier.
+
+Stage C finishes 13 cycles after start, against ``WC_CALIBRATE`` = 16.
+
+Calibration
+~~~~~~~~~~~
+
+For rail r, S is the sum of the eight raw estimates of its cores, E the rail
+energy (sum of ``power_t`` samples) and n the sample count, all sampled at
+start. With the present gain g and offset o:
+
+.. code-block:: none
+
+   P               = round( g * S * 2^-14 ) + o
+   rail_estimate_o = sat[0, 2^20 - 1]( P )
+   e               = E - P * n
+
+``rail_estimate_o`` uses the gain and offset in force during the window, which
+are also those of every per-core calibrated figure of that window.
+
+We use no division. The mean error per sample, e / n, and the gain correction,
+(e / n) / S, are taken by shifts with kn = ceil(log2 n) and kS = ceil(log2 S),
+which never overstate either quotient by more than a factor of two.
+
+.. code-block:: none
+
+   gain_step   = 0 if S = 0, else min( cal_gain_step, floor( |e| * 2^13 / 2^(kn + kS) ) )
+   offset_step = min( cal_offset_step, floor( (floor(|e| / 2^kn) + 3) / 4 ) )
+
+The gain step is at most half of the correction that would clear the error by
+gain alone, and the offset step about a quarter of the mean error.
+
+Gain and offset cannot be separated while the load stays put. The unit keeps a
+running mean M of S (set to S at the first stage C after reset, then
+M += floor((S - M) / 8) at every completed stage C) and calls the window
+attributable when \|S - M\| >= floor(M / 8).
+
+- In an attributable window the gain moves by ``gain_step`` in the sign of
+  e x (S - M), and the offset also moves by
+  -sign x min(2^21 - 1, round(gain_step x M x 2^-14)), so that the prediction
+  at the mean load does not change.
+- Otherwise the gain moves by ``gain_step`` in the sign of e.
+- In both cases the offset moves by ``offset_step`` in the sign of e.
+
+The gain is then clamped to [``cal_gain_min``, ``cal_gain_max``] and the
+offset to [-``cal_offset_max``, ``cal_offset_max``]. A rail with
+``rail_dropped_i`` set or with n = 0 keeps its gain and offset, but its mean
+still advances.
+
+At a steady load the two steps together remove between a quarter and three
+quarters of the error each window, so the error goes to zero with no overshoot
+while neither step is clamped. Under a varying load the gain moves on the
+correlation between the error and the load departure, which vanishes only at
+the true gain, and the offset follows the remaining mean error. The step of
+the offset is bounded by ``cal_offset_step`` plus the compensation, which is at
+most ``cal_gain_step`` x M x 2^-14.
+
+Engineering notes
+~~~~~~~~~~~~~~~~~
+
+- We sample the rail and hotspot inputs at start because both move during
+  the stage, and every cluster must see the same snapshot.
+- We stage the per-core results and copy them to ``est_o`` in one cycle, so an
+  abort (which flushes every pipeline valid bit) leaves the previous figures in
+  place. A start in the cycle of an abort is ignored.
+- ``hrt_divider`` restarts on a new start, so an abort in the middle of a
+  division needs no flush there. A stale done pulse can only arrive in the
+  launch cycle of the next division, where it is not looked at.
+- The 64-to-1 count select and the 16-to-1 coefficient select feed an 19-bit
+  subtract in the same cycle. The coefficient select is shared by the eight
+  clusters because they walk in lockstep.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench (``dv/unit/estimator``) drives each window's events so that
+every count equals a target it chose, and compares stage E against a real-
+arithmetic model of the equations above. The calibration is compared
+exactly against an integer model of its update rule, and its convergence is
+measured against a plant with a known gain and offset.
+
+.. list-table:: Results with seed 1
+   :header-rows: 1
+
+   * - case
+     - checks
+     - result
+   * - ``estimate_full_range``
+     - estimate and leakage within 0.04 W, 192 cores, coefficients over their
+       full range
+     - largest error 0.0040 W
+   * - ``estimate_saturation``
+     - windows of 20,000 to 30,000 cycles, features saturated at both ends
+     - largest error 0.0043 W, 743 saturated features
+   * - ``estimate_standardized``
+     - estimate, leakage, full-rate figure and demand, issued count and
+       cap-limited flag, including zero slots and slots below half the interval
+     - largest error 0.0033 W, demand within 0.15%
+   * - ``demand_levels``
+     - all 256 pairs of non-budget level and cap level, demand within 1%
+     - largest relative error 0.32%
+   * - ``counter_limit_boundary``
+     - a window of 65,535 cycles at 3 counts a cycle, with 3 more in the t0 cycle
+     - issued 196,605
+   * - ``counter_saturation``
+     - a 90,000-cycle window at 3 counts a cycle, counter held at the top
+     - issued 262,143
+   * - ``reset_mid_stage``
+     - reset in stage E, outputs at reset values, start in the first cycle after
+       reset with zero counts, then normal windows
+     - pass
+   * - ``issue_event_commit``
+     - ``cfg.issue_event`` changed after a t0 cycle, the ended window keeps the
+       old event and ``issue_live_o`` follows the new one
+     - pass
+   * - ``abort_mid_stage``
+     - abort at a random point of stage E, outputs held, no done, clean stage after
+     - pass
+   * - ``issue_live_activity``
+     - ``issue_live_o`` and ``activity_o`` of every core against the model every cycle
+     - 361,912 cycles
+   * - ``estimate_cycles``
+     - start to done
+     - 78 of 90
+   * - ``calibration_converge``
+     - gain errors of +18%, -16% and offsets of +2.5 W and -1.5 W, random load
+     - error below 0.22% after 50 windows
+   * - ``calibration_dropout_bounds``
+     - frozen rails on dropout and on n = 0, steps and clamps
+     - pass
+   * - ``calibration_reset``
+     - reset in stage C, then stage C in the first cycle after reset
+     - pass
+   * - ``calibration_cycles``
+     - start to done
+     - 13 of 16
+
+Seeds 1 to 8 pass every case, with a calibration error after 50 windows of
+at most 0.27%. Every check of stage E compares against the model, and every
+stage C result is compared exactly with the integer model. The bench runs with
+random initial register state. The timing of the pipelines at 450 MHz has been
+reasoned from the stated operator delays and has not been checked by
+synthesis.
+
+Limits and thermal
+------------------
+
+The limit controller turns regulator telemetry into power budgets. Every
+regulator sample updates that rail's measured power, its peak-current loop,
+the two package averages and the rail trip. Once per interval, in stage L, the
+PL1 and PL2 loops turn the averages into package budgets, and the package
+budget is formed from them and the rail budgets. The thermal limiter runs
+beside stage E. It keeps the latest reading of every thermal sensor, forms one
+temperature per hotspot and runs one loop per hotspot that produces a throttle
+level. All loops share one fixed-point PI block (``hrt_pi_loop``).
+
+Cycle t is the cycle between rising edges t and t+1. An input in cycle t is
+sampled at edge t+1, and an output in cycle t is valid from edge t. Cycle 0 is
+the first cycle in which the internal reset is released.
+
+Formats
+~~~~~~~
+
+======================  =========================================================
+Quantity                Format
+======================  =========================================================
+Power, budgets, limits  ``power_t``, unsigned, 8 fraction bits (1/256 W)
+Current                 16-bit code, 1/64 A
+Voltage                 12-bit code, 1/2048 V
+Temperature             12-bit code, 1/16 degree C, code 0 is 0 degrees C
+Gains                   UQ4.12
+PI integrator           output format with 12 more fraction bits, never negative
+Package averages        22 integer bits of ``power_t`` LSBs and 16 fraction bits
+Hotspot loop output     headroom in 1/16 level, 0 to 240
+======================  =========================================================
+
+PI block
+~~~~~~~~
+
+``hrt_pi_loop`` takes a signed error e and two UQ4.12 gains. The integrator I
+is held with 12 fraction bits. One update runs in five cycles on one
+multiplier, which is shared between the two gains.
+
+#. S = I + ki x e, or S = I when up integration is disabled and e >= 0.
+#. I' = clamp(S, 0, max x 2^12).
+#. out = clamp(floor((I' + kp x e + 2^11) / 2^12), 0, max).
+
+I' and the output are committed together at the end of the update. An abort
+before that leaves both unchanged. The rounding is to nearest with ties
+upward. The output and integrator reset to the loop's full-scale value.
+
+======================  =========  ================  ===================  ==========
+Loop                    Error      Max               Up integration       Reset
+======================  =========  ================  ===================  ==========
+Rail r                  see below  RAIL_BUDGET_MAX   see below            POWER_MAX
+PL1                     see below  POWER_MAX         see below            POWER_MAX
+PL2                     see below  POWER_MAX         see below            POWER_MAX
+Hotspot h               see below  240               always               240
+======================  =========  ================  ===================  ==========
+
+Per-sample path
+~~~~~~~~~~~~~~~
+
+Every rail has its own pipeline. The regulator sample is registered at the
+port. The 16 x 12 power product and the current margin are formed in the next
+cycle, and the power is registered in the cycle after that.
+
+- Rail power is floor(current x voltage / 2^9), so it has 8 fraction bits.
+- The rail loop error is floor((RAIL_CURRENT_LIMIT[r] - current) x voltage / 2^9),
+  the current margin in power terms. It is signed and fits 21 bits.
+- The rail energy adds the rail power of every sample, saturating at
+  2^32 - 1, and the sample count saturates at 2047. Both are captured and
+  restarted at ``t0``.
+- ``rail_voltage_o`` is the voltage of the latest valid sample.
+
+Package averages
+^^^^^^^^^^^^^^^^
+
+Package power P is the sum over the four rails of the latest rail power, or of
+``rail_estimate_i[r]`` while rail r is dropped out. The averages are updated
+once in every cycle that registers the power of at least one rail. Two rails
+sampled in the same cycle therefore give one update.
+
+With state A held at 16 fraction bits and k = PL1_SHIFT (or PL2_SHIFT):
+
+  A' = A - floor(A / 2^k) + P x 2^(16-k)
+
+``pl1_power_o`` and ``pl2_power_o`` are floor(A / 2^16), saturated at
+``POWER_MAX``. With k = 0 the average equals the latest P. Both states reset
+to zero.
+
+Rail loop
+^^^^^^^^^
+
+The rail loop runs once per valid sample, with the output going to
+``rail_budget_o[r]``. It does not run while the rail is dropped out, so the
+budget is held. It also skips a sample that arrives while its previous update
+is still running, which can only happen when samples are closer than six
+cycles. Upward integration is enabled when ``rail_limited_i[r]`` is set or
+``binding_o`` is 2 (rail sum), and ``withheld_i`` is low. Both are read as
+levels in the cycle the loop starts. A rail budget that was pulled down
+therefore recovers once its current is under the limit and the allocator
+reports the rail as limiting, even while PL1 or PL2 binds the package.
+
+Latencies
+^^^^^^^^^
+
+========================================  ==================================
+Output                                    Cycle, for a sample at the port in t
+========================================  ==================================
+``rail_trip_o`` pulse, ``trip_level_o``   t+2
+``rail_voltage_o``                        t+2
+``rail_power_o``                          t+3
+``pl1_power_o``, ``pl2_power_o``          t+5
+``rail_budget_o``                         t+9
+rail energy and sample count              counted in the window that contains t+2
+========================================  ==================================
+
+A sample whose energy is added in the ``t0`` cycle counts in the new window.
+
+Rail trip
+~~~~~~~~~
+
+Every valid sample with current strictly above RAIL_CURRENT_LIMIT[r] pulses
+``rail_trip_o[r]`` for one cycle. The trip moves through three stages on
+consecutive over-limit samples of the same rail. Samples that are missing
+between them do not break the sequence.
+
+=========================  ==============================================================
+Sample                     ``trip_level_o`` of cores 8r to 8r+7
+=========================  ==============================================================
+First over the limit       min(TRIP_LEVEL, ``guard_level_i[c]``) on cores with
+                           ``core_alloc_i[c].above``, 0 on the others
+Second over the limit      TRIP_LEVEL on every core
+Each further one           previous level + TRIP_STEP on every core, saturating at 15
+At or under the limit      0 on every core, and the sequence restarts
+=========================  ==============================================================
+
+The flags and guard levels are those present when the first sample is
+registered. Releasing the trip level lowers no core by itself. The actuator
+keeps the raised slow level, and the release goes through grants.
+
+Dropout
+~~~~~~~
+
+A rail drops out when no valid sample reaches the port for more than
+DROPOUT_TIMEOUT cycles. If its last valid sample was at the port in cycle t,
+``dropout_o[r]`` is high from cycle t + DROPOUT_TIMEOUT + 3. While a rail is
+dropped out:
+
+- its loop is not run and its budget is held,
+- the package averages use ``rail_estimate_i[r]``,
+- ``rail_dropped_o[r]`` is set for the captured window, which freezes its
+  calibration,
+- its samples still update rail power, energy and the trip.
+
+Two consecutive valid samples restore the rail, and ``dropout_o[r]`` falls two
+cycles after the second one is at the port. A gap between them long enough to
+drop the rail out again restarts the count. The restoring sample already runs
+the rail loop. ``rail_dropped_o[r]`` is set at ``t0`` when ``dropout_o[r]`` was
+high in any cycle of the window that just ended.
+
+After reset the counter starts as if a sample had been at the port in cycle
+-2, so ``dropout_o`` cannot rise before cycle DROPOUT_TIMEOUT + 1.
+
+Stage L
+~~~~~~~
+
+At ``start[STAGE_LIMITS]`` the PL1 and PL2 loops start together, and the sum of
+the four rail budgets is registered.
+
+- PL1 error is PL1_LIMIT - ``pl1_power_o``, PL2 error is PL2_LIMIT - ``pl2_power_o``.
+- A package loop may integrate upward only when it was the minimum at the last
+  stage L (``binding_o`` 0 for PL1, 1 for PL2) and ``withheld_i`` is low. It may
+  always integrate downward.
+- ``binding_o`` is the index of the smallest of PL1 budget, PL2 budget and rail
+  sum, with ties going to the lower index.
+- ``package_budget_o`` is that minimum less RESERVE, saturated at zero.
+
+``done_o`` comes in cycle s+9 for a start in cycle s, within ``WC_LIMITS`` (12).
+``pl1_budget_o``, ``pl2_budget_o``, ``package_budget_o`` and ``binding_o`` change
+in the cycle of ``done_o`` and are held until the next stage L. An abort before
+the done leaves them unchanged. An abort in the last three cycles of the stage
+comes after both loops have committed their integrators, so the next stage L
+starts from the advanced integrators.
+
+We did not build the extra clamp of a package integrator to the measured power
+plus the loop's limit. The loops rely on the conditional integration alone.
+
+Thermal limiter
+~~~~~~~~~~~~~~~
+
+Sensor capture
+^^^^^^^^^^^^^^
+
+The thermal bus is registered at the port. A reading with an id of 40 or more
+is ignored. A reading for sensor s replaces its latest reading and restarts its
+age, which counts cycles from two cycles after the port and saturates at
+65535. Sensor s is valid in a cycle when all of these hold:
+
+- SENSOR_ENABLE bit s is set,
+- a reading has arrived since reset,
+- the reading is within [TEMP_VALID_MIN, TEMP_VALID_MAX],
+- its age is below TEMP_STALE_TIME.
+
+Critical
+^^^^^^^^
+
+``critical_o`` is high in every cycle in which at least one valid sensor's
+latest reading is above CRITICAL_LIMIT. A valid reading at the port in cycle t
+above the limit raises ``critical_o`` in t+2, one cycle after it is registered.
+It falls when no such sensor is left, because of a cooler reading, the stale
+time, a disable or a range change.
+
+Hotspots
+^^^^^^^^
+
+Hotspot h is cluster h (cores 4h to 4h+3). Its temperature is the maximum
+latest reading of the valid sensors whose SENSOR_HOTSPOT is h. A scan walks one
+sensor per cycle, so every hotspot maximum is rebuilt every 40 cycles. At
+``t0`` the last complete scan is latched into ``hotspot_temp_o`` and
+``hotspot_invalid_o``. A hotspot with no valid sensor is flagged invalid and
+keeps its last temperature for leakage. The latched values lag the sensors by
+up to 2 x 40 + 2 cycles.
+
+Hotspot loops
+^^^^^^^^^^^^^
+
+At ``start[STAGE_ESTIMATE]`` the loop of every valid hotspot runs once on the
+error THERMAL_LIMIT - ``hotspot_temp_o[h]``. The output u is headroom, and the
+hotspot level is floor((240 - u + 8) / 16), from 0 to 15. An invalid hotspot's
+loop is not run. ``hotspot_over_o[h]`` is set when the hotspot is valid and its
+temperature is above THERMAL_LIMIT + THERMAL_MARGIN.
+
+=======================================  ==========================================
+Hotspot h                                ``thermal_level_o[c]`` for its cores
+=======================================  ==========================================
+Invalid                                  HOTSPOT_SAFE_LEVEL
+Over (limit plus margin)                 hotspot level
+Otherwise, ``core_alloc_i[c].above``     min(hotspot level, ``guard_level_i[c]``)
+Otherwise                                0
+=======================================  ==========================================
+
+``thermal_level_o``, ``hotspot_over_o`` and ``done_o`` change in cycle s+8 for a
+start in cycle s, well within ``WC_ESTIMATE`` (90). An abort before the done
+leaves them unchanged.
+
+Timing
+~~~~~~
+
+Every multiply has registered operands and a registered product, with no add
+behind it in the same cycle. The longest paths are these:
+
+- the 39-bit integrator add of the PI block and the clamp compare, which sit
+  in separate cycles,
+- the package average update, one variable shift feeding a three-operand add
+  of 39 bits,
+- the four-input package sum of 22 bits,
+- the per-sensor validity, a 16-bit age increment followed by a compare.
+
+The hotspot maximum uses the scan, to avoid a 40-input maximum tree per
+hotspot in one cycle.
+
+Verification
+~~~~~~~~~~~~
+
+The unit benches are in ``dv/unit/limits``. Each one compares the outputs every
+cycle with a reference model written from this text.
+
+=================================  ===========================================================
+Case                               What is checked
+=================================  ===========================================================
+``reset_values``                   budgets at full scale, trips, dropout and binding clear
+``rail_power_and_loops``           rail power, voltage and rail loop on random samples
+``package_averages``               both averages over random shifts
+``coincident_samples``             one average update for rails sampled together
+``window_energy``                  energy and sample count with ``t0`` around a sample
+``trip_sequence``                  guard-limited first stage, second stage, escalation, release
+``dropout_and_restore``            exact dropout cycle, held budget, estimate, restore, gaps
+``rail_anti_windup``               no rise while withheld or not limited, recovery when limited
+``package_budget``                 PL1, PL2, minimum, binding, reserve saturated at zero
+``package_anti_windup``            no rise while withheld, or for a loop that is not the minimum
+``stage_abort``                    no done and unchanged outputs after an abort
+``invalid_sensors``                disabled, out-of-range and out-of-map ids, safe level
+``stale_sensors``                  stale hotspot flagged invalid, recovery on fresh readings
+``critical_flag``                  rise in t+2, hold, fall on a cool, stale or disabled sensor
+``hotspot_maximum_and_levels``     hotspot maximum, loop levels, guard and margin rules
+=================================  ===========================================================
+
+Allocator
+---------
+
+The allocator (``hrt_allocator``) runs stage A of the interval sequence. It
+turns the package budget, the four rail budgets and the per-core demands into a
+share per partition and a budget and guaranteed portion per core. All the
+arithmetic is unsigned fixed point in the power format (1/256 W per LSB), and
+every quotient and product rounds down, so no result can exceed the budget it
+was cut from.
+
+The datapath has four parts:
+
+- a demand accumulator with one lane per rail
+- a lambda search (``hrt_allocator_search``) with eight weight multipliers, a
+  clamp stage, an adder tree and a budget compare, each stage registered
+- four ``hrt_divider`` lanes for the reciprocals and ratios
+- a bank of eight registered 20 x 20 multipliers with a lane adder tree
+  (``hrt_allocator_bank``) for the split, the rail sums and the rail cut
+
+Ports
+~~~~~
+
+=====================  ===  ==========================================================
+Port                   Dir  Use
+=====================  ===  ==========================================================
+``cfg_i``              in   ``core_part``, ``part_enable``, ``part_weight``,
+                            ``part_min``, ``part_cap``
+``seq_i``              in   ``start[STAGE_ALLOCATE]`` and ``abort``
+``est_i``              in   ``demand`` of every core
+``package_budget_i``   in   package budget, already less the reserve
+``rail_budget_i``      in   power budget of each rail
+``core_alloc_o``       out  ``budget``, ``guaranteed`` and ``above`` per core
+``share_o``            out  share of each partition
+``rail_limited_o``     out  rail r cut its cores in the last allocation
+``min_scaled_o``       out  one-cycle pulse with ``done_o`` when minimums were scaled
+``min_scaled_flag_o``  out  held from a scaled allocation to the next unscaled one
+``done_o``             out  one-cycle pulse, outputs valid and stable
+=====================  ===  ==========================================================
+
+Both budgets are captured at start, because the rail budgets move with every
+regulator sample. The demands and the partition fields are read while the stage
+runs, which the sequencing contract allows because the estimator and the active
+configuration only change at or after the next boundary, and the boundary aborts
+a running sequence. Outputs change only in the cycle before ``done_o`` and then
+hold until the next allocation completes.
+
+Allocation rule
+~~~~~~~~~~~~~~~
+
+Partition demand ``D(p)`` is the sum of the demands of the cores mapped to an
+enabled partition. A disabled partition has ``D(p) = 0``, so its share, its
+cores' budgets and their guaranteed portions are all 0. With ``B`` the captured
+package budget:
+
+- ``hi(p) = min(cap(p), D(p))``
+- ``lo(p) = min(min(p), cap(p), D(p))``, which keeps lo at or below hi even for
+  a minimum above the cap (the commit check rejects that case)
+
+The share follows one of three cases.
+
+===========================  ==================================================
+Case                         Share ``s(p)``
+===========================  ==================================================
+``sum(hi) <= B``             ``hi(p)``
+``sum(lo) <= B < sum(hi)``   ``clamp(floor(w(p) x lambda), lo(p), hi(p))``
+``sum(lo) > B``              ``floor(lo(p) x k / 2^20)`` with
+                             ``k = floor(B x 2^20 / sum(lo))``
+===========================  ==================================================
+
+In the middle case ``lambda`` has 20 integer and 8 fraction bits, and it is the
+largest such value for which the sum of the shares is at most ``B``. A weight of
+0 holds its partition at lo in this case. When every partition with a nonzero
+weight reaches hi and the sum still fits, lambda runs to its all-ones value and
+the shares stop there.
+
+Accuracy of the share
+^^^^^^^^^^^^^^^^^^^^^
+
+We compare with the exact weighted max-min share ``s*(p)``, which is the same
+clamp with a real-valued lambda that makes the shares sum to exactly ``B``.
+Each share differs from ``s*(p)`` by less than 8 LSB (1/32 W). Rounding the
+product down costs under 1 LSB per partition, and an 8-bit lambda fraction costs
+under ``w(p)/256`` LSB. When the chosen lambda lies above the exact one, the
+excess of one partition is bounded by the rounding loss of the other seven.
+The 1% allocation target therefore holds for any package budget of 3.2 W
+(800 LSB) or more. The scaled case is within 2 LSB of ``lo(p) x B / sum(lo)``.
+
+Minimum scaling
+^^^^^^^^^^^^^^^
+
+When the minimums do not fit, every partition gets its lo scaled by the same
+ratio ``k``, and that scaled value is also the partition's guaranteed amount
+for the split. ``min_scaled_o`` pulses with ``done_o``, and
+``min_scaled_flag_o`` is set at the same time and cleared by the next allocation
+that does not scale. Note that the flag is level status, while the interrupt
+and the log entry come from the pulse.
+
+Split across cores
+~~~~~~~~~~~~~~~~~~
+
+Each share is split in proportion to demand through one reciprocal per
+partition. The demand is normalized first, ``N(p) = D(p) << z(p)`` with ``z(p)``
+its leading zeros in 25 bits, so every reciprocal carries 18 fraction bits
+whatever the demand:
+
+- ``r(p) = floor((2^43 - 1) / N(p))``, in ``[2^18, 2^19)``
+- ``f(p) = floor(s(p) x r(p) / 2^(25 - z(p)))``, the share over demand with 18
+  fraction bits
+- ``budget(c) = floor(demand(c) x f(p) / 2^18)``
+
+The guaranteed portion uses the same steps with ``lo(p)`` in place of ``s(p)``,
+or the scaled lo when the minimums are scaled. A core of zero demand gets 0 for
+both. Because the numerator of ``f`` is at least that of the guaranteed factor,
+a core's guaranteed portion never exceeds its budget, and the cores of a
+partition never sum past its share. Each core is at most
+``1 + demand(c) x 2^-17`` LSB below its exact part, so a partition held at its
+minimum receives its minimum less at most about 1 LSB per core.
+
+Rail cut
+~~~~~~~~
+
+For rail r (cores 8r to 8r+7), ``S(r)`` is the sum of its core budgets,
+``G(r)`` the sum of their guaranteed portions and ``R(r)`` the captured rail
+budget. When ``S(r) <= R(r)`` the rail is left alone. Otherwise one ratio is
+divided per rail and applied to every core of the rail.
+
+=====================  ==========================================  ========================================
+Case                   Ratio ``k(r)``                              New budget and guaranteed
+=====================  ==========================================  ========================================
+``G(r) <= R(r)``       ``floor((R - G) x 2^20 / (S - G))``         ``g + floor((b - g) x k / 2^20)``,
+                                                                   guaranteed unchanged
+``G(r) > R(r)``        ``floor(R x 2^20 / G)``                     ``floor(g x k / 2^20)`` for both
+=====================  ==========================================  ========================================
+
+In the first case the excess comes out of the parts above the guaranteed
+portions, in proportion to them, so a partition sitting at its minimum keeps
+it. In the second case the rail cannot carry the guarantees, and we cut the
+guaranteed portions in proportion and report the cut value as the new
+guaranteed portion, which the actuator's guard level then follows. Both cases
+leave the rail sum at or below ``R(r)``. ``rail_limited_o[r]`` is set whenever
+``S(r) > R(r)``.
+
+Flags
+~~~~~
+
+``core_alloc_o[c].above`` is set when the core's partition has ``s(p) > lo(p)``
+or the rail cut lowered the core's budget. A ratio below one lowers every
+nonzero part, so a core counts as cut when its rail was limited and it had an
+above-guaranteed part (first case) or any budget at all (second case). In the
+scaled case no partition is above lo.
+
+Invariants
+~~~~~~~~~~
+
+The following hold at every ``done_o`` and are asserted in the RTL:
+
+- the core budgets sum to at most ``package_budget_i`` as captured at start
+- the shares sum to at most the same budget
+- the cores of each rail sum to at most the captured ``rail_budget_i[r]``
+- the cores of each partition sum to at most ``share_o[p]``
+- every core's guaranteed portion is at most its budget
+
+Cycles
+~~~~~~
+
+For a given case, every input takes the same number of cycles, so the search
+case is the worst case. Figures are counted from the start cycle to the
+``done_o`` cycle and match the unit testbench.
+
+===========================  ======
+Case                         Cycles
+===========================  ======
+``sum(lo) <= B < sum(hi)``   172
+``sum(lo) > B``              102
+``sum(hi) <= B``             86
+===========================  ======
+
+In the search case the cycles are spent as follows.
+
+==========================================  ======
+Step                                        Cycles
+==========================================  ======
+demand lanes, lane sums, lo and hi          11
+lambda search (2 bound trials, 14 steps
+of 8 cycles, final pass)                    124
+share factors, core budgets, rail sums      15
+rail division and cut                       21
+commit                                      1
+==========================================  ======
+
+The reciprocals, the guaranteed portions and their rail sums are computed while
+the search runs. The worst case stays below ``WC_ALLOCATE`` (200), and an
+assertion checks that ``done_o`` comes within ``WC_ALLOCATE`` cycles of start.
+
+Abort and reset
+~~~~~~~~~~~~~~~
+
+``seq_i.abort`` returns the allocator and its search to idle in the next cycle.
+No ``done_o`` follows and the outputs keep the last completed allocation.
+Divider lanes that are still busy finish on their own and are restarted by the
+next allocation. Reset clears every output to 0, which the actuator reads as no
+budget.
+
+Timing notes
+~~~~~~~~~~~~
+
+- Every multiply sits alone between registers. The weight multiply is 8 x 28
+  bits and the shared bank 20 x 20 bits.
+- The budget compare of the search adds the last two tree sums and the inverted
+  budget through one carry-save row, so it costs one carry chain.
+- Bounds (three compares and a mux), the leading-zero count with its shift, and
+  each divider digit (three parallel subtracts) each take one cycle.
+- There is no divide operator. The divider lanes are radix-4 and run 10 digit
+  cycles per 20-bit quotient.
+
+Sequential divider
+~~~~~~~~~~~~~~~~~~
+
+``hrt_divider`` is a shared leaf. It divides an unsigned ``DividendWidth``-bit
+dividend by an unsigned ``DivisorWidth``-bit divisor and produces a
+``QuotientWidth``-bit quotient (even) and the remainder, two quotient bits per
+cycle from three parallel subtractions against 1, 2 and 3 times the divisor.
+
+=================  ===  =====================================================
+Port               Dir  Use
+=================  ===  =====================================================
+``start_i``        in   one-cycle pulse, operands sampled in that cycle
+``dividend_i``     in   dividend
+``divisor_i``      in   divisor
+``busy_o``         out  high from the cycle after start until the last digit
+``done_o``         out  one-cycle pulse, quotient and remainder valid
+``quotient_o``     out  held until the next start
+``remainder_o``    out  held until the next start
+=================  ===  =====================================================
+
+``done_o`` comes ``QuotientWidth/2 + 1`` cycles after ``start_i``. The caller
+must keep the quotient within ``QuotientWidth`` bits, that is the dividend
+shifted right by ``QuotientWidth`` must be below the divisor, and this is
+asserted. A zero divisor gives an all-ones quotient. A start while busy drops the
+running division and begins the new one.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench (``dv/unit/allocator``) drives the allocator directly and
+compares every result with a reference model in real arithmetic. The model finds
+the exact weighted max-min level by walking the sorted breakpoints ``lo/w`` and
+``hi/w`` of the piecewise-linear share sum, then applies the scaled-minimum
+rule, the proportional split and the rail cut without rounding.
+
+A result passes when each share and each core budget and guaranteed portion is
+within 1% of the package budget of the reference, each share is also within the
+8 LSB bound stated above, and the invariants hold. The rail flag is checked
+wherever the reference rail sum is more than 1% of the budget away from the rail
+budget. Random cases draw package budgets from 4 W to 400 W, so the 1%
+tolerance is never tighter than the 8 LSB bound.
+
+======================  =============================================================
+Case                    What it covers
+======================  =============================================================
+floor_idle              budget 100 W, two saturated equal-weight partitions, a
+                        40 W minimum on one: 50/50
+floor_binds             the same with a 60 W minimum: 60/40
+caps                    two partitions capped below their fair share
+idle_donate             idle partitions with minimums donate to busy ones
+disabled                disabled partitions get 0 on every core
+min_equals_cap          a partition whose minimum equals its cap
+min_scaled              minimums above the budget, pulse and held flag, then cleared
+rail_virus              virus partition and a neighbour at its minimum on one rail,
+                        the neighbour keeps its minimum
+rail_deep               rail budget below the guaranteed sum
+zero_budget             zero budget with and without minimums
+weights                 weights of 0, 1, 3 and 255
+saturated               every partition at hi
+worst_case              search case with every rail cut, cycle count against 200
+abort                   abort at six points, no done, outputs held, clean rerun
+reset                   reset in mid-allocation, reset values, clean rerun
+random                  250 random allocations on a fixed seed
+======================  =============================================================
+
+Ramp limiter
+------------
+
+The ramp limiter keeps the rise of the total issue rate within ``RAMP_STEP``
+per interval. It lowers caps in stage R, computes the grants for the next
+window, clamps every cap to its recent usage just before the boundary and hands
+the trimmed grants to the actuator. It also keeps the droop blame and the
+partition penalties. The unit is ``hrt_ramp_limiter`` with the blame logic in
+``hrt_ramp_blame``.
+
+Caps are counted in sixteenths of a core's peak issue rate. A core at slow level
+L has a cap of 16 - L, so caps run from 1 to 16.
+
+Usage
+~~~~~
+
+The usage of a core over a window, in sixteenths, is
+
+   usage = min(16, ceil(count x scale / 2^20))
+
+where ``scale`` is the issue-rate scale (16 / (3 x interval) with 20 fraction
+bits). Stage R uses ``est_i.issued`` with the window set's ``RATE_SCALE``. The
+boundary clamp uses the running count ``issue_live_i`` sampled at ``pre_t0``
+with the active ``RATE_SCALE``, which is the one in force during the window that
+is ending.
+
+Because usage is rounded up, a cap set to usage plus headroom can sit slightly
+above what the core really drew. We charge that rounding against the step so
+that the invariant holds on issued counts:
+
+- The excess of a core is ceil(usage) - usage, rounded up to 1/16 of a
+  sixteenth. It is 0 when the product has no fraction or the usage saturates
+  at 16.
+- The charge of a core is 16 x max(0, cap - usage) + excess, in 1/16 of a
+  sixteenth. The slack of the specification is the integer part of this.
+- The budget is ``RAMP_STEP`` less the charge sum rounded up to whole
+  sixteenths, saturated at 0.
+
+``RATE_SCALE`` should be rounded down by firmware. A scale rounded up makes the
+usage of a core at its cap read one sixteenth high, and the invariant then holds
+only to within one sixteenth per core.
+
+Stage R
+~~~~~~~
+
+Stage R starts on ``seq_i.start[STAGE_RAMP]`` and runs in this order:
+
+1. Usage of all 32 cores, 8 cores a cycle on one multiplier per cluster.
+2. New caps, all cores in one cycle. Every cap above its target cap
+   (16 - ``target_level_i``) drops to the target cap. A core with
+   ``cap_limited`` low then drops to max(1, min(16, usage + ``RAMP_HEADROOM``))
+   if that is lower. A cap is never raised. The new levels go out with one
+   ``raise_valid_o`` pulse, and ``raise_level_o`` is 16 - new cap for every
+   core, never below the slow level that was read.
+3. Room per core: min(``CORE_RATE_LIMIT``, target cap - new cap) for a
+   cap-limited core below its target cap, 0 for every other core.
+4. Pass 1, in parallel for every partition. The allowance is
+   ``PART_ALLOWANCE[p]``, or ``PART_ALLOWANCE[p] >> PENALTY_SHIFT`` while the
+   partition is penalized. The partition walks the 32 core positions once,
+   starting at its pointer and wrapping, and gives each of its own cores
+   min(room, allowance left). Partitions use the active map ``CORE_PART``.
+5. Pool. The allowance left over in every enabled partition, penalized ones
+   included, is summed. Disabled partitions add nothing.
+6. Pass 2, in core order from core 0. A core of an enabled, unpenalized
+   partition gets min(room left, pool left) on top of its pass 1 grant.
+7. Trim, in core order from core 0. Each core keeps min(grant, budget left).
+   A cut therefore falls on the highest core indices first.
+
+The pointer of a partition moves to the position after the last of its cores
+that received a pass 1 grant, and stays put when none did. Pointers are kept
+across intervals and updated only when stage R finishes.
+
+``withheld_o`` is set at the end of stage R when the trim cut any grant, and
+cleared when it did not. An allowance or a rate limit never sets it. It is also
+set when the boundary trim cuts a grant, and holds until the next stage R ends.
+
+Timing of stage R
+~~~~~~~~~~~~~~~~~
+
+=====================  =====================================================
+Event                  Cycle after the start pulse
+=====================  =====================================================
+``raise_valid_o``      8
+``done_o``             59
+=====================  =====================================================
+
+Both move out by up to 4 cycles when the boundary clamp holds the multipliers.
+The unit asserts that ``done_o`` comes within ``WC_RAMP`` (72) cycles.
+
+An ``abort`` returns stage R to idle with no ``done_o``. Cap decreases already
+sent stand. Grants, pointers and ``withheld_o`` keep their old values.
+
+Boundary clamp
+~~~~~~~~~~~~~~
+
+Every boundary gets a clamp, whether or not a sequence finished. Cycles are
+counted from ``pre_t0``, which is t0 - 8.
+
+=======  =====================================================================
+Cycle    Action
+=======  =====================================================================
+t0 - 8   ``issue_live_i`` sampled, usage of cores 4k multiplied
+t0 - 7   Usage of cores 4k + 1, clamp of cores 4k
+t0 - 4   Clamp of cores 4k + 3
+t0 - 3   ``raise_valid_o`` with the clamped levels
+t0 - 1   ``grant_valid_o`` with the final ``grant_o``
+=======  =====================================================================
+
+The clamp lowers every cap to max(1, min(16, usage + ``RAMP_HEADROOM``)) where
+that is lower, with the slow level read at the clamp cycle of the core. The
+budget after the clamp is computed as in stage R from the clamped caps. The
+pending grants are then trimmed in core order: core c keeps
+min(grant, max(0, budget - sum of the stage R grants of cores 0 to c - 1)).
+
+``grant_valid_o`` is asserted exactly once per boundary, in cycle t0 - 1. Its
+grants are all zero when stage R did not finish before ``pre_t0``, or when the
+sequence was aborted. ``grant_o`` holds its value until the next
+``grant_valid_o``.
+
+With these rules the caps of the next window sum to at most the usage of the
+ending window plus ``RAMP_STEP``, so the total issue of a window is at most the
+previous window's plus the step in issued counts. The commit check keeps
+``RAMP_STEP`` at or above 32 x (``RAMP_HEADROOM`` + 1) so that the clamp slack
+never takes the whole step.
+
+Droop blame
+~~~~~~~~~~~
+
+Activity is summed per core over aligned 64-cycle spans counted from reset
+release. For each core the rise is the sum of the last complete span less the
+sum of the span before it. A rail leader is kept per rail, which is the core of
+the rail (cores 8r to 8r + 7) with the largest rise, the lowest index winning a
+tie. The rises and leaders are registered, so a droop sees spans that ended up
+to 66 cycles earlier.
+
+On ``droop_i[c].droop_event`` the droop is charged to the partition of the
+rail leader when the leader's rise is above 0, and to the partition of core c
+otherwise. Partitions come from the active ``CORE_PART``. ``blamed_part_o[c]``
+takes the charged partition one cycle after the droop and holds it until the
+next droop of core c.
+
+Charges are counted per partition and drained one a cycle on ``charge_valid_o``
+and ``charge_part_o``, round robin over partitions from the one after the last
+drained. Droops of one cycle are all charged, so none is lost, but they come
+out in partition order rather than core order.
+
+Penalties
+~~~~~~~~~
+
+Each partition keeps its charges per interval for the last 16 intervals. The
+window is the present interval and the ``BLAME_INTERVALS`` - 1 before it (the
+present one alone when ``BLAME_INTERVALS`` is 0 or 1). When a charge brings the
+window count to at least ``BLAME_COUNT``:
+
+- the partition is penalized for ``PENALTY_INTERVALS`` boundaries, counting the
+  interval in which the cut starts as the first,
+- ``penalty_o[p]`` pulses for one cycle, unless the partition was already
+  penalized, in which case the cut is restarted without a pulse,
+- the partition's charge history is cleared, so a further cut needs
+  ``BLAME_COUNT`` new charges.
+
+``PENALTY_INTERVALS`` of 0 disables cuts. ``penalized_o[p]`` is high while the
+cut lasts. Other partitions are not affected.
+
+Ports
+~~~~~
+
+===================  =========  ==============================================
+Port                 Direction  Use
+===================  =========  ==============================================
+``cfg_i``            in         Ramp, partition and blame fields, rate scale
+``win_i``            in         ``rate_scale`` for stage R
+``seq_i``            in         ``start[STAGE_RAMP]``, ``pre_t0``, ``t0``,
+                                ``abort``
+``est_i``            in         ``issued`` and ``cap_limited``
+``issue_live_i``     in         Running issue count, sampled at ``pre_t0``
+``activity_i``       in         Blame activity per core and cycle
+``droop_i``          in         ``droop_event``
+``slow_level_i``     in         Present slow levels
+``target_level_i``   in         Target levels of stage X
+``raise_valid_o``    out        One-cycle pulse with ``raise_level_o``
+``raise_level_o``    out        Level to raise each slow level to
+``grant_valid_o``    out        One pulse per boundary, in cycle t0 - 1
+``grant_o``          out        Increments to apply from the next t0
+``withheld_o``       out        The step cut a grant
+``charge_valid_o``   out        One charge a cycle
+``charge_part_o``    out        Charged partition
+``blamed_part_o``    out        Partition charged for each core's last droop
+``penalized_o``      out        Allowance cut in force
+``penalty_o``        out        One-cycle pulse when a cut starts
+``done_o``           out        End of stage R
+===================  =========  ==============================================
+
+Assertions
+~~~~~~~~~~
+
+- ``done_o`` within ``WC_RAMP`` cycles of the start.
+- The grants of stage R sum to at most the stage R budget, and each is at most
+  ``CORE_RATE_LIMIT``.
+- The delivered grants sum to at most the budget after the clamp.
+- The clamp raise comes exactly 3 cycles before t0, and ``grant_valid_o`` in
+  the cycle before t0.
+- Grants are zero unless stage R finished before ``pre_t0``.
+- The pending charge counts never come near overflow, and a penalty pulse
+  always comes with the partition penalized.
+
+Limits
+~~~~~~
+
+- The actuator applies grants one core every ``STAGGER`` cycles. An increment
+  of the previous boundary applied after the clamp has read that core's slow
+  level is not seen by the clamp. The invariant needs
+  32 x ``STAGGER`` + 8 to be at most the interval.
+- A partition pointer advances for a pass 1 grant even when the trim later
+  takes that grant away.
+
+Monitor
+-------
+
+The monitor holds the interrupt status, the event log and the 120 activity and
+energy counters. Firmware reaches it at APB offsets 0x1000 to 0x1FFF through the
+register bus of the configuration unit. The unit is ``hrt_monitor`` with the
+log in ``hrt_monitor_log`` and the counters in ``hrt_monitor_counters``. The log
+and the counters each use one 128 x 64 one-port RAM.
+
+Registers
+~~~~~~~~~
+
+=====================  ===========  ======  =======  ==================================================
+Offset                 Name         Access  Reset    Content
+=====================  ===========  ======  =======  ==================================================
+0x1000                 IRQ_STATUS   W1C     0        One bit per interrupt source, see below
+0x1004                 IRQ_ENABLE   RW      0        Enable per status bit
+0x1008                 LOG_STATUS   RO      0        [7:0] entries (0 to 128), [31:16] dropped entries,
+                                                     saturating at 0xFFFF
+0x100C                 LOG_POP      WO      -        Any write removes the head entry, no effect when
+                                                     empty. Reads return 0
+0x1010                 LOG_DATA_LO  RO      0        Head entry bits 31:0, and latches bits 63:32.
+                                                     Reads 0 and latches 0 when the log is empty
+0x1014                 LOG_DATA_HI  RO      0        Bits 63:32 latched by the last LOG_DATA_LO read
+0x1018                 TIMESTAMP    RO      0        Free-running cycle count, bits 31:0
+0x1100 + 8i            COUNTER_LO   RO      0        Counter i (0 to 119) bits 31:0, and latches
+                                                     bits 63:32
+0x1104 + 8i            COUNTER_HI   RO      0        Bits 63:32 latched by the last COUNTER_LO read of
+                                                     any counter
+=====================  ===========  ======  =======  ==================================================
+
+The log and the counters have one high-half latch each, shared by all entries
+and counters. Firmware reads the low half first and the high half next.
+
+An access to any other offset of the range, or a write to a read-only register,
+returns an error with no effect. ``pstrb`` masks the bytes of a write to
+IRQ_STATUS and IRQ_ENABLE.
+
+Interrupts
+~~~~~~~~~~
+
+``irq_o`` is registered and equals the OR of IRQ_STATUS and IRQ_ENABLE one
+cycle earlier.
+
+=====  ===================  ======================================================
+Bit    Name                 Set by
+=====  ===================  ======================================================
+0      COMMIT_REJECT        ``commit_reject`` pulse
+1      COMMIT_APPLIED       ``commit_applied`` pulse
+2      WATCHDOG             ``watchdog`` pulse
+3      MIN_SCALED           ``min_scaled`` pulse
+4      SENSOR_FAULT         Rising edge of any core's ``fault``
+5      DROPOUT              Rising edge of any rail's ``dropout``
+6      RAIL_TRIP            Any ``rail_trip`` pulse
+7      CRITICAL             Rising edge of ``critical``
+8      EMERGENCY            Rising edge of ``emergency``
+9      HOTSPOT_INVALID      Rising edge of any ``hotspot_invalid``
+10     PSTATE_TIMEOUT       Any ``pstate_timeout`` pulse
+11     LOG_OVERFLOW         A dropped log entry
+12     DROOP_PENALTY        Any ``penalty`` pulse
+13     LOG_NONEMPTY         Level, high while the log holds entries; not cleared
+                            by W1C
+=====  ===================  ======================================================
+
+Edge detectors reset to 0, so a level that is high when reset ends counts as a
+rising edge.
+
+Event log
+~~~~~~~~~
+
+Every event source has a pending bit. A round-robin arbiter picks one pending
+bit a cycle, starting after the last one picked, and the entry is written to the
+log in the next cycle. An entry is 64 bits:
+
+==========  ==================================================================
+Bits        Field
+==========  ==================================================================
+63:32       Timestamp of the cycle in which the entry is written
+31:24       Code (``log_code_e``)
+23:16       Source index
+15:0        Data
+==========  ==================================================================
+
+Note that the timestamp is that of the write, not of the event. With every
+source pending at once an entry can wait up to 171 cycles.
+
+=====================  ========================  ==========  =========================
+Event                  Code                      Source      Data
+=====================  ========================  ==========  =========================
+``droop`` pulse        EV_DROOP (0x01)           Core        0
+``fault`` rise         EV_SENSOR_FAULT (0x02)    Core        0
+``fault`` fall         EV_SENSOR_CLEAR (0x03)    Core        0
+``rail_trip`` pulse    EV_RAIL_TRIP (0x10)       Rail        0
+``dropout`` rise       EV_DROPOUT (0x11)         Rail        0
+``dropout`` fall       EV_DROPOUT_CLEAR (0x12)   Rail        0
+``binding`` change     EV_LIMIT_BINDING (0x13)   0           New ``binding`` value
+``critical`` rise      EV_CRITICAL (0x20)        0           0
+``emergency`` rise     EV_EMERGENCY (0x21)       0           0
+``hotspot_over`` rise  EV_HOTSPOT_LIMIT (0x22)   Hotspot     0
+``hotspot_invalid``    EV_HOTSPOT_SAFE (0x23)    Hotspot     0
+rise
+``min_scaled`` pulse   EV_MIN_SCALED (0x30)      0           0
+``penalty`` pulse      EV_DROOP_PENALTY (0x31)   Partition   0
+``watchdog`` pulse     EV_WATCHDOG (0x40)        0           ``watchdog_stage``
+``commit_applied``     EV_COMMIT_APPLIED         0           0
+pulse                  (0x41)
+``commit_reject``      EV_COMMIT_REJECT (0x42)   0           ``reject_code``
+pulse
+``pstate_timeout``     EV_PSTATE_TIMEOUT         Core        0
+pulse                  (0x50)
+=====================  ========================  ==========  =========================
+
+An entry is dropped, counted in LOG_STATUS and flagged with LOG_OVERFLOW in two
+cases:
+
+- the log holds 128 entries when the entry is written,
+- the source fires again while its pending bit is still set.
+
+Counters
+~~~~~~~~
+
+The counters are 64 bits, unsigned and wrap. Energy is in power LSBs times
+cycles.
+
+=========  ============================================================
+Index      Content
+=========  ============================================================
+0 - 31     Energy of core i: ``estimate`` x interval of the window set
+32 - 39    Energy of partition i, by the window set's ``CORE_PART``
+40 - 71    Cycles with core i - 40 at an output level above 0
+72 - 103   Cycles with core i - 72 stretched
+104 - 111  Droops charged to partition i - 104
+112 - 119  Stretch cycles charged to partition i - 112, each stretched
+           cycle of core c going to ``blamed_part[c]``
+=========  ============================================================
+
+The cycle counts run in flops and are moved into the RAM once per interval by
+an update walk. The walk starts two cycles after ``start[STAGE_CALIBRATE]``,
+when the estimates of the window are valid, and takes every counter in index
+order as one read and one write slot, 240 slots in all. A sequence aborted
+before stage C still gets a walk, started at the abort, which moves the cycle
+counts but adds no energy.
+
+Each flop counter is read and restarted in its counter's read slot, so an event
+in that cycle counts toward the next update and nothing is lost. The walk ends
+within 242 cycles plus one cycle per APB counter read served during it, and the
+unit asserts that it has ended at the next t0.
+
+Reset clears the log pointers, the dropped count and the flop counters, and a
+clearing walk writes zero to the 128 counter RAM words in the first 128 cycles
+after reset. Counter reads wait for it to end.
+
+Read latency
+~~~~~~~~~~~~
+
+Cycles are counted from the first cycle in which ``valid`` is seen.
+
+======================================  ==========================================
+Access                                  ``ready``
+======================================  ==========================================
+Write, or read of IRQ_STATUS,           Next cycle
+IRQ_ENABLE, LOG_STATUS, LOG_DATA_HI,
+TIMESTAMP, COUNTER_HI, LOG_POP
+LOG_DATA_LO read                        Second cycle
+COUNTER_LO read                         Second cycle, or third when the walk
+                                        holds a write slot
+COUNTER_LO read in the first 128        After the clearing walk, at most 131
+cycles after reset                      cycles
+======================================  ==========================================
+
+An APB counter read takes the RAM port between two read-modify-write pairs, so
+it is never held back by more than one write slot.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+==========================================  ============================================
+Requests                                    Outcome
+==========================================  ============================================
+W1C of a status bit and a set of the same   The set wins
+bit in one cycle
+Counter read and the update of that         Read and update never split a pair. The read
+counter                                     returns the old value or the new one, and
+                                            both halves come from one RAM read
+Log pop and a new entry in one cycle        Both take effect. A full log drops the entry,
+                                            because the pop is not seen until the cycle
+                                            after
+LOG_DATA_LO read and a log write in one     The read goes first, and the write waits one
+cycle                                       cycle with its pending bit already cleared
+Event while its pending bit is set          The event is dropped and counted
+==========================================  ============================================
+
+Limits
+~~~~~~
+
+- The 64-bit add of the write slot sits in one cycle after the RAM output and
+  is the longest path of the unit. It has not been timed.
+- A walk started by an abort late in an interval, with a watchdog limit close
+  to the interval, can run past the next t0 and trip the deadline assertion.
+
 Where requests meet
 -------------------
 
@@ -422,23 +2304,23 @@ Two droops on one rail in one cycle            Both are charged, one per cycle, 
 Errors and their outcomes
 -------------------------
 
-================================================  ======================================================================
-Condition                                         Outcome
-================================================  ======================================================================
-Sensor code out of range or stuck                 Safe throttle level, running hold finished, no new stretch, no
-                                                  propagation, sticky status, log entry, interrupt
-Regulator sample missing past ``DROPOUT_TIMEOUT`` Rail marked dropped out, its calibration frozen, its budget held, its
-                                                  calibrated estimate replaces its measurement, log entry, interrupt;
-                                                  two good samples restore it
-Thermal reading out of range or stale             Sensor excluded; a hotspot with no valid sensor goes to
-                                                  ``HOTSPOT_SAFE_LEVEL``
-Reading above ``CRITICAL_LIMIT``, emergency input  Emergency level on every core, released only through grants
-Budget below the sum of minimums                  Minimums scaled to the budget, interrupt
-Stage over its watchdog limit, or a boundary      Rest of the sequence aborted, no grants, interrupt
+====================================================  ======================================================================
+Condition                                             Outcome
+====================================================  ======================================================================
+Sensor code out of range or stuck                     Safe throttle level, running hold finished, no new stretch, no
+                                                      propagation, sticky status, log entry, interrupt
+Regulator sample missing past ``DROPOUT_TIMEOUT``     Rail marked dropped out, its calibration frozen, its budget held, its
+                                                      calibrated estimate replaces its measurement, log entry, interrupt;
+                                                      two good samples restore it
+Thermal reading out of range or stale                 Sensor excluded; a hotspot with no valid sensor goes to
+                                                      ``HOTSPOT_SAFE_LEVEL``
+Reading above ``CRITICAL_LIMIT``, emergency input      Emergency level on every core, released only through grants
+Budget below the sum of minimums                      Minimums scaled to the budget, interrupt
+Stage over its watchdog limit, or a boundary          Rest of the sequence aborted, no grants, interrupt
 before the sequence ends
-P-state acknowledge missing past the timeout      Request kept valid, interrupt, log entry
-Commit rejected                                   Active set unchanged, reason code, interrupt
-================================================  ======================================================================
+P-state acknowledge missing past the timeout          Request kept valid, interrupt, log entry
+Commit rejected                                       Active set unchanged, reason code, interrupt
+====================================================  ======================================================================
 
 Targets
 -------

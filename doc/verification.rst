@@ -69,6 +69,10 @@ read back to back until it changes, which places a boundary within a few
 edges. The running sums at every candidate edge, and one interval later, are
 kept. After the following boundary ``CORE_ISSUED`` of all 32 cores is read,
 and exactly one candidate must give the same window counts on every core.
+A regular plant can match several candidates. While the reset interval is
+in force, the candidate that keeps the phase of the first boundary after
+reset is then taken. That phase, 518 testbench edges after ``rst_ni`` rises,
+was measured on runs that aligned without ambiguity.
 Later boundaries follow from the mirrored ``INTERVAL``, and every scored
 window checks ``CORE_ISSUED`` against the plant again, so a lost alignment
 fails the test. The plant must issue while the testbench aligns.
@@ -206,8 +210,7 @@ Closed-loop tests
 
 Every closed-loop test runs on seed 1 and uses the 512-cycle interval unless
 it needs time to read the full scoreboard. The estimator scale makes each
-feature 0.12 times the event's rate per cycle, the largest factor that fits
-the 24-bit scale at 512 cycles. The weights are 0.7 times the plant's power
+feature 0.12 times the event's rate per cycle. The weights are 0.7 times the plant's power
 per event over 0.12, which keeps them under 8, and calibration makes up the
 rest. Events 1 and 2 carry offsets of an eighth of the interval, given back
 through the bias. The leakage table is sampled from the plant's leakage law.
@@ -246,8 +249,64 @@ closed_counter_wrap            Cores 0 to 3 drive 3 counts on every event in eve
                                the model.
 =============================  ============================================================================
 
-Directed tests are listed with their own plan in ``dv/tests/top`` and share
-this testbench.
+Directed tests
+--------------
+
+The directed tests share the testbench and drive the ports cycle by cycle.
+
+=====================  ============================================================================
+Test                   What it checks
+=====================  ============================================================================
+dir_reset_values       Fail-safe outputs and a silent port in reset, every register's reset value,
+                       no level below 15 before the first grants, the 255-cycle reset hold
+dir_reg_rw             Every shadow register with ones, zeros, random data and byte strobes
+dir_pslverr            Unmapped, read-only, pending-commit and locked writes, the write-only
+                       ``COMMIT``, lock bits set-only and cleared by reset
+dir_commit             Boundaries and ``INTERVAL_COUNT`` to the cycle, commit check timing, every
+                       rejection code and their order
+dir_stretch_latency    Stretch in t+2 and siblings in t+3, hold and hysteresis, thresholds changed
+                       at a boundary with codes placed cycle by cycle around it
+dir_emergency_windows  An emergency pulse in every stage window and around the boundary, every
+                       core at the emergency level, releases only through grants, issue-rate
+                       invariant
+dir_watchdog           Every watchdog limit at its worst case under a power virus, no abort
+dir_reset_mid_traffic  Reset during APB traffic and a held droop, an access and a droop in the
+                       first cycle after release
+dir_irq_log            Interrupt enable, W1C status, ``irq_o``, a set and a clear in one cycle
+=====================  ============================================================================
+
+No legal configuration makes the watchdog fire, because every limit is held at
+or above its stage's worst case and the worst cases fit the shortest interval.
+The abort path is exercised by the sequencer and unit benches only.
+
+Unit benches
+------------
+
+Each bench in ``dv/unit`` drives one unit and compares it against a model
+written in the bench from the specification. The designer of the unit wrote
+both, so a bench is not independent of its unit in the way the top-level tests
+are.
+
+==============  =====================================================================
+Bench           Unit and main cases
+==============  =====================================================================
+droop_agent     One cluster of four agents: latency, hysteresis, holds of 8 and 255,
+                propagation, deep droop past the hold, stuck and dead sensors
+actuator        Emergency, grant application, stage X search, P-state handshake
+config          Register map against the C header, APB timing, every ``pslverr``
+                case, commit, rejection codes, locks, window set, sequencer aborts
+estimator       Estimates against a floating-point model over the full coefficient
+                range, full-rate demand at every level, counter at its limit,
+                calibration convergence
+limits          Rail power, averages, trip sequence, dropout, package budget and
+                anti-windup
+thermal         Hotspot maximum, invalid and stale sensors, critical flag, levels
+allocator       Shares against a real-arithmetic weighted max-min, scaled minimums,
+                split, rail cut, worst-case cycles, 250 random allocations
+ramp            Decreases, reclaim, round-robin grants, allowance, withheld flag,
+                boundary clamp after a short idle, blame and penalties
+monitor         Set-wins W1C, log push and pop, overflow, counter read latching
+==============  =====================================================================
 
 Cover points
 ------------
