@@ -6,7 +6,8 @@ They worked concrete cases through the plan and recomputed its budgets. A second
 reading of the plan against the requirements added the cases in the second
 table. Each row gives the failing case, its severity, the fix now in the design
 and the test or run that covers it. A row whose test does not exist yet says
-so.
+so. The known-issues list in the README names the covering tests that fail
+today.
 
 Plan review
 -----------
@@ -61,7 +62,8 @@ Plan review
        beside it, one division per over-budget rail. The worst cases sum to
        about 440 cycles, watchdog limits are commit-checked, and a boundary
        before the end aborts the sequence with no grants.
-     - Allocator unit test (worst case), ``dir_watchdog``
+     - Allocator unit test (worst case), configuration unit test (watchdog
+       and boundary aborts), ``dir_watchdog`` (limits at the worst case)
    * - A limit step from 50 to 100, held to +5 per interval by the ramp step,
        wound the PI integrator up to 187 and overshot by 35%.
      - high
@@ -169,7 +171,8 @@ Second reading
      - medium
      - Blame ranks the rail's cores by the rise of a power-weighted activity
        sum with programmable per-event weights.
-     - Ramp limiter unit test (weighted blame)
+     - Ramp limiter unit test (rail-wide rise). A change of instruction mix at
+       a constant issue count is not tested yet.
    * - Nothing defined how the P-state target is chosen, and a slowed core was
        never seen as cap-limited, so its demand stayed low.
      - medium
@@ -177,4 +180,5 @@ Second reading
        acknowledged. Available slots are counted in units of
        (16 - level) x (8 - P-state), so the full-rate demand of a slowed core
        is scaled to full speed.
-     - Estimator unit test (full-rate demand), ``dir_pstate``
+     - Estimator unit test (full-rate demand at every level and P-state),
+       actuator unit test (P-state handshake). No top-level P-state test yet.

@@ -1348,8 +1348,8 @@ upward. The output and integrator reset to the loop's full-scale value.
 Loop                    Error      Max               Up integration       Reset
 ======================  =========  ================  ===================  ==========
 Rail r                  see below  RAIL_BUDGET_MAX   see below            POWER_MAX
-PL1                     see below  POWER_MAX         see below            POWER_MAX
-PL2                     see below  POWER_MAX         see below            POWER_MAX
+PL1                     see below  PL1_LIMIT         see below            POWER_MAX
+PL2                     see below  PL2_LIMIT         see below            POWER_MAX
 Hotspot h               see below  240               always               240
 ======================  =========  ================  ===================  ==========
 

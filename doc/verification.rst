@@ -308,6 +308,181 @@ ramp            Decreases, reclaim, round-robin grants, allowance, withheld flag
 monitor         Set-wins W1C, log push and pop, overflow, counter read latching
 ==============  =====================================================================
 
+Formal proofs
+-------------
+
+We prove with SymbiYosys the properties that random simulation is least
+likely to hit: a stretch released one cycle early, a divider result wrong for
+one operand pair, a stage started out of turn. Each proof lives in its own
+folder under ``formal/``. The harness there instantiates the unit unchanged,
+constrains its inputs with assumptions and checks the properties as single
+expressions over the unit's outputs and a few shadow registers of its own.
+
+The proof engine does not take implications or sequences, so every property is
+written twice. The formal form is an immediate assertion over registered
+state. The simulation form is a concurrent assertion in the same harness,
+which Verilator runs against random stimulus from ``tb_hrt_formal_*.sv`` in
+the same folder, next to the unit's own assertions.
+
+Results
+~~~~~~~
+
+The hold, divider and sequencer proofs are complete proofs by k-induction, so
+they hold for every cycle after reset and not only up to the depth, which is
+the induction length. The commit proof is a bounded check of the first 10
+cycles after reset only, because the configuration unit holds several
+thousand register bits. Induction lemmas (assertions ending in ``_l``) tie the shadow
+registers to the unit's internal state and are proved along with the
+properties.
+
+==========  ====================  ===========  =====  ==========================================
+Proof       Unit                  Kind         Depth  Size
+==========  ====================  ===========  =====  ==========================================
+hold        ``hrt_droop_agent``   k-induction  24     Full unit, any hold from 8 to 255
+divider     ``hrt_divider``       k-induction  8      Dividend 12, divisor 6, quotient 8 bits
+sequencer   ``hrt_sequencer``     k-induction  6      Full unit, any legal interval, limits
+                                                      from 1 to 511
+commit      ``hrt_config``        bmc          10     Full unit
+==========  ====================  ===========  =====  ==========================================
+
+Properties
+~~~~~~~~~~
+
+=========  ========================  ===============================  ==========================
+Proof      Formal assertion          Simulation assertion             What it shows
+=========  ========================  ===============================  ==========================
+hold       ``hold_held_a``           ``hold_held_c``,                 Stretch stays asserted for
+                                     ``stretch_held_a`` (unit)        the programmed hold after
+                                                                      its last raise
+hold       ``deep_latency_a``        ``deep_latency_c``,              A code below threshold 2
+                                     ``own_latency_a`` (unit)         at the port in cycle t
+                                                                      gives stretch in t+2
+divider    ``done_on_time_a``        ``done_on_time_c``,              Done comes exactly
+                                     ``done_once_c``                  QuotientWidth/2 + 1 cycles
+                                                                      after the last start, once,
+                                                                      and never without a start
+divider    ``done_idle_a``           first assertion of the unit      Done only when not busy
+divider    ``result_a``              ``result_c``                     Quotient times divisor
+                                                                      plus remainder equals the
+                                                                      dividend, and the remainder
+                                                                      is below the divisor
+sequencer  ``start_onehot_a``        ``start_onehot_c``,              At most one start at a time
+                                     ``a_start_onehot`` (unit)
+sequencer  ``start_estimate_a``,     ``start_estimate_c``,            E starts only after t0, and
+           ``start_order_a``         ``start_order_c``,               each later stage only in
+                                     ``a_start_in_order`` (unit)      the cycle after the stage
+                                                                      before it answered
+sequencer  ``start_idle_a``          ``start_idle_c``,                No start while a stage
+                                     ``a_no_start_while_running``     runs
+                                     (unit)
+sequencer  ``abort_in_sequence_a``,  ``abort_in_sequence_c``,         Abort only while a
+           ``abort_no_start_a``      ``a_abort_only_in_sequence``     sequence runs, and never
+                                     (unit)                           with a start
+sequencer  ``stage_bound_a``,        ``stage_bound_c``,               Every started stage answers
+           ``t0_idle_a``             ``a_stage_within_limit``         or is aborted within its
+                                     (unit)                           watchdog limit plus one
+                                                                      cycle, and no stage runs
+                                                                      into t0
+commit     ``shadow_frozen_a``       unit assertion                   The shadow set does not
+                                     ``pending |=> $stable(shadow)``  change in the cycle after
+                                                                      one with a commit pending
+commit     ``active_at_t0_a``        unit assertion                   The active set changes only
+                                     ``!t0 |=> $stable(cfg_o)``       at the end of a t0 cycle
+=========  ========================  ===============================  ==========================
+
+For the hold, the shadow state counts the cycles since the last raise and
+keeps the hold in force at that raise. An own raise is the registered code
+below threshold 2 with no fault, and a sibling raise is any sibling's deep
+compare. A later raise with a shorter hold therefore shortens what is owed,
+which is the rule "the hold runs from the last raise". After reset the owed
+hold is the reset default of 255 cycles.
+
+Assumptions
+~~~~~~~~~~~
+
+Reset is asserted in the first cycle only. Beyond that, each harness assumes
+the following:
+
+- hold: ``droop_hold`` from 8 to 255 and ``fault_time`` above it. Every other
+  droop field, the code and the sibling inputs are free and may change in any
+  cycle, which covers a commit in any cycle. The latency property asks for the
+  code to be below threshold 2 in the cycle it arrives and in the next one,
+  because a commit in between may move the threshold. It also asks for the
+  agent not to be faulted in that next cycle, because a faulted agent raises
+  no new stretch.
+- divider: the divisor is not zero and the dividend's upper bits are below the
+  divisor, so the quotient fits. A start while busy is allowed and restarts
+  the division.
+- sequencer: the interval is at least 512 and every limit at least 1. Both
+  change only at the end of a t0 cycle. Each stage unit answers once, only
+  after its own start, and the thermal limiter answers once during stage E.
+- commit: the APB master keeps to the protocol (an access cycle follows every
+  setup cycle with the same address and data until ``pready``). The t0 pulse,
+  the status and the monitor answers are free.
+
+What is left out
+~~~~~~~~~~~~~~~~
+
+- Reset during operation is not covered by the proofs. The directed reset
+  test covers it.
+- The sibling path (stretch in t+3 on a sibling's crossing), the throttle path
+  and the fault detection of the droop agent are not proved here. The unit's
+  ``sibling_latency_a`` checks the sibling path in simulation.
+- The divider is proved at 12/6/8 bits, not at the widths used in the design,
+  and division by zero is not specified.
+- The sequencer proof does not cover ``pre_t0`` lead, t0 spacing,
+  ``stage_cycles_o``, ``watchdog_stage_o`` or the interval count.
+- The commit proof is bounded at 10 cycles. A commit request reaches the
+  pending state within that depth, but an accepted commit does not reach t0,
+  so ``active_at_t0_a`` only shows that nothing else moves the active set in
+  those cycles. A planted fault that applies a commit without t0 passes this
+  proof. A depth that reaches the apply is several times slower and was not
+  run. Its two
+  properties run in simulation through the unit's own assertions in the
+  configuration unit bench, and the commit harness has no bench of its own.
+- The allocator budget sum has no proof. The allocator has no size parameter,
+  and one full allocation takes about 172 cycles, too deep for a bounded check
+  of the whole unit.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each proof was checked against a one-line fault in a copy of the RTL. A
+fault that is only reachable after the first interval boundary (512 cycles)
+leaves the sequencer base case passing, and the proof then ends UNKNOWN with
+an induction counterexample, which the runner counts as a failure.
+
+=========  ==============================================  ========================
+Proof      Fault                                           Result
+=========  ==============================================  ========================
+hold       Hold expires at 2 instead of 1                  FAIL, ``hold_held_a``
+hold       Threshold 2 compared with the older code        FAIL, ``hold_left_l``
+hold       Own stretch taken from ``req_q`` (one cycle     FAIL, ``stretch_copy_l``
+           late)
+divider    Digit 2 recorded as 1                           FAIL, ``result_a``
+divider    Last step counted at 0 instead of 1             FAIL, ``done_on_time_a``
+sequencer  Next stage is stage + 2                         UNKNOWN, ``start_order_a``
+sequencer  Watchdog fires one cycle late                   UNKNOWN, ``timer_l``
+sequencer  Abort logic runs while idle                     FAIL,
+                                                           ``abort_in_sequence_a``
+commit     Shadow write not refused while pending          FAIL, ``shadow_frozen_a``
+commit     Commit applied without t0                       PASS (not reached within
+                                                           depth 10)
+=========  ==============================================  ========================
+
+The first fault of the hold, divider and sequencer proofs was also run against
+the simulation checks, and each stopped the Verilator run (``hold_held_c``, ``result_c`` and the unit's
+``a_start_in_order``).
+
+Running
+~~~~~~~
+
+``make formal`` runs ``scripts/formal.sh``, which runs every ``.sby`` file and
+then builds and runs every ``tb_hrt_formal_*.sv`` in Verilator. It prints one
+line per proof with its status, kind and depth, and one line per simulation,
+and exits non-zero on any status other than PASS, including a missing one.
+Work folders go under ``$(BUILD)/formal``.
+
 Cover points
 ------------
 

@@ -374,6 +374,8 @@ module hrt_limit_controller
     end
   end
 
+  // Each package loop is clamped at its own limit, so after a limit step down
+  // the integrator starts from the new limit and not from full scale.
   hrt_pi_loop #(
       .ErrorWidth(ErrorWidth),
       .OutWidth  (POWER_W),
@@ -387,7 +389,7 @@ module hrt_limit_controller
       .kp_i     (cfg_i.pl1_kp),
       .ki_i     (cfg_i.pl1_ki),
       .up_en_i  (pl1_up_en),
-      .out_max_i(POWER_MAX),
+      .out_max_i(cfg_i.pl1_limit),
       .out_o    (pl1_loop_out),
       .busy_o   (pl1_busy)
   );
@@ -405,7 +407,7 @@ module hrt_limit_controller
       .kp_i     (cfg_i.pl2_kp),
       .ki_i     (cfg_i.pl2_ki),
       .up_en_i  (pl2_up_en),
-      .out_max_i(POWER_MAX),
+      .out_max_i(cfg_i.pl2_limit),
       .out_o    (pl2_loop_out),
       .busy_o   (pl2_busy)
   );

@@ -536,9 +536,9 @@ module tb_hrt_limit_controller;
     pl1_int = m_pl1_integral;
     pl2_int = m_pl2_integral;
     pi_step(pl1_int, out1, longint'(cfg.pl1_limit) - e_pl1_power, cfg.pl1_kp, cfg.pl1_ki, up1,
-            PowerMax);
+            longint'(cfg.pl1_limit));
     pi_step(pl2_int, out2, longint'(cfg.pl2_limit) - e_pl2_power, cfg.pl2_kp, cfg.pl2_ki, up2,
-            PowerMax);
+            longint'(cfg.pl2_limit));
     rail_sum = 0;
     for (int r = 0; r < NUM_RAILS; r++) rail_sum += e_budget[r];
     if (out1 <= out2 && out1 <= rail_sum) begin
@@ -915,7 +915,7 @@ module tb_hrt_limit_controller;
       run_stage(cycles);
       check(binding_before == 2'd0 || pl1_budget <= pl1_before, "PL1 rose while not the minimum");
       check(binding_before == 2'd1 || pl2_budget <= pl2_before, "PL2 rose while not the minimum");
-      check(binding_before != 2'd0 || pl1_budget > pl1_before || pl1_budget == POWER_MAX,
+      check(binding_before != 2'd0 || pl1_budget > pl1_before || pl1_budget == cfg.pl1_limit,
             "PL1 did not rise while the minimum under its limit");
     end
     cfg_default();

@@ -1,0 +1,17 @@
+[options]
+mode bmc
+depth 10
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL --top hrt_formal_commit hrt_pkg.sv hrt_config_regs.sv hrt_config_check.sv hrt_config.sv hrt_formal_commit.sv
+prep -top hrt_formal_commit
+
+[files]
+../../rtl/hrt_pkg.sv
+../../rtl/hrt_config_regs.sv
+../../rtl/hrt_config_check.sv
+../../rtl/hrt_config.sv
+hrt_formal_commit.sv

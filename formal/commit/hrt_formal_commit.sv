@@ -1,0 +1,117 @@
+// Formal harness for the commit rules of the configuration unit.
+module hrt_formal_commit
+  import hrt_pkg::*;
+(
+    input logic            clk_i,
+    input logic            rst_ni,
+    input hrt_apb_req_t    apb_req_i,
+    input logic            t0_i,
+    input hrt_status_t     status_i,
+    input hrt_regbus_rsp_t mon_rsp_i
+);
+
+  hrt_seq_t              seq;
+  hrt_apb_rsp_t          apb_rsp;
+  hrt_regbus_req_t       mon_req;
+  hrt_cfg_t              cfg;
+  hrt_win_t              win;
+  logic                  commit_applied;
+  logic                  commit_reject;
+  logic            [3:0] reject_code;
+
+  always_comb begin
+    seq    = '0;
+    seq.t0 = t0_i;
+  end
+
+  hrt_config #(
+      .apb_req_t(hrt_apb_req_t),
+      .apb_rsp_t(hrt_apb_rsp_t),
+      .cfg_t    (hrt_cfg_t),
+      .win_t    (hrt_win_t)
+  ) u_config (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .apb_req_i       (apb_req_i),
+      .apb_rsp_o       (apb_rsp),
+      .seq_i           (seq),
+      .status_i        (status_i),
+      .mon_req_o       (mon_req),
+      .mon_rsp_i       (mon_rsp_i),
+      .cfg_o           (cfg),
+      .win_o           (win),
+      .commit_applied_o(commit_applied),
+      .commit_reject_o (commit_reject),
+      .reject_code_o   (reject_code)
+  );
+
+  // SHADOW STATE
+  hrt_cfg_t shadow_prev_q;  // shadow set of the previous cycle
+  hrt_cfg_t active_prev_q;  // active set of the previous cycle
+  logic     pending_prev_q;
+  logic     t0_prev_q;
+  logic     prev_valid_q;  // the copies above hold a cycle out of reset
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_prev_q  <= '0;
+      active_prev_q  <= '0;
+      pending_prev_q <= 1'b0;
+      t0_prev_q      <= 1'b0;
+      prev_valid_q   <= 1'b0;
+    end else begin
+      shadow_prev_q  <= u_config.shadow;
+      active_prev_q  <= cfg;
+      pending_prev_q <= u_config.pending;
+      t0_prev_q      <= t0_i;
+      prev_valid_q   <= 1'b1;
+    end
+  end
+
+`ifdef FORMAL
+  // INPUT CONSTRAINTS
+  // The APB master follows the protocol. After a setup cycle, and after an
+  // access cycle without pready, the next cycle is an access to the same
+  // transfer, and penable is never raised outside one.
+  logic         started_q = 1'b0;
+  logic         apb_hold_q;
+  hrt_apb_req_t apb_prev_q;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_hold_q <= 1'b0;
+      apb_prev_q <= '0;
+    end else begin
+      apb_hold_q <= apb_req_i.psel && !(apb_req_i.penable && apb_rsp.pready);
+      apb_prev_q <= apb_req_i;
+    end
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+    if (apb_hold_q) begin
+      assume (apb_req_i.psel && apb_req_i.penable);
+      assume (apb_req_i.pwrite == apb_prev_q.pwrite && apb_req_i.paddr == apb_prev_q.paddr);
+      assume (apb_req_i.pwdata == apb_prev_q.pwdata && apb_req_i.pstrb == apb_prev_q.pstrb);
+      assume (apb_req_i.pprot == apb_prev_q.pprot);
+    end else begin
+      assume (!apb_req_i.penable);
+    end
+  end
+
+  // PROPERTIES
+  always_comb begin
+    if (rst_ni && prev_valid_q) begin
+      shadow_frozen_a : assert (!pending_prev_q || u_config.shadow == shadow_prev_q);
+      active_at_t0_a : assert (t0_prev_q || cfg == active_prev_q);
+    end
+  end
+`endif
+
+endmodule
