@@ -364,8 +364,10 @@ module hrt_limit_controller
   assign stage_start = seq_i.start[STAGE_LIMITS] && !seq_i.abort && (state_q == LimIdle);
   assign pl1_error   = $signed({1'b0, cfg_i.pl1_limit}) - $signed({1'b0, pl1_power_o});
   assign pl2_error   = $signed({1'b0, cfg_i.pl2_limit}) - $signed({1'b0, pl2_power_o});
-  assign pl1_up_en   = (binding_q == BindPl1) && !withheld_i;
-  assign pl2_up_en   = (binding_q == BindPl2) && !withheld_i;
+  // A withheld increase stops a loop from winding up above the power the die
+  // draws, but a loop held below that power may still climb back to it.
+  assign pl1_up_en   = (binding_q == BindPl1) && (!withheld_i || (pl1_budget_o < pl1_power_o));
+  assign pl2_up_en   = (binding_q == BindPl2) && (!withheld_i || (pl2_budget_o < pl2_power_o));
 
   always_comb begin
     rail_sum = '0;

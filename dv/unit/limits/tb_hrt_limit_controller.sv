@@ -531,8 +531,8 @@ module tb_hrt_limit_controller;
 
     @(posedge clk);
     #1;
-    up1 = (e_binding == 0) && !withheld;
-    up2 = (e_binding == 1) && !withheld;
+    up1 = (e_binding == 0) && (!withheld || (e_pl1_budget < e_pl1_power));
+    up2 = (e_binding == 1) && (!withheld || (e_pl2_budget < e_pl2_power));
     pl1_int = m_pl1_integral;
     pl2_int = m_pl2_integral;
     pi_step(pl1_int, out1, longint'(cfg.pl1_limit) - e_pl1_power, cfg.pl1_kp, cfg.pl1_ki, up1,
@@ -897,14 +897,15 @@ module tb_hrt_limit_controller;
       idle(10);
     end
     rail_limited = '0;
-    // withheld, neither loop may rise
+    // withheld, neither loop may rise above the measured power
     withheld = 1'b1;
     for (int k = 0; k < 4; k++) begin
       pl1_before = pl1_budget;
       pl2_before = pl2_budget;
       run_stage(cycles);
-      check(pl1_budget <= pl1_before && pl2_budget <= pl2_before,
-            "a package loop rose while withheld");
+      check((pl1_budget <= pl1_before || pl1_before < pl1_power) &&
+            (pl2_budget <= pl2_before || pl2_before < pl2_power),
+            "a package loop rose above the measured power while withheld");
     end
     // only the loop that was the minimum may rise
     withheld = 1'b0;

@@ -1,12 +1,16 @@
 # Hirta-PMC
 
 Hirta-PMC is the droop-response and power-capping controller of a 32-core server
-die (8 clusters of 4 cores, 4 rails, 8 partitions). It is hand-written
-SystemVerilog for one 450 MHz clock on ASAP7. A fast path answers sensor droops
-within two cycles, and an interval path runs estimation, calibration, limits,
-allocation and ramp limiting once per control interval. Firmware only sets
-policy through an APB4 register port. The ports and registers are specified in
-`doc/interface.rst`.
+die (8 clusters of 4 cores, 4 rails, 8 isolated partitions). It is hand-written
+SystemVerilog for one 450 MHz uncore clock on ASAP7. A fast path answers sensor
+droops within two cycles, and an interval path runs estimation, calibration,
+limits, allocation, budget-to-level conversion and ramp limiting once per
+control interval. Firmware only sets policy through an APB4 register port.
+
+The ports and registers are specified in `doc/interface.rst`, the split into
+units in `doc/units.rst`, the test plan in `doc/verification.rst` and the review
+of the plan in `doc/design_review.rst`. The C register header is
+`sw/include/hrt_regs.h`.
 
 ```
                  +-----------------------------------------------------------+
@@ -29,22 +33,59 @@ policy through an APB4 register port. The ports and registers are specified in
                  +-----------------------------------------------------------+
 ```
 
+## Features
+
+- 32 droop agents: threshold 2 on the registered code sets stretch two cycles
+  after the port, siblings one cycle later, hysteresis and a hold of 8 to 255
+  cycles, threshold 1 on a 4-sample moving minimum for the droop throttle,
+  out-of-range and stuck sensor faults with a safe level.
+- Actuator: most-restrictive combine of slow level, droop, fault, trip and
+  emergency levels, slow level raised with every source and lowered only by
+  staggered grant increments, budget-to-level search in stage X, guard levels
+  for the guaranteed portions, available-slot counting, P-state policy and
+  handshake with a timeout.
+- Activity estimator: 32 x 16 windowed event counters, one MAC pipeline per
+  cluster for the standardized linear model, one bilinear leakage
+  interpolator, full-rate demand capped by the non-budget levels.
+- Calibration of a gain and an offset per rail against regulator energy with
+  bounded steps.
+- Limit controller: rail power per sample, PL1 and PL2 averages, a peak-current
+  PI loop per rail, the two-stage rail trip, dropout handling, PL1 and PL2 PI
+  loops with anti-windup, package budget less the reserve.
+- Thermal limiter: sensor capture with validity and staleness, hotspot maximum,
+  a PI loop per hotspot, critical limit to the emergency path.
+- Allocator: weighted max-min shares with floors and caps by bisection,
+  scaled minimums, proportional split through per-partition reciprocals from a
+  radix-4 divider, per-rail cut above the guaranteed portions, 172 cycles worst
+  case.
+- Ramp limiter: decreases to target, reclaim, slack charged against the step,
+  round-robin grants per partition, the boundary clamp before each boundary,
+  droop blame over the rail by power-weighted activity, allowance penalties.
+- Configuration: APB4 slave, shadow, active and window sets, a registered
+  commit check with ten rejection codes, lock bits. Sequencer with per-stage
+  watchdogs.
+- Monitor: timestamped 128-entry event log in RAM, 120 64-bit counters in RAM
+  updated once per interval, write-one-to-clear interrupts.
+
 ## Running the checks
 
 Verilator 5.052, slang, Yosys 0.69 with `read_slang`, Verible and SymbiYosys
 must be on the path, and `FLOW_HOME` must point at the OpenROAD flow (the lint
-of the macro build reads the ASAP7 RAM blackbox from there). Everything is built
-under `build/`.
+of the macro build reads the ASAP7 RAM blackbox from there). Everything is
+built under `build/`. The test command is `make ci`, which `.ci/run` calls.
 
 | Command | What it does |
 |---|---|
-| `make ci` | `lint`, `elab` and `test`, as CI runs them through `.ci/run` |
+| `make ci` | `lint`, `elab`, `test` and the mutants of the units whose benches pass |
 | `make lint` | Verilator `-Wall` and slang on `rtl/hrt_pmc.f`, with and without `HRT_ASAP7_MACROS` |
 | `make elab` | Yosys reads the design and fails on any latch, logic loop, undriven or multiply driven net |
 | `make test` | every unit bench under `dv/unit/` and every top-level test, ending with `N passed, N failed` |
 | `make unit-<name>` | one unit bench, for example `make unit-droop_agent` |
 | `make top TEST=<name>` | one top-level test on the common binary |
-| `make mutants` | the mutant table `dv/mutants/mutants.tsv`, each row on a copy of `rtl/` |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` on a copy of the tree |
+| `make formal` | the SymbiYosys proofs under `formal/` (not part of `make ci`) |
+| `make -f syn/syn.mk synth` | synthesis of the full design with the ASAP7 flow and timing at both corners |
+| `make -f syn/syn.mk pnr` | the whole flow to a routed design (not run yet) |
 
 `JOBS` sets the parallel runs and Verilator threads (4 by default) and `SEED`
 the seed of every run (1 by default). Tests start from random register
@@ -52,57 +93,71 @@ contents (`+verilator+rand+reset+2`) with assertions enabled. A test listed in
 `dv/known_failures.txt` still runs and is reported, but does not fail
 `make test`.
 
-## Directed top-level tests
-
-| Test | What it checks |
-|---|---|
-| `dir_reset_values` | Fail-safe outputs and a silent port in reset, every register's reset value, no level below 15 before the first grants, the 255-cycle reset hold of stretch |
-| `dir_reg_rw` | Every shadow register with all ones, zeros, random data and byte strobes, wait states, ignored `paddr[1:0]` |
-| `dir_pslverr` | Unmapped, read-only, pending-commit and locked writes, the write-only `COMMIT`, lock bits set-only and cleared by reset |
-| `dir_commit` | Boundaries and `INTERVAL_COUNT` to the cycle, commit check timing, a boundary inside the check, every rejection code and their order, values at their limits |
-| `dir_stretch_latency` | Stretch in t+2 and siblings in t+3, hold and hysteresis, threshold changes at a boundary with codes placed cycle by cycle around it |
-| `dir_emergency_windows` | An emergency pulse in every stage window and around the boundary, every core at the emergency level within 6 cycles, releases only through grants, issue-rate invariant |
-| `dir_watchdog` | Every watchdog limit at its worst case under a power virus, stage cycles within their figures, sequences that keep granting |
-| `dir_reset_mid_traffic` | Reset during APB traffic and a held droop, an APB write and a droop in the first cycle after release |
-| `dir_irq_log` | Interrupt enable and W1C status, `irq_o`, a set and a clear in the same cycle |
-
 ## Results
 
-| Result | Measured by | Value |
-|---|---|---|
-| Verilator `-Wall` and slang, default and macro builds | `make lint` | no warnings, three waivers in `rtl/lint/verilator.vlt` |
-| Latches, logic loops, undriven and multiply driven nets | `make elab` | none, three frontend warnings about unreset block-local variables |
-| Unit benches | `make test` | 122 passed, 3 failed, all in the configuration bench (`reset_mid_traffic`) |
-| Directed top-level tests | `make top TEST=<name>` | 5 of 8 passed with the RTL assertions that fire at time zero ignored, see below |
+Every figure below was measured by the make target named with it. The
+requirements' targets are given as they stand.
 
-The directed results come from a top-level binary that was built before the
-last round of test changes. `dir_commit` (cycle timing part), `dir_irq_log`
-and the lane-0 checks of `dir_pslverr` have not run yet.
+| Result | Target | Measured | Make target |
+|---|---|---|---|
+| Stretch latency, own and siblings | 2 and 3 cycles | 2 and 3 cycles, also in the commit cycle | `make test` (`dir_stretch_latency`, `unit-droop_agent`) |
+| Estimate against the floating-point model | 0.25% of full scale | 0.049% of full scale at the top level, 0.0043 W of 16 W in the unit bench | `make test` (`closed_main_path`, `unit-estimator`) |
+| Share against the weighted max-min model | 1% | 0.024% at the top level, within 1.32 LSB in 10,000 unit allocations | `make test` (`closed_main_path`, `unit-allocator`) |
+| Allocator cycles | under 200 | 172 | `make unit-allocator` |
+| Issue-rate invariant, all 32 cores waking and a short idle | rise at most the step | held in every window | `make test` (`closed_wake_all`) |
+| Package power settling after a PL1 step | within 2% in 20 intervals | not met, see known issues | `make test` (`closed_limit_step`) |
+| Rail over its current limit | at most 2 samples | 11 consecutive samples, see known issues | `make test` (`closed_rail_limit`) |
+| Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt` | `make lint` |
+| Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
+
+Synthesis and layout figures are not available yet. A synthesis run of the
+full design did not finish within the time it was given on a loaded machine,
+and no layout has been run.
 
 ## Known issues
 
-- The top-level binary does not build at present. One test process of the
-  testbench inlines every closed-loop test into a single coroutine of about
-  900,000 lines of C++, and the compiler runs out of memory on it.
-- Every top-level test stops at the first clock edge on RTL assertions, because
-  the internal reset is unknown until the first edge: `rst_ni` starts low with
-  no falling edge, so the synchronizer is only cleared at that edge.
-- `dir_watchdog` and `dir_emergency_windows` fail because no core leaves level
-  15 under the reset configuration. Core budgets come out below core demand
-  with an unbounded package budget, so every target level stays at 15.
-- `dir_reset_mid_traffic` fails because the stretch of an unstretched core is
-  still low at the first edge after `rst_ni` falls.
-- The monitor's event log format is not yet specified, so `dir_irq_log` does
-  not pop or decode log entries.
-- No legal configuration can make the watchdog fire, because every limit is
-  held at or above its stage's worst case and the worst cases fit the shortest
-  interval. `dir_watchdog` therefore checks that no abort happens at the worst
-  case, and the abort path is covered only by the sequencer's unit bench.
+Failing tests, missed targets and features not yet built, each with its
+reason. The failing tests are also listed in `dv/known_failures.txt`.
+
+- `closed_limit_step`: package power does not settle within 2% of a stepped
+  PL1 limit within 20 intervals, so the settling and overshoot targets are
+  missed. The loops were changed twice (package integrators clamped at their
+  limits, and upward integration allowed below the measured power while the
+  step withholds increases); the figures of the last run are in the test log.
+- `closed_rail_limit`: rail 0 stays over its current limit for 11 consecutive
+  samples against the target of 2. Not yet diagnosed.
+- `closed_virus_neighbor`: the neighbour's share falls to 4.9 W against its
+  18 W minimum while a virus shares its rail and hotspot. Not yet diagnosed
+  whether its demand is capped by the hotspot or trip levels.
+- `closed_counter_wrap`: `CORE_ISSUED` differs from the plant by 5 counts
+  after the commit to a 65,535-cycle interval. Not yet diagnosed whether the
+  testbench's boundary mirror or the design is off.
+- `dir_commit`: `INTERVAL_COUNT` reads 1 where the test expects 0 in its
+  boundary cycle 512. The test's cycle numbering and the first boundary differ
+  by one cycle, and it is not settled which side is off.
+- `dir_emergency_windows`: a core is still at level 15 five intervals after an
+  emergency pulse. Not yet diagnosed.
+- `dir_irq_log`: runs into the 200,000-cycle watchdog. Not yet diagnosed.
+- `dir_reset_mid_traffic`: a throttle output shows 8 at the first edge of one
+  of six resets in mid-traffic. The output flops reset asynchronously, and a
+  sampling race in the test is suspected but not shown.
+- The top-level testbench finds boundaries from `INTERVAL_COUNT` and the issue
+  counts. When several candidates match, it takes the phase of the first
+  boundary after reset, a constant measured on runs that aligned without
+  ambiguity.
+- No legal configuration makes the watchdog fire, so the abort path is tested
+  only in the configuration unit bench.
+- Not built: the allocator budget-sum proof (one allocation is too deep for
+  the solver), and the commit proof reaches only 10 cycles, which no accepted
+  commit completes in. Coverage collection is not set up yet.
+- Not run: `make -f syn/syn.mk synth` to completion, `make -f syn/syn.mk pnr`,
+  and the gate-level check. The 450 MHz pipelining is by design only.
+- The unit benches were written by the designers of their units, so they are
+  not independent of the RTL in the way the top-level tests are.
 
 ## Mutants
 
-`scripts/mutants_draw.py` draws 30 one-line faults once, half in control and
-half in datapath lines, and writes them with the test that must catch each to
-`dv/mutants/mutants.tsv`. `make mutants` runs `scripts/mutants_run.py`, which
-applies every row to a copy of the tree and reports it as killed, survived or
-not run. No rows have been drawn yet, so no unit's mutants run in CI.
+`scripts/mutants_draw.py` drew 30 one-line faults once, half in control and
+half in datapath lines, and wrote them with the test that must catch each to
+`dv/mutants/mutants.tsv`. These are deliberate test bugs, applied only to a
+copy of the tree by `scripts/mutants_run.py`, never to the product.
