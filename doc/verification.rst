@@ -497,6 +497,124 @@ The tests report these as ``MEASURE`` lines or check that they happen.
 - A dropout starting mid-window and ending mid-window.
 - Every core waking in one window.
 
+Mutants
+-------
+
+We check that the unit benches can fail by planting one-line faults in the
+RTL. These are deliberate test bugs. Each one is applied to a copy of the
+tree under ``build/mutants``, and the product RTL carries no switch for them.
+
+The table ``dv/mutants/mutants.tsv`` holds one row per mutant:
+
+============  ==============================================================
+Column        Content
+============  ==============================================================
+``id``        Row name, ``m01`` upwards, never reused
+``unit``      Unit whose file is changed
+``file``      RTL file
+``line``      Line number at the draw
+``operator``  ``invert``, ``swap``, ``constant``, ``stuck`` or ``drop``
+``class``     ``control`` or ``datapath``
+``old``       The line as drawn, without its indentation
+``new``       The line with the fault
+``test``      Unit bench under ``dv/unit``, or a top-level test, that must fail
+``waiver``    Reason a survivor is accepted, empty otherwise
+============  ==============================================================
+
+Drawing
+~~~~~~~
+
+``scripts/mutants_draw.py`` lists the lines of logic of every unit. It skips
+comments, declarations, port lists, instance connections, lines holding only
+``begin`` or ``end``, the reset condition of each register block and
+everything under ``ifndef SYNTHESIS``. A line is control when it holds a
+condition, a comparison or a logical operator, or assigns a flag or a state
+register. Every other line is datapath. Half of the rows are drawn from each
+class, and they are spread over the units in proportion to their candidate
+lines with at least one row per unit. The shuffle is ``shuf`` fed with a byte
+stream made from the seed string, so a draw can be repeated.
+
+Each drawn line gets the first operator of this list that fits it:
+
+#. Inverted condition, ``if (x)`` becomes ``if (!(x))``.
+#. Swapped operator. The first of ``<``, ``<=``, ``>``, ``>=``, ``==``,
+   ``!=``, ``+``, ``-``, ``&&``, ``||``, ``&`` and ``|`` outside a bit select
+   is exchanged for its partner.
+#. Off-by-one constant. The first decimal constant N becomes N+1.
+#. Stuck bits. The right-hand side becomes ``'0``, or ``'1`` when it is
+   already zero, with a cast when the target is an enum.
+#. Dropped term. One operand of a sum or an OR is removed.
+
+The table is committed before any mutant is run. A row leaves it only when it
+does not build or its line is gone. A later draw is made with ``--append`` and
+a new seed, and it only adds rows.
+
+Running
+~~~~~~~
+
+``scripts/mutants_run.py`` copies ``rtl``, ``dv`` and ``sw`` to
+``build/mutants/<id>``, checks that the old text is still at its line, applies
+the new text and runs the named test through ``scripts/run_unit.sh`` or the
+top-level runner. Every named test also runs once on an unchanged copy,
+beside the mutants.
+
+===============  =================================================================
+Verdict          Meaning
+===============  =================================================================
+killed           A ``RESULT`` FAIL line, an assertion or the cycle watchdog
+survived         Every case passed
+not built        The copy does not compile, which is no kill
+timed out        Wall-clock limit reached (1,800 s a step), which is no kill
+line gone        The old text is no longer at its line, so nothing was run
+not run          The test fails on the unchanged copy, so it cannot tell a mutant
+===============  =================================================================
+
+The script exits non-zero when a row survives without a waiver, times out or
+is not run. A survivor gets a new test case or an equivalence proof. A proof
+is an eqy configuration ``dv/mutants/<id>.eqy``, run from the repository root
+against the mutated copy, and the row's last column then starts with
+``equivalent``. At most two other rows may be waived, each with its reason in
+the last column. A unit's rows are run alone with ``-u``, as in
+``scripts/mutants_run.py -j 2 -u droop_agent -u actuator``.
+
+The proofs reset both designs in the first cycle through
+``dv/mutants/check_wrap.sv`` and leave every internal signal unmatched, so eqy
+proves the outputs equal by induction from reset rather than register by
+register.
+
+Results
+~~~~~~~
+
+The first draw (seed ``hirta-pmc mutants 1``) gave 30 rows, 15 control and
+15 datapath. Every row was run on seed 1, and every named test passed on the
+unchanged copy.
+
+===================  ====  ======  ========  ===============
+Unit                 Rows  Killed  Survived  Survivor rows
+===================  ====  ======  ========  ===============
+droop_agent          2     2       0
+actuator             3     3       0
+configuration        4     3       1         m07 (proved)
+sequencer            1     1       0
+activity_estimator   4     2       2         m11, m12
+calibration          2     1       1         m15
+limit_controller     2     2       0
+thermal_limiter      2     1       1         m20
+allocator            4     3       1         m24
+ramp_limiter         3     1       2         m25, m26
+monitor              3     3       0
+===================  ====  ======  ========  ===============
+
+No row failed to build and no line was gone. Row m07 is proved equivalent.
+The other survivors are open:
+
+- m11, m12, m15, m24, m25 and m26 change the reset or flush value of a
+  register that is loaded before any qualified read. We expect each to be
+  equivalent, and each needs its own eqy proof like m07.
+- m20 leaves the thermal limiter in an unused state encoding for one cycle
+  after apply. It is visible only to a start in the cycle after ``done_o``,
+  so the thermal bench needs a case with that back-to-back start.
+
 Not yet covered
 ---------------
 

@@ -87,9 +87,9 @@ def run_copy(work, test, options):
                 log += open(os.path.join(path, name), errors="replace").read()
     if "watchdog" in log:
         return "fail", "watchdog"
-    assertion = re.search(r"%Error:.*Assertion failed in [\w.\[\]$]*?(\w+)(?::|$)", log, re.MULTILINE)
+    assertion = re.search(r"%Error:.*Assertion failed in ([^:\s]+)", log)
     if assertion:
-        return "fail", "assertion " + assertion.group(1)
+        return "fail", "assertion " + assertion.group(1).split(".")[-1]
     cases = [name.split(".")[-1] for name, reason in failed if not reason.startswith("(")]
     shown = " ".join(cases[:3]) + (f" and {len(cases) - 3} more" if len(cases) > 3 else "")
     return "fail", shown or "exit status"
@@ -113,6 +113,13 @@ def run_base(test, options):
 
 # MUTANT
 def run_row(row, options):
+    verdict = mutant_verdict(row, options)
+    with open(os.path.join(options.build, row["id"], "verdict"), "w") as handle:
+        handle.write(verdict + "\n")
+    return verdict
+
+
+def mutant_verdict(row, options):
     work = os.path.join(options.build, row["id"])
     fresh_copy(work)
     path = os.path.join(work, row["file"])
@@ -129,6 +136,8 @@ def run_row(row, options):
     if kind == "fail":
         return f"killed ({detail})"
     if kind == "pass":
+        if row["proved"]:
+            return f"survived ({detail}), proved {row['waiver']}"
         return f"survived ({detail})" + (f", waived: {row['waiver']}" if row["waiver"] else "")
     if kind == "no-build":
         return f"not built ({detail})"
@@ -151,8 +160,11 @@ def main():
     options.build = os.path.abspath(options.build)
     os.environ.setdefault("VERILATOR_JOBS", "2")
 
+    # A row proved equivalent names the proof in dv/mutants and is no waiver
     rows = read_table(options.table)
-    if sum(1 for row in rows if row["waiver"]) > 2:
+    for row in rows:
+        row["proved"] = row["waiver"].startswith("equivalent") and os.path.exists(f"dv/mutants/{row['id']}.eqy")
+    if sum(1 for row in rows if row["waiver"] and not row["proved"]) > 2:
         sys.exit("mutants: more than two rows waived")
     selected = [row for row in rows
                 if (not options.unit or row["unit"] in options.unit) and (not options.id or row["id"] in options.id)]
@@ -174,12 +186,14 @@ def main():
         verdict = verdicts[row["id"]].result()
         if verdict.startswith(("killed", "survived")) and bases[row["test"]].result()[0] != "pass":
             verdict = f"not run (test {row['test']} fails unchanged)"
-        key = "waived" if "waived:" in verdict else verdict.split(" (")[0]
+        key = "waived" if "waived:" in verdict else "proved" if "proved equivalent" in verdict else verdict.split(" (")[0]
         counts[key] = counts.get(key, 0) + 1
         print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{row['operator']}\t{row['test']}\t{verdict}")
 
-    print(", ".join(f"{counts.get(key, 0)} {key}" for key in ("line gone", "timed out", "not run", "waived")))
-    print(f"{counts.get('killed', 0)} killed, {counts.get('survived', 0) + counts.get('waived', 0)} survived, "
+    print(", ".join(f"{counts.get(key, 0)} {key}" for key in ("line gone", "timed out", "not run", "waived")) +
+          f", {counts.get('proved', 0)} proved equivalent")
+    survived = counts.get("survived", 0) + counts.get("waived", 0) + counts.get("proved", 0)
+    print(f"{counts.get('killed', 0)} killed, {survived} survived, "
           f"{counts.get('not built', 0)} not built")
     return 1 if counts.get("survived") or counts.get("timed out") or counts.get("not run") else 0
 

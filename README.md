@@ -154,10 +154,35 @@ reason. The failing tests are also listed in `dv/known_failures.txt`.
   and the gate-level check. The 450 MHz pipelining is by design only.
 - The unit benches were written by the designers of their units, so they are
   not independent of the RTL in the way the top-level tests are.
+- Seven mutant survivors are open (m11, m12, m15, m20, m24, m25, m26), so the
+  rows of the estimator, calibration, thermal limiter, allocator and ramp
+  limiter do not run in `make ci` yet. See the mutants section.
 
 ## Mutants
 
 `scripts/mutants_draw.py` drew 30 one-line faults once, half in control and
 half in datapath lines, and wrote them with the test that must catch each to
 `dv/mutants/mutants.tsv`. These are deliberate test bugs, applied only to a
-copy of the tree by `scripts/mutants_run.py`, never to the product.
+copy of the tree by `scripts/mutants_run.py`, never to the product. A build
+error or a wall-clock time-out is never counted as a kill.
+
+| Unit | Rows | Killed | Survived | In `make ci` |
+|---|---|---|---|---|
+| droop agent | 2 | 2 | 0 | yes |
+| actuator | 3 | 3 | 0 | yes |
+| configuration | 4 | 3 | 1, proved equivalent with eqy (`dv/mutants/m07.eqy`) | yes |
+| sequencer | 1 | 1 | 0 | yes |
+| limit controller | 2 | 2 | 0 | yes |
+| monitor | 3 | 3 | 0 | yes |
+| activity estimator | 4 | 2 | 2 (m11, m12) | no |
+| calibration | 2 | 1 | 1 (m15) | no |
+| thermal limiter | 2 | 1 | 1 (m20) | no |
+| allocator | 4 | 3 | 1 (m24) | no |
+| ramp limiter | 3 | 1 | 2 (m25, m26) | no |
+
+The figures come from `make mutants`. Six of the open survivors change the
+reset or flush value of a register that is loaded before any qualified read.
+They are expected to be equivalent but are not proved yet. m20 is a real gap
+in the thermal bench, which has no start in the cycle right after a done. The
+units with open survivors keep their rows out of `make ci` until each
+survivor is killed by a new test or proved equivalent, and none is waived.
