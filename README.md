@@ -135,8 +135,11 @@ reason. The failing tests are also listed in `dv/known_failures.txt`.
 - `dir_commit`: `INTERVAL_COUNT` reads 1 where the test expects 0 in its
   boundary cycle 512. The test's cycle numbering and the first boundary differ
   by one cycle, and it is not settled which side is off.
-- `dir_emergency_windows`: a core is still at level 15 five intervals after an
-  emergency pulse. Not yet diagnosed.
+- `dir_emergency_windows`: core 15 is still at level 15 five intervals after
+  an emergency pulse. The ramp limiter trims the grants to the step in fixed
+  core order, so after every core was raised the cut falls on the same high
+  indices each interval and those cores wait until the lower ones reach their
+  targets. The trim order should rotate with the round-robin pointer.
 - `dir_irq_log`: runs into the 200,000-cycle watchdog. Not yet diagnosed.
 - `dir_reset_mid_traffic`: a throttle output shows 8 at the first edge of one
   of six resets in mid-traffic. The output flops reset asynchronously, and a
