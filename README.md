@@ -76,7 +76,7 @@ built under `build/`. The test command is `make ci`, which `.ci/run` calls.
 
 | Command | What it does |
 |---|---|
-| `make ci` | `lint`, `elab`, `test` and the mutants of the units whose benches pass |
+| `make ci` | `lint`, `elab`, `test` and `mutants-ci`, the mutant rows of the units with no open survivor |
 | `make lint` | Verilator `-Wall` and slang on `rtl/hrt_pmc.f`, with and without `HRT_ASAP7_MACROS` |
 | `make elab` | Yosys reads the design and fails on any latch, logic loop, undriven or multiply driven net |
 | `make test` | every unit bench under `dv/unit/` and every top-level test, ending with `N passed, N failed` |
