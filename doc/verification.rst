@@ -605,8 +605,11 @@ ramp_limiter         3     1       2         m25, m26
 monitor              3     3       0
 ===================  ====  ======  ========  ===============
 
-No row failed to build and no line was gone. Row m07 is proved equivalent.
-The other survivors are open:
+No row failed to build and no line was gone in that run. A later change to
+the stage X search moved the lines of m04 and m05, which then left the table,
+and a second draw (seed ``hirta-pmc mutants 2``) added m31 and m32 on the
+actuator. Both are killed. Row m07 is proved equivalent. The other survivors
+are open:
 
 - m11, m12, m15, m24, m25 and m26 change the reset or flush value of a
   register that is loaded before any qualified read. We expect each to be

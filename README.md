@@ -165,7 +165,9 @@ reason. The failing tests are also listed in `dv/known_failures.txt`.
 
 `scripts/mutants_draw.py` drew 30 one-line faults once, half in control and
 half in datapath lines, and wrote them with the test that must catch each to
-`dv/mutants/mutants.tsv`. These are deliberate test bugs, applied only to a
+`dv/mutants/mutants.tsv`. Two actuator rows (m04, m05) left the table when a
+later change moved their lines, and a second draw added m31 and m32 in their
+place. These are deliberate test bugs, applied only to a
 copy of the tree by `scripts/mutants_run.py`, never to the product. A build
 error or a wall-clock time-out is never counted as a kill.
 
