@@ -16,12 +16,15 @@ make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
 cat "$work/pnr_timing.txt"
 
 status=0
-while read -r _ corner _ setup _ hold; do
-  if awk -v s="$setup" -v h="$hold" 'BEGIN { exit !(s < 0 || h < 0) }'; then
-    echo "pnr: negative slack at corner $corner"
+grep -q '^scenes WC BC' "$work/pnr_timing.txt" || { echo "pnr: slow and fast scenes missing"; exit 1; }
+for kind in max min; do
+  slack=$(awk -v k="$kind" '$1 == "worst" && $3 == k { print $4 }' "$work/pnr_timing.txt")
+  [[ -n $slack ]] || { echo "pnr: no $kind slack in report"; exit 1; }
+  if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
+    echo "pnr: negative $kind slack $slack"
     status=1
   fi
-done < <(grep '^corner' "$work/pnr_timing.txt")
+done
 
 drc=$reports/5_route_drc.rpt
 test -f "$drc" || { echo "pnr: no $drc"; exit 1; }

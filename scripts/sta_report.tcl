@@ -1,4 +1,4 @@
-# Setup and hold slack of a flow result at every corner, in picoseconds.
+# Worst setup and hold slack of a flow result over the slow and fast scenes.
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design $::env(HRT_STA_DESIGN) $::env(HRT_STA_SDC)
 
@@ -10,16 +10,10 @@ if { $::env(HRT_STA_STAGE) == "synth" } {
   set sta_recovery_removal_checks_enabled 1
 }
 
-set out [open $::env(HRT_STA_REPORT) w]
-foreach corner [sta::corners] {
-  set name [$corner name]
-  set setup [sta::worst_slack_corner $corner max]
-  set hold [sta::worst_slack_corner $corner min]
-  puts $out [format "corner %s setup_wns %.1f hold_wns %.1f" $name \
-    [sta::time_sta_ui $setup] [sta::time_sta_ui $hold]]
-}
-puts $out [format "cells %d" [llength [get_cells -hierarchical *]]]
+set report $::env(HRT_STA_REPORT)
+set out [open $report w]
+puts $out "scenes [sta::scenes]"
 close $out
-
-report_checks -path_delay max -group_path_count 5 -format full_clock_expanded \
-  > $::env(HRT_STA_REPORT).paths
+report_worst_slack -max -digits 1 >> $report
+report_worst_slack -min -digits 1 >> $report
+report_checks -path_delay max -group_path_count 5 > $report.paths

@@ -13,7 +13,9 @@ make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
   HRT_STA_REPORT="$work/synth_timing.txt" run > "$work/synth_sta.log" 2>&1 \
   || { tail -n 30 "$work/synth_sta.log"; exit 1; }
 
-grep -q '^corner WC' "$work/synth_timing.txt" || { echo "synth: no WC corner in report"; exit 1; }
-grep -q '^corner BC' "$work/synth_timing.txt" || { echo "synth: no BC corner in report"; exit 1; }
-grep -E 'Chip area|cells$' "$work/reports/asap7/hrt_pmc/base/synth_stat.txt" | tail -n 2 || true
+grep -q '^scenes WC BC' "$work/synth_timing.txt" || { echo "synth: slow and fast scenes missing"; exit 1; }
+grep -q '^worst slack max' "$work/synth_timing.txt" || { echo "synth: no setup slack in report"; exit 1; }
+grep -q '^worst slack min' "$work/synth_timing.txt" || { echo "synth: no hold slack in report"; exit 1; }
+tail -n 1 "$work/reports/asap7/hrt_pmc/base/synth_stat.txt" > /dev/null
+grep -E 'Chip area for top module|cells$' "$work/reports/asap7/hrt_pmc/base/synth_stat.txt" | tail -n 2
 cat "$work/synth_timing.txt"

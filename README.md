@@ -110,9 +110,19 @@ requirements' targets are given as they stand.
 | Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt` | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
 
-Synthesis and layout figures are not available yet. A synthesis run of the
-full design did not finish within the time it was given on a loaded machine,
-and no layout has been run.
+`make -f syn/syn.mk synth` synthesized the full design at a 2,222 ps clock
+(450 MHz) from the RTL as it stood before the last two changes to the limit
+controller's package loops:
+
+| Figure | Value |
+|---|---|
+| Cells | 824,771 |
+| Area | 106,064 um2, of which the activity estimator is 45,800 um2 |
+| Worst setup slack over the slow and fast scenes | +320.3 ps |
+| Worst hold slack over the slow and fast scenes | -48.9 ps, before clock tree and hold repair |
+
+Recovery and removal checks are left out before placement, because the reset
+tree is not buffered yet. No layout has been run.
 
 ## Known issues
 
@@ -153,8 +163,11 @@ reason. The failing tests are also listed in `dv/known_failures.txt`.
 - Not built: the allocator budget-sum proof (one allocation is too deep for
   the solver), and the commit proof reaches only 10 cycles, which no accepted
   commit completes in. Coverage collection is not set up yet.
-- Not run: `make -f syn/syn.mk synth` to completion, `make -f syn/syn.mk pnr`,
-  and the gate-level check. The 450 MHz pipelining is by design only.
+- Not run: `make -f syn/syn.mk pnr` and the gate-level check. Setup timing
+  is met after synthesis only. At 824,771 cells the block is far above the
+  40,000 cells that route whole, so layout has to run at reduced sizes or
+  unit by unit, which is not set up yet. The activity estimator's counters
+  and staging registers are most of the area.
 - The unit benches were written by the designers of their units, so they are
   not independent of the RTL in the way the top-level tests are.
 - Seven mutant survivors are open (m11, m12, m15, m20, m24, m25, m26), so the
