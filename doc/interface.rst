@@ -283,6 +283,8 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x0644  PSTATE_DOWN_INTERVALS  1      4     4                        Intervals at or above PSTATE_LEVEL before a step down
 0x0648  PSTATE_UP_INTERVALS    1      4     4                        Intervals at level 0 before a step back toward the target
 0x064C  PSTATE_TIMEOUT         1      16    1024                     Cycles without acknowledge before the timeout flag
+0x0650  RAIL_MARGIN            1      16    0                        Rail loop setpoint below each rail limit, current code
+0x0654  RAIL_NOMINAL_VOLTAGE   1      12    0x6CD                    Nominal rail voltage for the commit check, voltage code
 ======  =====================  =====  ====  =======================  ================================================================
 
 Status registers
@@ -335,7 +337,7 @@ and pending clears. When the check has not finished by a boundary, the commit
 waits for the following one.
 
 The check rejects a commit when any condition below holds. It reports the
-first that holds in the order RESERVE, MIN_SUM, then codes 3 to 10 in turn.
+first that holds in the order RESERVE, MIN_SUM, then codes 3 to 11 in turn.
 
 ====  ================  ============================================================
 Code  Name              Condition
@@ -354,7 +356,20 @@ Code  Name              Condition
                         ``TEMP_VALID_MIN`` above ``TEMP_VALID_MAX``,
                         ``CAL_GAIN_MIN`` above ``CAL_GAIN_MAX``, or
                         ``ISSUE_EVENT`` above 15
+11    RAIL_MIN          For some rail, the guaranteed portions of the enabled
+                        partitions on that rail exceed the rail's power at its
+                        limit less the margin (see below)
 ====  ================  ============================================================
+
+Rail feasibility
+  Each enabled partition's ``PART_MIN`` is split over the rails by fixed
+  fractions, its cores on the rail over all its cores, so partition p
+  contributes ``PART_MIN[p] x n(p, r) / n(p)`` to rail r, truncated to the
+  power LSB, and nothing when it has no core. Rail r fails when the sum of
+  these contributions exceeds
+  ``(RAIL_CURRENT_LIMIT[r] - RAIL_MARGIN) x RAIL_NOMINAL_VOLTAGE`` in the power
+  format (the product shifted right by 9, with the difference saturated at
+  zero). The core-to-partition map of the shadow set is used.
 
 Lock bits
   ``LOCK`` bits are set by writing 1 and cleared only by reset. A write to a
@@ -812,7 +827,7 @@ for the next one. The reason code in [7:4] is kept until the next rejection or
 a reset. The reset configuration passes the check.
 
 The check takes the first failing reason in the order RESERVE, MIN_SUM, then
-codes 3 to 10. RESERVE goes first because the limits less the reserve have
+codes 3 to 11. RESERVE goes first because the limits less the reserve have
 wrapped when it fails. The sum of the minimums is 23 bits wide, so it cannot
 overflow. ``ISSUE_EVENT`` is 4 bits wide and can never exceed 15, so code 10
 has no hardware compare for it.
@@ -2140,6 +2155,8 @@ Bit    Name                 Set by
 12     DROOP_PENALTY        Any ``penalty`` pulse
 13     LOG_NONEMPTY         Level, high while the log holds entries; not cleared
                             by W1C
+14     GUARD_BREAK          Any ``rail_guard`` or ``hotspot_guard`` pulse, a
+                            shared-resource level set past a guard level
 =====  ===================  ======================================================
 
 Edge detectors reset to 0, so a level that is high when reset ends counts as a
@@ -2162,7 +2179,7 @@ Bits        Field
 ==========  ==================================================================
 
 Note that the timestamp is that of the write, not of the event. With every
-source pending at once an entry can wait up to 171 cycles.
+source pending at once an entry can wait up to 183 cycles.
 
 =====================  ========================  ==========  =========================
 Event                  Code                      Source      Data
@@ -2174,11 +2191,14 @@ Event                  Code                      Source      Data
 ``dropout`` rise       EV_DROPOUT (0x11)         Rail        0
 ``dropout`` fall       EV_DROPOUT_CLEAR (0x12)   Rail        0
 ``binding`` change     EV_LIMIT_BINDING (0x13)   0           New ``binding`` value
+``rail_guard`` pulse   EV_RAIL_GUARD (0x14)      Rail        0
 ``critical`` rise      EV_CRITICAL (0x20)        0           0
 ``emergency`` rise     EV_EMERGENCY (0x21)       0           0
 ``hotspot_over`` rise  EV_HOTSPOT_LIMIT (0x22)   Hotspot     0
 ``hotspot_invalid``    EV_HOTSPOT_SAFE (0x23)    Hotspot     0
 rise
+``hotspot_guard``      EV_HOTSPOT_GUARD (0x24)   Hotspot     0
+pulse
 ``min_scaled`` pulse   EV_MIN_SCALED (0x30)      0           0
 ``penalty`` pulse      EV_DROOP_PENALTY (0x31)   Partition   0
 ``watchdog`` pulse     EV_WATCHDOG (0x40)        0           ``watchdog_stage``

@@ -4,7 +4,7 @@ module hrt_config_regs
 #(
     parameter type cfg_t = hrt_cfg_t,
     parameter type win_t = hrt_win_t,
-    parameter int unsigned ShadowWords = 340,
+    parameter int unsigned ShadowWords = 342,
     parameter int unsigned IndexW = $clog2(ShadowWords)
 ) (
     input  logic                                   clk_i,
@@ -107,8 +107,10 @@ module hrt_config_regs
   localparam int unsigned PstateDownIntervals = word_of('h0644);
   localparam int unsigned PstateUpIntervals = word_of('h0648);
   localparam int unsigned PstateTimeout = word_of('h064C);
+  localparam int unsigned RailMargin = word_of('h0650);
+  localparam int unsigned RailNominalVoltage = word_of('h0654);
 
-  if (PstateTimeout != ShadowWords - 1) begin : g_map_size_check
+  if (RailNominalVoltage != ShadowWords - 1) begin : g_map_size_check
     $error("hrt_config_regs: ShadowWords does not match the register map");
   end
 
@@ -167,6 +169,8 @@ module hrt_config_regs
     settings.trip_level         = 4'd10;
     settings.trip_step          = 4'd2;
     settings.dropout_timeout    = 8'd192;
+    settings.rail_margin        = '0;
+    settings.rail_nominal_voltage = VOLTAGE_W'(12'h6CD);  // 0.85 V
 
     for (int unsigned i = 0; i < NUM_SENSORS; i++) begin
       settings.sensor_hotspot[i] = HOTSPOT_IDX_W'(i / 5);
@@ -324,6 +328,10 @@ module hrt_config_regs
       if (hit(TripLevel)) shadow.trip_level <= level_t'(merge(32'(shadow.trip_level)));
       if (hit(TripStep)) shadow.trip_step <= level_t'(merge(32'(shadow.trip_step)));
       if (hit(DropoutTimeout)) shadow.dropout_timeout <= 8'(merge(32'(shadow.dropout_timeout)));
+      if (hit(RailMargin)) shadow.rail_margin <= CURRENT_W'(merge(32'(shadow.rail_margin)));
+      if (hit(RailNominalVoltage)) begin
+        shadow.rail_nominal_voltage <= VOLTAGE_W'(merge(32'(shadow.rail_nominal_voltage)));
+      end
 
       // Thermal
       for (int unsigned i = 0; i < NUM_SENSORS; i++) begin
@@ -468,6 +476,8 @@ module hrt_config_regs
     words_o[TripLevel]      = 32'(shadow.trip_level);
     words_o[TripStep]       = 32'(shadow.trip_step);
     words_o[DropoutTimeout] = 32'(shadow.dropout_timeout);
+    words_o[RailMargin]     = 32'(shadow.rail_margin);
+    words_o[RailNominalVoltage] = 32'(shadow.rail_nominal_voltage);
 
     for (int unsigned i = 0; i < NUM_SENSORS; i++) begin
       words_o[SensorHotspot+i] = 32'(shadow.sensor_hotspot[i]);

@@ -35,6 +35,7 @@ module hrt_limit_controller
     output logic            [NUM_RAILS-1:0]                     rail_dropped_o,
     output logic            [NUM_RAILS-1:0]                     dropout_o,
     output logic            [NUM_RAILS-1:0]                     rail_trip_o,
+    output logic            [NUM_RAILS-1:0]                     rail_guard_o,
     output logic            [          1:0]                     binding_o,
     output logic                                                done_o
 );
@@ -101,6 +102,7 @@ module hrt_limit_controller
     level_t                              rail_level_q;
     level_t      [   CORES_PER_RAIL-1:0] trip_level_q;
     logic                                rail_trip_q;
+    logic                                rail_guard_q;
 
     logic        [        CURRENT_W-1:0] current_limit;
     logic                                over_limit;
@@ -218,8 +220,10 @@ module hrt_limit_controller
         rail_level_q <= '0;
         trip_level_q <= '0;
         rail_trip_q  <= 1'b0;
+        rail_guard_q <= 1'b0;
       end else begin
-        rail_trip_q <= sample_q.valid && over_limit;
+        rail_trip_q  <= sample_q.valid && over_limit;
+        rail_guard_q <= sample_q.valid && over_limit && (trip_state_q == TripFirst);
         if (sample_q.valid && !over_limit) begin
           trip_state_q <= TripNone;
           rail_level_q <= '0;
@@ -288,6 +292,7 @@ module hrt_limit_controller
     assign rail_dropped_o[r]                              = rail_dropped_q;
     assign dropout_o[r]                                   = dropout_q;
     assign rail_trip_o[r]                                 = rail_trip_q;
+    assign rail_guard_o[r]                                = rail_guard_q;
     assign trip_level_o[r*CORES_PER_RAIL+:CORES_PER_RAIL] = trip_level_q;
   end
 

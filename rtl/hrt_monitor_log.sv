@@ -38,7 +38,9 @@ module hrt_monitor_log
   localparam int unsigned SrcCommitApplied = SrcWatchdog + 1;
   localparam int unsigned SrcCommitReject = SrcCommitApplied + 1;
   localparam int unsigned SrcPstate = SrcCommitReject + 1;
-  localparam int unsigned SrcBinding = SrcPstate + NUM_CORES;
+  localparam int unsigned SrcRailGuard = SrcPstate + NUM_CORES;
+  localparam int unsigned SrcHotspotGuard = SrcRailGuard + NUM_RAILS;
+  localparam int unsigned SrcBinding = SrcHotspotGuard + NUM_HOTSPOTS;
   localparam int unsigned Sources = SrcBinding + 1;
   localparam int unsigned SrcIdxW = $clog2(Sources);
 
@@ -63,7 +65,9 @@ module hrt_monitor_log
     if (i < SrcCommitApplied) return {EV_WATCHDOG, 8'd0};
     if (i < SrcCommitReject) return {EV_COMMIT_APPLIED, 8'd0};
     if (i < SrcPstate) return {EV_COMMIT_REJECT, 8'd0};
-    if (i < SrcBinding) return {EV_PSTATE_TIMEOUT, 8'(i - SrcPstate)};
+    if (i < SrcRailGuard) return {EV_PSTATE_TIMEOUT, 8'(i - SrcPstate)};
+    if (i < SrcHotspotGuard) return {EV_RAIL_GUARD, 8'(i - SrcRailGuard)};
+    if (i < SrcBinding) return {EV_HOTSPOT_GUARD, 8'(i - SrcHotspotGuard)};
     return {EV_LIMIT_BINDING, 8'd0};
   endfunction
 
@@ -115,6 +119,8 @@ module hrt_monitor_log
     raised[SrcCommitApplied]                = events_i.commit_applied;
     raised[SrcCommitReject]                 = events_i.commit_reject;
     raised[SrcPstate+:NUM_CORES]            = events_i.pstate_timeout;
+    raised[SrcRailGuard+:NUM_RAILS]         = events_i.rail_guard;
+    raised[SrcHotspotGuard+:NUM_HOTSPOTS]   = events_i.hotspot_guard;
     raised[SrcBinding]                      = events_i.binding != binding_last;
   end
 
@@ -137,6 +143,7 @@ module hrt_monitor_log
     irq_set_o[IRQ_LOG_OVERFLOW]    = drop;
     irq_set_o[IRQ_DROOP_PENALTY]   = |events_i.penalty;
     irq_set_o[IRQ_LOG_NONEMPTY]    = count_o != '0;
+    irq_set_o[IRQ_GUARD_BREAK]     = |events_i.rail_guard || |events_i.hotspot_guard;
   end
 
   // PENDING BITS

@@ -166,7 +166,8 @@ package hrt_pkg;
     REJECT_FAULT_TIME   = 4'd7,
     REJECT_STEP         = 4'd8,
     REJECT_WATCHDOG     = 4'd9,
-    REJECT_RANGE        = 4'd10
+    REJECT_RANGE        = 4'd10,
+    REJECT_RAIL_MIN     = 4'd11
   } reject_e;
 
   // EXTERNAL INTERFACES
@@ -282,6 +283,8 @@ package hrt_pkg;
     level_t                                    trip_level;
     level_t                                    trip_step;
     logic [7:0]                                dropout_timeout;
+    logic [CURRENT_W-1:0]                      rail_margin;      // setpoint below each rail limit
+    logic [VOLTAGE_W-1:0]                      rail_nominal_voltage;
 
     // Thermal
     logic [NUM_SENSORS-1:0][HOTSPOT_IDX_W-1:0] sensor_hotspot;
@@ -379,9 +382,10 @@ package hrt_pkg;
     IRQ_PSTATE_TIMEOUT  = 10,
     IRQ_LOG_OVERFLOW    = 11,
     IRQ_DROOP_PENALTY   = 12,
-    IRQ_LOG_NONEMPTY    = 13
+    IRQ_LOG_NONEMPTY    = 13,
+    IRQ_GUARD_BREAK     = 14
   } irq_e;
-  localparam int unsigned NUM_IRQ = 14;
+  localparam int unsigned NUM_IRQ = 15;
 
   // Log event codes
   typedef enum logic [7:0] {
@@ -392,10 +396,12 @@ package hrt_pkg;
     EV_DROPOUT        = 8'h11,
     EV_DROPOUT_CLEAR  = 8'h12,
     EV_LIMIT_BINDING  = 8'h13,
+    EV_RAIL_GUARD     = 8'h14,
     EV_CRITICAL       = 8'h20,
     EV_EMERGENCY      = 8'h21,
     EV_HOTSPOT_LIMIT  = 8'h22,
     EV_HOTSPOT_SAFE   = 8'h23,
+    EV_HOTSPOT_GUARD  = 8'h24,
     EV_MIN_SCALED     = 8'h30,
     EV_DROOP_PENALTY  = 8'h31,
     EV_WATCHDOG       = 8'h40,
@@ -425,6 +431,8 @@ package hrt_pkg;
     logic [3:0]              reject_code;      // reject_e
     logic [NUM_CORES-1:0]    pstate_timeout;   // pulse
     logic [1:0]              binding;          // level, 0 PL1, 1 PL2, 2 rail sum
+    logic [NUM_RAILS-1:0]    rail_guard;       // pulse, a trip passed the guard levels
+    logic [NUM_HOTSPOTS-1:0] hotspot_guard;    // pulse, a hotspot level passed the guard levels
   } hrt_mon_events_t;
 
   // Read-only status for firmware

@@ -95,6 +95,8 @@ module hrt_pmc
   logic   [NUM_RAILS-1:0]                      rail_limited;
   logic   [NUM_RAILS-1:0]                      dropout;
   logic   [NUM_RAILS-1:0]                      rail_trip;
+  logic   [NUM_RAILS-1:0]                      rail_guard;
+  logic   [NUM_HOTSPOTS-1:0]                   hotspot_guard;
   gain_t  [NUM_RAILS-1:0]                      cal_gain;
   spower_t [NUM_RAILS-1:0]                     cal_offset;
   power_t                                      package_budget;
@@ -269,6 +271,7 @@ module hrt_pmc
     .rail_dropped_o  (rail_dropped),
     .dropout_o       (dropout),
     .rail_trip_o     (rail_trip),
+    .rail_guard_o    (rail_guard),
     .binding_o       (binding),
     .done_o          (stage_done[STAGE_LIMITS])
   );
@@ -290,6 +293,7 @@ module hrt_pmc
     .hotspot_temp_o   (hotspot_temp),
     .hotspot_invalid_o(hotspot_invalid),
     .hotspot_over_o   (hotspot_over),
+    .hotspot_guard_o  (hotspot_guard),
     .done_o           (thermal_done)
   );
 
@@ -393,6 +397,8 @@ module hrt_pmc
     mon_events.reject_code    = reject_code;
     mon_events.pstate_timeout = pstate_timeout;
     mon_events.binding        = binding;
+    mon_events.rail_guard     = rail_guard;
+    mon_events.hotspot_guard  = hotspot_guard;
     for (int core = 0; core < NUM_CORES; core++) begin
       mon_events.droop[core] = droop[core].droop_event;
       mon_events.fault[core] = droop[core].fault;

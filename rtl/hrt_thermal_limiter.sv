@@ -23,6 +23,7 @@ module hrt_thermal_limiter
     output temp_t           [NUM_HOTSPOTS-1:0] hotspot_temp_o,
     output logic            [NUM_HOTSPOTS-1:0] hotspot_invalid_o,
     output logic            [NUM_HOTSPOTS-1:0] hotspot_over_o,
+    output logic            [NUM_HOTSPOTS-1:0] hotspot_guard_o,
     output logic                               done_o
 );
 
@@ -216,7 +217,20 @@ module hrt_thermal_limiter
   end
 
   // CORE LEVELS
-  level_t [NUM_CORES-1:0] level_next;
+  level_t [   NUM_CORES-1:0] level_next;
+  logic   [NUM_HOTSPOTS-1:0] guard_passed;
+
+  // A hotspot over its limit plus margin sets every core of the cluster,
+  // which passes the guard level of any core guarded below it.
+  always_comb begin
+    guard_passed = '0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      automatic int unsigned h = core / CORES_PER_CLUSTER;
+      if (over_q[h] && !hotspot_invalid_o[h] && (hotspot_level[h] > guard_level_i[core])) begin
+        guard_passed[h] = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
@@ -240,10 +254,12 @@ module hrt_thermal_limiter
       state_q         <= ThermIdle;
       over_q          <= '0;
       hotspot_over_o  <= '0;
+      hotspot_guard_o <= '0;
       thermal_level_o <= '0;
       done_o          <= 1'b0;
     end else begin
-      done_o <= 1'b0;
+      done_o          <= 1'b0;
+      hotspot_guard_o <= '0;
       unique case (state_q)
         ThermIdle: begin
           if (stage_start) begin
@@ -263,6 +279,7 @@ module hrt_thermal_limiter
         ThermApply: begin
           thermal_level_o <= level_next;
           hotspot_over_o  <= over_q;
+          hotspot_guard_o <= guard_passed;
           done_o          <= 1'b1;
           state_q         <= ThermIdle;
         end

@@ -58,6 +58,8 @@ package hrt_ref_pkg;
   localparam logic [15:0] REG_TRIP_LEVEL = 16'h03C0;
   localparam logic [15:0] REG_TRIP_STEP = 16'h03C4;
   localparam logic [15:0] REG_DROPOUT_TIMEOUT = 16'h03C8;
+  localparam logic [15:0] REG_RAIL_MARGIN = 16'h0650;
+  localparam logic [15:0] REG_RAIL_NOMINAL_VOLTAGE = 16'h0654;
   localparam logic [15:0] REG_SENSOR_HOTSPOT = 16'h03CC;
   localparam logic [15:0] REG_SENSOR_ENABLE = 16'h046C;
   localparam logic [15:0] REG_TEMP_VALID_MIN = 16'h0474;

@@ -204,6 +204,12 @@
 #define HRT_DROPOUT_TIMEOUT_OFFSET    0x03C8u
 #define HRT_DROPOUT_TIMEOUT_RESET     192u
 #define HRT_DROPOUT_TIMEOUT_MASK      0x000000FFu
+#define HRT_RAIL_MARGIN_OFFSET        0x0650u
+#define HRT_RAIL_MARGIN_RESET         0u
+#define HRT_RAIL_MARGIN_MASK          0x0000FFFFu
+#define HRT_RAIL_NOMINAL_VOLTAGE_OFFSET 0x0654u
+#define HRT_RAIL_NOMINAL_VOLTAGE_RESET  0x6CDu
+#define HRT_RAIL_NOMINAL_VOLTAGE_MASK   0x00000FFFu
 
 #define HRT_SENSOR_HOTSPOT_OFFSET 0x03CCu
 #define HRT_SENSOR_HOTSPOT_COUNT  40u
@@ -391,6 +397,7 @@
 #define HRT_REJECT_STEP       8u
 #define HRT_REJECT_WATCHDOG   9u
 #define HRT_REJECT_RANGE      10u
+#define HRT_REJECT_RAIL_MIN   11u
 
 /* MONITOR */
 #define HRT_IRQ_STATUS_OFFSET  0x1000u
@@ -421,7 +428,8 @@
 #define HRT_IRQ_LOG_OVERFLOW    (1u << 11)
 #define HRT_IRQ_DROOP_PENALTY   (1u << 12)
 #define HRT_IRQ_LOG_NONEMPTY    (1u << 13)
-#define HRT_IRQ_COUNT           14u
+#define HRT_IRQ_GUARD_BREAK     (1u << 14)
+#define HRT_IRQ_COUNT           15u
 
 /* Event log codes */
 #define HRT_EV_DROOP          0x01u
@@ -431,10 +439,12 @@
 #define HRT_EV_DROPOUT        0x11u
 #define HRT_EV_DROPOUT_CLEAR  0x12u
 #define HRT_EV_LIMIT_BINDING  0x13u
+#define HRT_EV_RAIL_GUARD     0x14u
 #define HRT_EV_CRITICAL       0x20u
 #define HRT_EV_EMERGENCY      0x21u
 #define HRT_EV_HOTSPOT_LIMIT  0x22u
 #define HRT_EV_HOTSPOT_SAFE   0x23u
+#define HRT_EV_HOTSPOT_GUARD  0x24u
 #define HRT_EV_MIN_SCALED     0x30u
 #define HRT_EV_DROOP_PENALTY  0x31u
 #define HRT_EV_WATCHDOG       0x40u

@@ -168,6 +168,8 @@ function automatic void dir_build_regmap();
   dir_add("PSTATE_DOWN_INTERVALS", 16'h0644, 1, 4, 4);
   dir_add("PSTATE_UP_INTERVALS", 16'h0648, 1, 4, 4);
   dir_add("PSTATE_TIMEOUT", 16'h064C, 1, 16, 1024);
+  dir_add("RAIL_MARGIN", 16'h0650, 1, 16, 0);
+  dir_add("RAIL_NOMINAL_VOLTAGE", 16'h0654, 1, 12, 32'h6CD);
 endfunction
 
 // Status registers, which refuse writes

@@ -198,7 +198,7 @@ task automatic test_dir_pslverr();
       16'h0014,
       16'h0040,
       16'h00FC,
-      16'h0650,
+      16'h0700,
       16'h07FC,
       16'h0AB4,
       16'h0ABC,

@@ -309,6 +309,8 @@ module tb_hrt_config;
       "TRIP_LEVEL": return 32'(c.trip_level);
       "TRIP_STEP": return 32'(c.trip_step);
       "DROPOUT_TIMEOUT": return 32'(c.dropout_timeout);
+      "RAIL_MARGIN": return 32'(c.rail_margin);
+      "RAIL_NOMINAL_VOLTAGE": return 32'(c.rail_nominal_voltage);
       "SENSOR_HOTSPOT": return 32'(c.sensor_hotspot[i]);
       "SENSOR_ENABLE": return (i == 0) ? c.sensor_enable[31:0] : 32'(c.sensor_enable[39:32]);
       "TEMP_VALID_MIN": return 32'(c.temp_valid_min);
@@ -989,7 +991,7 @@ module tb_hrt_config;
     logic [15:0] holes[] = '{
         16'h0014,
         16'h00FC,
-        16'h0650,
+        16'h0700,
         16'h07FC,
         16'h0AB4,
         16'h0ABC,
