@@ -3,6 +3,7 @@ SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= 4
 SEED ?= 1
+COVERAGE ?= 1
 TEST ?= dir_reset_values
 
 RTL_F := rtl/hrt_pmc.f
@@ -10,7 +11,11 @@ TB_F := dv/tb/hrt_tb.f
 WAIVERS := rtl/lint/verilator.vlt
 MACRO_BLACKBOX = $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_128x64.sv
 
-VERILATOR_SIM := verilator --binary -j $(JOBS) --assert --timing -Wno-fatal \
+# Test builds carry line, branch and cover-point coverage, which make coverage reads
+COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+export HRT_COVERAGE := $(COVERAGE)
+
+VERILATOR_SIM := verilator --binary -j $(JOBS) --assert --timing -Wno-fatal $(COVERAGE_FLAGS) \
   --x-assign unique --x-initial unique -CFLAGS -O0 --output-split 3000 --output-split-cfuncs 3000
 
 UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
@@ -22,7 +27,7 @@ export TMPDIR := /tmp
 
 all: ci
 
-ci: lint elab test mutants-ci
+ci: lint elab test coverage mutants-ci
 
 # LINT
 lint: lint-verilator lint-slang
@@ -44,7 +49,7 @@ elab:
 
 # TESTS
 test:
-	rm -rf $(BUILD)/results
+	rm -rf $(BUILD)/results $(BUILD)/coverage
 	$(MAKE) --no-print-directory -k test-units test-top || true
 	scripts/summary.sh $(BUILD)/results dv/known_failures.txt
 
@@ -77,6 +82,14 @@ top: top-build
 	@mkdir -p $(BUILD)/results
 	scripts/run_top.sh $(TEST) $(BUILD) $(SEED)
 	@cat $(BUILD)/top/$(TEST).log
+
+# COVERAGE
+# Reads the coverage files that make test left, so it runs after it.
+.PHONY: coverage
+coverage: test
+	@test "$(COVERAGE)" = 1 || { echo "coverage: COVERAGE=0 builds carry no coverage"; exit 1; }
+	python3 scripts/coverage.py $(BUILD)/coverage dv/coverage/exclusions.txt \
+	  --report $(BUILD)/coverage-report.txt
 
 # FORMAL
 .PHONY: formal

@@ -8,8 +8,15 @@ log=$build/top/$name.log
 out=$build/results/top-$name.txt
 mkdir -p "$build/results"
 
+# Coverage builds write one file per test under the build's coverage folder
+sim_args=()
+if [[ ${HRT_COVERAGE:-0} == 1 ]]; then
+  mkdir -p "$build/coverage"
+  sim_args=("+verilator+coverage+file+$build/coverage/top-$name.dat")
+fi
+
 timeout 900 "$build/top/obj/hrt_tb" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
-  +verilator+rand+reset+2 > "$log" 2>&1 < /dev/null
+  +verilator+rand+reset+2 "${sim_args[@]}" > "$log" 2>&1 < /dev/null
 status=$?
 
 result=$(grep -E "^RESULT $name (PASS|FAIL)" "$log" | tail -n 1)

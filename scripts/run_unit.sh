@@ -10,9 +10,22 @@ out=$build/results/unit-$name.txt
 mkdir -p "$work" "$build/results"
 : > "$out"
 
+# Coverage builds write one file per bench under the build's coverage folder
+coverage_flags=()
+coverage_dir=$build/coverage
+if [[ ${HRT_COVERAGE:-0} == 1 ]]; then
+  coverage_flags=(--coverage-line --coverage-user)
+  mkdir -p "$coverage_dir"
+fi
+
 # A unit with its own Makefile builds and runs through it
 if [[ -f $dir/Makefile ]]; then
+  sim_args=()
+  if [[ ${HRT_COVERAGE:-0} == 1 ]]; then
+    sim_args=("+verilator+coverage+file+$coverage_dir/unit-$name.dat")
+  fi
   if make -C "$dir" test BUILD_DIR="$work" SEED="$seed" JOBS="${VERILATOR_JOBS:-2}" \
+    VERILATOR_FLAGS="${coverage_flags[*]}" SIM_ARGS="${sim_args[*]}" \
     > "$work/run.log" 2>&1 < /dev/null; then
     status=0
   else
@@ -41,7 +54,7 @@ for bench in "${benches[@]}"; do
   extra=()
   grep -qx "$bench" "$dir/files.f" || extra=("$bench")
 
-  if ! verilator --binary -j "${VERILATOR_JOBS:-2}" --assert --timing -Wno-fatal \
+  if ! verilator --binary -j "${VERILATOR_JOBS:-2}" --assert --timing -Wno-fatal "${coverage_flags[@]}" \
     --x-assign unique --x-initial unique -CFLAGS -O1 -Mdir "$log/obj" -o "$top" \
     +incdir+"$dir" -f "$dir/files.f" "${extra[@]}" --top-module "$top" \
     > "$log/build.log" 2>&1 < /dev/null; then
@@ -49,8 +62,12 @@ for bench in "${benches[@]}"; do
     continue
   fi
 
+  sim_args=()
+  if [[ ${HRT_COVERAGE:-0} == 1 ]]; then
+    sim_args=("+verilator+coverage+file+$coverage_dir/unit-$top.dat")
+  fi
   timeout 600 "$log/obj/$top" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    > "$log/run.log" 2>&1 < /dev/null
+    "${sim_args[@]}" > "$log/run.log" 2>&1 < /dev/null
   status=$?
 
   before=$(wc -l < "$out")

@@ -7,3 +7,4 @@ dv/tb/hrt_vr_model.sv
 dv/tb/hrt_rc_thermal.sv
 dv/tb/hrt_thermal_model.sv
 dv/tb/hrt_tb.sv
+dv/tb/hrt_tb_cover.sv

@@ -4,6 +4,8 @@ CC        ?= cc
 VERILATOR ?= verilator
 JOBS      ?= 4
 SEED      ?= 1
+VERILATOR_FLAGS ?=
+SIM_ARGS  ?=
 SHELL     := /bin/bash
 
 TABLE_TOOL = $(BUILD_DIR)/hrt_regs_table
@@ -14,7 +16,7 @@ SOURCES    = $(addprefix $(ROOT)/,$(shell cat files.f))
 .PHONY: test table lint clean
 
 test: $(SIM) $(TABLE)
-	set -o pipefail; $(SIM) +table=$(TABLE) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	set -o pipefail; $(SIM) +table=$(TABLE) +verilator+seed+$(SEED) +verilator+rand+reset+2 $(SIM_ARGS) \
 	  | tee $(BUILD_DIR)/test.log
 
 table: $(TABLE)
@@ -28,7 +30,7 @@ $(TABLE): $(TABLE_TOOL)
 
 $(SIM): $(SOURCES) files.f
 	mkdir -p $(BUILD_DIR)
-	$(VERILATOR) --binary -j $(JOBS) --assert --timing -Wall -Wno-fatal -CFLAGS -O1 \
+	$(VERILATOR) --binary -j $(JOBS) --assert --timing -Wall -Wno-fatal $(VERILATOR_FLAGS) -CFLAGS -O1 \
 	  --x-assign unique --x-initial unique \
 	  --top-module tb_hrt_config -Mdir $(BUILD_DIR)/obj $(SOURCES) > $(BUILD_DIR)/build.log 2>&1 \
 	  || (tail -40 $(BUILD_DIR)/build.log; exit 1)
