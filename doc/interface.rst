@@ -1428,6 +1428,40 @@ rail energy and sample count              counted in the window that contains t+
 
 A sample whose energy is added in the ``t0`` cycle counts in the new window.
 
+Shared-resource order
+~~~~~~~~~~~~~~~~~~~~~
+
+A rail and a hotspot are each shared by cores of several partitions. When one
+of them is over its limit, its level goes first to the cores that draw more
+than their guaranteed portions, so that a partition held at its minimum keeps
+it. The first stage of the rail trip and the hotspot levels use the terms
+below. Each is taken from the last completed allocation (``core_alloc_i``) and
+the last stage X (``guard_level_i``).
+
+================  ===============================================================
+Term              Definition
+================  ===============================================================
+Flagged core      ``core_alloc_i[c].above`` is set, so the core's partition is
+                  above lo or the core's budget was cut by its rail
+Excess            ``core_alloc_i[c].budget - core_alloc_i[c].guaranteed``, the
+                  core's budget above its guaranteed portion (never negative,
+                  because the guaranteed portion is at most the budget)
+Order             Flagged cores by excess, largest first, with ties going to the
+                  lower core index
+Guard level       ``guard_level_i[c]``, the level at which the core's
+                  guaranteed portion fits
+Escalation        A shared-resource level above a core's guard level. It is
+                  allowed only when every flagged core of the rail or hotspot is
+                  at its guard level and the limit is still exceeded.
+================  ===============================================================
+
+A core that is not flagged is left at level 0 by these limits until
+escalation. Every escalation pulses ``rail_guard`` or ``hotspot_guard``, which
+logs EV_RAIL_GUARD or EV_HOTSPOT_GUARD and raises the GUARD_BREAK interrupt,
+because a minimum is then broken. A level from a shared-resource limit never
+caps a core's demand below its guaranteed portion (see the non-budget level of
+the actuator).
+
 Rail trip
 ~~~~~~~~~
 
