@@ -72,16 +72,24 @@ module hrt_actuator
 
   // FAST SOURCES
   level_t [NUM_CORES-1:0] source_level;
+  level_t [NUM_CORES-1:0] limit_level_d;
+  level_t [NUM_CORES-1:0] limit_level_q;
   level_t [NUM_CORES-1:0] nonbudget_level_d;
   level_t                 emergency_level;
 
   assign emergency_level = emergency_active ? cfg_i.emergency_level : '0;
 
+  // The demand cap takes the rail and hotspot levels only down to one level
+  // below the guard level, where the core still draws more than its
+  // guaranteed portion. Stage X still sees them in full.
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       level_t droop_level;
       level_t fault_level;
       level_t park_level;
+      level_t shared_level;
+      level_t shared_floor;
+      level_t own_level;
       droop_level = droop_i[c].throttle ? cfg_i.droop_level : '0;
       fault_level = droop_i[c].fault ? cfg_i.fault_level : '0;
       park_level = cfg_i.part_enable[cfg_i.core_part[c]] ? '0 : LevelMax;
@@ -90,17 +98,23 @@ module hrt_actuator
       source_level[c] = max_level(source_level[c], trip_level_i[c]);
       source_level[c] = max_level(source_level[c], emergency_level);
 
-      nonbudget_level_d[c] = max_level(thermal_level_i[c], trip_level_i[c]);
-      nonbudget_level_d[c] = max_level(nonbudget_level_d[c], emergency_level);
-      nonbudget_level_d[c] = max_level(nonbudget_level_d[c], fault_level);
-      nonbudget_level_d[c] = max_level(nonbudget_level_d[c], park_level);
+      shared_level = max_level(thermal_level_i[c], trip_level_i[c]);
+      shared_floor = (guard_level_o[c] == '0) ? '0 : guard_level_o[c] - level_t'(1);
+      own_level = max_level(emergency_level, fault_level);
+      own_level = max_level(own_level, park_level);
+
+      limit_level_d[c] = max_level(shared_level, own_level);
+      nonbudget_level_d[c] = max_level((shared_level < shared_floor) ? shared_level : shared_floor,
+                                       own_level);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      limit_level_q     <= {NUM_CORES{LevelMax}};
       nonbudget_level_o <= {NUM_CORES{LevelMax}};
     end else begin
+      limit_level_q     <= limit_level_d;
       nonbudget_level_o <= nonbudget_level_d;
     end
   end
@@ -269,7 +283,7 @@ module hrt_actuator
       .abort_i          (seq_i.abort),
       .est_i            (est_i),
       .core_alloc_i     (core_alloc_i),
-      .nonbudget_level_i(nonbudget_level_o),
+      .nonbudget_level_i(limit_level_q),
       .target_level_o   (target_level_o),
       .guard_level_o    (guard_level_o),
       .done_o           (done_o)
@@ -283,6 +297,8 @@ module hrt_actuator
   level_t                 amount_before_q;
   level_t                 emergency_before_q;
   logic                   emergency_active_q;
+  logic   [NUM_CORES-1:0] own_before_q;  // emergency, fault or park level set
+  level_t [NUM_CORES-1:0] guard_before_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -291,12 +307,19 @@ module hrt_actuator
       amount_before_q    <= '0;
       emergency_before_q <= '0;
       emergency_active_q <= 1'b0;
+      own_before_q       <= '1;
+      guard_before_q     <= '0;
     end else begin
       level_before_q     <= level_q;
       granted_before_q   <= granted;
       amount_before_q    <= apply_amount;
       emergency_before_q <= cfg_i.emergency_level;
       emergency_active_q <= emergency_active;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        own_before_q[c] <= emergency_active || droop_i[c].fault
+                        || !cfg_i.part_enable[cfg_i.core_part[c]];
+      end
+      guard_before_q <= guard_level_o;
     end
   end
 
@@ -306,6 +329,11 @@ module hrt_actuator
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       emergency_active_q |-> throttle_o[c] >= emergency_before_q)
     else $error("core %0d missed the emergency level", c);
+
+    demand_cap_below_guard_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !own_before_q[c] && guard_before_q[c] != '0 |-> nonbudget_level_o[c] < guard_before_q[c])
+    else $error("shared-resource demand cap of core %0d at or past its guard level", c);
 
     level_falls_by_grant_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

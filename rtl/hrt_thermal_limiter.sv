@@ -40,10 +40,19 @@ module hrt_thermal_limiter
   typedef logic signed [TEMP_W:0] temp_error_t;
 
   localparam headroom_t HeadroomFull = headroom_t'(LEVEL_MAX << HeadroomFrac);
+  localparam level_t LevelMax = level_t'(LEVEL_MAX);
+
+  // Hotspot steps, one level on one core each, 0 to 60
+  localparam int unsigned StepWidth = $clog2(LEVEL_MAX * CORES_PER_CLUSTER + 1);
+  localparam int unsigned StepShift = HeadroomFrac - $clog2(CORES_PER_CLUSTER);
+  localparam int unsigned StepRound = 1 << (StepShift - 1);
+
+  typedef logic [StepWidth-1:0] step_t;
 
   typedef enum logic [1:0] {
     ThermIdle,
     ThermLoops,
+    ThermFill,
     ThermApply
   } therm_state_e;
 
@@ -180,8 +189,9 @@ module hrt_thermal_limiter
   logic                            stage_start;
   logic         [NUM_HOTSPOTS-1:0] loop_busy;
   headroom_t    [NUM_HOTSPOTS-1:0] headroom;
-  level_t       [NUM_HOTSPOTS-1:0] hotspot_level;
+  step_t        [NUM_HOTSPOTS-1:0] hotspot_steps;
   logic         [NUM_HOTSPOTS-1:0] over_q;
+  logic         [NUM_HOTSPOTS-1:0] above_limit_q;  // escalation allowed
   logic         [        TEMP_W:0] over_limit;
 
   assign stage_start = seq_i.start[STAGE_ESTIMATE] && !seq_i.abort && (state_q == ThermIdle);
@@ -211,40 +221,130 @@ module hrt_thermal_limiter
         .busy_o   (loop_busy[h])
     );
 
-    // Level is 15 less the headroom, rounded to the nearest level
-    assign shortfall        = {1'b0, HeadroomFull} - {1'b0, headroom[h]} + (HeadroomWidth + 1)'(1 << (HeadroomFrac - 1));
-    assign hotspot_level[h] = level_t'(shortfall >> HeadroomFrac);
+    // One step is one level on one core, so a full shortfall of 240
+    // sixteenths is 15 levels on each of the four cores
+    assign shortfall        = {1'b0, HeadroomFull} - {1'b0, headroom[h]} + (HeadroomWidth + 1)'(StepRound);
+    assign hotspot_steps[h] = step_t'(shortfall >> StepShift);
   end
 
-  // CORE LEVELS
-  level_t [   NUM_CORES-1:0] level_next;
-  logic   [NUM_HOTSPOTS-1:0] guard_passed;
+  // CORE ORDER
+  // Flagged cores come first, by excess from the largest, then the others.
+  // Ties go to the lower core index. The snapshot is taken at the start, so
+  // the order is settled long before the loops finish.
+  power_t [NUM_CORES-1:0] excess_q;
+  logic   [NUM_CORES-1:0] flagged_q;
+  level_t [NUM_CORES-1:0] guard_q;
 
-  // A hotspot over its limit plus margin sets every core of the cluster,
-  // which passes the guard level of any core guarded below it.
-  always_comb begin
-    guard_passed = '0;
-    for (int core = 0; core < NUM_CORES; core++) begin
-      automatic int unsigned h = core / CORES_PER_CLUSTER;
-      if (over_q[h] && !hotspot_invalid_o[h] && (hotspot_level[h] > guard_level_i[core])) begin
-        guard_passed[h] = 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      excess_q  <= '0;
+      flagged_q <= '0;
+      guard_q   <= '0;
+    end else if (stage_start) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        excess_q[core]  <= (core_alloc_i[core].budget > core_alloc_i[core].guaranteed) ?
+                           core_alloc_i[core].budget - core_alloc_i[core].guaranteed : '0;
+        flagged_q[core] <= core_alloc_i[core].above;
+        guard_q[core]   <= guard_level_i[core];
       end
     end
   end
 
+  function automatic logic ahead_of(int unsigned a, int unsigned b);
+    if (flagged_q[a] != flagged_q[b]) begin
+      return flagged_q[a];
+    end
+    if (flagged_q[a] && excess_q[a] != excess_q[b]) begin
+      return excess_q[a] > excess_q[b];
+    end
+    return a < b;
+  endfunction
+
+  // ahead_q[c][k]: cluster sibling k of core c comes before it
+  logic   [   NUM_CORES-1:0][CORES_PER_CLUSTER-1:0] ahead;
+  logic   [   NUM_CORES-1:0][CORES_PER_CLUSTER-1:0] ahead_q;
+  step_t  [   NUM_CORES-1:0]                        room_ahead;  // guards of flagged cores ahead
+  step_t  [   NUM_CORES-1:0]                        room_ahead_q;
+  step_t  [NUM_HOTSPOTS-1:0]                        room_total;
+  step_t  [NUM_HOTSPOTS-1:0]                        room_total_q;
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      automatic int unsigned base = core - core % CORES_PER_CLUSTER;
+      room_ahead[core] = '0;
+      for (int k = 0; k < CORES_PER_CLUSTER; k++) begin
+        ahead[core][k] = (base + k != core) && ahead_of(base + k, core);
+        if (ahead_q[core][k] && flagged_q[base+k]) begin
+          room_ahead[core] = room_ahead[core] + step_t'(guard_q[base+k]);
+        end
+      end
+    end
+    for (int h = 0; h < NUM_HOTSPOTS; h++) begin
+      room_total[h] = '0;
+      for (int k = 0; k < CORES_PER_CLUSTER; k++) begin
+        if (flagged_q[h*CORES_PER_CLUSTER+k]) begin
+          room_total[h] = room_total[h] + step_t'(guard_q[h*CORES_PER_CLUSTER+k]);
+        end
+      end
+    end
+  end
+
+  // Two registered steps after the snapshot, well inside the loop update
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q      <= '0;
+      room_ahead_q <= '0;
+      room_total_q <= '0;
+    end else begin
+      ahead_q      <= ahead;
+      room_ahead_q <= room_ahead;
+      room_total_q <= room_total;
+    end
+  end
+
+  // CORE LEVELS
+  // The first pass fills flagged cores up to their guard levels in order.
+  // Steps left over escalate only while the hotspot is above its limit, and
+  // then fill every core of the hotspot up to 15 in the same order.
+  function automatic level_t fill(step_t steps, step_t ahead_room, level_t room);
+    step_t left;
+    left = (steps > ahead_room) ? steps - ahead_room : '0;
+    return (left > step_t'(room)) ? room : level_t'(left);
+  endfunction
+
+  level_t [   NUM_CORES-1:0] first_level;
+  level_t [   NUM_CORES-1:0] first_level_q;
+  step_t  [NUM_HOTSPOTS-1:0] left_q;
+  level_t [   NUM_CORES-1:0] level_next;
+  logic   [NUM_HOTSPOTS-1:0] escalate;
+
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
       automatic int unsigned h = core / CORES_PER_CLUSTER;
+      first_level[core] = flagged_q[core] ?
+                          fill(hotspot_steps[h], room_ahead_q[core], guard_q[core]) : '0;
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < NUM_HOTSPOTS; h++) begin
+      escalate[h] = above_limit_q[h] && (left_q[h] != '0);
+    end
+    for (int core = 0; core < NUM_CORES; core++) begin
+      automatic int unsigned h = core / CORES_PER_CLUSTER;
+      automatic int unsigned base = h * CORES_PER_CLUSTER;
+      automatic step_t taken = '0;
+      for (int k = 0; k < CORES_PER_CLUSTER; k++) begin
+        if (ahead_q[core][k]) begin
+          taken = taken + step_t'(level_t'(LevelMax - first_level_q[base+k]));
+        end
+      end
+      level_next[core] = first_level_q[core];
       if (hotspot_invalid_o[h]) begin
         level_next[core] = cfg_i.hotspot_safe_level;
-      end else if (over_q[h]) begin
-        level_next[core] = hotspot_level[h];
-      end else if (!core_alloc_i[core].above) begin
-        level_next[core] = '0;
-      end else if (guard_level_i[core] < hotspot_level[h]) begin
-        level_next[core] = guard_level_i[core];
-      end else begin
-        level_next[core] = hotspot_level[h];
+      end else if (escalate[h]) begin
+        level_next[core] = first_level_q[core] +
+                           fill(left_q[h], taken, LevelMax - first_level_q[core]);
       end
     end
   end
@@ -253,6 +353,9 @@ module hrt_thermal_limiter
     if (!rst_ni) begin
       state_q         <= ThermIdle;
       over_q          <= '0;
+      above_limit_q           <= '0;
+      first_level_q   <= '0;
+      left_q          <= '0;
       hotspot_over_o  <= '0;
       hotspot_guard_o <= '0;
       thermal_level_o <= '0;
@@ -265,6 +368,7 @@ module hrt_thermal_limiter
           if (stage_start) begin
             for (int h = 0; h < NUM_HOTSPOTS; h++) begin
               over_q[h] <= !hotspot_invalid_o[h] && ({1'b0, hotspot_temp_o[h]} > over_limit);
+              above_limit_q[h]  <= !hotspot_invalid_o[h] && (hotspot_temp_o[h] > cfg_i.thermal_limit);
             end
             state_q <= ThermLoops;
           end
@@ -272,14 +376,23 @@ module hrt_thermal_limiter
 
         ThermLoops: begin
           if (!(|loop_busy)) begin
-            state_q <= ThermApply;
+            state_q <= ThermFill;
           end
+        end
+
+        ThermFill: begin
+          first_level_q <= first_level;
+          for (int h = 0; h < NUM_HOTSPOTS; h++) begin
+            left_q[h] <= (hotspot_steps[h] > room_total_q[h]) ?
+                         hotspot_steps[h] - room_total_q[h] : '0;
+          end
+          state_q <= ThermApply;
         end
 
         ThermApply: begin
           thermal_level_o <= level_next;
           hotspot_over_o  <= over_q;
-          hotspot_guard_o <= guard_passed;
+          hotspot_guard_o <= escalate & ~hotspot_invalid_o;
           done_o          <= 1'b1;
           state_q         <= ThermIdle;
         end
@@ -326,14 +439,19 @@ module hrt_thermal_limiter
     |=> critical_o)
   else $error("hrt_thermal_limiter: critical reading missed");
 
+  // Without escalation no core passes its guard level and unflagged cores stay at 0
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_level_check
+    localparam int unsigned H = core / CORES_PER_CLUSTER;
+
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      done_o && !hotspot_invalid_o[core/CORES_PER_CLUSTER]
-      && !hotspot_over_o[core/CORES_PER_CLUSTER]
-      |-> thermal_level_o[core] <= $past(
-        guard_level_i[core]
-    ))
-    else $error("hrt_thermal_limiter: first-stage level above the guard level");
+      done_o && !hotspot_invalid_o[H] && !hotspot_guard_o[H]
+      |-> thermal_level_o[core] <= (flagged_q[core] ? guard_q[core] : '0))
+    else $error("hrt_thermal_limiter: level above the guard level without escalation");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == ThermApply && escalate[H] && flagged_q[core]
+      |-> first_level_q[core] == guard_q[core])
+    else $error("hrt_thermal_limiter: escalation with a flagged core below its guard level");
   end
 `endif
 

@@ -81,6 +81,7 @@ module tb_hrt_actuator;
   int m_sync1, m_sync2;
   int m_level[N];
   int m_nonbudget[N];
+  int m_limit[N];  // non-budget level with the shared-resource levels in full
   int m_target[N];
   int m_guard[N];
   int m_done;
@@ -118,6 +119,7 @@ module tb_hrt_actuator;
     for (int c = 0; c < N; c++) begin
       m_level[c] = 15;
       m_nonbudget[c] = 15;
+      m_limit[c] = 15;
       m_target[c] = 15;
       m_guard[c] = 15;
       m_window[c] = 0;
@@ -153,6 +155,7 @@ module tb_hrt_actuator;
     int apply_amount;
     int next_level[N];
     int next_nonbudget[N];
+    int next_limit[N];
     int next_done;
     longint slots;
 
@@ -191,8 +194,16 @@ module tb_hrt_actuator;
       if (raise_valid) lv = imax(lv, int'(raise_level[c]));
       next_level[c] = imax(lv, source);
       park = cfg.part_enable[cfg.core_part[c]] ? 0 : 15;
-      next_nonbudget[c] = imax(imax(int'(thermal[c]), int'(trip[c])),
-                               imax(imax(emergency_level, fault_level), park));
+      // Rail and hotspot levels cap the demand at most one level below the guard level
+      begin
+        int shared;
+        int floor_level;
+        shared = imax(int'(thermal[c]), int'(trip[c]));
+        floor_level = (m_guard[c] > 0) ? m_guard[c] - 1 : 0;
+        next_limit[c] = imax(shared, imax(imax(emergency_level, fault_level), park));
+        next_nonbudget[c] = imax(shared < floor_level ? shared : floor_level,
+                                 imax(imax(emergency_level, fault_level), park));
+      end
     end
 
     // Grant bookkeeping
@@ -305,7 +316,7 @@ module tb_hrt_actuator;
       end
       c_finish = k - x_start - 2;
       if (c_finish >= 0 && c_finish < N) begin
-        x_shadow_target[c_finish] = imax(x_budget_level[c_finish], m_nonbudget[c_finish]);
+        x_shadow_target[c_finish] = imax(x_budget_level[c_finish], m_limit[c_finish]);
         x_shadow_guard[c_finish]  = x_guard_level[c_finish];
         if (c_finish == N - 1) begin
           for (int c = 0; c < N; c++) begin
@@ -321,6 +332,7 @@ module tb_hrt_actuator;
     for (int c = 0; c < N; c++) begin
       m_level[c] = next_level[c];
       m_nonbudget[c] = next_nonbudget[c];
+      m_limit[c] = next_limit[c];
     end
     m_done  = next_done;
     m_sync2 = m_sync1;
@@ -630,6 +642,46 @@ module tb_hrt_actuator;
     end_case();
   endtask
 
+  // Guard level g = core % 16 from exact fits; a hotspot level of 15 must
+  // cap the demand at g - 1, or leave it alone at guard 0, while the budget
+  // search still sees 15. A fault level passes in full.
+  task automatic case_demand_cap();
+    hrt_cfg_t c;
+    start_case("demand_cap");
+    c = default_cfg();
+    do_reset(c);
+    for (int core = 0; core < N; core++) begin
+      est[core].leak = 20'd256;
+      est[core].dyn_full = 24'd4096 * 16;
+      alloc[core].budget = 20'hFFFFF;
+      alloc[core].guaranteed = 20'(256 + 256 * (16 - (core % 16)));
+    end
+    run_stage_x();
+    for (int core = 0; core < N; core++) thermal[core] = 4'd15;
+    trip[3] = 4'd9;
+    droop[5].fault = 1'b1;
+    tick(3);
+    for (int core = 0; core < N; core++) begin
+      int g = core % 16;
+      int expected = (g == 0) ? 0 : g - 1;
+      if (core == 5) expected = (expected > int'(c.fault_level)) ? expected : int'(c.fault_level);
+      if (guard[core] !== level_t'(g)) fail($sformatf("core %0d guard %0d, expected %0d", core,
+                                                      guard[core], g));
+      if (nonbudget[core] !== level_t'(expected)) begin
+        fail($sformatf("core %0d demand cap %0d, expected %0d", core, nonbudget[core], expected));
+      end
+    end
+    run_stage_x();
+    for (int core = 0; core < N; core++) begin
+      if (target[core] !== 4'd15) fail($sformatf("core %0d target %0d, expected 15", core,
+                                                 target[core]));
+    end
+    droop[5].fault = 1'b0;
+    trip[3] = 4'd0;
+    for (int core = 0; core < N; core++) thermal[core] = 4'd0;
+    end_case();
+  endtask
+
   task automatic case_pstate();
     hrt_cfg_t c;
     start_case("pstate");
@@ -771,6 +823,7 @@ module tb_hrt_actuator;
     case_emergency();
     case_grants();
     case_stage_x();
+    case_demand_cap();
     case_pstate();
     case_random(3);
     case_random(11);

@@ -19,6 +19,7 @@ module tb_hrt_thermal_limiter;
   temp_t             [NUM_HOTSPOTS-1:0] hotspot_temp;
   logic              [NUM_HOTSPOTS-1:0] hotspot_invalid;
   logic              [NUM_HOTSPOTS-1:0] hotspot_over;
+  logic              [NUM_HOTSPOTS-1:0] hotspot_guard;
   logic                                 done;
 
   hrt_thermal_limiter u_dut (
@@ -34,6 +35,7 @@ module tb_hrt_thermal_limiter;
       .hotspot_temp_o   (hotspot_temp),
       .hotspot_invalid_o(hotspot_invalid),
       .hotspot_over_o   (hotspot_over),
+      .hotspot_guard_o  (hotspot_guard),
       .done_o           (done)
   );
 
@@ -45,6 +47,7 @@ module tb_hrt_thermal_limiter;
   int unsigned errors;
   int unsigned checks;
   int unsigned failed_cases;
+  int unsigned escalations;
   bit          model_on;
 
   function automatic void check(bit ok, string what);
@@ -134,6 +137,57 @@ module tb_hrt_thermal_limiter;
     end
   end
 
+  // SHARED-RESOURCE ORDER
+  // Flagged cores first by excess, largest first, then the rest, ties to the
+  // lower index. Pass one fills flagged cores up to their guard levels, and
+  // steps left over go to every core up to 15 while the hotspot is above its
+  // limit.
+  function automatic longint excess_of(int c);
+    longint b = longint'(core_alloc[c].budget);
+    longint g = longint'(core_alloc[c].guaranteed);
+    return (b > g) ? b - g : 0;
+  endfunction
+
+  function automatic bit comes_before(int a, int b);
+    if (core_alloc[a].above != core_alloc[b].above) return core_alloc[a].above;
+    if (core_alloc[a].above && excess_of(a) != excess_of(b)) return excess_of(a) > excess_of(b);
+    return a < b;
+  endfunction
+
+  function automatic void hotspot_levels(input int h, input longint steps, input bit hot,
+                                         output longint levels[CORES_PER_CLUSTER],
+                                         output bit escalated);
+    int     order[CORES_PER_CLUSTER];
+    longint left;
+    for (int k = 0; k < CORES_PER_CLUSTER; k++) order[k] = h * CORES_PER_CLUSTER + k;
+    for (int i = 0; i < CORES_PER_CLUSTER; i++) begin
+      for (int j = i + 1; j < CORES_PER_CLUSTER; j++) begin
+        if (comes_before(order[j], order[i])) begin
+          int t = order[i];
+          order[i] = order[j];
+          order[j] = t;
+        end
+      end
+    end
+    left = steps;
+    for (int i = 0; i < CORES_PER_CLUSTER; i++) begin
+      int     c = order[i];
+      longint room = core_alloc[c].above ? longint'(guard_level[c]) : 0;
+      longint take = (left < room) ? left : room;
+      levels[c%CORES_PER_CLUSTER] = take;
+      left -= take;
+    end
+    escalated = hot && left > 0;
+    if (!escalated) return;
+    for (int i = 0; i < CORES_PER_CLUSTER; i++) begin
+      int     c = order[i];
+      longint room = 15 - levels[c%CORES_PER_CLUSTER];
+      longint take = (left < room) ? left : room;
+      levels[c%CORES_PER_CLUSTER] += take;
+      left -= take;
+    end
+  endfunction
+
   // DRIVERS
   task automatic idle(int unsigned count);
     repeat (count) @(posedge clk);
@@ -154,8 +208,9 @@ module tb_hrt_thermal_limiter;
   // Boundary and stage E, with the hotspots taken from the model at t0
   task automatic interval(input bit abort_stage = 0);
     int unsigned cycles;
-    longint      level  [NUM_HOTSPOTS];
+    longint      steps  [NUM_HOTSPOTS];
     bit          over   [NUM_HOTSPOTS];
+    bit          hot    [NUM_HOTSPOTS];
     level_t      prior  [   NUM_CORES];
 
     @(posedge clk);
@@ -187,11 +242,12 @@ module tb_hrt_thermal_limiter;
     for (int h = 0; h < NUM_HOTSPOTS; h++) begin
       longint out;
       over[h]  = !e_invalid[h] && e_temp[h] > longint'(cfg.thermal_limit) + longint'(cfg.thermal_margin);
-      level[h] = 0;
+      hot[h]   = !e_invalid[h] && e_temp[h] > longint'(cfg.thermal_limit);
+      steps[h] = 0;
       if (!e_invalid[h] && !abort_stage) begin
         pi_step(m_integral[h], out, longint'(cfg.thermal_limit) - e_temp[h], cfg.thermal_kp,
                 cfg.thermal_ki, HeadroomFull);
-        level[h] = (HeadroomFull - out + 8) >>> 4;
+        steps[h] = (HeadroomFull - out + 2) >>> 2;
       end
     end
     seq.start[STAGE_ESTIMATE] = 1'b1;
@@ -213,19 +269,24 @@ module tb_hrt_thermal_limiter;
       return;
     end
     check(done && cycles <= WC_ESTIMATE, $sformatf("thermal stage took %0d cycles", cycles));
-    for (int c = 0; c < NUM_CORES; c++) begin
-      int h = c / CORES_PER_CLUSTER;
-      longint expected;
-      if (e_invalid[h]) expected = longint'(cfg.hotspot_safe_level);
-      else if (over[h]) expected = level[h];
-      else if (!core_alloc[c].above) expected = 0;
-      else expected = (longint'(guard_level[c]) < level[h]) ? longint'(guard_level[c]) : level[h];
-      check(longint'(thermal_level[c]) == expected, $sformatf(
-            "thermal_level[%0d] %0d expected %0d", c, thermal_level[c], expected));
-    end
-    for (int h = 0; h < NUM_HOTSPOTS; h++)
+    for (int h = 0; h < NUM_HOTSPOTS; h++) begin
+      longint levels[CORES_PER_CLUSTER];
+      bit     escalated;
+      hotspot_levels(h, steps[h], hot[h], levels, escalated);
+      if (e_invalid[h]) escalated = 0;
+      for (int k = 0; k < CORES_PER_CLUSTER; k++) begin
+        int     c = h * CORES_PER_CLUSTER + k;
+        longint expected = e_invalid[h] ? longint'(cfg.hotspot_safe_level) : levels[k];
+        check(longint'(thermal_level[c]) == expected, $sformatf(
+              "thermal_level[%0d] %0d expected %0d", c, thermal_level[c], expected));
+      end
       check(hotspot_over[h] == over[h], $sformatf("hotspot_over[%0d]", h));
+      check(hotspot_guard[h] == escalated, $sformatf("hotspot_guard[%0d] %0b expected %0b", h,
+                                                     hotspot_guard[h], escalated));
+      if (escalated) escalations++;
+    end
     idle(1);
+    check(hotspot_guard == '0, "hotspot_guard longer than one cycle");
   endtask
 
   task automatic cfg_default();
@@ -241,6 +302,18 @@ module tb_hrt_thermal_limiter;
     cfg.thermal_kp         = gain_t'(16'h0800);
     cfg.thermal_ki         = gain_t'(16'h0100);
     cfg.hotspot_safe_level = level_t'(9);
+  endtask
+
+  // Flags, budgets and guard levels, with equal excesses now and then
+  task automatic random_alloc();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      int unsigned guaranteed = $urandom_range(0, 4000);
+      int unsigned excess = ($urandom_range(0, 3) == 0) ? 256 : $urandom_range(0, 3000);
+      core_alloc[c].above      = 1'($urandom_range(0, 1));
+      core_alloc[c].guaranteed = power_t'(guaranteed);
+      core_alloc[c].budget     = power_t'(guaranteed + excess);
+      guard_level[c]           = level_t'($urandom_range(0, 15));
+    end
   endtask
 
   task automatic sweep_sensors(int unsigned low, int unsigned high);
@@ -259,10 +332,7 @@ module tb_hrt_thermal_limiter;
     for (int k = 0; k < 12; k++) begin
       for (int s = 0; s < NUM_SENSORS; s++)
       cfg.sensor_hotspot[s] = HOTSPOT_IDX_W'($urandom_range(0, 7));
-      for (int c = 0; c < NUM_CORES; c++) begin
-        core_alloc[c].above = 1'($urandom_range(0, 1));
-        guard_level[c]      = level_t'($urandom_range(0, 15));
-      end
+      random_alloc();
       sweep_sensors(60 << TEMP_FRAC, 112 << TEMP_FRAC);
       idle(ScanSettle);
       interval();
@@ -368,19 +438,71 @@ module tb_hrt_thermal_limiter;
 
   task automatic case_levels();
     cfg_default();
-    // a hot hotspot over the margin throttles every core, one under it only flagged cores
+    // flagged cores by excess up to their guards, the rest only in escalation
     for (int k = 0; k < 20; k++) begin
       cfg.thermal_kp = gain_t'($urandom_range(0, 16'h2000));
       cfg.thermal_ki = gain_t'($urandom_range(0, 16'h0800));
-      for (int c = 0; c < NUM_CORES; c++) begin
-        core_alloc[c].above = 1'($urandom_range(0, 1));
-        guard_level[c]      = level_t'($urandom_range(0, 15));
-      end
+      random_alloc();
       sweep_sensors(85 << TEMP_FRAC, 108 << TEMP_FRAC);
       idle(ScanSettle);
       interval();
     end
     report("hotspot_levels");
+  endtask
+
+  // Hotspot 0 runs hot with the loop gains high enough to saturate. Core 1
+  // has the largest excess, cores 0 and 3 tie and core 2 is not flagged, so
+  // the first pass fills 1, 0, 3 up to their guards before the escalation
+  // reaches core 2. Written out from the rule, not from the model.
+  task automatic case_order();
+    int unsigned first_escalation;
+    cfg_default();
+    cfg.thermal_kp = gain_t'(16'h0000);
+    cfg.thermal_ki = gain_t'(16'h0400);
+    core_alloc = '0;
+    guard_level = '0;
+    core_alloc[0] = '{budget: power_t'(900), guaranteed: power_t'(400), above: 1'b1};
+    core_alloc[1] = '{budget: power_t'(2000), guaranteed: power_t'(0), above: 1'b1};
+    core_alloc[2] = '{budget: power_t'(5000), guaranteed: power_t'(5000), above: 1'b0};
+    core_alloc[3] = '{budget: power_t'(600), guaranteed: power_t'(100), above: 1'b1};
+    guard_level[0] = level_t'(6);
+    guard_level[1] = level_t'(15);
+    guard_level[2] = level_t'(3);
+    guard_level[3] = level_t'(4);
+    sweep_sensors(70 << TEMP_FRAC, 80 << TEMP_FRAC);
+    for (int s = 0; s < 5; s++) send(s, 100 << TEMP_FRAC);
+    idle(ScanSettle);
+    first_escalation = 0;
+    escalations = 0;
+    for (int k = 0; k < 40 && thermal_level[2] != 4'd15; k++) begin
+      interval();
+      $display("DBG %0d %0d %0d %0d temp %0d", thermal_level[0], thermal_level[1], thermal_level[2], thermal_level[3], hotspot_temp[0]);
+      if (thermal_level[0] != 0) check(thermal_level[1] == 15, "core 0 raised before core 1 is full");
+      if (thermal_level[3] != 0) check(thermal_level[0] == 6, "core 3 raised before core 0 is full");
+      if (thermal_level[2] != 0) begin
+        check(thermal_level[3] == 4, "core 2 raised before core 3 is at its guard");
+        if (first_escalation == 0) begin
+          first_escalation = k + 1;
+          check(escalations == 1, "no guard event with the first escalation");
+        end
+      end else begin
+        check(escalations == 0, "guard event before every flagged core is at its guard");
+      end
+    end
+    check(first_escalation != 0 && thermal_level[2] == 15, "escalation never reached core 2");
+    check(thermal_level[0] == 15 && thermal_level[3] == 15, "escalation left a core below 15");
+    // below the limit the escalation stops and the guards hold
+    for (int s = 0; s < 5; s++) send(s, 80 << TEMP_FRAC);
+    idle(ScanSettle);
+    interval();
+    check(thermal_level[0] == 6 && thermal_level[1] == 15 && thermal_level[2] == 0
+          && thermal_level[3] == 4, "levels past the guards below the limit");
+    core_alloc = '0;
+    guard_level = '0;
+    cfg_default();
+    sweep_sensors(70 << TEMP_FRAC, 80 << TEMP_FRAC);
+    idle(ScanSettle);
+    report("hotspot_order_and_escalation");
   endtask
 
   task automatic case_abort();
@@ -398,6 +520,7 @@ module tb_hrt_thermal_limiter;
     errors       = 0;
     checks       = 0;
     failed_cases = 0;
+    escalations  = 0;
     model_on     = 0;
     seq          = '0;
     therm        = '0;
@@ -416,6 +539,7 @@ module tb_hrt_thermal_limiter;
     case_stale();
     case_critical();
     case_levels();
+    case_order();
     case_abort();
 
     if (failed_cases != 0) begin
