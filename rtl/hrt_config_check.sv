@@ -1,4 +1,4 @@
-// Commit check of the shadow configuration, four registered stages.
+// Commit check of the shadow configuration, seven registered stages.
 module hrt_config_check
   import hrt_pkg::*;
 #(
@@ -32,6 +32,61 @@ module hrt_config_check
       WC_ACTUATE,
       WC_RAMP
   };
+
+  // RAIL FEASIBILITY CONSTANTS
+  // A partition's share of rail r is floor(min x n(p, r) / n(p)). The
+  // quotient is taken as (min x n(p, r) x R(n)) >> RecipShift with
+  // R(n) = ceil(2^RecipShift / n), which is exact when the dividend times
+  // R(n) x n - 2^RecipShift stays below 2^RecipShift. The dividend is below
+  // 2^DividendW, so the check below holds for every core count.
+  localparam int unsigned CountW = $clog2(NUM_CORES + 1);
+  localparam int unsigned RailCountW = $clog2(CORES_PER_RAIL + 1);
+  localparam int unsigned DividendW = POWER_W + $clog2(CORES_PER_RAIL);
+  localparam int unsigned RecipShift = DividendW + $clog2(NUM_CORES);
+  localparam int unsigned RecipW = RecipShift + 1;
+  localparam int unsigned RecipLowW = RecipW / 2;
+  localparam int unsigned RecipHighW = RecipW - RecipLowW;
+  localparam int unsigned ProductW = POWER_W + RecipW;
+  localparam int unsigned ScaledW = ProductW + $clog2(CORES_PER_RAIL);
+  localparam int unsigned RoomW = CURRENT_W + VOLTAGE_W - 9;
+  localparam int unsigned RailPairW = POWER_W + 1;
+  localparam int unsigned RailQuadW = POWER_W + 2;
+  localparam int unsigned RailSumW = POWER_W + 3;
+
+  typedef logic [RecipW-1:0] recip_t;
+
+  function automatic recip_t reciprocal(int unsigned count);
+    longint unsigned unit;
+    unit = longint'(1) << RecipShift;
+    return (count == 0) ? '0 : recip_t'((unit + longint'(count) - 1) / longint'(count));
+  endfunction
+
+  function automatic bit reciprocal_exact(int unsigned count);
+    longint unsigned unit;
+    longint unsigned error;
+    unit  = longint'(1) << RecipShift;
+    error = longint'(reciprocal(count)) * longint'(count) - unit;
+    return ((longint'(1) << DividendW) - 1) * error < unit;
+  endfunction
+
+  typedef recip_t recip_table_t[NUM_CORES+1];
+
+  function automatic recip_table_t reciprocal_table();
+    recip_table_t entries;
+    for (int unsigned n = 0; n <= NUM_CORES; n++) begin
+      entries[n] = reciprocal(n);
+    end
+    return entries;
+  endfunction
+
+  // Constant table, indexed by the core count of a partition
+  localparam recip_table_t RecipTable = reciprocal_table();
+
+  for (genvar n = 1; n <= NUM_CORES; n++) begin : g_reciprocal_check
+    if (!reciprocal_exact(n)) begin : g_inexact
+      $error("hrt_config_check: reciprocal of %0d is not exact over the dividend range", n);
+    end
+  end
 
   // STAGE 1: FIELD CHECKS AND PAIR SUMS
   power_t [  NUM_PARTS-1:0] enabled_min;
@@ -156,7 +211,7 @@ module hrt_config_check
     end
   end
 
-  // STAGE 4: COMPARE AND PRIORITY
+  // STAGE 4: COMPARE AND PRIORITY OF CODES 1 TO 10
   logic       min_sum_bad;
   logic [3:0] code;
 
@@ -178,14 +233,215 @@ module hrt_config_check
     end
   end
 
+  // The earlier codes wait for the rail check, which is last in priority
+  logic [2:0][3:0] code_delay;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      code_delay <= '0;
+    end else begin
+      code_delay <= {code_delay[1:0], code};
+    end
+  end
+
+  // RAIL STAGE 1: CORE COUNTS AND RECIPROCALS
+  logic [NUM_PARTS-1:0][NUM_RAILS-1:0][RailCountW-1:0] rail_count;
+  logic [NUM_PARTS-1:0][   CountW-1:0]                 part_count;
+  logic [NUM_RAILS-1:0][CURRENT_W-1:0]                 current_room;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+      part_count[p] = '0;
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        rail_count[p][r] = '0;
+        for (int unsigned k = 0; k < CORES_PER_RAIL; k++) begin
+          if (shadow_i.core_part[r*CORES_PER_RAIL+k] == PART_IDX_W'(p)) begin
+            rail_count[p][r] = rail_count[p][r] + RailCountW'(1);
+          end
+        end
+        part_count[p] = part_count[p] + CountW'(rail_count[p][r]);
+      end
+    end
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      current_room[r] = (shadow_i.rail_current_limit[r] > shadow_i.rail_margin) ?
+                        shadow_i.rail_current_limit[r] - shadow_i.rail_margin : '0;
+    end
+  end
+
+  logic [NUM_PARTS-1:0][NUM_RAILS-1:0][RailCountW-1:0] rail_count_1;
+  recip_t [NUM_PARTS-1:0] recip_1;
+  power_t [NUM_PARTS-1:0] rail_min_1;
+  logic [NUM_RAILS-1:0][CURRENT_W-1:0] current_room_1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rail_count_1   <= '0;
+      recip_1        <= '0;
+      rail_min_1     <= '0;
+      current_room_1 <= '0;
+    end else if (start_i) begin
+      rail_count_1   <= rail_count;
+      rail_min_1     <= enabled_min;
+      current_room_1 <= current_room;
+      for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+        recip_1[p] <= RecipTable[part_count[p]];
+      end
+    end
+  end
+
+  // RAIL STAGE 2: HALF PRODUCTS AND RAIL ROOM
+  logic [NUM_PARTS-1:0][POWER_W+RecipLowW-1:0] low_2;
+  logic [NUM_PARTS-1:0][POWER_W+RecipHighW-1:0] high_2;
+  logic [NUM_PARTS-1:0][NUM_RAILS-1:0][RailCountW-1:0] rail_count_2;
+  logic [NUM_RAILS-1:0][RoomW-1:0] rail_room_2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_2        <= '0;
+      high_2       <= '0;
+      rail_count_2 <= '0;
+      rail_room_2  <= '0;
+    end else if (valid_1) begin
+      for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+        low_2[p]  <= (POWER_W + RecipLowW)'(rail_min_1[p]) *
+                     (POWER_W + RecipLowW)'(recip_1[p][RecipLowW-1:0]);
+        high_2[p] <= (POWER_W + RecipHighW)'(rail_min_1[p]) *
+                     (POWER_W + RecipHighW)'(recip_1[p][RecipW-1:RecipLowW]);
+      end
+      rail_count_2 <= rail_count_1;
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        rail_room_2[r] <= RoomW'(((CURRENT_W + VOLTAGE_W)'(current_room_1[r]) *
+                                  (CURRENT_W + VOLTAGE_W)'(shadow_i.rail_nominal_voltage)) >> 9);
+      end
+    end
+  end
+
+  // RAIL STAGE 3: FULL PRODUCTS
+  logic [NUM_PARTS-1:0][ProductW-1:0] product_3;
+  logic [NUM_PARTS-1:0][NUM_RAILS-1:0][RailCountW-1:0] rail_count_3;
+  logic [NUM_RAILS-1:0][RoomW-1:0] rail_room_3;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      product_3    <= '0;
+      rail_count_3 <= '0;
+      rail_room_3  <= '0;
+    end else if (valid_2) begin
+      for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+        product_3[p] <= (ProductW'(high_2[p]) << RecipLowW) + ProductW'(low_2[p]);
+      end
+      rail_count_3 <= rail_count_2;
+      rail_room_3  <= rail_room_2;
+    end
+  end
+
+  // RAIL STAGE 4: PARTITION SHARES OF EACH RAIL
+  // The share is at most the minimum, so it fits the power format
+  logic [NUM_PARTS-1:0][NUM_RAILS-1:0][ScaledW-1:0] scaled;
+  power_t [NUM_PARTS-1:0][NUM_RAILS-1:0] rail_part_4;
+  logic [NUM_RAILS-1:0][RoomW-1:0] rail_room_4;
+  logic valid_4;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        scaled[p][r] = '0;
+        for (int unsigned b = 0; b < RailCountW; b++) begin
+          if (rail_count_3[p][r][b]) begin
+            scaled[p][r] = scaled[p][r] + (ScaledW'(product_3[p]) << b);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_4     <= 1'b0;
+      rail_part_4 <= '0;
+      rail_room_4 <= '0;
+    end else begin
+      valid_4 <= valid_3;
+      if (valid_3) begin
+        for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+          for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+            rail_part_4[p][r] <= power_t'(scaled[p][r] >> RecipShift);
+          end
+        end
+        rail_room_4 <= rail_room_3;
+      end
+    end
+  end
+
+  // RAIL STAGE 5: PAIR AND QUAD SUMS
+  logic [NUM_RAILS-1:0][NumQuads-1:0][RailQuadW-1:0] rail_quad_5;
+  logic [NUM_RAILS-1:0][RoomW-1:0] rail_room_5;
+  logic valid_5;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_5     <= 1'b0;
+      rail_quad_5 <= '0;
+      rail_room_5 <= '0;
+    end else begin
+      valid_5 <= valid_4;
+      if (valid_4) begin
+        for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+          for (int unsigned q = 0; q < NumQuads; q++) begin
+            rail_quad_5[r][q] <= RailQuadW'(RailPairW'(rail_part_4[4*q][r]) +
+                                            RailPairW'(rail_part_4[4*q+1][r])) +
+                                 RailQuadW'(RailPairW'(rail_part_4[4*q+2][r]) +
+                                            RailPairW'(rail_part_4[4*q+3][r]));
+          end
+        end
+        rail_room_5 <= rail_room_4;
+      end
+    end
+  end
+
+  // RAIL STAGE 6: RAIL TOTALS
+  logic [NUM_RAILS-1:0][RailSumW-1:0] rail_sum_6;
+  logic [NUM_RAILS-1:0][RoomW-1:0] rail_room_6;
+  logic valid_6;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_6     <= 1'b0;
+      rail_sum_6  <= '0;
+      rail_room_6 <= '0;
+    end else begin
+      valid_6 <= valid_5;
+      if (valid_5) begin
+        for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+          rail_sum_6[r] <= RailSumW'(rail_quad_5[r][0]) + RailSumW'(rail_quad_5[r][1]);
+        end
+        rail_room_6 <= rail_room_5;
+      end
+    end
+  end
+
+  // STAGE 7: RAIL COMPARE AND RESULT
+  logic [NUM_RAILS-1:0] rail_bad;
+  logic [3:0] final_code;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      rail_bad[r] = rail_sum_6[r] > RailSumW'(rail_room_6[r]);
+    end
+    final_code = code_delay[2];
+    if (final_code == REJECT_NONE && (|rail_bad)) begin
+      final_code = REJECT_RAIL_MIN;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_o <= 1'b0;
       code_o <= REJECT_NONE;
     end else begin
-      done_o <= valid_3;
-      if (valid_3) begin
-        code_o <= code;
+      done_o <= valid_6;
+      if (valid_6) begin
+        code_o <= final_code;
       end
     end
   end
@@ -194,10 +450,26 @@ module hrt_config_check
 `ifndef SYNTHESIS
   a_one_check_at_a_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_i |-> !(valid_1 || valid_2 || valid_3 || done_o));
+    start_i |-> !(valid_1 || valid_2 || valid_3 || valid_4 || valid_5 || valid_6 || done_o));
 
-  a_done_after_four :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> ##4 done_o);
+  a_done_after_seven :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> ##7 done_o);
+
+  // Every partition share of a rail against the exact quotient. The minimums
+  // captured at the start are held until the next check.
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_share_check
+    for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+      logic [CountW-1:0] count_3;
+      assign count_3 = CountW'(rail_count_3[p][0]) + CountW'(rail_count_3[p][1])
+                     + CountW'(rail_count_3[p][2]) + CountW'(rail_count_3[p][3]);
+
+      a_share_exact :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        valid_4 && $past(count_3) != '0 |->
+          longint'(rail_part_4[p][r]) ==
+          longint'(rail_min_1[p]) * longint'($past(rail_count_3[p][r])) / longint'($past(count_3)));
+    end
+  end
 `endif
 
 endmodule
