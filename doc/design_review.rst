@@ -182,3 +182,38 @@ Second reading
        is scaled to full speed.
      - Estimator unit test (full-rate demand at every level and P-state),
        actuator unit test (P-state handshake). No top-level P-state test yet.
+
+Changed control rules
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Rail 0 draws 46 W against a 40 W limit. Tenant A runs above its lo and
+       is flagged, while the virus V is not, because it was idle at the last
+       allocation. Raising every flagged core to 15 cut A to a third of its
+       minimum and left V alone.
+     - high
+     - The first trip stage and the hotspot level take flagged cores in order
+       of excess, largest first, and stop at their guard levels. Only an
+       escalation, logged and raising GUARD_BREAK, passes a guard level, and
+       only once every flagged core of the rail or hotspot sits at its guard.
+       A rail or hotspot level no longer caps a core's demand below its
+       guaranteed portion.
+     - ``closed_virus_neighbor`` (plant power and share of the neighbour),
+       ``closed_hotspot_escalation``, thermal and actuator unit tests
+   * - Minimums of 25 W and 15 W, both busy on rail 0 with a 30 W rail limit,
+       passed a check that only compared the minimums with the package limits.
+       The neighbour then had to fall below its minimum or the rail had to stay
+       over its limit.
+     - high
+     - Each minimum is split over the rails by the fraction of its cores on
+       each, and the commit check rejects a set whose guaranteed portions on a
+       rail exceed that rail's limit less the margin at the nominal voltage
+       (code RAIL_MIN).
+     - ``closed_rail_min_commit``, configuration unit test (code 11 cases)

@@ -258,7 +258,7 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x0478  TEMP_VALID_MAX         1      12    0xFF0                    Highest valid reading
 0x047C  TEMP_STALE_TIME        1      16    4096                     Cycles without a reading before a sensor is stale
 0x0480  THERMAL_LIMIT          1      12    0x5F0                    Hotspot limit (lock bit 4)
-0x0484  THERMAL_MARGIN         1      12    0x050                    Margin above the limit for whole-hotspot throttling
+0x0484  THERMAL_MARGIN         1      12    0x050                    Margin above the limit for the hotspot-over event
 0x0488  CRITICAL_LIMIT         1      12    0x6E0                    Critical reading (lock bit 4)
 0x048C  THERMAL_KP             1      16    0x0400                   Hotspot loop proportional gain
 0x0490  THERMAL_KI             1      16    0x0100                   Hotspot loop integral gain
@@ -603,13 +603,13 @@ compare is exact, done in integers as dyn_full x (16 - L) <= 256 x
 max(budget - leak, 0) with leak and budget in 1/256 W and dyn_full in
 1/4096 W. The guard level is the
 same search against the guaranteed portion. The target level is the larger of
-the budget level and the core's non-budget level.
+the budget level and the core's full non-budget level (see below).
 
 ==========================================  ==============================
 Step after start in cycle S                 Cycle
 ==========================================  ==============================
 ``est_i[c]`` and ``core_alloc_i[c]`` read   S + c
-``nonbudget_level_o[c]`` read               S + c + 2
+full non-budget level of core c read        S + c + 2
 ``target_level_o``, ``guard_level_o``       S + 34, every core together
 ``done_o`` (one cycle)                      S + 34
 ==========================================  ==============================
@@ -622,11 +622,23 @@ Both outputs are 15 in reset.
 Non-budget level
 ^^^^^^^^^^^^^^^^
 
-``nonbudget_level_o`` is registered every cycle. In k+1 it is the largest of
-``thermal_level_i``, ``trip_level_i``, ``EMERGENCY_LEVEL`` while the emergency is
-active, ``FAULT_LEVEL`` while the agent is faulted, and 15 when the core is
-parked (``PART_ENABLE[CORE_PART[c]]`` is 0 in the active configuration), all
-as they are in cycle k. It is 15 in reset.
+Two non-budget levels are registered every cycle from the inputs of cycle k.
+Both are 15 in reset.
+
+- The full level is the largest of ``thermal_level_i``, ``trip_level_i``,
+  ``EMERGENCY_LEVEL`` while the emergency is active, ``FAULT_LEVEL`` while the
+  agent is faulted, and 15 when the core is parked (``PART_ENABLE[CORE_PART[c]]``
+  is 0 in the active configuration). Stage X takes it for the target level.
+- ``nonbudget_level_o``, which caps the estimator's demand, is the same except
+  that the shared-resource part, the larger of ``thermal_level_i`` and
+  ``trip_level_i``, is first limited to g - 1 with g the core's
+  ``guard_level_o`` in cycle k (to 0 when g is 0).
+
+Level g - 1 is the highest level at which the core draws more than its
+guaranteed portion, so a rail or hotspot level never caps the demand below the
+guaranteed portion. Without the limit a capped demand lowers lo, which lowers
+the guaranteed portion and raises the guard level at the next interval, and the
+neighbour of a power virus ratchets down interval by interval.
 
 Available slots
 ^^^^^^^^^^^^^^^
@@ -809,27 +821,37 @@ Cycle                           Event
 ==============================  ================================================================
 w + 1                           ``COMMIT_STATUS`` pending set. Shadow and ``COMMIT`` writes whose
                                 setup cycle is w + 1 or later are refused.
-w + 1 to w + 4                  The check runs in four registered stages: field compares and pair
-                                sums of the enabled minimums, quad sums, total, then the compare
-                                of the total with both limits less the reserve and the priority
-                                of the reasons.
-w + 5, rejected                 ``commit_reject_o`` pulses with ``reject_code_o``. Pending clears,
+w + 1 to w + 7                  The check runs in seven registered stages. Codes 1 to 10 take
+                                the first four (field compares and pair sums of the enabled
+                                minimums, quad sums, total, then the compare with both limits
+                                less the reserve and the priority of the reasons). RAIL_MIN
+                                takes all seven (core counts and reciprocals, two half
+                                products, the full product, the shares of each rail, pair and
+                                quad sums, rail totals, then the compare with each rail's room).
+w + 8, rejected                 ``commit_reject_o`` pulses with ``reject_code_o``. Pending clears,
                                 ``COMMIT_STATUS`` shows the code in [7:4] and sets [8], clears [9].
-w + 5, accepted                 ``COMMIT_STATUS`` [1] set, the commit waits for a boundary.
+w + 8, accepted                 ``COMMIT_STATUS`` [1] set, the commit waits for a boundary.
 T, the first boundary at or     The shadow set is copied to the active set at the end of T, after
-after w + 5                     the window set has taken the old active values.
+after w + 8                     the window set has taken the old active values.
 T + 1                           New active set on ``cfg_o``. ``commit_applied_o`` pulses, pending
                                 and [1] clear, [9] set, [8] clears.
 ==============================  ================================================================
 
-A boundary that falls in w + 1 to w + 4 does not apply the commit, which waits
+A boundary that falls in w + 1 to w + 7 does not apply the commit, which waits
 for the next one. The reason code in [7:4] is kept until the next rejection or
 a reset. The reset configuration passes the check.
 
 The check takes the first failing reason in the order RESERVE, MIN_SUM, then
 codes 3 to 11. RESERVE goes first because the limits less the reserve have
 wrapped when it fails. The sum of the minimums is 23 bits wide, so it cannot
-overflow. ``ISSUE_EVENT`` is 4 bits wide and can never exceed 15, so code 10
+overflow.
+
+For RAIL_MIN the quotient by a partition's core count n (1 to 32) comes from a
+constant table of reciprocals R(n) = ceil(2^28 / n). A share is
+floor(PART_MIN x n(p, r) x R(n) / 2^28). The dividend PART_MIN x n(p, r) is
+below 2^23 and R(n) x n - 2^28 is at most 31, so this equals the truncated
+quotient of the rule for every operand, which the check asserts at
+elaboration and, against a plain division, in simulation. ``ISSUE_EVENT`` is 4 bits wide and can never exceed 15, so code 10
 has no hardware compare for it.
 
 Window set
@@ -1571,23 +1593,36 @@ Hotspot loops
 ^^^^^^^^^^^^^
 
 At ``start[STAGE_ESTIMATE]`` the loop of every valid hotspot runs once on the
-error THERMAL_LIMIT - ``hotspot_temp_o[h]``. The output u is headroom, and the
-hotspot level is floor((240 - u + 8) / 16), from 0 to 15. An invalid hotspot's
-loop is not run. ``hotspot_over_o[h]`` is set when the hotspot is valid and its
-temperature is above THERMAL_LIMIT + THERMAL_MARGIN.
+error THERMAL_LIMIT - ``hotspot_temp_o[h]``. The output u is headroom in
+sixteenths of a level. The hotspot's steps are N = floor((240 - u + 2) / 4),
+from 0 to 60, where one step is one level on one core, so a full shortfall
+gives 15 levels on all four cores. An invalid hotspot's loop is not run.
+
+The steps are placed by the shared-resource order, with flags, excesses and
+guard levels sampled at the start:
+
+#. The flagged cores of the hotspot, in order, each take steps up to their
+   guard level until N runs out. Cores that are not flagged take none.
+#. Steps left after every flagged core is at its guard level escalate only when
+   the hotspot is above THERMAL_LIMIT (``hotspot_temp_o[h]`` greater than the
+   limit). All four cores then take them up to level 15, flagged cores first in
+   the same order and then the others by core index.
+
+``hotspot_guard_o[h]`` pulses with ``done_o`` when steps escalate.
+``hotspot_over_o[h]`` is set when the hotspot is valid and its temperature is
+above THERMAL_LIMIT + THERMAL_MARGIN. It is status only and does not change the
+levels.
 
 =======================================  ==========================================
 Hotspot h                                ``thermal_level_o[c]`` for its cores
 =======================================  ==========================================
 Invalid                                  HOTSPOT_SAFE_LEVEL
-Over (limit plus margin)                 hotspot level
-Otherwise, ``core_alloc_i[c].above``     min(hotspot level, ``guard_level_i[c]``)
-Otherwise                                0
+Valid                                    steps placed as above, 0 to 15
 =======================================  ==========================================
 
-``thermal_level_o``, ``hotspot_over_o`` and ``done_o`` change in cycle s+8 for a
-start in cycle s, well within ``WC_ESTIMATE`` (90). An abort before the done
-leaves them unchanged.
+``thermal_level_o``, ``hotspot_over_o``, ``hotspot_guard_o`` and ``done_o``
+change in cycle s+9 for a start in cycle s, well within ``WC_ESTIMATE`` (90).
+An abort before the done leaves them unchanged.
 
 Timing
 ~~~~~~
@@ -1628,7 +1663,8 @@ Case                               What is checked
 ``invalid_sensors``                disabled, out-of-range and out-of-map ids, safe level
 ``stale_sensors``                  stale hotspot flagged invalid, recovery on fresh readings
 ``critical_flag``                  rise in t+2, hold, fall on a cool, stale or disabled sensor
-``hotspot_maximum_and_levels``     hotspot maximum, loop levels, guard and margin rules
+``hotspot_maximum_and_levels``     hotspot maximum, loop steps, order, guard and escalation rules
+``hotspot_order_and_escalation``   fill order by excess, guards, escalation and its event, stop below the limit
 =================================  ===========================================================
 
 Allocator
