@@ -124,6 +124,9 @@ endtask
 `include "test_closed_dropout.svh"
 `include "test_closed_droop_in_throttle.svh"
 `include "test_closed_counter_wrap.svh"
+`include "test_closed_hotspot_escalation.svh"
+`include "test_closed_rail_min_commit.svh"
+`include "test_closed_blame_mix.svh"
 
 // TEST PROCESSES
 // Each test runs in a process of its own. Called from one task, every test
@@ -191,6 +194,24 @@ initial begin : closed_counter_wrap_process
   closed_finished = 1'b1;
 end
 
+initial begin : closed_hotspot_escalation_process
+  wait (closed_selected == 10);
+  test_closed_hotspot_escalation();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_rail_min_commit_process
+  wait (closed_selected == 11);
+  test_closed_rail_min_commit();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_blame_mix_process
+  wait (closed_selected == 12);
+  test_closed_blame_mix();
+  closed_finished = 1'b1;
+end
+
 task automatic run_closed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -204,6 +225,9 @@ task automatic run_closed_test(input string name, output bit found);
     "closed_dropout":            closed_selected = 7;
     "closed_droop_in_throttle":  closed_selected = 8;
     "closed_counter_wrap":       closed_selected = 9;
+    "closed_hotspot_escalation": closed_selected = 10;
+    "closed_rail_min_commit":    closed_selected = 11;
+    "closed_blame_mix":          closed_selected = 12;
     default: found = 1'b0;
   endcase
   if (found) wait (closed_finished);
