@@ -69,7 +69,7 @@ module hrt_config_check
     return ((longint'(1) << DividendW) - 1) * error < unit;
   endfunction
 
-  typedef recip_t recip_table_t[NUM_CORES+1];
+  typedef logic [NUM_CORES:0][RecipW-1:0] recip_table_t;
 
   function automatic recip_table_t reciprocal_table();
     recip_table_t entries;
@@ -455,19 +455,32 @@ module hrt_config_check
   a_done_after_seven :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> ##7 done_o);
 
-  // Every partition share of a rail against the exact quotient. The minimums
-  // captured at the start are held until the next check.
+  // Every partition share of a rail against a plain division, formed from
+  // the same stage 3 counts and the minimums captured at the start
+  longint unsigned expected_share[NUM_PARTS][NUM_RAILS];
+
+  always_ff @(posedge clk_i) begin
+    if (valid_3) begin
+      for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+        automatic longint unsigned cores = 0;
+        for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+          cores += longint'(rail_count_3[p][r]);
+        end
+        for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+          expected_share[p][r] <= (cores == 0) ? 0 :
+              longint'(rail_min_1[p]) * longint'(rail_count_3[p][r]) / cores;
+        end
+      end
+    end
+  end
+
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_share_check
     for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
-      logic [CountW-1:0] count_3;
-      assign count_3 = CountW'(rail_count_3[p][0]) + CountW'(rail_count_3[p][1])
-                     + CountW'(rail_count_3[p][2]) + CountW'(rail_count_3[p][3]);
-
       a_share_exact :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        valid_4 && $past(count_3) != '0 |->
-          longint'(rail_part_4[p][r]) ==
-          longint'(rail_min_1[p]) * longint'($past(rail_count_3[p][r])) / longint'($past(count_3)));
+        valid_4 |-> longint'(rail_part_4[p][r]) == expected_share[p][r])
+      else $error("rail share %0d of partition %0d on rail %0d, expected %0d",
+                  rail_part_4[p][r], p, r, expected_share[p][r]);
     end
   end
 `endif

@@ -28,7 +28,7 @@ endtask
 
 // Two tenants with feasible minimums share hotspot 0 (cores 0 to 3), and both
 // run above their minimums, so all four cores are flagged. Hotspot 0 carries
-// 30 degrees of outside heat against a 60 C limit, so it stays over its limit
+// 30 degrees of outside heat against a 70 C limit, so it stays over its limit
 // with every flagged core at its guard level. The hotspot level must then
 // escalate, log EV_HOTSPOT_GUARD for hotspot 0 and raise GUARD_BREAK, and it
 // must not do so before the hotspot has run hot.
@@ -48,7 +48,7 @@ task automatic test_closed_hotspot_escalation();
   write_partition(2, 2, 3, 16, 6.0, 0.0);
   reg_write(REG_PART_ENABLE, 32'h07);
   write_limits(200.0, 250.0);
-  reg_write(REG_THERMAL_LIMIT, 60 * 16);
+  reg_write(REG_THERMAL_LIMIT, 70 * 16);
   reg_write(MonIrqEnable, 32'(1) << IRQ_GUARD_BREAK);
   wait_boundary();
   commit_or_fail();

@@ -469,14 +469,17 @@ module tb_hrt_thermal_limiter;
     guard_level[1] = level_t'(15);
     guard_level[2] = level_t'(3);
     guard_level[3] = level_t'(4);
+    // cool down first, so the loop starts from no steps at all
     sweep_sensors(70 << TEMP_FRAC, 80 << TEMP_FRAC);
+    idle(ScanSettle);
+    for (int k = 0; k < 20 && thermal_level[3:0] != '0; k++) interval();
+    check(thermal_level[3:0] == '0, "hotspot 0 still throttled after cooling");
     for (int s = 0; s < 5; s++) send(s, 100 << TEMP_FRAC);
     idle(ScanSettle);
     first_escalation = 0;
     escalations = 0;
     for (int k = 0; k < 40 && thermal_level[2] != 4'd15; k++) begin
       interval();
-      $display("DBG %0d %0d %0d %0d temp %0d", thermal_level[0], thermal_level[1], thermal_level[2], thermal_level[3], hotspot_temp[0]);
       if (thermal_level[0] != 0) check(thermal_level[1] == 15, "core 0 raised before core 1 is full");
       if (thermal_level[3] != 0) check(thermal_level[0] == 6, "core 3 raised before core 0 is full");
       if (thermal_level[2] != 0) begin
