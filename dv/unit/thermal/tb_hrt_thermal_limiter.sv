@@ -479,17 +479,21 @@ module tb_hrt_thermal_limiter;
     first_escalation = 0;
     escalations = 0;
     for (int k = 0; k < 40 && thermal_level[2] != 4'd15; k++) begin
+      int unsigned before = escalations;
       interval();
       if (thermal_level[0] != 0) check(thermal_level[1] == 15, "core 0 raised before core 1 is full");
-      if (thermal_level[3] != 0) check(thermal_level[0] == 6, "core 3 raised before core 0 is full");
+      if (thermal_level[3] != 0) check(thermal_level[0] >= 6, "core 3 raised before core 0 is at its guard");
       if (thermal_level[2] != 0) begin
-        check(thermal_level[3] == 4, "core 2 raised before core 3 is at its guard");
-        if (first_escalation == 0) begin
-          first_escalation = k + 1;
-          check(escalations == 1, "no guard event with the first escalation");
-        end
-      end else begin
-        check(escalations == 0, "guard event before every flagged core is at its guard");
+        check(thermal_level[0] == 15 && thermal_level[3] == 15,
+              "core 2 raised before the flagged cores are at 15");
+      end
+      if (escalations != before) begin
+        check(thermal_level[0] >= 6 && thermal_level[3] >= 4,
+              "guard event before every flagged core is at its guard");
+        if (first_escalation == 0) first_escalation = k + 1;
+      end else if (first_escalation == 0) begin
+        check(thermal_level[0] <= 6 && thermal_level[3] <= 4 && thermal_level[2] == 0,
+              "a level past its guard without a guard event");
       end
     end
     check(first_escalation != 0 && thermal_level[2] == 15, "escalation never reached core 2");
