@@ -1,4 +1,5 @@
 +incdir+dv/tests/top
++incdir+dv/tb
 dv/tb/hrt_ref_pkg.sv
 dv/tb/hrt_apb_master.sv
 dv/tb/hrt_core_model.sv

@@ -3,13 +3,12 @@ module hrt_tb;
   import hrt_pkg::*;
   import hrt_ref_pkg::*;
 
-  localparam int unsigned RingDepth = 64;
-  localparam int unsigned AlignSlack = 8;
-  localparam int unsigned AlignCandidates = 40;
+  localparam int unsigned ApplySlack = 8;
   localparam int unsigned EstimateReadDelay = 100;  // cycles after a boundary
   localparam int unsigned AllocReadDelay = 440;  // after the worst-case sequence
   localparam longint DefaultMaxCycles = 400000;
-  localparam longint ResetBoundaryEdges = 518;
+  localparam longint SynchronizerEdges = 2;  // rst_ni rise to cycle 0
+  localparam longint IssuedValidDelay = 1 + WC_ESTIMATE + 1;  // boundary to CORE_ISSUED
 
   // CLOCK AND RESETS
   logic clk = 1'b0;
@@ -189,9 +188,8 @@ module hrt_tb;
   bit          commit_armed = 1'b0;
 
   // PORT MONITORS
-  // Cumulative event counts as sampled by the DUT, one entry per clock edge.
+  // Cumulative event counts as sampled by the DUT
   longint      cum_events                    [NUM_CORES] [NUM_EVENTS];
-  longint      cum_ring                      [RingDepth] [ NUM_CORES] [NUM_EVENTS];
 
   // Plant power per core, summed over the present window
   real         core_energy                   [NUM_CORES];
@@ -207,12 +205,42 @@ module hrt_tb;
   int unsigned rail_samples                  [NUM_RAILS];
 
   // BOUNDARY TRACKING
-  bit          aligned = 1'b0;
+  // Testbench cycle k lies between clock edges k and k+1. Cycle 0 of the
+  // block is release_cycle + SynchronizerEdges, and boundary_cycle is the
+  // testbench cycle of the last boundary T.
+  bit          aligned = 1'b0;  // boundaries predicted, block out of reset
   longint      next_boundary = 0;
   longint      boundary_cycle = 0;
   longint      release_cycle = 0;
-  int unsigned boundary_index = 0;
+  longint      cycle0 = 0;
+  int unsigned boundary_index = 0;  // boundaries since reset
+  longint      boundary_history[$];
   event        boundary_event;
+
+  // Issued counts of every closed window, by the issue event active in it
+  typedef struct {
+    longint boundary;
+    longint issued[NUM_CORES];
+  } window_issued_t;
+  window_issued_t issued_history[$];
+
+  // COMMIT TRACKING
+  // The check mirror follows every write the port accepted. A commit is
+  // written in cycle commit_write (w), decided in w + 5 and, when accepted,
+  // applied at the first boundary at or after w + 5.
+  ref_commit_set_t check_shadow;
+  ref_commit_set_t check_active;
+  ref_commit_set_t check_commit;
+  bit              commit_seen = 1'b0;
+  longint          commit_write = 0;
+  int unsigned     commit_code = 0;
+  longint          commit_apply = -1;
+  logic     [31:0] status_base = '0;  // COMMIT_STATUS after the previous commit
+  int unsigned     commit_codes_seen [REF_COMMIT_CODES+1];
+  int unsigned     commits_checked = 0;
+  int unsigned     boundary_reads_checked = 0;
+  int unsigned     issued_reads_checked = 0;
+  int unsigned     status_reads_checked = 0;
 
   // Figures of the last completed window, taken at its closing boundary
   longint      cum_at_boundary               [NUM_CORES] [NUM_EVENTS];
@@ -276,17 +304,32 @@ module hrt_tb;
   // mid-traffic sees live events, samples and readings.
   task automatic reset_dut(input int unsigned cycles);
     @(negedge clk);
+    assert_reset();
+    repeat (cycles) @(negedge clk);
+    release_reset();
+    repeat (3) @(posedge clk);
+  endtask
+
+  // Asserts rst_ni at any point in a cycle and clears the mirrors
+  function automatic void assert_reset();
     rst_n = 1'b0;
     aligned = 1'b0;
     commit_armed = 1'b0;
     issue_have_previous = 1'b0;
     shadow_cfg = ref_reset_cfg();
     active_cfg = ref_reset_cfg();
-    repeat (cycles) @(negedge clk);
+    reset_tracking();
+  endfunction
+
+  // Releases rst_ni, called on a falling edge, and predicts cycle 0
+  function automatic void release_reset();
     rst_n = 1'b1;
     release_cycle = cycle;
-    repeat (3) @(posedge clk);
-  endtask
+    cycle0 = release_cycle + SynchronizerEdges;
+    boundary_cycle = cycle0;
+    next_boundary = cycle0 + longint'(check_active.interval);
+    aligned = 1'b1;
+  endfunction
 
   task automatic plant_reset();
     plant_rst_n = 1'b0;
@@ -323,30 +366,40 @@ module hrt_tb;
     if ($isunknown(data)) test_fail($sformatf("unknown read data at 0x%04h", addr));
   endtask
 
-  // Requests a commit of the shadow set and waits for its check. An accepted
-  // commit is mirrored at the next boundary, and with wait_apply the task
-  // also waits for that boundary and checks that it was applied. A commit is
-  // only requested early in a window, so the check ends well before the
-  // boundary that applies it.
+  // Requests a commit of the shadow set. The APB monitor hands it to the
+  // commit model at the write, and the task reads COMMIT_STATUS once the
+  // check has ended and compares the verdict with the model's. An accepted
+  // commit is mirrored at the boundary that applies it, and with wait_apply
+  // the task waits for that boundary and checks that it was applied.
   task automatic commit_config(input bit wait_apply, output bit accepted);
     logic   [31:0] status;
-    longint        started;
+    longint        written;
 
-    if (aligned && (cycle - boundary_cycle) > longint'(active_cfg.interval) - 200) wait_boundary();
+    if ((cycle - boundary_cycle) > longint'(check_active.interval) - 200) wait_boundary();
     reg_write(REG_COMMIT, 32'h1);
-    started = cycle;
-    do begin
-      reg_read(REG_COMMIT_STATUS, status);
-      if (cycle - started > 150) test_fail("commit check did not finish within 150 cycles");
-    end while (status[COMMIT_PENDING_BIT] && !status[COMMIT_ACCEPTED_BIT]);
-    accepted = status[COMMIT_ACCEPTED_BIT] || status[COMMIT_APPLIED_BIT];
-    if (status[COMMIT_REJECTED_BIT] && !status[COMMIT_PENDING_BIT]) accepted = 1'b0;
-    if (!accepted) return;
-    commit_cfg   = shadow_cfg;
-    commit_armed = 1'b1;
-    if (!wait_apply) return;
-    wait_boundary();
-    wait_cycles(AlignSlack);
+    @(negedge clk);
+    test_check(commit_seen && commit_write >= cycle - 4, "COMMIT write not seen by the monitor");
+    written = commit_write;
+    wait_until_cycle(written + 6);
+    reg_read(REG_COMMIT_STATUS, status);
+    accepted = (commit_code == 0);
+    if (accepted) begin
+      test_check(status[COMMIT_ACCEPTED_BIT] || status[COMMIT_APPLIED_BIT], $sformatf(
+                 "commit rejected with code %0d, model accepts it (COMMIT_STATUS 0x%08h)",
+                 status[7:4],
+                 status
+                 ));
+    end else begin
+      test_check(status[COMMIT_REJECTED_BIT] && status[7:4] == 4'(commit_code), $sformatf(
+                 "COMMIT_STATUS 0x%08h, model rejects with code %0d (%s)",
+                 status,
+                 commit_code,
+                 ref_commit_name(commit_code)
+                 ));
+    end
+    if (!accepted || !wait_apply) return;
+    while (commit_armed) wait_boundary();
+    wait_cycles(ApplySlack);
     reg_read(REG_COMMIT_STATUS, status);
     test_check(!status[COMMIT_PENDING_BIT] && status[COMMIT_APPLIED_BIT], $sformatf(
                "commit not applied at the boundary, COMMIT_STATUS 0x%08h", status));
@@ -446,23 +499,35 @@ module hrt_tb;
   endfunction
 
   // EVENT COUNTS AND BOUNDARY SNAPSHOT
-  // Event counts are summed as the DUT samples them, one ring entry per
-  // clock edge. At each tracked boundary the window's counts and figures are taken, the
-  // window set is copied from the active mirror before a commit is applied,
-  // and the issue-rate invariant is checked against the previous window.
+  // Event counts are summed as the DUT samples them. The edge that opens a
+  // predicted boundary cycle T has just sampled the events of cycle T - 1,
+  // the last cycle of the closing window. At each boundary the window's
+  // counts and figures are taken, the window set is copied from the active
+  // mirror before a commit is applied, and the issue-rate invariant is
+  // checked against the previous window.
   always @(posedge clk) begin
     cycle <= cycle + 1;
     for (int c = 0; c < NUM_CORES; c++) begin
       core_energy[c] += core_power[c];
       for (int e = 0; e < NUM_EVENTS; e++) begin
         cum_events[c][e] = cum_events[c][e] + longint'(core_req[c].events[e]);
-        cum_ring[(cycle+1)%RingDepth][c][e] = cum_events[c][e];
+      end
+    end
+
+    // First window opens in cycle 0
+    if (aligned && rst_n && cycle + 1 == cycle0) begin
+      cum_at_boundary = cum_events;
+      for (int c = 0; c < NUM_CORES; c++) core_energy[c] = 0.0;
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        rail_power_sum[r]   = 0.0;
+        rail_power_count[r] = 0;
       end
     end
 
     if (aligned && rst_n && cycle + 1 == next_boundary) begin
-      longint issued;
-      real    tolerance;
+      longint         issued;
+      real            tolerance;
+      window_issued_t closed;
 
       issued = 0;
       for (int c = 0; c < NUM_CORES; c++) begin
@@ -472,7 +537,7 @@ module hrt_tb;
         end
         issued += window_counts[c][0];
       end
-      window_interval = active_cfg.interval;
+      window_interval = check_active.interval;
       window_plant_power = 0.0;
       for (int c = 0; c < NUM_CORES; c++) begin
         window_core_power[c] = core_energy[c] / real'(window_interval);
@@ -507,131 +572,226 @@ module hrt_tb;
       issue_rate_previous = issue_rate;
       issue_have_previous = 1'b1;
 
+      // Issued counts by the event active in the window
+      closed.boundary = cycle + 1;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        closed.issued[c] = window_counts[c][check_active.issue_event];
+      end
+      issued_history.push_back(closed);
+      if (issued_history.size() > 4) void'(issued_history.pop_front());
+
       window_set = active_cfg;
-      if (commit_armed) begin
+      if (commit_armed && cycle + 1 >= commit_write + 5) begin
         active_cfg   = commit_cfg;
+        check_active = check_commit;
         commit_armed = 1'b0;
+        commit_apply = cycle + 1;
       end
       window_active  = active_cfg;
       boundary_cycle = cycle + 1;
       boundary_index++;
-      next_boundary = cycle + 1 + longint'(active_cfg.interval);
+      boundary_history.push_back(boundary_cycle);
+      next_boundary = boundary_cycle + longint'(check_active.interval);
       ->boundary_event;
     end
   end
 
-  // BOUNDARY ALIGNMENT
-  // The boundary is found without looking inside the DUT. INTERVAL_COUNT is
-  // polled back to back, which places a boundary within a few cycles. The
-  // cumulative issue counts at every candidate edge are kept, and after the
-  // following boundary CORE_ISSUED of all 32 cores picks the one candidate
-  // whose window counts match exactly. Later boundaries follow from the
-  // mirrored interval. The plant must issue during alignment.
-  longint align_start[AlignCandidates][NUM_CORES][NUM_EVENTS];
-  longint align_end  [AlignCandidates][NUM_CORES][NUM_EVENTS];
+  // BOUNDARY PREDICTION
+  // Boundaries follow from the reset release and the mirrored interval, and
+  // the block's view is compared with them on every read that shows it.
+  // INTERVAL_COUNT read with its setup in cycle S counts the boundaries
+  // T < S, because the count takes its new value in T + 1.
+  function automatic int unsigned predicted_count(input longint setup);
+    int unsigned count = 0;
+    foreach (boundary_history[i]) if (boundary_history[i] < setup) count++;
+    return count;
+  endfunction
 
-  task automatic align_boundaries();
-    logic        [31:0] count_before;
-    logic        [31:0] count_now;
-    logic        [31:0] issued_read    [NUM_CORES];
-    longint             previous_start;
-    longint             read_start;
-    longint             begin_cycle;
-    longint             low;
-    longint             high;
-    longint             interval;
-    int                 match;
-    int                 match_count;
-    int unsigned        issue_event;
+  // COMMIT_STATUS as shown by a read with its setup in cycle S
+  function automatic logic [31:0] predicted_status(input longint setup);
+    logic [31:0] status;
+    status = status_base;
+    if (!commit_seen || setup <= commit_write) return status;
+    if (setup <= commit_write + 4) return status | 32'h1;
+    if (commit_code != 0) begin
+      status = '0;
+      status[7:4] = 4'(commit_code);
+      status[COMMIT_REJECTED_BIT] = 1'b1;
+      return status;
+    end
+    if (commit_apply < 0 || setup <= commit_apply) return status | 32'h3;
+    status[COMMIT_REJECTED_BIT] = 1'b0;
+    status[COMMIT_APPLIED_BIT]  = 1'b1;
+    return status;
+  endfunction
 
-    aligned = 1'b0;
-    interval = longint'(active_cfg.interval);
-    issue_event = active_cfg.issue_event;
-    begin_cycle = cycle;
-    reg_read(REG_INTERVAL_COUNT, count_before);
-    previous_start = cycle;
-    forever begin
-      read_start = cycle;
-      reg_read(REG_INTERVAL_COUNT, count_now);
-      if (count_now != count_before) break;
-      previous_start = read_start;
-      if (cycle - begin_cycle > 2 * interval + 1000) begin
-        test_fail("INTERVAL_COUNT did not advance");
+  function automatic void reset_tracking();
+    boundary_history.delete();
+    issued_history.delete();
+    boundary_index = 0;
+    check_shadow = ref_commit_reset();
+    check_active = check_shadow;
+    check_commit = check_shadow;
+    commit_seen = 1'b0;
+    commit_apply = -1;
+    status_base = '0;
+  endfunction
+
+  // The model decides a commit written in cycle w
+  function automatic void take_commit(input longint written);
+    status_base = predicted_status(written);
+    commit_seen = 1'b1;
+    commit_write = written;
+    commit_apply = -1;
+    commit_code = ref_commit_check(check_shadow);
+    check_commit = check_shadow;
+    commit_cfg = shadow_cfg;
+    commit_armed = (commit_code == 0);
+    commit_codes_seen[commit_code]++;
+    commits_checked++;
+  endfunction
+
+  function automatic void check_write(input logic [15:0] addr, input logic [31:0] data,
+                                      input logic [3:0] strb, input bit refused,
+                                      input longint setup, input longint access);
+    logic [15:0] word;
+    logic [31:0] status;
+    bit          shadow;
+    word = {addr[15:2], 2'b00};
+    status = predicted_status(setup);
+    shadow = word >= REG_INTERVAL && word < 16'h0800;
+    if ((shadow || word == REG_COMMIT) && status[COMMIT_PENDING_BIT] && !refused) begin
+      test_fail($sformatf("write to 0x%04h with setup in cycle %0d accepted while a commit is pending",
+                          addr, setup - cycle0));
+    end
+    if (refused) return;
+    if (shadow) ref_commit_write(check_shadow, addr, data, strb);
+    if (word == REG_COMMIT && data[0] && strb[0]) take_commit(access);
+  endfunction
+
+  function automatic void check_read(input logic [15:0] addr, input logic [31:0] data,
+                                     input longint setup);
+    logic [15:0] word;
+    int unsigned core;
+    word = {addr[15:2], 2'b00};
+
+    if (word == REG_INTERVAL_COUNT) begin
+      boundary_reads_checked++;
+      if (data != 32'(predicted_count(setup))) begin
+        test_fail($sformatf(
+                  "INTERVAL_COUNT %0d with setup in cycle %0d, predicted %0d (last boundary in cycle %0d)",
+                  data, setup - cycle0, predicted_count(setup),
+                  (boundary_history.size() > 0) ? boundary_history[$] - cycle0 : -1));
       end
     end
 
-    // Candidate edges around the observed change
-    low  = previous_start - AlignSlack;
-    high = cycle + AlignSlack;
-    if (high - low + 1 > AlignCandidates) test_fail("boundary poll too slow to align");
-    wait_until_cycle(high + 1);
-    for (longint c = low; c <= high; c++) align_start[c-low] = cum_ring[c%RingDepth];
-    wait_until_cycle(high + interval + 1);
-    for (longint c = low; c <= high; c++) align_end[c-low] = cum_ring[(c+interval)%RingDepth];
-
-    // Window figures of the following boundary
-    wait_until_cycle(low + interval + EstimateReadDelay + 2 * AlignSlack);
-    for (int core = 0; core < NUM_CORES; core++) begin
-      reg_read(REG_CORE_ISSUED + 16'(4 * core), issued_read[core]);
-    end
-
-    match_count = 0;
-    match = -1;
-    for (longint c = low; c <= high; c++) begin
-      bit same;
-      same = 1'b1;
-      for (int core = 0; core < NUM_CORES; core++) begin
-        longint window;
-        window = align_end[c-low][core][issue_event] - align_start[c-low][core][issue_event];
-        if (COUNT_W'(window) != COUNT_W'(issued_read[core])) same = 1'b0;
-      end
-      if (same) begin
-        match_count++;
-        if (match < 0) match = int'(c - low);
+    if (word == REG_COMMIT_STATUS) begin
+      status_reads_checked++;
+      if (data != predicted_status(setup)) begin
+        test_fail($sformatf(
+                  "COMMIT_STATUS 0x%08h with setup in cycle %0d, model 0x%08h (%s, written in cycle %0d)",
+                  data, setup - cycle0, predicted_status(setup), ref_commit_name(commit_code),
+                  commit_write - cycle0));
       end
     end
-    if (match_count == 0) test_fail("no boundary candidate match_count CORE_ISSUED");
 
-    // A regular plant can match several candidates. While the reset interval
-    // is still in force, the boundaries keep the phase of the first one, which
-    // the testbench sees at edge release + ResetBoundaryEdges (the 512-cycle
-    // interval, the two synchronizer edges and the edge numbering used here,
-    // as measured on runs that aligned without ambiguity).
-    if (match_count > 1 && interval == longint'(INTERVAL_MIN)) begin
-      match_count = 0;
-      for (longint c = low; c <= high; c++) begin
-        if ((c + interval - release_cycle - ResetBoundaryEdges) % interval == 0) begin
-          bit same;
-          same = 1'b1;
-          for (int core = 0; core < NUM_CORES; core++) begin
-            longint window;
-            window = align_end[c-low][core][issue_event] - align_start[c-low][core][issue_event];
-            if (COUNT_W'(window) != COUNT_W'(issued_read[core])) same = 1'b0;
-          end
-          if (same) begin
-            match_count++;
-            match = int'(c - low);
-          end
+    // CORE_ISSUED between the end of stage E and the next boundary
+    if (in_array(word, REG_CORE_ISSUED, NUM_CORES, core)) begin
+      foreach (issued_history[i]) begin
+        longint closing;
+        longint expected;
+        closing = (i + 1 < issued_history.size()) ? issued_history[i+1].boundary : next_boundary;
+        if (setup < issued_history[i].boundary + IssuedValidDelay || setup > closing) continue;
+        expected = issued_history[i].issued[core];
+        if (expected > longint'((1 << COUNT_W) - 1)) expected = longint'((1 << COUNT_W) - 1);
+        issued_reads_checked++;
+        if (longint'(data) != expected) begin
+          test_fail($sformatf(
+                    "CORE_ISSUED %0d of core %0d, plant %0d over the window ending in cycle %0d",
+                    data, core, expected, issued_history[i].boundary - cycle0));
         end
       end
-      if (match_count == 0) test_fail("boundary ambiguous and off the reset phase");
     end
-    if (match_count > 1) test_fail("boundary ambiguous, plant issue too regular to align");
+  endfunction
 
-    cum_at_boundary = align_end[match];
-    boundary_cycle = low + longint'(match) + interval;
-    next_boundary = boundary_cycle + interval;
-    boundary_index = count_now + 1;
-    issue_have_previous = 1'b0;
-    aligned = 1'b1;
-    $display("ALIGN %s boundary at edge %0d, %0d candidates", test_name, boundary_cycle,
-             high - low + 1);
+  // APB MONITOR
+  longint apb_setup = 0;
+
+  initial begin
+    foreach (commit_codes_seen[code]) commit_codes_seen[code] = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && aligned) begin
+      if (apb_req.psel && !apb_req.penable) apb_setup = cycle;
+      if (apb_req.psel && apb_req.penable && apb_rsp.pready === 1'b1) begin
+        if (apb_req.pwrite) begin
+          check_write(apb_req.paddr, apb_req.pwdata, apb_req.pstrb, apb_rsp.pslverr, apb_setup,
+                      cycle);
+        end else if (!apb_rsp.pslverr) begin
+          check_read(apb_req.paddr, apb_rsp.prdata, apb_setup);
+        end
+      end
+    end
+  end
+
+  // Transfers with the setup phase in a given testbench cycle. The master
+  // drives the setup phase at the next falling edge, so the call is placed
+  // in the second half of the cycle before or the first half of the cycle.
+  task automatic access_at(input longint setup, input bit write, input logic [15:0] addr,
+                           inout logic [31:0] data);
+    int unsigned idle_min;
+    int unsigned idle_max;
+    #1ps;
+    while (!((cycle == setup && clk) || (cycle == setup - 1 && !clk))) begin
+      if (cycle > setup || (cycle == setup && !clk)) begin
+        test_fail($sformatf("access to 0x%04h for cycle %0d requested too late", addr,
+                            setup - cycle0));
+      end
+      @(clk);
+      #1ps;
+    end
+    idle_min = u_apb.idle_min;
+    idle_max = u_apb.idle_max;
+    u_apb.idle_min = 0;
+    u_apb.idle_max = 0;
+    if (write) reg_write(addr, data);
+    else reg_read(addr, data);
+    u_apb.idle_min = idle_min;
+    u_apb.idle_max = idle_max;
+    if (apb_setup != setup) begin
+      test_fail($sformatf("access to 0x%04h set up in cycle %0d, not %0d", addr,
+                          apb_setup - cycle0, setup - cycle0));
+    end
   endtask
 
-  // Waits for the next boundary, aligning first when needed.
+  task automatic read_at(input longint setup, input logic [15:0] addr, output logic [31:0] data);
+    data = '0;
+    access_at(setup, 1'b0, addr, data);
+  endtask
+
+  task automatic write_at(input longint setup, input logic [15:0] addr, input logic [31:0] data);
+    logic [31:0] value;
+    value = data;
+    access_at(setup, 1'b1, addr, value);
+  endtask
+
+  // Waits for the next boundary. INTERVAL_COUNT is then read with its setup
+  // in the boundary cycle or, on alternate boundaries, in the cycle after,
+  // so that a boundary one cycle early or late is seen.
   task automatic wait_boundary();
-    if (!aligned) align_boundaries();
+    logic [31:0] count;
     @(boundary_event);
+    read_at(boundary_cycle + longint'(boundary_index % 2), REG_INTERVAL_COUNT, count);
+  endtask
+
+  // The first two boundaries after release, from the count on either side
+  task automatic check_first_boundaries();
+    logic [31:0] count;
+    read_at(cycle0 + longint'(INTERVAL_MIN), REG_INTERVAL_COUNT, count);
+    test_check(count == 0, $sformatf("INTERVAL_COUNT %0d in boundary cycle 512", count));
+    read_at(cycle0 + 2 * longint'(INTERVAL_MIN) + 1, REG_INTERVAL_COUNT, count);
+    test_check(count == 2, $sformatf("INTERVAL_COUNT %0d in cycle 1025", count));
   endtask
 
   // SCOREBOARD
@@ -829,6 +989,7 @@ module hrt_tb;
 
     plant_reset();
     reset_dut(8);
+    check_first_boundaries();
     test_start_cycle = cycle;
 
     found = 1'b0;
