@@ -66,9 +66,11 @@ endfunction
 `include "test_dir_regmap.svh"
 `include "test_dir_regs.svh"
 `include "test_dir_commit.svh"
+`include "test_dir_commit_random.svh"
 `include "test_dir_droop.svh"
 `include "test_dir_emergency.svh"
 `include "test_dir_reset.svh"
+`include "test_dir_reset_stages.svh"
 `include "test_dir_irq.svh"
 
 // TEST PROCESSES
@@ -132,6 +134,18 @@ initial begin : dir_irq_log_process
   dir_finished = 1'b1;
 end
 
+initial begin : dir_commit_random_process
+  wait (dir_selected == 30);
+  test_dir_commit_random();
+  dir_finished = 1'b1;
+end
+
+initial begin : dir_reset_stages_process
+  wait (dir_selected == 31);
+  test_dir_reset_stages();
+  dir_finished = 1'b1;
+end
+
 task automatic run_directed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -144,6 +158,8 @@ task automatic run_directed_test(input string name, output bit found);
     "dir_watchdog":          dir_selected = 6;
     "dir_reset_mid_traffic": dir_selected = 7;
     "dir_irq_log":           dir_selected = 8;
+    "dir_commit_random":     dir_selected = 30;
+    "dir_reset_stages":      dir_selected = 31;
     default:                 found = 1'b0;
   endcase
   if (found) wait (dir_finished);

@@ -173,61 +173,66 @@ task automatic dir_restore(input dir_commit_case_t entry);
   end
 endtask
 
-// Reads a register with its setup phase in a given cycle after reset
+// Reads a register with its setup phase in a given cycle after reset. The
+// cycles count from the testbench's cycle 0, two edges after rst_ni rises.
 task automatic dir_read_at(input longint setup_cycle, input logic [15:0] addr,
                            output logic [31:0] data);
-  dir_wait_until(dir_cycle0 + setup_cycle - 1);
-  dir_read(addr, data);
+  read_at(cycle0 + setup_cycle, addr, data);
 endtask
 
 // Writes COMMIT with its first access cycle in a given cycle after reset
 task automatic dir_commit_at(input longint access_cycle);
-  dir_wait_until(dir_cycle0 + access_cycle - 2);
-  dir_write(ADDR_COMMIT, 32'h1);
+  write_at(cycle0 + access_cycle - 1, ADDR_COMMIT, 32'h1);
 endtask
 
 // Boundaries at multiples of 512 from cycle 0, INTERVAL_COUNT from T + 1,
-// and the cycles of the commit check
+// and the cycles of the commit check. A read holds the port for three
+// cycles, so the reads on either side of a boundary use different
+// boundaries and the cycles w + 4 and w + 5 different commits.
 task automatic dir_commit_timing();
+  longint      count_setup[5] = '{511, 1024, 1537, 2048, 2561};
+  logic [31:0] count_expected[5] = '{0, 1, 3, 3, 5};
   logic [31:0] data;
-  longint boundary;
+  longint      boundary;
 
-  dir_read_at(511, ADDR_INTERVAL_COUNT, data);
-  test_check(data == 0, $sformatf("INTERVAL_COUNT %0d read in cycle 511", data));
-  dir_read_at(512, ADDR_INTERVAL_COUNT, data);
-  test_check(data == 0, $sformatf("INTERVAL_COUNT %0d read in boundary cycle 512", data));
-  dir_read_at(513, ADDR_INTERVAL_COUNT, data);
-  test_check(data == 1, $sformatf("INTERVAL_COUNT %0d read in cycle 513", data));
-  dir_read_at(1024, ADDR_INTERVAL_COUNT, data);
-  test_check(data == 1, $sformatf("INTERVAL_COUNT %0d read in boundary cycle 1024", data));
-  dir_read_at(1025, ADDR_INTERVAL_COUNT, data);
-  test_check(data == 2, $sformatf("INTERVAL_COUNT %0d read in cycle 1025", data));
+  foreach (count_setup[index]) begin
+    dir_read_at(count_setup[index], ADDR_INTERVAL_COUNT, data);
+    test_check(data == count_expected[index], $sformatf(
+               "INTERVAL_COUNT %0d read in cycle %0d, expected %0d",
+               data,
+               count_setup[index],
+               count_expected[index]
+               ));
+  end
 
   // Rejected: pending from w + 1 to w + 4, the result in w + 5
   dir_write(ADDR_DROOP_HOLD, 32'd7);
-  dir_commit_at(1100);
+  dir_commit_at(2700);
   dir_read(ADDR_COMMIT_STATUS, data);
   test_check(data[STATUS_PENDING] == 1'b1, $sformatf("COMMIT_STATUS 0x%08h in w + 1", data));
-  dir_read_at(1104, ADDR_COMMIT_STATUS, data);
+  dir_read_at(2704, ADDR_COMMIT_STATUS, data);
   test_check(data[STATUS_PENDING] == 1'b1, $sformatf("COMMIT_STATUS 0x%08h in w + 4", data));
-  dir_read_at(1105, ADDR_COMMIT_STATUS, data);
+  dir_commit_at(2800);
+  dir_read_at(2805, ADDR_COMMIT_STATUS, data);
   test_check(data[STATUS_PENDING] == 1'b0 && data[STATUS_REJECTED] && data[7:4] == 4'd5, $sformatf(
              "COMMIT_STATUS 0x%08h in w + 5 after a hold of 7", data));
   dir_write(ADDR_DROOP_HOLD, 32'd255);
 
   // Accepted with the check ending in the boundary cycle: applied there
-  boundary = 3 * INTERVAL_MIN;
+  boundary = 6 * INTERVAL_MIN;
   dir_commit_at(boundary - 5);
   dir_read_at(boundary, ADDR_COMMIT_STATUS, data);
   test_check(data[STATUS_PENDING] && data[STATUS_ACCEPTED] && !data[STATUS_APPLIED], $sformatf(
              "COMMIT_STATUS 0x%08h in the boundary cycle, commit written at T - 5", data));
+  boundary = 7 * INTERVAL_MIN;
+  dir_commit_at(boundary - 5);
   dir_read_at(boundary + 1, ADDR_COMMIT_STATUS, data);
   test_check(!data[STATUS_PENDING] && !data[STATUS_ACCEPTED] && data[STATUS_APPLIED], $sformatf(
              "COMMIT_STATUS 0x%08h in T + 1, commit written at T - 5", data));
 
   // A boundary inside the check leaves the commit for the next one
   for (int late = 1; late <= 4; late++) begin
-    boundary = (4 + 2 * late) * INTERVAL_MIN;
+    boundary = (7 + 2 * late) * INTERVAL_MIN;
     dir_commit_at(boundary - late);
     dir_read_at(boundary + 1, ADDR_COMMIT_STATUS, data);
     test_check(data[STATUS_PENDING] && !data[STATUS_REJECTED], $sformatf(
@@ -249,6 +254,7 @@ task automatic test_dir_commit();
   dir_build_regmap();
   dir_commit_cases(cases);
   dir_reset(8);
+  measure("dir_cycle0_after_cycle0", real'(dir_cycle0 - cycle0), "cycles");
   u_apb.idle_max = 0;
   dir_commit_timing();
 

@@ -100,6 +100,39 @@ endtask
 // RESET IN MID-TRAFFIC
 bit dir_traffic_on = 1'b0;
 
+// Fail-safe outputs from the fall of rst_ni until the internal reset is
+// released on the second rising edge after rst_ni rises. Samples are taken
+// 200 ps after the fall, at every falling edge and 200 ps after every rising
+// edge, away from the edges where the output flops change. The first bad
+// sample fails the test at once, ahead of the APB master's own assertion on
+// pready at the next rising edge.
+task automatic dir_reset_watch(output int samples, output int bad, output string first);
+  int rises_after_release = 0;
+  realtime fell;
+  string detail;
+  samples = 0;
+  bad = 0;
+  first = "";
+  wait (rst_n === 1'b0);
+  fell = $realtime;
+  #200ps;
+  forever begin
+    if (!dir_outputs_fail_safe(detail)) begin
+      first = $sformatf("%s %0.1f ns after rst_ni fell, rst_ni %b, sample %0d", detail,
+                        ($realtime - fell) / 1ns, rst_n, samples);
+      bad++;
+      test_fail($sformatf("outputs not fail-safe in reset: %s", first));
+    end
+    samples++;
+    @(clk);
+    if (clk) begin
+      if (rst_n === 1'b1) rises_after_release++;
+      if (rises_after_release == SynchronizerEdges) break;
+      #200ps;
+    end
+  end
+endtask
+
 // Shadow writes and reads back to back, with random idle cycles
 task automatic dir_apb_traffic();
   logic [31:0] data;
@@ -123,6 +156,8 @@ task automatic dir_reset_in_traffic(input int reset_cycles, input string what);
   string detail;
   int cycles_in_reset = 0;
   int bad = 0;
+  int edge_bad = 0;
+  int samples = 0;
   int first_access_wait = -1;
   logic first_access_err = 1'b1;
   logic [31:0] data;
@@ -130,15 +165,13 @@ task automatic dir_reset_in_traffic(input int reset_cycles, input string what);
   dir_record_start();
   fork
     dir_reset(reset_cycles);
+    dir_reset_watch(samples, bad, why);
     begin
-      // Fail-safe outputs while reset is asserted
+      // The sampling on the rising edge this test first used, kept as a figure
       wait (rst_n === 1'b0);
       while (rst_n === 1'b0) begin
         @(posedge clk);
-        if (rst_n === 1'b0 && !dir_outputs_fail_safe(detail)) begin
-          if (bad == 0) why = $sformatf("%s in reset cycle %0d", detail, cycles_in_reset);
-          bad++;
-        end
+        if (rst_n === 1'b0 && !dir_outputs_fail_safe(detail)) edge_bad++;
         cycles_in_reset++;
       end
     end
@@ -157,11 +190,12 @@ task automatic dir_reset_in_traffic(input int reset_cycles, input string what);
       first_access_wait = u_apb.last_wait;
     end
   join
+  measure("edge_samples_not_fail_safe", real'(edge_bad), "samples");
   test_check(bad == 0, $sformatf(
-             "%s: outputs not fail-safe in %0d of %0d reset cycles (first: %s)",
+             "%s: outputs not fail-safe in %0d of %0d samples (first: %s)",
              what,
              bad,
-             cycles_in_reset,
+             samples,
              why
              ));
   test_check(first_access_err === 1'b0 && first_access_wait == 0, $sformatf(
