@@ -38,13 +38,17 @@ port is synchronous to it except ``emergency_i`` and ``rst_ni``.
 
 ``rst_ni`` is active low. It asserts asynchronously and is released
 synchronously through a two-stage reset synchronizer, so the logic leaves reset
-on the second rising edge after ``rst_ni`` rises. There is only one clock
-domain, so a reset always resets the whole block. Reset is fail-safe:
+on the second rising edge after ``rst_ni`` rises. Cycle 0 is the cycle that
+this second edge starts, and the third rising edge after ``rst_ni`` rises is
+the first that samples inputs. There is only one clock domain, so a reset
+always resets the whole block. Reset is fail-safe:
 
 - While reset is asserted, and until the internal reset is released, every
   ``throttle`` output is 15, every ``stretch`` output is 1, no
   ``pstate_valid`` is asserted, ``irq_o`` is 0 and ``pready`` is 0. No port
-  accepts a transfer while the logic behind it is in reset.
+  accepts a transfer while the logic behind it is in reset. These values
+  appear as soon as ``rst_ni`` falls, without waiting for a clock edge, and
+  ``pready`` is 0 from then on even in the access phase of a transfer.
 - Sensor codes, events, regulator samples and thermal readings are ignored until
   the internal reset is released.
 - Reset returns every register to its reset value, clears the counters and the
@@ -88,7 +92,10 @@ Sensor code
 Activity events
   Sixteen 2-bit counts per core per cycle. One event, selected by
   ``ISSUE_EVENT`` (default 0), counts issued instructions. At most 3 issue in a
-  cycle, which is the peak rate.
+  cycle, which is the peak rate. The events are counted as presented, with no
+  register at the port. The window that a boundary T closes holds the events
+  of the cycles from the previous boundary (cycle 0 for the first window) to
+  T - 1, and the events of cycle T count in the next window.
 
 Throttle
   Level L limits the core's issue rate to (16 - L)/16 of its peak, so the cap is
@@ -290,7 +297,9 @@ Status registers
 
 Status registers are read-only and show the live value in the setup cycle of
 the access. Figures written by a stage are valid from that stage's end until its
-next run.
+next run. ``INTERVAL_COUNT`` takes its new value in the cycle after a boundary,
+so a read whose setup cycle is S returns the number of boundaries before S,
+and a read set up in a boundary cycle still returns the old count.
 
 ======  ===============  =====  ===============================================================
 Offset  Name             Count  Content

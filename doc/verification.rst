@@ -59,32 +59,78 @@ reset for 8 cycles. Closed-loop tests leave one idle cycle between APB
 transfers, because back-to-back transfers of the master lose ``psel`` in the
 setup phase under Verilator.
 
-Finding the boundary
-~~~~~~~~~~~~~~~~~~~~
+Boundary prediction
+~~~~~~~~~~~~~~~~~~~
 
-The testbench tracks interval boundaries without looking inside the block.
-It counts every event of every core as the block samples it, and keeps the
-running sums for the last 64 clock edges. To align, ``INTERVAL_COUNT`` is
-read back to back until it changes, which places a boundary within a few
-edges. The running sums at every candidate edge, and one interval later, are
-kept. After the following boundary ``CORE_ISSUED`` of all 32 cores is read,
-and exactly one candidate must give the same window counts on every core.
-A regular plant can match several candidates. While the reset interval is
-in force, the candidate that keeps the phase of the first boundary after
-reset is then taken. That phase, 518 testbench edges after ``rst_ni`` rises,
-was measured on runs that aligned without ambiguity.
-Later boundaries follow from the mirrored ``INTERVAL``, and every scored
-window checks ``CORE_ISSUED`` against the plant again, so a lost alignment
-fails the test. The plant must issue while the testbench aligns.
+The testbench predicts every interval boundary from its own reset release
+and its register mirror, and never searches for one. Testbench cycle k lies
+between clock edges k and k+1. ``rst_ni`` rises on a falling edge in cycle
+r, so cycle 0 of the block is cycle r + 2 and the first boundary is cycle
+r + 514. Each later boundary comes one mirrored ``INTERVAL`` after the one
+before, where the interval is the one in force after that boundary's commit.
+A commit written in cycle w is applied at the first boundary at or after
+w + 5 when the commit model accepts it.
+
+The events of a core are summed as the block samples them. The edge that
+opens a boundary cycle T has just sampled cycle T - 1, and there the counts
+of the closing window are taken, so the window holds cycles T_prev to T - 1
+and the events of cycle T count in the next one. A boundary that is one
+cycle off in the block fails through these checks:
+
+- ``check_first_boundaries`` runs after the first reset of every test. It
+  reads ``INTERVAL_COUNT`` with its setup in cycle 512 (0 expected) and in
+  cycle 1025 (2 expected).
+- ``wait_boundary`` reads ``INTERVAL_COUNT`` with its setup in the boundary
+  cycle or, on alternate boundaries, in the cycle after it.
+- A passive APB monitor checks every read of ``INTERVAL_COUNT`` in every
+  test against the number of predicted boundaries before its setup cycle.
+- The monitor checks every read of ``CORE_ISSUED`` with its setup from
+  T + 92 (stage E at its worst case) to the next boundary against the
+  plant's count of the issue event over exactly the predicted window.
 
 Configuration mirror
 ~~~~~~~~~~~~~~~~~~~~
 
 Every write through ``reg_write`` is decoded into a shadow mirror. An
-accepted commit is copied into the active mirror at the next boundary, and
-at every boundary the window set is taken from the active mirror before the
-commit lands, as the specification orders it. Commits are requested early in
-a window so that the check ends well before the boundary.
+accepted commit is copied into the active mirror at the boundary that
+applies it, and at every boundary the window set is taken from the active
+mirror before the commit lands, as the specification orders it. Commits are
+requested early in a window so that the check ends well before the
+boundary.
+
+The APB monitor keeps a second mirror of the fields the commit check reads
+(``ref_commit_set_t``). It decodes every write the port completes without
+``pslverr``, from any test task, with its byte strobes and the field widths.
+The interval of the boundary prediction comes from this mirror.
+
+Commit model
+~~~~~~~~~~~~
+
+The commit model (``dv/tb/hrt_ref_commit.svh``, part of ``hrt_ref_pkg``)
+decides every commit from the mirrored shadow set: accept, or the first
+failing rejection code in the order RESERVE, MIN_SUM, then codes 3 to 10.
+The monitor hands it every ``COMMIT`` write the port accepts, in every test.
+From the verdict and the cycle w of the write the testbench predicts
+``COMMIT_STATUS`` for any setup cycle, and the monitor compares every read
+of it with that prediction:
+
+=======================  ================================================
+Setup cycle              Predicted ``COMMIT_STATUS``
+=======================  ================================================
+up to w                  the result bits of the previous commit
+w + 1 to w + 4           the same with [0] pending
+from w + 5, rejected     the code in [7:4] and [8], nothing else
+w + 5 to T, accepted     the previous result bits with [0] and [1]
+from T + 1, accepted     [9] and the previous code in [7:4]
+=======================  ================================================
+
+A shadow or ``COMMIT`` write whose setup cycle falls while a commit is
+predicted pending must be refused with ``pslverr``. ``commit_config`` also
+compares the verdict it reads after w + 5 with the model's. Each rule is
+one case of ``ref_commit_fails`` and one entry of the order list, so a new
+code is added there. The model does not cover locks, which refuse a write
+rather than a commit, and it does not time a commit request made while the
+port is in reset.
 
 Plant models
 ------------
@@ -244,9 +290,13 @@ closed_dropout                 Rail 1 stops sending for three intervals mid-wind
 closed_droop_in_throttle       A code below threshold 2 on core 5 while every core is budget-throttled.
                                Stretch latency, hold on the core and its siblings, droop throttle, and
                                levels coming back only through grants.
-closed_counter_wrap            Cores 0 to 3 drive 3 counts on every event in every cycle over two
-                               65,535-cycle windows. ``CORE_ISSUED`` of 196,605 and estimates against
-                               the model.
+closed_counter_wrap            Cores 0 to 3 drive 3 counts on every event in every cycle. Each of the 16
+                               events is the issue event for one 512-cycle window, with ``CORE_ISSUED``
+                               of all 32 cores against the plant. Two 65,535-cycle windows then end with
+                               every counter of cores 0 to 3 at 196,605: ``CORE_ISSUED`` of events 15
+                               and 9, and a raw estimate that is an exact integer sum over the 16 counts
+                               (scale 2^-8 per count, weights of 1 to 7 W, zero leakage), so a count off
+                               by one in any event changes it.
 =============================  ============================================================================
 
 Directed tests
@@ -272,6 +322,17 @@ dir_emergency_windows  An emergency pulse in every stage window and around the b
 dir_watchdog           Every watchdog limit at its worst case under a power virus, no abort
 dir_reset_mid_traffic  Reset during APB traffic and a held droop, an access and a droop in the
                        first cycle after release
+dir_reset_stages       Reset in the middle of each stage window E to R and in the idle tail,
+                       and in the setup and access phases of a read and a write. Fail-safe
+                       outputs sampled 200 ps after ``rst_ni`` falls and off every clock edge
+                       until the internal reset is released, a read held in reset never
+                       answered, the cut transfer never completed. An access set up in cycle 0
+                       with its data and wait states, and a code below threshold 2 in cycle 0:
+                       own stretch first low in cycle 257, siblings in 258, other cores in 255
+dir_commit_random      200 random shadow sets on a fixed seed (``$urandom``), each committed and
+                       compared with the commit model, with fields on and next to the edge of
+                       every rule. Fails when any verdict (accept and codes 1 to 10) is never
+                       reached
 dir_irq_log            Interrupt enable, W1C status, ``irq_o``, a set and a clear in one cycle
 =====================  ============================================================================
 
