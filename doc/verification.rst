@@ -37,11 +37,12 @@ Task                                Use
 ==================================  ==========================================================
 ``reset_dut(cycles)``               Holds ``rst_ni`` low, the plant keeps running
 ``wait_cycles(n)``                  Waits n clock edges
-``wait_boundary()``                 Waits for the next interval boundary, aligning first
+``wait_boundary()``                 Waits for the next predicted boundary, checks the count
 ``test_fail(msg)``                  Ends the test with ``RESULT <name> FAIL <msg>``
 ``test_check(cond, msg)``           Fails with msg when cond is false
 ``reg_write``, ``reg_read``         APB access that fails the test on ``pslverr`` or unknown data
-``commit_config(wait, accepted)``   Commit of the shadow set, mirrored at the boundary
+``commit_config(wait, accepted)``   Commit of the shadow set, checked against the commit model
+``read_at``, ``write_at``           APB access with its setup phase in a given cycle
 ``observe_interval(est, alloc)``    Reads the status of the last window and scores it
 ``emergency_pulse(width, offset)``  Asynchronous emergency pulse off the clock edge
 ==================================  ==========================================================

@@ -257,6 +257,7 @@ task automatic test_dir_commit();
   measure("dir_cycle0_after_cycle0", real'(dir_cycle0 - cycle0), "cycles");
   u_apb.idle_max = 0;
   dir_commit_timing();
+  last_code = 5;  // the hold of 7 rejected in the timing cases
 
   // Boundaries every 512 cycles from reset
   dir_count_boundaries(2048, boundaries);
@@ -275,11 +276,11 @@ task automatic test_dir_commit();
     logic [31:0] count_before = count;
     dir_commit_status(status);
     dir_interval_count(count);
+    // The result bits of the last commit stay while this one is pending,
+    // and the monitor checks them on every read
     if (status[STATUS_PENDING]) begin
       test_check(count_before == count_at_commit, $sformatf(
                  "commit still pending (0x%08h) after a boundary passed", status));
-      test_check(status[STATUS_APPLIED] == 1'b0, $sformatf(
-                 "COMMIT_STATUS 0x%08h shows applied while pending", status));
     end else begin
       test_check(status[STATUS_APPLIED] === 1'b1 && status[STATUS_REJECTED] === 1'b0, $sformatf(
                  "COMMIT_STATUS 0x%08h after the reset set was committed", status));
@@ -288,7 +289,7 @@ task automatic test_dir_commit();
     end
   end
   test_check(status[STATUS_PENDING] === 1'b0, "commit never left pending");
-  test_check(status[7:4] == 4'd0 && status[STATUS_ACCEPTED] == 1'b0, $sformatf(
+  test_check(status[7:4] == last_code && status[STATUS_ACCEPTED] == 1'b0, $sformatf(
              "COMMIT_STATUS 0x%08h after an applied commit", status));
   dir_count_boundaries(4096, boundaries);
   test_check(boundaries == 4, $sformatf(

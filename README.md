@@ -151,13 +151,12 @@ reason. The failing tests are also listed in `dv/known_failures.txt`.
   indices each interval and those cores wait until the lower ones reach their
   targets. The trim order should rotate with the round-robin pointer.
 - `dir_irq_log`: runs into the 200,000-cycle watchdog. Not yet diagnosed.
-- `dir_reset_mid_traffic`: a throttle output shows 8 at the first edge of one
-  of six resets in mid-traffic. The output flops reset asynchronously, and a
-  sampling race in the test is suspected but not shown.
-- The top-level testbench finds boundaries from `INTERVAL_COUNT` and the issue
-  counts. When several candidates match, it takes the phase of the first
-  boundary after reset, a constant measured on runs that aligned without
-  ambiguity.
+- `dir_reset_mid_traffic`: core 0 throttle reads 8 when sampled 0.2 ns after
+  `rst_ni` falls while its sibling core 2 holds a droop, where the
+  specification asks for 15 from the asynchronous assertion of reset. The
+  sample is off the clock edges, so the output is at fault, not the test.
+- The commit model covers rejection codes 1 to 10. Code 11 (RAIL_MIN) is not
+  modelled yet.
 - No legal configuration makes the watchdog fire, so the abort path is tested
   only in the configuration unit bench.
 - Not built: the allocator budget-sum proof (one allocation is too deep for
