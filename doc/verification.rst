@@ -89,6 +89,14 @@ cycle off in the block fails through these checks:
   T + 92 (stage E at its worst case) to the next boundary against the
   plant's count of the issue event over exactly the predicted window.
 
+Left to directed checks are the reads that the monitor does not predict:
+``CORE_ISSUED`` set up between T + 1 and T + 91, where stage E may still be
+running, every other status register, and the monitor range. The count of
+each event other than the issue event is seen only through ``CORE_ISSUED``
+after a commit of ``ISSUE_EVENT`` (``closed_counter_wrap``). Reset itself,
+the fail-safe outputs and the first access after release are checked by
+``dir_reset_values``, ``dir_reset_mid_traffic`` and ``dir_reset_stages``.
+
 Configuration mirror
 ~~~~~~~~~~~~~~~~~~~~
 
