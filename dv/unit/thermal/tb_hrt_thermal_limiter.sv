@@ -391,6 +391,71 @@ module tb_hrt_thermal_limiter;
     report("thermal_abort");
   endtask
 
+  // Level of core c from its hotspot's loop level and over flag
+  function automatic longint level_table(int c, longint level, bit over);
+    int h = c / CORES_PER_CLUSTER;
+    if (e_invalid[h]) return longint'(cfg.hotspot_safe_level);
+    if (over) return level;
+    if (!core_alloc[c].above) return 0;
+    return (longint'(guard_level[c]) < level) ? longint'(guard_level[c]) : level;
+  endfunction
+
+  // Three stage E runs on one latch of the hotspots. The first run's done
+  // cycle carries an abort, as a boundary that cuts a late stage does, and the
+  // second run starts right after it. The third starts in the second's done cycle.
+  task automatic case_back_to_back();
+    int unsigned cycles;
+    longint      level  [NUM_HOTSPOTS];
+    bit          over   [NUM_HOTSPOTS];
+
+    cfg_default();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      core_alloc[c].above = 1'($urandom_range(0, 1));
+      guard_level[c]      = level_t'($urandom_range(0, 15));
+    end
+    sweep_sensors(88 << TEMP_FRAC, 108 << TEMP_FRAC);
+    idle(ScanSettle);
+    interval();
+
+    seq.start[STAGE_ESTIMATE] = 1'b1;
+    for (int run = 0; run < 3; run++) begin
+      for (int h = 0; h < NUM_HOTSPOTS; h++) begin
+        longint out;
+        over[h]  = !e_invalid[h] && e_temp[h] > longint'(cfg.thermal_limit) + longint'(cfg.thermal_margin);
+        level[h] = 0;
+        if (!e_invalid[h]) begin
+          pi_step(m_integral[h], out, longint'(cfg.thermal_limit) - e_temp[h], cfg.thermal_kp,
+                  cfg.thermal_ki, HeadroomFull);
+          level[h] = (HeadroomFull - out + 8) >>> 4;
+        end
+      end
+      @(posedge clk);
+      #1;
+      seq.start[STAGE_ESTIMATE] = 1'b0;
+      cycles = 1;
+      while (!done && cycles < 120) begin
+        @(posedge clk);
+        #1;
+        cycles++;
+      end
+      check(done && cycles == 8, $sformatf("run %0d done after %0d cycles, expected 8", run, cycles));
+      for (int c = 0; c < NUM_CORES; c++) begin
+        longint expected = level_table(c, level[c/CORES_PER_CLUSTER], over[c/CORES_PER_CLUSTER]);
+        check(longint'(thermal_level[c]) == expected, $sformatf(
+              "run %0d thermal_level[%0d] %0d expected %0d", run, c, thermal_level[c], expected));
+      end
+      if (run == 0) begin
+        seq.abort = 1'b1;
+        @(posedge clk);
+        #1;
+        seq.abort = 1'b0;
+      end
+      seq.start[STAGE_ESTIMATE] = (run < 2);
+    end
+    idle(1);
+    report("thermal_back_to_back");
+  endtask
+
   // MAIN
   initial begin
     void'($urandom(Seed));
@@ -417,6 +482,7 @@ module tb_hrt_thermal_limiter;
     case_critical();
     case_levels();
     case_abort();
+    case_back_to_back();
 
     if (failed_cases != 0) begin
       $fatal(1, "tb_hrt_thermal_limiter: %0d case(s) failed", failed_cases);
