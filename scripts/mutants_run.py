@@ -111,6 +111,23 @@ def run_base(test, options):
     return run_copy(work, test, options)
 
 
+# EQUIVALENCE PROOF
+def run_proof(row, work, options):
+    """Run dv/mutants/<id>.eqy with @gold@ and @gate@ set to the two trees."""
+    text = open(os.path.join(ROOT, "dv", "mutants", row["id"] + ".eqy")).read()
+    config = os.path.join(work, row["id"] + ".eqy")
+    with open(config, "w") as handle:
+        handle.write(text.replace("@gold@", ROOT).replace("@gate@", work))
+    status = run(["eqy", "-f", config, "-d", os.path.join(work, "eqy")], work, options.timeout)
+    if status is None:
+        return "timeout"
+    log = os.path.join(work, "eqy", "logfile.txt")
+    text = open(log, errors="replace").read() if os.path.exists(log) else ""
+    if status == 0 and re.search(r"DONE \(PASS, rc=0\)", text):
+        return "pass"
+    return f"eqy exit {status}, see {log}"
+
+
 # MUTANT
 def run_row(row, options):
     verdict = mutant_verdict(row, options)
@@ -119,19 +136,32 @@ def run_row(row, options):
     return verdict
 
 
+def locate(lines, row):
+    """Line index of the row's old text, the one nearest its recorded line when it repeats."""
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda index: abs(index + 1 - int(row["line"])))
+
+
 def mutant_verdict(row, options):
     work = os.path.join(options.build, row["id"])
     fresh_copy(work)
     path = os.path.join(work, row["file"])
-    number = int(row["line"])
     lines = open(path).read().split("\n") if os.path.exists(path) else []
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+    index = locate(lines, row)
+    if index is None:
         return "line gone"
+    row["found"] = index + 1
 
-    current = lines[number - 1]
-    lines[number - 1] = current[:len(current) - len(current.lstrip())] + row["new"]
+    current = lines[index]
+    lines[index] = current[:len(current) - len(current.lstrip())] + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+    if row["proved"]:
+        proof = run_proof(row, work, options)
+        if proof != "pass":
+            return f"proof failed ({proof})"
     kind, detail = run_copy(work, row["test"], options)
     if kind == "fail":
         return f"killed ({detail})"
@@ -182,21 +212,29 @@ def main():
         kind, detail = bases[test].result()
         print(f"unchanged {test}: {kind} {detail}")
     counts = {}
+    broken = []
     for row in selected:
         verdict = verdicts[row["id"]].result()
         if verdict.startswith(("killed", "survived")) and bases[row["test"]].result()[0] != "pass":
             verdict = f"not run (test {row['test']} fails unchanged)"
         key = "waived" if "waived:" in verdict else "proved" if "proved equivalent" in verdict else verdict.split(" (")[0]
         counts[key] = counts.get(key, 0) + 1
-        print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{row['operator']}\t{row['test']}\t{verdict}")
+        if key in ("line gone", "not built", "proof failed"):
+            broken.append(f"{row['id']} {key}")
+        where = f"{row['file']}:{row.get('found', row['line'])}"
+        print(f"{row['id']}\t{row['unit']}\t{where}\t{row['operator']}\t{row['test']}\t{verdict}")
 
     print(", ".join(f"{counts.get(key, 0)} {key}" for key in ("line gone", "timed out", "not run", "waived")) +
-          f", {counts.get('proved', 0)} proved equivalent")
+          f", {counts.get('proved', 0)} proved equivalent, {counts.get('proof failed', 0)} proof failed")
     survived = counts.get("survived", 0) + counts.get("waived", 0) + counts.get("proved", 0)
     print(f"{counts.get('killed', 0)} killed, {survived} survived, "
           f"{counts.get('not built', 0)} not built")
-    return 1 if counts.get("survived") or counts.get("timed out") or counts.get("not run") else 0
 
+    # A row whose text is gone or that does not build must leave the table
+    for entry in broken:
+        print(f"mutants: row {entry}, fix or remove it from {options.table}", file=sys.stderr)
+    failed = ("survived", "timed out", "not run", "line gone", "not built", "proof failed")
+    return 1 if any(counts.get(key) for key in failed) else 0
 
 if __name__ == "__main__":
     sys.exit(main())

@@ -1,14 +1,13 @@
-# Row m07 against the unchanged configuration check. Run from the repository
-# root after scripts/mutants_run.py -i m07, which leaves the mutated copy in
-# build/mutants/m07.
+# Row m07 against the unchanged configuration check. scripts/mutants_run.py
+# sets @gold@ to the repository and @gate@ to the mutated copy.
 [gold]
-read_slang rtl/hrt_pkg.sv rtl/hrt_config_check.sv dv/mutants/check_wrap.sv --top check_wrap
+read_slang @gold@/rtl/hrt_pkg.sv @gold@/rtl/hrt_config_check.sv @gold@/dv/mutants/check_wrap.sv --top check_wrap
 prep -top check_wrap
 flatten
 async2sync
 
 [gate]
-read_slang rtl/hrt_pkg.sv build/mutants/m07/rtl/hrt_config_check.sv dv/mutants/check_wrap.sv --top check_wrap
+read_slang @gold@/rtl/hrt_pkg.sv @gate@/rtl/hrt_config_check.sv @gold@/dv/mutants/check_wrap.sv --top check_wrap
 prep -top check_wrap
 flatten
 async2sync

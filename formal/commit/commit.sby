@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 10
+mode prove
+depth 3
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top hrt_formal_commit hrt_pkg.sv hrt_config_regs.sv hrt_config_check.sv hrt_config.sv hrt_formal_commit.sv

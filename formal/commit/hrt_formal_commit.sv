@@ -1,4 +1,4 @@
-// Formal harness for the commit rules of the configuration unit.
+// Formal harness for the commit rules and APB timing of the configuration unit.
 module hrt_formal_commit
   import hrt_pkg::*;
 (
@@ -105,11 +105,79 @@ module hrt_formal_commit
     end
   end
 
+  // TRANSFER PHASE
+  // Index of the access cycle (1 for A1) and the kind of the transfer. A
+  // monitor transfer is answered one cycle after the monitor's ready.
+  typedef enum logic [1:0] {
+    KindWrite,
+    KindRead,
+    KindMonitor
+  } kind_e;
+
+  logic        access;
+  logic        setup;
+  logic        in_monitor;
+  logic [1:0]  access_index_q;
+  kind_e       kind_q;
+  logic        answered_q;
+
+  assign access = apb_req_i.psel && apb_req_i.penable;
+  assign setup = apb_req_i.psel && !apb_req_i.penable;
+  assign in_monitor = apb_req_i.paddr[APB_ADDR_W-1:12] == 4'h1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_index_q <= '0;
+      kind_q         <= KindWrite;
+      answered_q     <= 1'b0;
+    end else begin
+      answered_q <= mon_req.valid && mon_rsp_i.ready;
+      if (setup) begin
+        access_index_q <= 2'd1;
+        kind_q         <= in_monitor ? KindMonitor : apb_req_i.pwrite ? KindWrite : KindRead;
+        answered_q     <= 1'b0;
+      end else if (access && !apb_rsp.pready) begin
+        if (access_index_q != 2'd3) access_index_q <= access_index_q + 2'd1;
+      end else begin
+        access_index_q <= '0;
+      end
+    end
+  end
+
+  // INDUCTION LEMMAS
+  // The check pipeline and the commit state agree, and the port registers
+  // follow the phase of the transfer seen at the port.
+  always_comb begin
+    if (rst_ni) begin
+      accepted_pending_l : assert (!u_config.accepted || u_config.pending);
+      check_pending_l :
+      assert (!(u_config.u_check.valid_1 || u_config.u_check.valid_2 || u_config.u_check.valid_3
+                || u_config.check_done) || (u_config.pending && !u_config.accepted));
+      check_single_l :
+      assert (32'(u_config.u_check.valid_1) + 32'(u_config.u_check.valid_2)
+              + 32'(u_config.u_check.valid_3) + 32'(u_config.check_done) <= 1);
+      write_unpending_l :
+      assert (!(u_config.shadow_write || u_config.commit_request) || !u_config.pending);
+      write_go_l : assert (!u_config.write_go || (access_index_q == 2'd1 && kind_q == KindWrite));
+      read_go_l : assert (u_config.read_go == (access_index_q == 2'd1 && kind_q == KindRead));
+      monitor_valid_l :
+      assert (mon_req.valid == (access_index_q != 2'd0 && kind_q == KindMonitor && !answered_q));
+      idle_ready_l : assert (access_index_q != 2'd0 || !apb_rsp.pready);
+      read_index_l : assert (kind_q != KindRead || access_index_q <= 2'd2);
+      write_index_l : assert (kind_q != KindWrite || access_index_q <= 2'd1);
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (rst_ni && prev_valid_q) begin
       shadow_frozen_a : assert (!pending_prev_q || u_config.shadow == shadow_prev_q);
       active_at_t0_a : assert (t0_prev_q || cfg == active_prev_q);
+    end
+    if (rst_ni && access) begin
+      write_in_a1_a : assert (kind_q != KindWrite || apb_rsp.pready == (access_index_q == 2'd1));
+      read_in_a2_a : assert (kind_q != KindRead || apb_rsp.pready == (access_index_q == 2'd2));
+      monitor_after_answer_a : assert (kind_q != KindMonitor || apb_rsp.pready == answered_q);
     end
   end
 `endif
