@@ -171,6 +171,10 @@ module hrt_actuator_pstate
     acked_q |-> !valid_o && (current_o == asked_target_q))
   else $error("P-state acknowledge not taken");
 
+  timeout_keeps_request_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_o |-> valid_o)
+  else $error("P-state timeout without a request");
+
   timeout_pulse_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_o |=> !timeout_o)
   else $error("P-state timeout longer than one cycle");

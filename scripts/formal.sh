@@ -9,6 +9,14 @@ export TMPDIR=/tmp
 mkdir -p "$build"
 status=0
 
+# A missing tool fails the run rather than skipping its proofs
+for tool in sby yosys yosys-smtbmc yices-smt2 bitwuzla verilator; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "FORMAL tools FAIL (missing $tool)"
+    exit 1
+  fi
+done
+
 shopt -s nullglob
 proofs=("$root"/formal/*/*.sby)
 if [[ ${#proofs[@]} -eq 0 ]]; then
@@ -29,9 +37,11 @@ for sby in "${proofs[@]}"; do
   depth=$(awk '$1 == "depth" { print $2 }' "$sby")
   log=$build/$name.log
 
-  (cd "$dir" && timeout 1800 sby -f -d "$build/$name" "$name.sby") > "$log" 2>&1 < /dev/null
+  (cd "$dir" && timeout 600 sby -f -d "$build/$name" "$name.sby") > "$log" 2>&1 < /dev/null
+  rc=$?
   result=$(sed -n 's/.*DONE (\([A-Z]*\),.*/\1/p' "$log" | tail -n 1)
   [[ -n $result ]] || result=MISSING
+  [[ $rc -eq 124 ]] && result=TIMEOUT
 
   case $mode in
     prove) kind="k-induction, depth $depth" ;;

@@ -177,7 +177,7 @@ module hrt_formal_commit
     if (rst_ni && access) begin
       write_in_a1_a : assert (kind_q != KindWrite || apb_rsp.pready == (access_index_q == 2'd1));
       read_in_a2_a : assert (kind_q != KindRead || apb_rsp.pready == (access_index_q == 2'd2));
-      monitor_after_answer_a : assert (kind_q != KindMonitor || apb_rsp.pready == answered_q);
+      monitor_answer_a : assert (kind_q != KindMonitor || apb_rsp.pready == answered_q);
     end
   end
 `endif

@@ -1,0 +1,88 @@
+// Formal harness for the P-state request handshake of one core.
+module hrt_formal_pstate
+  import hrt_pkg::*;
+(
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              t0_i,
+    input level_t            level_i,
+    input level_t            pstate_level_i,
+    input logic     [   3:0] down_intervals_i,
+    input logic     [   3:0] up_intervals_i,
+    input logic     [  15:0] timeout_i,
+    input pstate_t           firmware_target_i,
+    input logic              ack_i
+);
+
+  logic    valid;
+  pstate_t target;
+  pstate_t current;
+  logic    timeout;
+
+  hrt_actuator_pstate u_pstate (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .t0_i             (t0_i),
+      .level_i          (level_i),
+      .pstate_level_i   (pstate_level_i),
+      .down_intervals_i (down_intervals_i),
+      .up_intervals_i   (up_intervals_i),
+      .timeout_i        (timeout_i),
+      .firmware_target_i(firmware_target_i),
+      .ack_i            (ack_i),
+      .valid_o          (valid),
+      .target_o         (target),
+      .current_o        (current),
+      .timeout_o        (timeout)
+  );
+
+  // SHADOW STATE
+  logic    valid_prev_q;  // request valid last cycle
+  logic    acked_prev_q;  // and acknowledged then
+  pstate_t target_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_prev_q   <= 1'b0;
+      acked_prev_q   <= 1'b0;
+      target_prev_q  <= '0;
+    end else begin
+      valid_prev_q   <= valid;
+      acked_prev_q   <= valid && ack_i;
+      target_prev_q  <= target;
+    end
+  end
+
+`ifdef FORMAL
+  // INPUT CONSTRAINTS
+  // Every input, the acknowledge included, is free after reset.
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+  end
+
+  // INDUCTION LEMMAS
+  always_comb begin
+    if (rst_ni) begin
+      valid_copy_l : assert (valid_prev_q || !acked_prev_q);
+    end
+  end
+
+  // PROPERTIES
+  always_comb begin
+    if (rst_ni) begin
+      request_held_a : assert (!valid_prev_q || acked_prev_q || (valid && target == target_prev_q));
+      request_done_a : assert (!acked_prev_q || (!valid && current == target_prev_q));
+      timeout_keeps_a : assert (!timeout || valid);
+    end
+  end
+`endif
+
+endmodule
