@@ -437,6 +437,18 @@ module hrt_config
       mon_req_o
   ));
 
+  a_write_ready_in_a1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    setup && !in_monitor && apb_req_i.pwrite |=> apb_rsp_o.pready);
+
+  a_read_ready_in_a2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    setup && !in_monitor && !apb_req_i.pwrite |=> !apb_rsp_o.pready ##1 apb_rsp_o.pready);
+
+  a_monitor_ready_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mon_req_o.valid && mon_rsp_i.ready |=> apb_rsp_o.pready);
+
   a_shadow_frozen :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending |=> $stable(shadow));
 
