@@ -18,11 +18,11 @@ UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 export TMPDIR := /tmp
 
 .PHONY: all ci lint lint-verilator lint-slang elab test test-units test-top top top-build \
-  mutants mutants-ci clean $(addprefix unit-,$(UNITS))
+  mutants clean $(addprefix unit-,$(UNITS))
 
 all: ci
 
-ci: lint elab test mutants-ci
+ci: lint elab test mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -84,16 +84,8 @@ formal:
 	scripts/formal.sh $(BUILD)/formal
 
 # MUTANTS
-# CI runs the rows of the units whose every row is killed or proved
-# equivalent. The other units' survivors are listed as known issues.
-MUTANT_CI_UNITS := droop_agent actuator configuration sequencer limit_controller monitor
-
 mutants:
 	python3 scripts/mutants_run.py dv/mutants/mutants.tsv $(BUILD)/mutants --jobs $(JOBS) --seed $(SEED)
-
-mutants-ci:
-	python3 scripts/mutants_run.py dv/mutants/mutants.tsv $(BUILD)/mutants --jobs $(JOBS) \
-	  --seed $(SEED) $(addprefix -u ,$(MUTANT_CI_UNITS))
 
 clean:
 	rm -rf $(BUILD)

@@ -327,13 +327,13 @@ the same folder, next to the unit's own assertions.
 Results
 ~~~~~~~
 
-The hold, divider and sequencer proofs are complete proofs by k-induction, so
-they hold for every cycle after reset and not only up to the depth, which is
-the induction length. The commit proof is a bounded check of the first 10
-cycles after reset only, because the configuration unit holds several
-thousand register bits. Induction lemmas (assertions ending in ``_l``) tie the shadow
-registers to the unit's internal state and are proved along with the
-properties.
+Every proof is a complete proof by k-induction, so it holds for every cycle
+after reset and not only up to the depth, which is the induction length.
+Induction lemmas (assertions ending in ``_l``) tie the shadow registers to the
+unit's internal state and are proved along with the properties. The commit
+proof covers an accepted commit and its apply at the boundary in this way,
+which a bounded run could not reach (the configuration unit holds several
+thousand register bits, and a bounded run of 10 cycles already took minutes).
 
 ==========  ====================  ===========  =====  ==========================================
 Proof       Unit                  Kind         Depth  Size
@@ -342,8 +342,16 @@ hold        ``hrt_droop_agent``   k-induction  24     Full unit, any hold from 8
 divider     ``hrt_divider``       k-induction  8      Dividend 12, divisor 6, quotient 8 bits
 sequencer   ``hrt_sequencer``     k-induction  6      Full unit, any legal interval, limits
                                                       from 1 to 511
-commit      ``hrt_config``        bmc          10     Full unit
+commit      ``hrt_config``        k-induction  2      Full unit
+pstate      ``hrt_actuator_       k-induction  4      One core, every input free
+            pstate``
 ==========  ====================  ===========  =====  ==========================================
+
+Run alone while the machine was lightly loaded, the commit proof took 148 s
+(at depth 3) and the divider 110 s, the other proofs a few seconds each. Under
+a load average near 30 the commit proof at depth 2 took 650 s, most of it in
+reading and flattening the unit. ``scripts/formal.sh`` stops a
+proof after 600 s and counts that as a failure.
 
 Properties
 ~~~~~~~~~~
@@ -388,6 +396,23 @@ commit     ``shadow_frozen_a``       unit assertion                   The shadow
                                                                       one with a commit pending
 commit     ``active_at_t0_a``        unit assertion                   The active set changes only
                                      ``!t0 |=> $stable(cfg_o)``       at the end of a t0 cycle
+commit     ``write_in_a1_a``         ``a_write_ready_in_a1`` (unit)   A write of the port's own
+                                                                      range has ``pready`` in A1
+commit     ``read_in_a2_a``          ``a_read_ready_in_a2`` (unit)    A read of the port's own
+                                                                      range has ``pready`` in A2
+                                                                      and not before
+commit     ``monitor_answer_a``      ``a_monitor_ready_next``         A monitor access ends in
+                                     (unit)                           the cycle after the
+                                                                      monitor's ``ready``
+pstate     ``request_held_a``        ``request_held_a`` (unit)        A request stays valid with
+                                                                      its target through the
+                                                                      cycle of its acknowledge
+pstate     ``request_done_a``        ``request_done_a`` (unit)        The acknowledged target
+                                                                      becomes the present
+                                                                      P-state
+pstate     ``timeout_keeps_a``       ``timeout_keeps_request_a``      The timeout flag is raised
+                                     (unit)                           only with the request
+                                                                      still valid
 =========  ========================  ===============================  ==========================
 
 For the hold, the shadow state counts the cycles since the last raise and
@@ -418,7 +443,10 @@ the following:
   after its own start, and the thermal limiter answers once during stage E.
 - commit: the APB master keeps to the protocol (an access cycle follows every
   setup cycle with the same address and data until ``pready``). The t0 pulse,
-  the status and the monitor answers are free.
+  the status and the monitor answers are free, so the monitor may answer in
+  any cycle or never.
+- pstate: none. The acknowledge may come in any cycle, with or without a
+  request, and the configuration fields may change in any cycle.
 
 What is left out
 ~~~~~~~~~~~~~~~~
@@ -432,17 +460,19 @@ What is left out
   and division by zero is not specified.
 - The sequencer proof does not cover ``pre_t0`` lead, t0 spacing,
   ``stage_cycles_o``, ``watchdog_stage_o`` or the interval count.
-- The commit proof is bounded at 10 cycles. A commit request reaches the
-  pending state within that depth, but an accepted commit does not reach t0,
-  so ``active_at_t0_a`` only shows that nothing else moves the active set in
-  those cycles. A planted fault that applies a commit without t0 passes this
-  proof. A depth that reaches the apply is several times slower and was not
-  run. Its two
-  properties run in simulation through the unit's own assertions in the
-  configuration unit bench, and the commit harness has no bench of its own.
-- The allocator budget sum has no proof. The allocator has no size parameter,
-  and one full allocation takes about 172 cycles, too deep for a bounded check
-  of the whole unit.
+- The P-state timeout pulse (``timeout_pulse_a``) is checked in simulation
+  only. With ``PSTATE_TIMEOUT`` free to change every cycle it can pulse twice
+  in a row, so the proof would need the field held between boundaries.
+- The allocator budget sum has no proof yet. The unit has no size parameter,
+  one allocation takes about 172 cycles, and the proof on the clamp and split
+  stages with the bisection cut to a free lambda was not built. The sum is
+  checked in simulation by the unit's own assertions and by the top-level
+  share-sum check.
+- The ramp limiter's grant bound has no proof yet. ``a_delivered_in_budget``
+  checks in simulation that the grants delivered at a boundary sum to at most
+  the step less the charged slack.
+- The monitor register port has no proof yet. Its read latency is checked in
+  simulation by ``a_read_latency`` (4 cycles outside the clearing walk).
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -466,8 +496,10 @@ sequencer  Watchdog fires one cycle late                   UNKNOWN, ``timer_l``
 sequencer  Abort logic runs while idle                     FAIL,
                                                            ``abort_in_sequence_a``
 commit     Shadow write not refused while pending          FAIL, ``shadow_frozen_a``
-commit     Commit applied without t0                       PASS (not reached within
-                                                           depth 10)
+commit     Commit applied without t0                       UNKNOWN,
+                                                           ``active_at_t0_a``
+pstate     Request dropped by its timeout                  UNKNOWN,
+                                                           ``request_held_a``
 =========  ==============================================  ========================
 
 The first fault of the hold, divider and sequencer proofs was also run against
@@ -553,10 +585,11 @@ Running
 ~~~~~~~
 
 ``scripts/mutants_run.py`` copies ``rtl``, ``dv`` and ``sw`` to
-``build/mutants/<id>``, checks that the old text is still at its line, applies
-the new text and runs the named test through ``scripts/run_unit.sh`` or the
-top-level runner. Every named test also runs once on an unchanged copy,
-beside the mutants.
+``build/mutants/<id>``, finds the row's line by its old text and applies the
+new text there. Other changes move lines, so the recorded number only picks
+among several lines with the same text, taking the nearest. The named test
+then runs through ``scripts/run_unit.sh`` or the top-level runner. Every named
+test also runs once on an unchanged copy, beside the mutants.
 
 ===============  =================================================================
 Verdict          Meaning
@@ -565,22 +598,31 @@ killed           A ``RESULT`` FAIL line, an assertion or the cycle watchdog
 survived         Every case passed
 not built        The copy does not compile, which is no kill
 timed out        Wall-clock limit reached (1,800 s a step), which is no kill
-line gone        The old text is no longer at its line, so nothing was run
+line gone        The old text is in no line of the file, so nothing was run
 not run          The test fails on the unchanged copy, so it cannot tell a mutant
+proof failed     The row's equivalence proof did not pass
 ===============  =================================================================
 
-The script exits non-zero when a row survives without a waiver, times out or
-is not run. A survivor gets a new test case or an equivalence proof. A proof
-is an eqy configuration ``dv/mutants/<id>.eqy``, run from the repository root
-against the mutated copy, and the row's last column then starts with
-``equivalent``. At most two other rows may be waived, each with its reason in
+The script exits non-zero when a row survives without a waiver, times out, is
+not run, does not build, has lost its line or fails its proof, and it names
+each row that must leave the table. A survivor gets a new test case or an
+equivalence proof. A proof is an eqy configuration ``dv/mutants/<id>.eqy``,
+and the row's last column then starts with ``equivalent``. The script runs
+the proof on every copy of the row, with ``@gold@`` set to the repository and
+``@gate@`` to the mutated copy, and still runs the row's test. At most two other rows may be waived, each with its reason in
 the last column. A unit's rows are run alone with ``-u``, as in
 ``scripts/mutants_run.py -j 2 -u droop_agent -u actuator``.
 
-The proofs reset both designs in the first cycle through
-``dv/mutants/check_wrap.sv`` and leave every internal signal unmatched, so eqy
-proves the outputs equal by induction from reset rather than register by
-register.
+A proof resets both designs in the first cycle, either through a wrapper
+(``dv/mutants/check_wrap.sv``, ``dv/mutants/bank_wrap.sv``) or by simulating
+one reset cycle in Yosys and keeping the register values as initial values.
+The mutated register and the valid bits that qualify its reads stay
+unmatched, so eqy proves them by induction from reset within one partition,
+and every other register is matched by name and proved on its own. The
+induction depth of such a partition must exceed the cycles from the load of
+the register to its read, 14 for the calibration's 12 stages. The bank wrapper
+registers the bank's outputs so that the valid chain is not cut at an output
+port.
 
 Results
 ~~~~~~~
@@ -608,15 +650,26 @@ monitor              3     3       0
 No row failed to build and no line was gone in that run. A later change to
 the stage X search moved the lines of m04 and m05, which then left the table,
 and a second draw (seed ``hirta-pmc mutants 2``) added m31 and m32 on the
-actuator. Both are killed. Row m07 is proved equivalent. The other survivors
-are open:
+actuator. Both are killed.
 
-- m11, m12, m15, m24, m25 and m26 change the reset or flush value of a
-  register that is loaded before any qualified read. We expect each to be
-  equivalent, and each needs its own eqy proof like m07.
-- m20 leaves the thermal limiter in an unused state encoding for one cycle
-  after apply. It is visible only to a start in the cycle after ``done_o``,
-  so the thermal bench needs a case with that back-to-back start.
+The survivors of the first run were then handled as follows:
+
+==========  ==========================================================================
+Row         Outcome
+==========  ==========================================================================
+m07         Proved equivalent (``dv/mutants/m07.eqy``)
+m20         Killed by the thermal bench case ``thermal_back_to_back``. The row is in
+            the abort branch, and the mutant loses a start in the cycle after an
+            abort, which is what follows an abort in the boundary cycle.
+m12         Proved equivalent (``dv/mutants/m12.eqy``)
+m15         Proved equivalent (``dv/mutants/m15.eqy``)
+m24         Proved equivalent (``dv/mutants/m24.eqy``)
+m25, m26    Waived. Equivalent by reading, but the load and the first read are 33
+            and about 50 cycles apart, deeper than an induction over the whole ramp
+            limiter can go.
+m11         Open. Equivalent by reading, but eqy did not finish partitioning the
+            flattened activity estimator in 15 minutes.
+==========  ==========================================================================
 
 Not yet covered
 ---------------
