@@ -236,5 +236,6 @@ def main():
     failed = ("survived", "timed out", "not run", "line gone", "not built", "proof failed")
     return 1 if any(counts.get(key) for key in failed) else 0
 
+
 if __name__ == "__main__":
     sys.exit(main())
