@@ -7,6 +7,10 @@ smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top hrt_formal_commit hrt_pkg.sv hrt_config_regs.sv hrt_config_check.sv hrt_config.sv hrt_formal_commit.sv
+hierarchy -top hrt_formal_commit
+proc
+flatten
+opt_clean
 prep -top hrt_formal_commit
 
 [files]

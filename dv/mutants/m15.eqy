@@ -1,0 +1,31 @@
+# Row m15 against the unchanged calibration. scripts/mutants_run.py sets
+# @gold@ to the repository and @gate@ to the mutated copy.
+[gold]
+read_slang @gold@/rtl/hrt_pkg.sv @gold@/rtl/hrt_calibration.sv --top hrt_calibration
+prep -top hrt_calibration
+async2sync
+sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -w hrt_calibration
+
+[gate]
+read_slang @gold@/rtl/hrt_pkg.sv @gate@/rtl/hrt_calibration.sv --top hrt_calibration
+prep -top hrt_calibration
+async2sync
+sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -w hrt_calibration
+
+# The energy sample and the stage chain that qualifies its use stay
+# unmatched, so their partition is proved from reset over the 12 stages
+[match *]
+gold-nomatch g_rail*energy
+gate-nomatch g_rail*energy
+gold-nomatch stage
+gate-nomatch stage
+
+# Partitions cut at matched registers are the same logic on both sides
+[strategy simple]
+use sat
+depth 2
+
+[strategy sby]
+use sby
+depth 14
+engine smtbmc bitwuzla
