@@ -1,12 +1,16 @@
 [options]
-mode bmc
-depth 10
+mode prove
+depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top hrt_formal_commit hrt_pkg.sv hrt_config_regs.sv hrt_config_check.sv hrt_config.sv hrt_formal_commit.sv
+hierarchy -top hrt_formal_commit
+proc
+flatten
+opt_clean
 prep -top hrt_formal_commit
 
 [files]
