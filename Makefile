@@ -83,6 +83,27 @@ top: top-build
 formal:
 	scripts/formal.sh $(BUILD)/formal
 
+# SYNTHESIS, LAYOUT AND GATE-LEVEL CHECKS
+# Outside CI. UNIT picks the unit or slice of a layout run. The gate-level
+# checks read the netlist of the last full synthesis.
+HRT_FLOW_FULL ?= /tmp/hrt_flow_hrt_pmc
+GATE_NETLIST ?= $(HRT_FLOW_FULL)/results/asap7/hrt_pmc/base/1_2_yosys.v
+GATE_TEST ?= dir_stretch_latency
+
+.PHONY: synth pnr gate-sim gate-reset
+synth:
+	$(MAKE) -f syn/syn.mk synth UNIT=hrt_pmc HRT_FLOW_WORK=$(HRT_FLOW_FULL)
+
+pnr:
+	@test -n "$(UNIT)" || { echo "pnr: set UNIT, for example UNIT=hrt_droop_agent"; exit 1; }
+	$(MAKE) -f syn/syn.mk pnr UNIT=$(UNIT)
+
+gate-sim:
+	scripts/gate_sim.sh $(GATE_NETLIST) $(BUILD)/gate_sim $(GATE_TEST) $(JOBS) $(SEED)
+
+gate-reset:
+	scripts/gate_reset.sh $(GATE_NETLIST) $(BUILD)/gate_reset
+
 # MUTANTS
 # CI runs the rows of the units whose every row is killed or proved
 # equivalent. The other units' survivors are listed as known issues.

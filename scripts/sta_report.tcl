@@ -1,4 +1,4 @@
-# Worst setup and hold slack of a flow result over the slow and fast scenes.
+# Worst and total negative setup and hold slack of a flow result in each scene.
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design $::env(HRT_STA_DESIGN) $::env(HRT_STA_SDC)
 
@@ -8,12 +8,76 @@ if { $::env(HRT_STA_STAGE) == "synth" } {
   set sta_recovery_removal_checks_enabled 0
 } else {
   set sta_recovery_removal_checks_enabled 1
+  set_propagated_clock [all_clocks]
+  set spef $::env(RESULTS_DIR)/6_final.spef
+  if { ![file exists $spef] } {
+    puts "sta_report: no $spef"
+    exit 1
+  }
+  read_spef $spef
 }
 
 set report $::env(HRT_STA_REPORT)
 set out [open $report w]
-puts $out "scenes [sta::scenes]"
+set paths_out [open $report.paths w]
+foreach scene {WC BC} {
+  foreach {check kind} {setup max hold min} {
+    set ends [find_timing_paths -path_delay $kind -scenes $scene \
+      -group_path_count 10000000 -endpoint_path_count 1 -slack_max 1e9]
+    set worst ""
+    set tns 0.0
+    foreach path_end $ends {
+      set slack [get_property $path_end slack]
+      if { $worst eq "" || $slack < $worst } {
+        set worst $slack
+      }
+      if { $slack < 0 } {
+        set tns [expr { $tns + $slack }]
+      }
+    }
+    if { $worst eq "" } {
+      puts "sta_report: no $check paths in scene $scene"
+      exit 1
+    }
+    puts $out [format "%s %s wns %.1f tns %.1f endpoints %d" $scene $check $worst $tns [llength $ends]]
+  }
+}
 close $out
-report_worst_slack -max -digits 1 >> $report
-report_worst_slack -min -digits 1 >> $report
-report_checks -path_delay max -group_path_count 5 > $report.paths
+close $paths_out
+
+foreach scene {WC BC} {
+  foreach kind {max min} {
+    report_checks -path_delay $kind -scenes $scene -group_path_count 3 >> $report.paths
+  }
+}
+
+# ROUTING AND SIZE
+# A signal net with two or more pins and no wire is unrouted.
+set block [ord::get_db_block]
+set out [open $report a]
+if { $::env(HRT_STA_STAGE) != "synth" } {
+  set unrouted 0
+  foreach net [$block getNets] {
+    if { [lsearch -exact {POWER GROUND} [$net getSigType]] >= 0 } {
+      continue
+    }
+    set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+    if { $pins >= 2 && [$net getWire] eq "NULL" } {
+      incr unrouted
+    }
+  }
+  puts $out "unrouted nets $unrouted"
+}
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master isFiller] || [regexp {^(TAPCELL|FILLER|DECAP)} [$master getName]] } {
+    continue
+  }
+  incr cells
+  set area [expr { $area + [$master getWidth] * [$master getHeight] }]
+}
+set dbu [$block getDbUnitsPerMicron]
+puts $out [format "cells %d area %.1f" $cells [expr { $area / $dbu / $dbu }]]
+close $out

@@ -1,6 +1,9 @@
 export PLATFORM            = asap7
-export DESIGN_NAME         = hrt_pmc
-export DESIGN_NICKNAME     = hrt_pmc
+
+# One unit or slice per run, the full design by default
+HRT_UNIT                  ?= hrt_pmc
+export DESIGN_NAME         = $(HRT_UNIT)
+export DESIGN_NICKNAME     = $(HRT_UNIT)
 
 export VERILOG_FILES       = $(HRT_VERILOG_FILES)
 export VERILOG_DEFINES     = -DHRT_ASAP7_MACROS
@@ -20,8 +23,18 @@ export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
 export GDS_ALLOW_EMPTY     = fake.*
 
+# A unit's die is sized by syn.mk for its cells and its port count, because
+# the shared configuration and status structs give most units thousands of
+# pins. The full design is sized by utilization.
+ifneq ($(HRT_DIE_AREA),)
+export DIE_AREA            = $(HRT_DIE_AREA)
+export CORE_AREA           = $(HRT_CORE_AREA)
+export IO_PLACER_H         = M4 M6
+export IO_PLACER_V         = M5 M7
+else
 export CORE_UTILIZATION    = 45
 export CORE_ASPECT_RATIO   = 1
+endif
 export PLACE_DENSITY       = 0.55
 export MACRO_PLACE_HALO    = 2 2
 export HOLD_SLACK_MARGIN   = 20

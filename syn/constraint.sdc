@@ -1,27 +1,58 @@
-current_design hrt_pmc
+set design $::env(DESIGN_NAME)
 
 # CLOCK
 set clk_period 2222
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# SYNCHRONOUS PORTS
-# The cores, regulators and sensor bus launch and capture on the same uncore
-# clock, so each side gets 30 percent of the period and at least 20 ps of hold.
+# PORT CLASSES
+set async_names {emergency_i rst_ni}
 set sync_inputs [list]
-foreach name {apb_req_i core_req_i vr_i therm_i} {
-  set sync_inputs [concat $sync_inputs [get_ports ${name}*]]
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if { $name ne "clk_i" && [lsearch -exact $async_names $name] < 0 } {
+    lappend sync_inputs $port
+  }
 }
-set_input_delay -max [expr $clk_period * 0.3] -clock clk $sync_inputs
-set_input_delay -min 20 -clock clk $sync_inputs
-set_output_delay -max [expr $clk_period * 0.3] -clock clk [all_outputs]
-set_output_delay -min 20 -clock clk [all_outputs]
+
+# SYNCHRONOUS PORTS
+# Full design: the cores, regulators and sensor bus launch and capture on the
+# same uncore clock, so each side of a chip port gets 30 percent of the period
+# and holds at least 20 ps.
+#
+# A unit run: every unit port ends on another unit or on a chip port through
+# the top-level wiring. Each such path is split at 40 percent of the period.
+# The sending side (a flop and the top-level route, or the chip's 30 percent
+# and the route in from the pad) must arrive by then, and the receiving side
+# keeps the other 60 percent. Hold is split at 20 ps the same way: an input may
+# change 20 ps after the edge, so an output must hold for 20 ps.
+if { $design eq "hrt_pmc" } {
+  set input_max  [expr $clk_period * 0.3]
+  set input_min  20
+  set output_max [expr $clk_period * 0.3]
+  set output_min 20
+} else {
+  set input_max  [expr $clk_period * 0.4]
+  set input_min  20
+  set output_max [expr $clk_period * 0.6]
+  set output_min -20
+}
+set_input_delay -max $input_max -clock clk $sync_inputs
+set_input_delay -min $input_min -clock clk $sync_inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
 
 # ASYNCHRONOUS PORTS
-# The emergency input enters through the two-flop synchronizer and the reset
-# through the reset synchronizer, so neither has a timed path to the first flop.
-set_input_delay -max 0 -clock clk [get_ports {emergency_i rst_ni}]
-set_input_delay -min 0 -clock clk [get_ports {emergency_i rst_ni}]
-set_false_path -from [get_ports {emergency_i rst_ni}]
+# The emergency input enters through the two-flop synchronizer and has no timed
+# path to the first flop. The chip reset enters through the reset synchronizer.
+# A unit's reset is the synchronizer output, and its release is timed at the
+# top level where the reset tree to every unit is built, so it is left untimed
+# in a unit run.
+set async_ports [get_ports -quiet $async_names]
+if { [llength $async_ports] > 0 } {
+  set_input_delay -max 0 -clock clk $async_ports
+  set_input_delay -min 0 -clock clk $async_ports
+  set_false_path -from $async_ports
+}
 
 set_load 2 [all_outputs]
