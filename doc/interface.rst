@@ -894,10 +894,11 @@ counts are standardized by an offset and a scale that are computed offline,
 multiplied by weights and summed with a bias, and one pipeline per cluster is
 shared by its four cores.
 
-The estimator is split over four files: ``hrt_activity_estimator`` (counters,
-control, staging), ``hrt_estimator_mac`` (one per cluster),
-``hrt_estimator_scale`` (one per cluster, with one ``hrt_divider``) and
-``hrt_estimator_leakage`` (one for the die).
+The estimator is split over six files: ``hrt_activity_estimator`` (control,
+staging), ``hrt_estimator_counters``, ``hrt_estimator_mac`` and
+``hrt_estimator_scale`` (one of each per cluster, the last with one
+``hrt_divider``), and ``hrt_estimator_post`` and ``hrt_estimator_leakage`` (one
+of each for the die).
 
 Ports
 ~~~~~
@@ -934,7 +935,7 @@ Ports
      - registered sum over events of count times ``cfg.blame_weight``
    * - ``done_o``
      - out
-     - one-cycle pulse, 78 cycles after start
+     - one-cycle pulse, 85 cycles after start
 
 .. list-table:: ``hrt_calibration``
    :header-rows: 1
@@ -1123,7 +1124,7 @@ rounding, at every level.
 Cycle figures
 ~~~~~~~~~~~~~
 
-Stage E has a fixed latency of 78 cycles from the start pulse to ``done_o``,
+Stage E has a fixed latency of 85 cycles from the start pulse to ``done_o``,
 against ``WC_ESTIMATE`` = 90.
 
 .. list-table::
@@ -1143,14 +1144,15 @@ against ``WC_ESTIMATE`` = 90.
    * - 2 to 70
      - MAC pipeline (select and offset, two multiply halves, rounding sum,
        saturation, weight multiply, accumulate)
-   * - 23 to 76
-     - per-core output pipeline of 6 cycles, starting every 16 cycles
-   * - 77
+   * - 23 to 83
+     - shared output pipeline of 6 cycles, taking the eight clusters' figures
+       of one core in eight consecutive cycles, starting every 16 cycles
+   * - 84
      - staging copied to ``est_o`` at the end of the cycle
-   * - 78
+   * - 85
      - ``done_o``
 
-Assertions in ``hrt_estimator_mac`` check that the leakage and each core's
+Assertions in ``hrt_estimator_post`` check that the leakage and each core's
 factor are ready when the output pipeline reads them. The worst margin is
 3 cycles, for the factor of the first core (ready in cycle 20, read in cycle
 23), so the walk order must not change without moving the divisions earlier.
@@ -1217,13 +1219,40 @@ Engineering notes
   the stage, and every cluster must see the same snapshot.
 - We stage the per-core results and copy them to ``est_o`` in one cycle, so an
   abort (which flushes every pipeline valid bit) leaves the previous figures in
-  place. A start in the cycle of an abort is ignored.
+  place. A start in the cycle of an abort is ignored. The calibrated leakage is
+  not staged, because the leakage unit holds it per cluster until its next
+  start.
 - ``hrt_divider`` restarts on a new start, so an abort in the middle of a
   division needs no flush there. A stale done pulse can only arrive in the
   launch cycle of the next division, where it is not looked at.
 - The 64-to-1 count select and the 16-to-1 coefficient select feed an 19-bit
   subtract in the same cycle. The coefficient select is shared by the eight
   clusters because they walk in lockstep.
+
+Area
+~~~~
+
+The first synthesis of the full design put the estimator at 45,800 um2 of
+106,064 um2. We read its cells against its function, with each module
+synthesized alone (``make synth UNIT=<module>``).
+
+- The counters, their window copies, the issue-event select and the blame
+  activity of a cluster take 2,270 um2 (``hrt_estimator_counters``), 18,160
+  um2 for the die. The counters and window copies are required, the blame
+  activity is needed every cycle, and the issue-event select is kept, because a
+  separate issue counter would count the old event in the t0 cycle of a commit.
+- Each cluster's MAC carried its own full-rate stage (power rounding, the
+  dynamic x factor multiply, the headroom multiply and the demand sum), which
+  is busy for one cycle per core, four times a stage. One copy now serves the
+  eight clusters (``hrt_estimator_post``). It takes the eight dynamic figures
+  of a core in the eight cycles after they arrive, while every MAC holds its
+  figure for the 16 cycles of the next core's walk. The MAC went from 1,757 to
+  1,015 um2 per cluster and the shared stage adds 1,060 um2, which saves about
+  4,900 um2. Stage E grows from 78 to 85 cycles.
+- The staging copy of the calibrated leakage duplicated the figure that the
+  leakage unit holds per cluster, so ``est_o.leak`` is loaded from there.
+- The slot ratios keep one divider per cluster (``hrt_estimator_scale``, 897
+  um2), because 32 divisions of 15 cycles do not fit the stage with fewer.
 
 Verification
 ~~~~~~~~~~~~
@@ -1276,7 +1305,7 @@ measured against a plant with a known gain and offset.
      - 361,912 cycles
    * - ``estimate_cycles``
      - start to done
-     - 78 of 90
+     - 85 of 90
    * - ``calibration_converge``
      - gain errors of +18%, -16% and offsets of +2.5 W and -1.5 W, random load
      - error below 0.22% after 50 windows

@@ -33,7 +33,6 @@ module hrt_activity_estimator
   localparam int unsigned FactorW = 26;
   localparam int unsigned WalkSteps = CORES_PER_CLUSTER * NUM_EVENTS;
   localparam int unsigned WalkW = $clog2(WalkSteps);
-  localparam int unsigned BlameProductW = EVENT_W + BLAME_WEIGHT_W;
 
   typedef enum logic [1:0] {
     EstIdle,
@@ -42,64 +41,24 @@ module hrt_activity_estimator
   } est_state_e;
 
   // EVENT COUNTERS
-  // Counters saturate rather than wrap, which only matters if boundaries
-  // stop arriving, because a legal window cannot reach the top.
-  count_t [NUM_CORES-1:0][NUM_EVENTS-1:0] count_live;
-  count_t [NUM_CORES-1:0][NUM_EVENTS-1:0] count_next;
   count_t [NUM_CORES-1:0][NUM_EVENTS-1:0] count_window;
   count_t [NUM_CORES-1:0]                 issued_window;
 
-  always_comb begin
-    for (int core = 0; core < NUM_CORES; core++) begin
-      for (int event_idx = 0; event_idx < NUM_EVENTS; event_idx++) begin
-        logic [COUNT_W:0] sum;
-        sum = {1'b0, count_live[core][event_idx]} + (COUNT_W + 1)'(events_i[core][event_idx]);
-        if (seq_i.t0) begin
-          count_next[core][event_idx] = count_t'(events_i[core][event_idx]);
-        end else if (sum[COUNT_W]) begin
-          count_next[core][event_idx] = '1;
-        end else begin
-          count_next[core][event_idx] = sum[COUNT_W-1:0];
-        end
-      end
-    end
-  end
+  for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_counters
+    localparam int unsigned Base = cluster * CORES_PER_CLUSTER;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int core = 0; core < NUM_CORES; core++) begin
-        count_live[core]   <= '0;
-        count_window[core] <= '0;
-      end
-      issued_window <= '0;
-      issue_live_o  <= '0;
-    end else begin
-      count_live <= count_next;
-      for (int core = 0; core < NUM_CORES; core++) begin
-        issue_live_o[core] <= count_next[core][cfg_i.issue_event];
-      end
-      if (seq_i.t0) begin
-        count_window  <= count_live;
-        issued_window <= issue_live_o;
-      end
-    end
-  end
-
-  // BLAME ACTIVITY
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      activity_o <= '0;
-    end else begin
-      for (int core = 0; core < NUM_CORES; core++) begin
-        logic [ACTIVITY_W-1:0] total;
-        total = '0;
-        for (int event_idx = 0; event_idx < NUM_EVENTS; event_idx++) begin
-          total += ACTIVITY_W'(BlameProductW'(events_i[core][event_idx])
-                               * BlameProductW'(cfg_i.blame_weight[event_idx]));
-        end
-        activity_o[core] <= total;
-      end
-    end
+    hrt_estimator_counters u_counters (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .t0_i           (seq_i.t0),
+        .events_i       (events_i[Base+:CORES_PER_CLUSTER]),
+        .issue_event_i  (cfg_i.issue_event),
+        .blame_weight_i (cfg_i.blame_weight),
+        .count_window_o (count_window[Base+:CORES_PER_CLUSTER]),
+        .issued_window_o(issued_window[Base+:CORES_PER_CLUSTER]),
+        .issue_live_o   (issue_live_o[Base+:CORES_PER_CLUSTER]),
+        .activity_o     (activity_o[Base+:CORES_PER_CLUSTER])
+    );
   end
 
   // STAGE CONTROL
@@ -112,13 +71,16 @@ module hrt_activity_estimator
 
   logic       [NUM_CLUSTERS-1:0]      mac_valid;
   logic       [NUM_CLUSTERS-1:0][1:0] mac_core;
-  power_t     [NUM_CLUSTERS-1:0]      mac_estimate;
-  dpower_t    [NUM_CLUSTERS-1:0]      mac_dyn_full;
-  power_t     [NUM_CLUSTERS-1:0]      mac_demand;
+  dpower_t    [NUM_CLUSTERS-1:0]      mac_dynamic;
+  logic                               result_valid;
+  logic       [  CORE_IDX_W-1:0]      result_index;
+  power_t                             result_estimate;
+  dpower_t                            result_dyn_full;
+  power_t                             result_demand;
 
   assign start  = seq_i.start[STAGE_ESTIMATE] & ~seq_i.abort;
   assign flush  = seq_i.abort;
-  assign commit = mac_valid[0] && (mac_core[0] == 2'(CORES_PER_CLUSTER - 1));
+  assign commit = result_valid && (result_index == CORE_IDX_W'(NUM_CORES - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,13 +180,12 @@ module hrt_activity_estimator
   );
 
   // CLUSTER PIPELINES
-  logic [NUM_CORES-1:0] cap_limited;
-  logic [NUM_CORES-1:0] factor_ready;
+  logic [NUM_CORES-1:0]              cap_limited;
+  logic [NUM_CORES-1:0][FactorW-1:0] factor;
+  logic [NUM_CORES-1:0]              factor_ready;
 
   for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_cluster
     localparam int unsigned Base = cluster * CORES_PER_CLUSTER;
-
-    logic [CORES_PER_CLUSTER-1:0][FactorW-1:0] factor;
 
     hrt_estimator_scale #(
         .FACTOR_W(FactorW)
@@ -239,13 +200,11 @@ module hrt_activity_estimator
         .avail_i      (avail_i[Base+:CORES_PER_CLUSTER]),
         .issued_i     (issued_window[Base+:CORES_PER_CLUSTER]),
         .cap_limited_o(cap_limited[Base+:CORES_PER_CLUSTER]),
-        .factor_o     (factor),
+        .factor_o     (factor[Base+:CORES_PER_CLUSTER]),
         .ready_o      (factor_ready[Base+:CORES_PER_CLUSTER])
     );
 
-    hrt_estimator_mac #(
-        .FACTOR_W(FactorW)
-    ) u_mac (
+    hrt_estimator_mac u_mac (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .flush_i       (flush),
@@ -257,37 +216,59 @@ module hrt_activity_estimator
         .scale_i       (scale_sel),
         .weight_i      (weight_sel),
         .bias_i        ($signed(win_i.est_bias)),
-        .leak_i        (leak[cluster]),
-        .leak_cal_i    (leak_cal[cluster]),
-        .leak_ready_i  (leak_ready),
-        .factor_i      (factor),
-        .factor_ready_i(factor_ready[Base+:CORES_PER_CLUSTER]),
-        .headroom_i    (headroom[Base+:CORES_PER_CLUSTER]),
         .result_valid_o(mac_valid[cluster]),
         .result_core_o (mac_core[cluster]),
-        .estimate_o    (mac_estimate[cluster]),
-        .dyn_full_o    (mac_dyn_full[cluster]),
-        .demand_o      (mac_demand[cluster])
+        .dynamic_o     (mac_dynamic[cluster])
     );
   end
 
+  // OUTPUT PIPELINE
+  // One pipeline serves all clusters, because each cluster hands it a
+  // dynamic figure only once every 16 cycles.
+  hrt_estimator_post #(
+      .FACTOR_W(FactorW)
+  ) u_post (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush),
+      .dynamic_valid_i(mac_valid[0]),
+      .dynamic_core_i (mac_core[0]),
+      .dynamic_i      (mac_dynamic),
+      .leak_i         (leak),
+      .leak_cal_i     (leak_cal),
+      .leak_ready_i   (leak_ready),
+      .factor_i       (factor),
+      .factor_ready_i (factor_ready),
+      .headroom_i     (headroom),
+      .result_valid_o (result_valid),
+      .result_index_o (result_index),
+      .estimate_o     (result_estimate),
+      .dyn_full_o     (result_dyn_full),
+      .demand_o       (result_demand)
+  );
+
   // RESULT STAGING
   // Results land here core by core and reach est_o together at done, so an
-  // aborted stage leaves the previous figures in place.
-  est_t [NUM_CORES-1:0] staged;
+  // aborted stage leaves the previous figures in place. The calibrated
+  // leakage needs no staging, because the leakage unit holds it per cluster
+  // until the next start.
+  typedef struct packed {
+    power_t  estimate;
+    dpower_t dyn_full;
+    power_t  demand;
+  } staged_t;
+
+  staged_t [NUM_CORES-1:0] staged;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       staged <= '0;
-    end else begin
-      for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-        if (mac_valid[cluster]) begin
-          staged[cluster*CORES_PER_CLUSTER+int'(mac_core[cluster])].estimate <= mac_estimate[cluster];
-          staged[cluster*CORES_PER_CLUSTER+int'(mac_core[cluster])].dyn_full <= mac_dyn_full[cluster];
-          staged[cluster*CORES_PER_CLUSTER+int'(mac_core[cluster])].demand <= mac_demand[cluster];
-          staged[cluster*CORES_PER_CLUSTER+int'(mac_core[cluster])].leak <= leak_cal[cluster];
-        end
-      end
+    end else if (result_valid) begin
+      staged[result_index] <= '{
+          estimate: result_estimate,
+          dyn_full: result_dyn_full,
+          demand: result_demand
+      };
     end
   end
 
@@ -300,7 +281,10 @@ module hrt_activity_estimator
       done_o <= 1'b0;
       if (state == EstCommit && !flush) begin
         for (int core = 0; core < NUM_CORES; core++) begin
-          est_o[core]             <= staged[core];
+          est_o[core].estimate    <= staged[core].estimate;
+          est_o[core].dyn_full    <= staged[core].dyn_full;
+          est_o[core].demand      <= staged[core].demand;
+          est_o[core].leak        <= leak_cal[core/CORES_PER_CLUSTER];
           est_o[core].issued      <= issued_window[core];
           est_o[core].cap_limited <= cap_limited[core];
         end

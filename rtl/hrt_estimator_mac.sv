@@ -1,9 +1,7 @@
-// Cluster MAC pipeline: dynamic, calibrated and full-rate figures for four cores.
+// Cluster MAC pipeline: the dynamic figure of each of four cores.
 module hrt_estimator_mac
   import hrt_pkg::*;
-#(
-    parameter int unsigned FACTOR_W = 26  // full-rate factor, 16 fraction bits
-) (
+(
     input  logic                                                clk_i,
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                                rst_ni,
@@ -17,17 +15,9 @@ module hrt_estimator_mac
     input  logic        [      EST_SCALE_W-1:0]                 scale_i,
     input  logic signed [     EST_WEIGHT_W-1:0]                 weight_i,
     input  logic signed [       EST_BIAS_W-1:0]                 bias_i,
-    input  power_t                                              leak_i,
-    input  power_t                                              leak_cal_i,
-    input  logic                                                leak_ready_i,
-    input  logic        [CORES_PER_CLUSTER-1:0][  FACTOR_W-1:0] factor_i,
-    input  logic        [CORES_PER_CLUSTER-1:0]                 factor_ready_i,
-    input  logic        [CORES_PER_CLUSTER-1:0][     CAP_W-1:0] headroom_i,
     output logic                                                result_valid_o,
     output logic        [                  1:0]                 result_core_o,
-    output power_t                                              estimate_o,
-    output dpower_t                                             dyn_full_o,
-    output power_t                                              demand_o
+    output dpower_t                                             dynamic_o
 );
 
   localparam int unsigned DiffW = COUNT_W + 1;
@@ -36,11 +26,6 @@ module hrt_estimator_mac
   localparam int unsigned ProductW = FEATURE_W + EST_WEIGHT_W;
   localparam int unsigned AccW = ProductW + EVENT_IDX_W + 2;
   localparam int unsigned FeatureShift = EST_SCALE_FRAC - FEATURE_FRAC;
-  localparam int unsigned FactorHalfW = (FACTOR_W + 1) / 2;
-  localparam int unsigned FullW = DPOWER_W + FACTOR_W;
-  localparam int unsigned FullFrac = 16;
-  localparam int unsigned HeadW = DPOWER_W + CAP_W;
-  localparam int unsigned ToPowerShift = DPOWER_FRAC - POWER_FRAC;
 
   // The split multiply keeps the feature bits from the high partial product up
   if (FeatureShift != ScaleHalfW) begin : g_split_check
@@ -234,152 +219,11 @@ module hrt_estimator_mac
     end
   end
 
-  // POST 2: FULL-RATE MULTIPLY AND POWER ROUNDING
-  localparam int unsigned HalfProductW = DPOWER_W + FactorHalfW;
-
-  logic                    post_valid2;
-  logic [             1:0] post_core2;
-  logic [       POWER_W:0] dyn_power2;
-  logic [HalfProductW-1:0] full_high2;
-  logic [HalfProductW-1:0] full_low2;
-  logic [    FACTOR_W-1:0] factor_sel;
-
-  assign factor_sel = factor_i[post_core1];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      post_valid2 <= 1'b0;
-      post_core2  <= '0;
-      dyn_power2  <= '0;
-      full_high2  <= '0;
-      full_low2   <= '0;
-    end else begin
-      post_valid2 <= post_valid1 & ~flush_i;
-      post_core2  <= post_core1;
-      if (post_valid1) begin
-        dyn_power2 <= (POWER_W + 1)'(({1'b0, dynamic1} + (DPOWER_W + 1)'(1 << (ToPowerShift - 1)))
-                                     >> ToPowerShift);
-        full_high2 <= dynamic1 * factor_sel[FACTOR_W-1:FactorHalfW];
-        full_low2 <= dynamic1 * factor_sel[FactorHalfW-1:0];
-      end
-    end
-  end
-
-  // POST 3: ESTIMATE AND FULL-RATE SUM
-  logic                 post_valid3;
-  logic   [        1:0] post_core3;
-  power_t               estimate3;
-  // The rounding remainder below the kept bits is dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic   [  FullW-1:0] full_sum3;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic   [POWER_W+1:0] estimate_sum;
-
-  assign estimate_sum = (POWER_W + 2)'(dyn_power2) + (POWER_W + 2)'(leak_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      post_valid3 <= 1'b0;
-      post_core3  <= '0;
-      estimate3   <= '0;
-      full_sum3   <= '0;
-    end else begin
-      post_valid3 <= post_valid2 & ~flush_i;
-      post_core3  <= post_core2;
-      if (post_valid2) begin
-        estimate3 <= (estimate_sum > (POWER_W + 2)'(POWER_MAX)) ? POWER_MAX : POWER_W'(estimate_sum);
-        full_sum3 <= (FullW'(full_high2) << FactorHalfW) + FullW'(full_low2)
-                     + FullW'(1 << (FullFrac - 1));
-      end
-    end
-  end
-
-  // POST 4: FULL-RATE SATURATION
-  localparam int unsigned FullIntW = FullW - FullFrac;
-
-  logic                   post_valid4;
-  logic    [         1:0] post_core4;
-  power_t                 estimate4;
-  dpower_t                dyn_full4;
-  logic    [FullIntW-1:0] full_int;
-
-  assign full_int = full_sum3[FullW-1:FullFrac];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      post_valid4 <= 1'b0;
-      post_core4  <= '0;
-      estimate4   <= '0;
-      dyn_full4   <= '0;
-    end else begin
-      post_valid4 <= post_valid3 & ~flush_i;
-      post_core4  <= post_core3;
-      if (post_valid3) begin
-        estimate4 <= estimate3;
-        dyn_full4 <= (|full_int[FullIntW-1:DPOWER_W]) ? '1 : DPOWER_W'(full_int);
-      end
-    end
-  end
-
-  // POST 5: NON-BUDGET HEADROOM
-  logic                post_valid5;
-  logic    [      1:0] post_core5;
-  power_t              estimate5;
-  dpower_t             dyn_full5;
-  logic    [HeadW-1:0] headroom5;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      post_valid5 <= 1'b0;
-      post_core5  <= '0;
-      estimate5   <= '0;
-      dyn_full5   <= '0;
-      headroom5   <= '0;
-    end else begin
-      post_valid5 <= post_valid4 & ~flush_i;
-      post_core5  <= post_core4;
-      if (post_valid4) begin
-        estimate5 <= estimate4;
-        dyn_full5 <= dyn_full4;
-        headroom5 <= dyn_full4 * headroom_i[post_core4] + HeadW'(1 << (LEVEL_W + ToPowerShift - 1));
-      end
-    end
-  end
-
-  // POST 6: DEMAND
-  localparam int unsigned DemandW = HeadW - LEVEL_W - ToPowerShift + 1;
-
-  logic [DemandW-1:0] demand_sum;
-
-  assign demand_sum = DemandW'(headroom5 >> (LEVEL_W + ToPowerShift)) + DemandW'(leak_cal_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_valid_o <= 1'b0;
-      result_core_o  <= '0;
-      estimate_o     <= '0;
-      dyn_full_o     <= '0;
-      demand_o       <= '0;
-    end else begin
-      result_valid_o <= post_valid5 & ~flush_i;
-      result_core_o  <= post_core5;
-      if (post_valid5) begin
-        estimate_o <= estimate5;
-        dyn_full_o <= dyn_full5;
-        demand_o   <= (demand_sum > DemandW'(POWER_MAX)) ? POWER_MAX : POWER_W'(demand_sum);
-      end
-    end
-  end
+  assign result_valid_o = post_valid1;
+  assign result_core_o  = post_core1;
+  assign dynamic_o      = dynamic1;
 
 `ifndef SYNTHESIS
-  // OPERANDS READY WHEN USED
-  // The leakage and the slot division run beside the walk, and these fix
-  // the cycle margin that the walk order gives them.
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    post_valid1 |-> factor_ready_i[post_core1]);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) post_valid2 |-> leak_ready_i);
-
   // WALK ORDER
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tag4.valid && !tag4.first |-> tag5.valid && tag5.core == tag4.core);

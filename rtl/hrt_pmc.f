@@ -12,9 +12,11 @@ rtl/hrt_config_regs.sv
 rtl/hrt_config_check.sv
 rtl/hrt_config.sv
 rtl/hrt_sequencer.sv
+rtl/hrt_estimator_counters.sv
 rtl/hrt_estimator_leakage.sv
 rtl/hrt_estimator_scale.sv
 rtl/hrt_estimator_mac.sv
+rtl/hrt_estimator_post.sv
 rtl/hrt_activity_estimator.sv
 rtl/hrt_calibration.sv
 rtl/hrt_limit_controller.sv
