@@ -84,15 +84,15 @@ formal:
 	scripts/formal.sh $(BUILD)/formal
 
 # SYNTHESIS, LAYOUT AND GATE-LEVEL CHECKS
-# Outside CI. UNIT picks the unit or slice of a layout run. The gate-level
-# checks read the netlist of the last full synthesis.
+# Outside CI. UNIT picks one unit or slice, and synth without it takes the
+# full design. The gate-level checks read the netlist of the last full synthesis.
 HRT_FLOW_FULL ?= /tmp/hrt_flow_hrt_pmc
 GATE_NETLIST ?= $(HRT_FLOW_FULL)/results/asap7/hrt_pmc/base/1_2_yosys.v
 GATE_TEST ?= dir_stretch_latency
 
 .PHONY: synth pnr gate-sim gate-reset
 synth:
-	$(MAKE) -f syn/syn.mk synth UNIT=hrt_pmc HRT_FLOW_WORK=$(HRT_FLOW_FULL)
+	$(MAKE) -f syn/syn.mk synth $(if $(UNIT),,UNIT=hrt_pmc HRT_FLOW_WORK=$(HRT_FLOW_FULL))
 
 pnr:
 	@test -n "$(UNIT)" || { echo "pnr: set UNIT, for example UNIT=hrt_droop_agent"; exit 1; }
