@@ -1251,7 +1251,7 @@ synthesized alone (``make synth UNIT=<module>``).
   4,900 um2. Stage E grows from 78 to 85 cycles.
 - The staging copy of the calibrated leakage duplicated the figure that the
   leakage unit holds per cluster, so ``est_o.leak`` is loaded from there.
-- The slot ratios keep one divider per cluster (``hrt_estimator_scale``, 897
+- The slot ratios keep one divider per cluster (``hrt_estimator_scale``, 916
   um2), because 32 divisions of 15 cycles do not fit the stage with fewer.
 
 Verification

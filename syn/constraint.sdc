@@ -37,10 +37,22 @@ if { $design eq "hrt_pmc" } {
   set output_max [expr $clk_period * 0.6]
   set output_min -20
 }
-set_input_delay -max $input_max -clock clk $sync_inputs
-set_input_delay -min $input_min -clock clk $sync_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+#
+# In a unit run the neighbouring flop hangs on the same balanced clock tree as
+# the unit's own flops, so the unit budgets are taken from the clock pin of one
+# of its flops. Without that, the unit's clock insertion delay would count as
+# a hold violation at every input.
+set reference [list]
+if { $design ne "hrt_pmc" } {
+  set clock_pins [all_registers -clock_pins]
+  if { [llength $clock_pins] > 0 } {
+    set reference [list -reference_pin [lindex $clock_pins 0]]
+  }
+}
+set_input_delay -max $input_max -clock clk {*}$reference $sync_inputs
+set_input_delay -min $input_min -clock clk {*}$reference $sync_inputs
+set_output_delay -max $output_max -clock clk {*}$reference [all_outputs]
+set_output_delay -min $output_min -clock clk {*}$reference [all_outputs]
 
 # ASYNCHRONOUS PORTS
 # The emergency input enters through the two-flop synchronizer and has no timed

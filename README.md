@@ -84,8 +84,11 @@ built under `build/`. The test command is `make ci`, which `.ci/run` calls.
 | `make top TEST=<name>` | one top-level test on the common binary |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` on a copy of the tree |
 | `make formal` | the SymbiYosys proofs under `formal/` (not part of `make ci`) |
-| `make -f syn/syn.mk synth` | synthesis of the full design with the ASAP7 flow and timing at both corners |
-| `make -f syn/syn.mk pnr` | the whole flow to a routed design (not run yet) |
+| `make synth` | synthesis of the full design with the ASAP7 flow and timing at both corners (outside CI) |
+| `make synth UNIT=<module>` | the same for one unit, slice or module |
+| `make pnr UNIT=<unit>` | one unit or slice through the whole flow to a routed design, checked by `scripts/pnr_report.sh` (outside CI) |
+| `make gate-sim` | `dir_stretch_latency` on the netlist of `make synth` in Verilator with the ASAP7 cell models (outside CI) |
+| `make gate-reset` | the netlist of `make synth` in Icarus from unknown state through reset, every control output checked (outside CI) |
 
 `JOBS` sets the parallel runs and Verilator threads (4 by default) and `SEED`
 the seed of every run (1 by default). Tests start from random register
@@ -110,9 +113,35 @@ requirements' targets are given as they stand.
 | Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt` | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
 
-`make -f syn/syn.mk synth` synthesized the full design at a 2,222 ps clock
-(450 MHz) from the RTL as it stood before the last two changes to the limit
-controller's package loops:
+## Synthesis and layout
+
+We run the stock OpenROAD flow with the ASAP7 platform from a work folder
+under `/tmp` (`syn/syn.mk`, four cores). One `syn/config.mk` and one
+`syn/constraint.sdc` serve the full design and every unit, which `UNIT`
+names. The clock is 2,222 ps (450 MHz) with 50 ps of uncertainty, and every
+slack is given at the slow (WC) and fast (BC) corners. Synthesis slack is
+taken with ideal clocks and without recovery and removal checks, because the
+clock and reset trees are not built yet.
+
+The SDC budgets every port with separate maximum and minimum delays:
+
+| Ports | Input delay max / min | Output delay max / min | Reason |
+|---|---|---|---|
+| Full design, chip ports | 667 / 20 ps | 667 / 20 ps | the cores, regulators and sensor bus use 30 percent of the period on their side |
+| Unit run, every port | 889 / 20 ps | 1,333 / -20 ps | each unit-to-unit or unit-to-pad path is split at 40 percent of the period, and hold at 20 ps, measured from the clock pin of one of the unit's flops, which stands for the neighbouring flop on the same balanced tree |
+| `emergency_i`, `rst_ni` | false path | | two-flop synchronizer, and a unit's reset release is timed at the top level where its tree is built |
+
+A unit's die is sized by `syn/die_area.sh` for its cells at 45 percent and for
+its port count, with pins on M4 to M7, because the shared configuration struct
+alone is 3,881 bits. `make pnr` stops after synthesis above 40,000 cells.
+
+### Full design
+
+`make synth` has not produced figures for the present RTL. A synthesis of
+main was stopped after 1 hour 47 minutes in the technology mapping of the
+allocator, on a machine shared with other builds, and no later run fitted.
+The last figures are from the RTL as it stood before the last two changes to
+the limit controller's package loops and before the estimator change below:
 
 | Figure | Value |
 |---|---|
@@ -121,8 +150,61 @@ controller's package loops:
 | Worst setup slack over the slow and fast scenes | +320.3 ps |
 | Worst hold slack over the slow and fast scenes | -48.9 ps, before clock tree and hold repair |
 
-Recovery and removal checks are left out before placement, because the reset
-tree is not buffered yet. No layout has been run.
+### Units
+
+Figures from synthesis alone, in um2 and ps. The estimator modules were
+synthesized one by one, before and after the change described in the
+estimator section of `doc/interface.rst`. A module alone has every port
+budgeted as a unit port, so a path from a port of a submodule that is fed by a
+flop inside its unit shows less slack here than it has in the unit.
+
+| Unit, slice or module | Cells | Area | WC setup | WC hold | BC setup | BC hold | Make target |
+|---|---|---|---|---|---|---|---|
+| `hrt_estimator_mac`, before (one per cluster) | 14,848 | 1,756.6 | -140.6 | -48.9 | +609.0 | -40.0 | `make synth UNIT=hrt_estimator_mac` on the RTL before the change |
+| `hrt_estimator_mac`, after | 8,980 | 1,015.4 | +11.0 | -48.9 | +678.2 | -40.0 | `make synth UNIT=hrt_estimator_mac` |
+| `hrt_estimator_post` (one for the die, new) | 9,190 | 1,060.4 | -266.9 | +8.5 | +542.4 | -25.8 | `make synth UNIT=hrt_estimator_post` |
+| `hrt_estimator_counters` (one per cluster, moved out of the estimator) | 16,067 | 2,270.3 | +226.4 | -34.0 | +772.3 | -32.9 | `make synth UNIT=hrt_estimator_counters` |
+| `hrt_estimator_scale` (one per cluster, unchanged) | 7,415 | 916.3 | +56.0 | -24.5 | +697.2 | -29.7 | `make synth UNIT=hrt_estimator_scale` |
+| `hrt_estimator_cluster_slice` (counters, scale and MAC of one cluster) | 32,636 | 4,220.7 | +60.5 | -48.9 | +695.7 | -40.0 | `make synth UNIT=hrt_estimator_cluster_slice` |
+| `hrt_droop_agent` (one of 32) | 1,104 | 148.9 | | | | | `make pnr UNIT=hrt_droop_agent`, synthesis step |
+
+Hold slack before the clock tree is built is mostly negative, because the
+20 ps minimum input delay meets 50 ps of uncertainty and ideal clocks. The
+-266.9 ps of `hrt_estimator_post` runs from `dynamic_valid_i` through the
+cluster select into the full-rate multiply. In the estimator that input is a
+MAC flop, not a port at 40 percent of the period.
+
+The change saves 8 x 741.2 um2 in the MACs and adds 1,060.4 um2 once, which
+takes about 4,870 um2 off the estimator's 45,800 um2, and the leakage staging
+copy (32 x 20 flops) goes too. The estimator as a whole and the other units
+were not synthesized alone in this work, so their cells and slack are not
+given here. Those of the full design wait for `make synth`.
+
+The units and slices of layout are these. A unit above 40,000 cells is laid
+out as its slice, and the slice wrappers are in `syn/slices`.
+
+| Unit | Instances | Laid out as | Cells of the layout run |
+|---|---|---|---|
+| `hrt_droop_agent` | 32 | one agent | 1,104 |
+| `hrt_activity_estimator` | 1 | `hrt_estimator_cluster_slice` (one of eight), `hrt_estimator_post`, `hrt_estimator_leakage` | 32,636, 9,190 |
+| `hrt_sequencer`, `hrt_config`, `hrt_calibration`, `hrt_limit_controller`, `hrt_thermal_limiter`, `hrt_allocator`, `hrt_actuator`, `hrt_ramp_limiter`, `hrt_monitor` | 1 each | not run | not synthesized alone |
+
+### Layout
+
+Every run is checked by `scripts/pnr_report.sh`, which fails on a missing
+report or section, an unparsed line, an unrouted net, a router DRC count above
+zero or a negative slack in either scene.
+
+| Run | Cells | Area | Setup WNS / TNS, WC and BC | Hold WNS / TNS, WC and BC | DRC | Unrouted nets | Wall time | Peak memory | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `make pnr UNIT=hrt_droop_agent`, first attempt | 1,104 after synthesis | 183 um2 placed, die 69.66 um square (4 percent used, set by 3,907 port bits) | none found by the clock-tree repair | 114 endpoints failing | not reached | not reached | 1,808 s to the stop | 455 MB | stopped in clock tree synthesis: hold repair inserted 426 buffers and hit the flow's buffer limit (RSZ-0060) |
+| `make pnr UNIT=hrt_droop_agent`, second attempt | 1,104 after synthesis | | | | | | | | running at the time of writing |
+
+The first attempt budgeted the unit ports against the ideal clock, so the
+clock insertion delay of the unit's own tree showed as a hold violation at
+every input. The SDC now takes the unit budgets from the clock pin of one of
+the unit's flops, which stands for the neighbouring unit's flop on the same
+balanced tree, and the second attempt runs with it.
 
 ## Known issues
 
@@ -163,11 +245,28 @@ reason. The failing tests are also listed in `dv/known_failures.txt`.
 - Not built: the allocator budget-sum proof (one allocation is too deep for
   the solver), and the commit proof reaches only 10 cycles, which no accepted
   commit completes in. Coverage collection is not set up yet.
-- Not run: `make -f syn/syn.mk pnr` and the gate-level check. Setup timing
-  is met after synthesis only. At 824,771 cells the block is far above the
-  40,000 cells that route whole, so layout has to run at reduced sizes or
-  unit by unit, which is not set up yet. The activity estimator's counters
-  and staging registers are most of the area.
+- `make synth` has no figures for the present RTL. The synthesis of main was
+  stopped after 1 hour 47 minutes in the technology mapping of the allocator,
+  so the full design's cells, area and slack per unit, and its netlist, are
+  missing. The figures in the synthesis section are from older RTL, and only
+  the estimator modules, the estimator cluster slice and the droop agent were
+  synthesized alone.
+- Not run: `make gate-sim` and `make gate-reset`, because no netlist of the
+  full design was produced. Their scripts have not been exercised on a
+  netlist, so neither check has a result.
+- `make pnr`: only the droop agent was started. The first attempt stopped in
+  clock tree synthesis with 114 hold endpoints failing, after 426 hold
+  buffers hit the flow's buffer limit. The second attempt, with the unit budgets taken from a clock pin of the unit, was still running. No other unit or slice
+  was laid out, so no unit has a routing, DRC or routed timing figure.
+- Every unit takes the whole configuration struct, so unit dies are set by
+  their port count (3,907 port bits and a 69.66 um die at 4 percent use for
+  the droop agent), and the wires from the pins are long.
+- `hrt_estimator_post` synthesized alone misses setup at WC by 266.9 ps under
+  the unit budget, from `dynamic_valid_i` into the full-rate multiply. In the
+  estimator that input is a MAC flop. A layout of the module as a slice needs
+  the cluster select registered first, which costs one cycle of stage E.
+- Stage E now takes 85 cycles against `WC_ESTIMATE` = 90, up from 78, because
+  the eight clusters share one full-rate stage.
 - The unit benches were written by the designers of their units, so they are
   not independent of the RTL in the way the top-level tests are.
 - Seven mutant survivors are open (m11, m12, m15, m20, m24, m25, m26), so the
