@@ -8,19 +8,7 @@ test -f "$netlist" || { echo "gate-reset: no netlist $netlist"; exit 1; }
 mkdir -p "$build"
 
 # Port widths of the netlist's top module
-widths=$(awk '
-  $1 == "module" { inside = ($2 ~ /^hrt_pmc\(/) }
-  inside && $1 == "endmodule" { inside = 0 }
-  inside && ($1 == "input" || $1 == "output") {
-    width = 1
-    if (match($0, /\[[0-9]+:[0-9]+\]/)) {
-      split(substr($0, RSTART + 1, RLENGTH - 2), range, ":")
-      width = range[1] - range[2] + 1
-    }
-    name = $NF
-    sub(/;$/, "", name)
-    print name, width
-  }' "$netlist")
+widths=$("$(dirname "$0")/netlist_ports.sh" "$netlist" hrt_pmc)
 define() {
   local width
   width=$(awk -v port="$1" '$1 == port { print $2 }' <<< "$widths")
@@ -32,6 +20,9 @@ defines=(
   "$(define core_req_i CORE_REQ_W)" "$(define core_rsp_o CORE_RSP_W)"
   "$(define vr_i VR_W)" "$(define therm_i THERM_W)"
 )
+for item in "${defines[@]}"; do
+  [[ -n $item ]] || exit 1
+done
 
 models=("$cells"/asap7sc7p5t_*_RVT_*.v "$cells/empty.v")
 [[ ${#models[@]} -ge 5 ]] || { echo "gate-reset: cell models missing in $cells"; exit 1; }

@@ -12,18 +12,7 @@ area=$(awk '/Chip area for (top )?module/ { value = $NF } END { print value }' "
 [[ -n $area ]] || { echo "die_area: no chip area in $stat" >&2; exit 1; }
 
 # Port bits of the top module
-pins=$(awk -v top="$unit" '
-  $1 == "module" { inside = ($2 == top || index($2, top "(") == 1) }
-  inside && $1 == "endmodule" { inside = 0 }
-  inside && ($1 == "input" || $1 == "output") {
-    width = 1
-    if (match($0, /\[[0-9]+:[0-9]+\]/)) {
-      split(substr($0, RSTART + 1, RLENGTH - 2), range, ":")
-      width = range[1] - range[2] + 1
-    }
-    total += width
-  }
-  END { print total + 0 }' "$netlist")
+pins=$("$(dirname "$0")/../scripts/netlist_ports.sh" "$netlist" "$unit" | awk '{ total += $2 } END { print total + 0 }')
 [[ $pins -gt 0 ]] || { echo "die_area: no ports of $unit in $netlist" >&2; exit 1; }
 
 # Cells at 45 percent utilization, and pins two tracks apart on M4 and M6
