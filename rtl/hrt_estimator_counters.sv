@@ -2,16 +2,16 @@
 module hrt_estimator_counters
   import hrt_pkg::*;
 (
-    input  logic                                                     clk_i,
-    input  logic                                                     rst_ni,
-    input  logic                                                     t0_i,
-    input  logic   [CORES_PER_CLUSTER-1:0][NUM_EVENTS-1:0][EVENT_W-1:0] events_i,
-    input  logic   [      EVENT_IDX_W-1:0]                           issue_event_i,
-    input  logic   [       NUM_EVENTS-1:0][BLAME_WEIGHT_W-1:0]       blame_weight_i,
-    output count_t [CORES_PER_CLUSTER-1:0][NUM_EVENTS-1:0]           count_window_o,
-    output count_t [CORES_PER_CLUSTER-1:0]                           issued_window_o,
-    output count_t [CORES_PER_CLUSTER-1:0]                           issue_live_o,
-    output logic   [CORES_PER_CLUSTER-1:0][ACTIVITY_W-1:0]           activity_o
+    input  logic                                                            clk_i,
+    input  logic                                                            rst_ni,
+    input  logic                                                            t0_i,
+    input  logic   [CORES_PER_CLUSTER-1:0][    NUM_EVENTS-1:0][EVENT_W-1:0] events_i,
+    input  logic   [      EVENT_IDX_W-1:0]                                  issue_event_i,
+    input  logic   [       NUM_EVENTS-1:0][BLAME_WEIGHT_W-1:0]              blame_weight_i,
+    output count_t [CORES_PER_CLUSTER-1:0][    NUM_EVENTS-1:0]              count_window_o,
+    output count_t [CORES_PER_CLUSTER-1:0]                                  issued_window_o,
+    output count_t [CORES_PER_CLUSTER-1:0]                                  issue_live_o,
+    output logic   [CORES_PER_CLUSTER-1:0][    ACTIVITY_W-1:0]              activity_o
 );
 
   localparam int unsigned BlameProductW = EVENT_W + BLAME_WEIGHT_W;

@@ -4,25 +4,25 @@ module hrt_estimator_post
 #(
     parameter int unsigned FACTOR_W = 26  // full-rate factor, 16 fraction bits
 ) (
-    input  logic                                  clk_i,
+    input  logic                                     clk_i,
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                  rst_ni,
+    input  logic                                     rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                  flush_i,
-    input  logic                                  dynamic_valid_i,
-    input  logic    [                1:0]         dynamic_core_i,
-    input  dpower_t [     NUM_CLUSTERS-1:0]       dynamic_i,
-    input  power_t  [     NUM_CLUSTERS-1:0]       leak_i,
-    input  power_t  [     NUM_CLUSTERS-1:0]       leak_cal_i,
-    input  logic                                  leak_ready_i,
-    input  logic    [        NUM_CORES-1:0][FACTOR_W-1:0] factor_i,
-    input  logic    [        NUM_CORES-1:0]       factor_ready_i,
-    input  logic    [        NUM_CORES-1:0][   CAP_W-1:0] headroom_i,
-    output logic                                  result_valid_o,
-    output logic    [       CORE_IDX_W-1:0]       result_index_o,
-    output power_t                                estimate_o,
-    output dpower_t                               dyn_full_o,
-    output power_t                                demand_o
+    input  logic                                     flush_i,
+    input  logic                                     dynamic_valid_i,
+    input  logic    [             1:0]               dynamic_core_i,
+    input  dpower_t [NUM_CLUSTERS-1:0]               dynamic_i,
+    input  power_t  [NUM_CLUSTERS-1:0]               leak_i,
+    input  power_t  [NUM_CLUSTERS-1:0]               leak_cal_i,
+    input  logic                                     leak_ready_i,
+    input  logic    [   NUM_CORES-1:0][FACTOR_W-1:0] factor_i,
+    input  logic    [   NUM_CORES-1:0]               factor_ready_i,
+    input  logic    [   NUM_CORES-1:0][   CAP_W-1:0] headroom_i,
+    output logic                                     result_valid_o,
+    output logic    [  CORE_IDX_W-1:0]               result_index_o,
+    output power_t                                   estimate_o,
+    output dpower_t                                  dyn_full_o,
+    output power_t                                   demand_o
 );
 
   localparam int unsigned FactorHalfW = (FACTOR_W + 1) / 2;
@@ -44,10 +44,10 @@ module hrt_estimator_post
   // arrive in one cycle. They are taken one cluster a cycle, starting in the
   // arrival cycle. A MAC holds its figure for the 16 cycles of the next core's
   // walk, which covers the eight-cycle sweep.
-  logic     sweep_active;
-  cluster_t sweep_cluster;
-  logic [1:0] sweep_core;
-  tag_t     select;
+  logic           sweep_active;
+  cluster_t       sweep_cluster;
+  logic     [1:0] sweep_core;
+  tag_t           select;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -74,12 +74,12 @@ module hrt_estimator_post
   // STAGE 1: FULL-RATE MULTIPLY AND POWER ROUNDING
   localparam int unsigned HalfProductW = DPOWER_W + FactorHalfW;
 
-  tag_t                    tag1;
-  logic [       POWER_W:0] dyn_power1;
-  logic [HalfProductW-1:0] full_high1;
-  logic [HalfProductW-1:0] full_low1;
-  dpower_t                 dynamic_sel;
-  logic [    FACTOR_W-1:0] factor_sel;
+  tag_t                       tag1;
+  logic    [       POWER_W:0] dyn_power1;
+  logic    [HalfProductW-1:0] full_high1;
+  logic    [HalfProductW-1:0] full_low1;
+  dpower_t                    dynamic_sel;
+  logic    [    FACTOR_W-1:0] factor_sel;
 
   assign dynamic_sel = dynamic_i[select.cluster];
   assign factor_sel  = factor_i[{select.cluster, select.core}];
@@ -96,7 +96,7 @@ module hrt_estimator_post
         dyn_power1 <= (POWER_W + 1)'(({1'b0, dynamic_sel} + (DPOWER_W + 1)'(1 << (ToPowerShift - 1)))
                                      >> ToPowerShift);
         full_high1 <= dynamic_sel * factor_sel[FACTOR_W-1:FactorHalfW];
-        full_low1  <= dynamic_sel * factor_sel[FactorHalfW-1:0];
+        full_low1 <= dynamic_sel * factor_sel[FactorHalfW-1:0];
       end
     end
   end

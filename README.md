@@ -166,7 +166,7 @@ flop inside its unit shows less slack here than it has in the unit.
 | `hrt_estimator_counters` (one per cluster, moved out of the estimator) | 16,067 | 2,270.3 | +226.4 | -34.0 | +772.3 | -32.9 | `make synth UNIT=hrt_estimator_counters` |
 | `hrt_estimator_scale` (one per cluster, unchanged) | 7,415 | 916.3 | +56.0 | -24.5 | +697.2 | -29.7 | `make synth UNIT=hrt_estimator_scale` |
 | `hrt_estimator_cluster_slice` (counters, scale and MAC of one cluster) | 32,636 | 4,220.7 | +60.5 | -48.9 | +695.7 | -40.0 | `make synth UNIT=hrt_estimator_cluster_slice` |
-| `hrt_droop_agent` (one of 32) | 1,104 | 148.9 | | | | | `make pnr UNIT=hrt_droop_agent`, synthesis step |
+| `hrt_droop_agent` (one of 32) | 1,104 | 148.9 | +473.5 | -48.9 | +752.7 | -40.0 | `make synth UNIT=hrt_droop_agent` |
 
 Hold slack before the clock tree is built is mostly negative, because the
 20 ps minimum input delay meets 50 ps of uncertainty and ideal clocks. The
