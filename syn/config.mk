@@ -37,4 +37,6 @@ export CORE_ASPECT_RATIO   = 1
 endif
 export PLACE_DENSITY       = 0.55
 export MACRO_PLACE_HALO    = 2 2
-export HOLD_SLACK_MARGIN   = 20
+# Hold is repaired to zero slack, not beyond. A margin buffers every input
+# of a small unit and runs into the flow's limit on inserted buffers.
+export HOLD_SLACK_MARGIN   = 0
