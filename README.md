@@ -165,14 +165,17 @@ flop inside its unit shows less slack here than it has in the unit.
 | `hrt_estimator_post` (one for the die, new) | 9,190 | 1,060.4 | -266.9 | +8.5 | +542.4 | -25.8 | `make synth UNIT=hrt_estimator_post` |
 | `hrt_estimator_counters` (one per cluster, moved out of the estimator) | 16,067 | 2,270.3 | +226.4 | -34.0 | +772.3 | -32.9 | `make synth UNIT=hrt_estimator_counters` |
 | `hrt_estimator_scale` (one per cluster, unchanged) | 7,415 | 916.3 | +56.0 | -24.5 | +697.2 | -29.7 | `make synth UNIT=hrt_estimator_scale` |
+| `hrt_estimator_leakage` (one for the die, unchanged) | 19,359 | 2,277.5 | -36.3 | -39.3 | +661.2 | -35.4 | `make synth UNIT=hrt_estimator_leakage` |
 | `hrt_estimator_cluster_slice` (counters, scale and MAC of one cluster) | 32,636 | 4,220.7 | +60.5 | -48.9 | +695.7 | -40.0 | `make synth UNIT=hrt_estimator_cluster_slice` |
 | `hrt_droop_agent` (one of 32) | 1,104 | 148.9 | +473.5 | -48.9 | +752.7 | -40.0 | `make synth UNIT=hrt_droop_agent` |
 
 Hold slack before the clock tree is built is mostly negative, because the
 20 ps minimum input delay meets 50 ps of uncertainty and ideal clocks. The
 -266.9 ps of `hrt_estimator_post` runs from `dynamic_valid_i` through the
-cluster select into the full-rate multiply. In the estimator that input is a
-MAC flop, not a port at 40 percent of the period.
+cluster select into the full-rate multiply, and the -36.3 ps of
+`hrt_estimator_leakage` from `gain_i` through the cluster select into the
+calibration multiply. In the estimator both inputs come straight from flops,
+not from ports at 40 percent of the period.
 
 The change saves 8 x 741.2 um2 in the MACs and adds 1,060.4 um2 once, which
 takes about 4,870 um2 off the estimator's 45,800 um2, and the leakage staging
@@ -186,7 +189,7 @@ out as its slice, and the slice wrappers are in `syn/slices`.
 | Unit | Instances | Laid out as | Cells of the layout run |
 |---|---|---|---|
 | `hrt_droop_agent` | 32 | one agent | 1,104 |
-| `hrt_activity_estimator` | 1 | `hrt_estimator_cluster_slice` (one of eight), `hrt_estimator_post`, `hrt_estimator_leakage` | 32,636, 9,190 |
+| `hrt_activity_estimator` | 1 | `hrt_estimator_cluster_slice` (one of eight), `hrt_estimator_post`, `hrt_estimator_leakage` | 32,636, 9,190, 19,359 |
 | `hrt_sequencer`, `hrt_config`, `hrt_calibration`, `hrt_limit_controller`, `hrt_thermal_limiter`, `hrt_allocator`, `hrt_actuator`, `hrt_ramp_limiter`, `hrt_monitor` | 1 each | not run | not synthesized alone |
 
 ### Layout
@@ -261,10 +264,12 @@ reason. The failing tests are also listed in `dv/known_failures.txt`.
 - Every unit takes the whole configuration struct, so unit dies are set by
   their port count (3,907 port bits and a 69.66 um die at 4 percent use for
   the droop agent), and the wires from the pins are long.
-- `hrt_estimator_post` synthesized alone misses setup at WC by 266.9 ps under
-  the unit budget, from `dynamic_valid_i` into the full-rate multiply. In the
-  estimator that input is a MAC flop. A layout of the module as a slice needs
-  the cluster select registered first, which costs one cycle of stage E.
+- Synthesized alone under the unit budget, `hrt_estimator_post` misses setup
+  at WC by 266.9 ps (from `dynamic_valid_i` into the full-rate multiply) and
+  `hrt_estimator_leakage` by 36.3 ps (from `gain_i` into the calibration
+  multiply). In the estimator both inputs are flops. A layout of either as a
+  slice needs its cluster select registered first, which costs stage E one
+  cycle each.
 - Stage E now takes 85 cycles against `WC_ESTIMATE` = 90, up from 78, because
   the eight clusters share one full-rate stage.
 - The unit benches were written by the designers of their units, so they are
