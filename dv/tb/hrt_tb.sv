@@ -430,6 +430,151 @@ module hrt_tb;
     end
   end
 
+  // MONITOR HOOKS
+  // Cycle numbers here are the DUT's. Cycle 0 is the first cycle after the
+  // internal reset is released, which ends at the third edge after rst_ni
+  // rises, and mon_now is the cycle that ended at the last edge. Read it
+  // between edges (after a falling edge) to avoid racing this block.
+  localparam int unsigned MonHistory = 4096;
+  localparam int unsigned MonPreBucket = NUM_PARTS;  // stretch before a core's first droop
+
+  typedef struct {
+    logic [15:0] addr;
+    bit          write;
+    logic [31:0] data;
+    logic        err;
+    longint      setup;
+    int unsigned waits;
+  } mon_apb_t;
+
+  int unsigned    mon_release_edges = 0;
+  bit             mon_live = 1'b0;
+  longint         mon_now = -1;
+
+  // APB transfers at the port, with wait states checked against the bound
+  bit             mon_apb_check = 1'b0;
+  bit             mon_apb_on_bus = 1'b0;
+  longint         mon_apb_setup = 0;
+  int unsigned    mon_apb_waits = 0;
+  mon_apb_t       mon_apb_done[$];
+
+  // Droops seen at the ports and the partitions they are charged to
+  int unsigned    mon_th2 = 64;
+  int unsigned    mon_r2 = 72;
+  int             mon_charge_part[NUM_CORES];
+  bit             mon_deep[NUM_CORES];
+  int             mon_blamed[NUM_CORES];
+  int             mon_blame_next[NUM_CORES];
+  longint         mon_blame_from[NUM_CORES];
+  ref_log_event_t mon_droops[$];
+
+  // Per-cycle counts, cumulative from cycle 0, with a history by cycle
+  longint         mon_level_cycles[NUM_CORES];
+  longint         mon_stretch_cycles[NUM_CORES];
+  longint         mon_part_droops[NUM_PARTS];
+  longint         mon_part_stretch[NUM_PARTS+1];
+  longint         mon_level_ring[MonHistory][NUM_CORES];
+  longint         mon_stretch_ring[MonHistory][NUM_CORES];
+  longint         mon_droop_ring[MonHistory][NUM_PARTS];
+  longint         mon_part_stretch_ring[MonHistory][NUM_PARTS+1];
+  logic           mon_irq_ring[MonHistory];
+  longint         mon_vr_last[NUM_RAILS];  // last cycle with a valid sample at the port
+
+  function automatic void mon_clear_counts();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      mon_level_cycles[c] = 0;
+      mon_stretch_cycles[c] = 0;
+      mon_deep[c] = 1'b0;
+      mon_blamed[c] = MonPreBucket;
+      mon_blame_from[c] = -1;
+    end
+    for (int p = 0; p < NUM_PARTS; p++) mon_part_droops[p] = 0;
+    for (int p = 0; p <= NUM_PARTS; p++) mon_part_stretch[p] = 0;
+    mon_droops.delete();
+  endfunction
+
+  initial begin
+    for (int c = 0; c < NUM_CORES; c++) mon_charge_part[c] = -1;
+    mon_clear_counts();
+  end
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      mon_release_edges = 0;
+      mon_live = 1'b0;
+      mon_apb_on_bus = 1'b0;
+    end else if (mon_release_edges < 3) begin
+      mon_release_edges++;
+      if (mon_release_edges == 3) begin
+        mon_live = 1'b1;
+        mon_now = -1;
+        mon_clear_counts();
+      end
+    end
+
+    if (mon_live) begin
+      int slot;
+      mon_now++;
+      slot = int'(mon_now % MonHistory);
+
+      // Wait states of every transfer
+      if (apb_req.psel && !apb_req.penable) begin
+        mon_apb_on_bus = 1'b1;
+        mon_apb_setup = mon_now;
+        mon_apb_waits = 0;
+      end else if (apb_req.psel && apb_req.penable && mon_apb_on_bus) begin
+        if (apb_rsp.pready === 1'b1) begin
+          mon_apb_done.push_back('{apb_req.paddr, apb_req.pwrite,
+                                   apb_req.pwrite ? apb_req.pwdata : apb_rsp.prdata,
+                                   apb_rsp.pslverr, mon_apb_setup, mon_apb_waits});
+          mon_apb_on_bus = 1'b0;
+        end else begin
+          int unsigned bound;
+          mon_apb_waits++;
+          bound = ref_apb_wait_bound(apb_req.paddr, apb_req.pwrite, mon_apb_setup + 1);
+          if (mon_apb_check && mon_apb_waits > bound) begin
+            test_fail($sformatf(
+                      "APB %s of 0x%04h set up in cycle %0d has no pready after %0d wait states, bound %0d",
+                      apb_req.pwrite ? "write" : "read", apb_req.paddr, mon_apb_setup,
+                      mon_apb_waits, bound));
+          end
+        end
+      end
+
+      // Droop events from the registered code, as the agent forms them
+      for (int c = 0; c < NUM_CORES; c++) begin
+        int unsigned code;
+        code = core_req[c].code;
+        if (mon_blame_from[c] >= 0 && mon_now >= mon_blame_from[c]) begin
+          mon_blamed[c] = mon_blame_next[c];
+          mon_blame_from[c] = -1;
+        end
+        if (code < mon_th2 && !mon_deep[c]) begin
+          mon_droops.push_back('{EV_DROOP, c, 0, mon_now + 2, 0});
+          if (mon_charge_part[c] >= 0) begin
+            mon_part_droops[mon_charge_part[c]]++;
+            mon_blame_next[c] = mon_charge_part[c];
+            mon_blame_from[c] = mon_now + 3;
+          end
+        end
+        mon_deep[c] = (code < mon_th2) || (mon_deep[c] && code < mon_r2);
+
+        if (core_rsp[c].throttle != '0) mon_level_cycles[c]++;
+        if (core_rsp[c].stretch === 1'b1) begin
+          mon_stretch_cycles[c]++;
+          mon_part_stretch[mon_blamed[c]]++;
+        end
+      end
+
+      mon_level_ring[slot] = mon_level_cycles;
+      mon_stretch_ring[slot] = mon_stretch_cycles;
+      mon_droop_ring[slot] = mon_part_droops;
+      mon_part_stretch_ring[slot] = mon_part_stretch;
+      mon_irq_ring[slot] = irq;
+      for (int r = 0; r < NUM_RAILS; r++) if (vr[r].valid) mon_vr_last[r] = mon_now;
+    end
+  end
+
   function automatic void clear_rail_overruns();
     for (int r = 0; r < NUM_RAILS; r++) begin
       rail_over_run[r] = 0;
