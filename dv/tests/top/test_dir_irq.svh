@@ -33,6 +33,7 @@ task automatic test_dir_irq_log();
   logic err;
 
   set_watchdog(200000);
+  mon_apb_check = 1'b1;
   dir_force_codes(DirCodeHigh);
   dir_reset(8);
 
@@ -90,6 +91,9 @@ task automatic test_dir_irq_log();
   dir_wait_irq(1'b0, 40, fall);
   test_check(fall > boundary + 200, "irq_o not lowered by the clear");
   clear_delay = fall - (boundary + 200);
+  test_check(clear_delay == 4, $sformatf(
+             "irq_o fell %0d cycles after the W1C setup, expected 4 (ready in A1 + 1, status, irq_o)",
+             clear_delay));
   $display(
       "DIR irq_o rises %0d cycles after the boundary and falls %0d cycles after the clear setup",
       set_delay, clear_delay);
@@ -100,7 +104,9 @@ task automatic test_dir_irq_log();
   for (int shift = -1; shift <= 1; shift++) begin
     longint clear_setup;
     bit dropped = 1'b0;
-    boundary = (6 + 2 * (shift + 1)) * INTERVAL_MIN;
+    // Cast first, so that a negative shift is not zero-extended into an
+    // unsigned product with INTERVAL_MIN
+    boundary = longint'(6 + 2 * (shift + 1)) * longint'(INTERVAL_MIN);
     dir_write(ADDR_IRQ_STATUS, 32'(1) << IRQ_COMMIT_APPLIED);
     dir_commit_at(boundary - 300);
     dir_wait_until(dir_cycle0 + boundary + set_delay + 8);
