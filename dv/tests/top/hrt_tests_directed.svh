@@ -70,6 +70,12 @@ endfunction
 `include "test_dir_emergency.svh"
 `include "test_dir_reset.svh"
 `include "test_dir_irq.svh"
+`include "test_dir_mon_common.svh"
+`include "test_dir_mon_irq.svh"
+`include "test_dir_mon_log.svh"
+`include "test_dir_mon_energy.svh"
+`include "test_dir_mon_residency.svh"
+`include "test_dir_mon_read_walk.svh"
 
 // TEST PROCESSES
 // Each test runs in its own process, started by the dispatcher, so Verilator
@@ -132,6 +138,36 @@ initial begin : dir_irq_log_process
   dir_finished = 1'b1;
 end
 
+initial begin : dir_mon_energy_process
+  wait (dir_selected == 9);
+  test_dir_mon_energy();
+  dir_finished = 1'b1;
+end
+
+initial begin : dir_mon_residency_process
+  wait (dir_selected == 10);
+  test_dir_mon_residency();
+  dir_finished = 1'b1;
+end
+
+initial begin : dir_mon_log_process
+  wait (dir_selected == 11);
+  test_dir_mon_log();
+  dir_finished = 1'b1;
+end
+
+initial begin : dir_mon_irq_process
+  wait (dir_selected == 12);
+  test_dir_mon_irq();
+  dir_finished = 1'b1;
+end
+
+initial begin : dir_mon_read_walk_process
+  wait (dir_selected == 13);
+  test_dir_mon_read_walk();
+  dir_finished = 1'b1;
+end
+
 task automatic run_directed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -144,6 +180,11 @@ task automatic run_directed_test(input string name, output bit found);
     "dir_watchdog":          dir_selected = 6;
     "dir_reset_mid_traffic": dir_selected = 7;
     "dir_irq_log":           dir_selected = 8;
+    "dir_mon_energy":        dir_selected = 9;
+    "dir_mon_residency":     dir_selected = 10;
+    "dir_mon_log":           dir_selected = 11;
+    "dir_mon_irq":           dir_selected = 12;
+    "dir_mon_read_walk":     dir_selected = 13;
     default:                 found = 1'b0;
   endcase
   if (found) wait (dir_finished);
