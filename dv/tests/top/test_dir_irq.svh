@@ -30,6 +30,7 @@ task automatic test_dir_irq_log();
   longint set_delay;
   longint clear_delay;
   longint boundary;
+  int land;
   logic err;
 
   set_watchdog(200000);
@@ -86,24 +87,29 @@ task automatic test_dir_irq_log();
   test_check(rise > boundary, "irq_o not raised by the applied commit");
   set_delay = rise - boundary;
 
-  // Delay from a clear in setup cycle S to the fall of irq_o
+  // Delay from a clear in setup cycle S to the fall of irq_o. The hook's
+  // cycles give the cycle in which the W1C lands, two before irq_o falls.
   dir_clear_at(boundary + 200, 32'(1) << IRQ_COMMIT_APPLIED);
   dir_wait_irq(1'b0, 40, fall);
   test_check(fall > boundary + 200, "irq_o not lowered by the clear");
   clear_delay = fall - (boundary + 200);
-  test_check(clear_delay == 4, $sformatf(
-             "irq_o fell %0d cycles after the W1C setup, expected 4 (ready in A1 + 1, status, irq_o)",
-             clear_delay));
+  @(negedge clk);
+  land = -1;
+  for (longint t = mon_now; t > mon_last().setup; t--) begin
+    if (mon_irq_ring[t%MonHistory] === 1'b0) land = int'(t - mon_last().setup - 2);
+  end
+  test_check(land == 1 || land == 2, $sformatf(
+             "W1C reaches irq_o in S + %0d, outside A1 to the monitor's answer", land + 2));
   $display(
       "DIR irq_o rises %0d cycles after the boundary and falls %0d cycles after the clear setup",
       set_delay, clear_delay);
 
   // A set and a clear of the same bit in one cycle: the set wins, so irq_o
   // never falls. A clear one cycle earlier is undone by the set, and one
-  // cycle later it stands.
+  // cycle later it stands. The set cycle of the second commit is one
+  // interval after that of the first, which irq_o shows two cycles late.
   for (int shift = -1; shift <= 1; shift++) begin
-    longint clear_setup;
-    bit dropped = 1'b0;
+    longint set_cycle;
     // Cast first, so that a negative shift is not zero-extended into an
     // unsigned product with INTERVAL_MIN
     boundary = longint'(6 + 2 * (shift + 1)) * longint'(INTERVAL_MIN);
@@ -111,28 +117,21 @@ task automatic test_dir_irq_log();
     dir_commit_at(boundary - 300);
     dir_wait_until(dir_cycle0 + boundary + set_delay + 8);
     test_check(irq === 1'b1, $sformatf("irq_o low after the commit at boundary %0d", boundary));
+    @(negedge clk);
+    set_cycle = -1;
+    for (longint t = mon_now; t > mon_now - 30; t--) begin
+      if (mon_irq_ring[t%MonHistory] === 1'b1 && mon_irq_ring[(t-1)%MonHistory] === 1'b0) begin
+        set_cycle = t - 2;
+      end
+    end
+    test_check(set_cycle >= 0, "rise of irq_o after the first commit not seen");
 
-    // Second applied commit with a clear placed around its set
+    // Second applied commit with a clear landing around its set
     boundary += INTERVAL_MIN;
     dir_commit_at(boundary - 300);
-    clear_setup = boundary + set_delay - clear_delay + shift;
-    fork
-      dir_clear_at(clear_setup, 32'(1) << IRQ_COMMIT_APPLIED);
-      begin
-        dir_wait_until(dir_cycle0 + clear_setup);
-        repeat (clear_delay + 4) begin
-          @(posedge clk);
-          if (irq !== 1'b1) dropped = 1'b1;
-        end
-      end
-    join
-    wait_cycles(4);
-    if (shift == 0) begin
-      test_check(!dropped && irq === 1'b1, "clear in the cycle of a set won over the set");
-    end else if (shift < 0) begin
-      test_check(irq === 1'b1, "set one cycle after a clear was lost");
-    end else begin
-      test_check(irq === 1'b0, "clear one cycle after a set did not stand");
-    end
+    set_cycle += longint'(INTERVAL_MIN);
+    mon_write_at(set_cycle + shift - land, ADDR_IRQ_STATUS, 32'(1) << IRQ_COMMIT_APPLIED,
+                 "W1C around an applied commit");
+    mon_irq_race_check(IRQ_COMMIT_APPLIED, set_cycle, shift);
   end
 endtask
