@@ -180,6 +180,61 @@ The model in ``hrt_ref_pkg`` evaluates the specification in floating point.
 - Ramp. The total issue rate of a window in sixteenths is 16 x issued /
   (3 x interval), from the issued counts the plant drove.
 
+Monitor model
+~~~~~~~~~~~~~
+
+The monitor part of the model is in ``hrt_ref_monitor.svh``, which
+``hrt_ref_pkg`` includes. It is transaction-level, and the testbench steps
+it with what it drives and sees at the ports.
+
+- Energy. Each completed window charges a core its ``CORE_ESTIMATE`` times
+  the interval of the window set, and charges the same amount to the core's
+  partition by the window set's ``CORE_PART``. The counters are 64 bits and
+  wrap, and the model compares them exactly.
+- Interrupts. Status and enable as firmware sees them. A set wins over a W1C
+  of the same bit in one cycle, ``LOG_NONEMPTY`` follows the log and ignores
+  W1C, and ``irq_o`` is the OR of status and enable.
+- Event log. A 128-entry queue that drops and counts a write to a full log.
+  An event carries the cycle its source fired, and its entry must be
+  written at least one cycle later and at most 173 cycles after it (the
+  171-cycle arbitration wait, the pick and the write).
+- Wait states. The largest number of wait states of every APB access, from
+  the address, the direction and the cycle after reset.
+
+Per-cycle figures stay in the testbench. A hook beside the port monitors
+numbers the DUT's cycles from cycle 0, records every APB transfer with its
+setup cycle and wait states, counts each core's cycles at a throttle above 0
+and with stretch, forms the droop events from the sensor codes at the port
+and charges droops and stretched cycles to the partition the test gives
+each core. It keeps these counts for the last 4,096 cycles, so a counter can
+be compared with the count at its read slot in the walk. With
+``mon_apb_check`` set, an access that goes past its bound fails the test at
+once with the address, the setup cycle and the wait states.
+
+The walk moves each cycle counter at its read slot, boundary + 82 + 2i for
+counter i when no counter read is served during it. The tests bracket the
+boundary with back-to-back reads of ``INTERVAL_COUNT``, so a counter passes
+when it equals the testbench count at some cycle within 6 cycles of its
+slot.
+
+These stay with directed checks in the tests rather than the model:
+
+- The order of entries that become pending together, which the
+  specification leaves to the arbiter. Events are provoked in groups at
+  least 300 cycles apart, and an entry must come from the earliest group
+  that still has one.
+- The exact cycle of each interrupt set, which is given only for some
+  sources. ``irq_o`` is checked to the cycle for the enable and W1C writes
+  and for the set-and-clear races of ``COMMIT_REJECT`` (set in w + 5) and
+  ``RAIL_TRIP`` (set two cycles after the sample).
+- The cycle in which a monitor write takes effect, which the specification
+  does not give. The first enable write of ``dir_mon_irq`` measures it from
+  ``irq_o``. It must fall in A1 or in the cycle of the monitor's answer, and
+  every later write and both races are placed and checked with it.
+- Stretched cycles before a core's first droop, which go to the reset value
+  of its blamed partition. The specification does not give that value, so
+  they must land in one partition, the same on every read.
+
 How the targets are measured
 ----------------------------
 
@@ -273,6 +328,21 @@ dir_watchdog           Every watchdog limit at its worst case under a power viru
 dir_reset_mid_traffic  Reset during APB traffic and a held droop, an access and a droop in the
                        first cycle after release
 dir_irq_log            Interrupt enable, W1C status, ``irq_o``, a set and a clear in one cycle
+dir_mon_energy         Eight partitions of four cores over six 2,048-cycle windows of random
+                       workloads, every energy counter against the model after each walk, core 5
+                       moved to another partition and charged to its old one for its last window
+dir_mon_residency      Throttle and stretch cycles of every core against the testbench's counts,
+                       droops and stretched cycles per partition with one partition per rail,
+                       under single and simultaneous droops, an emergency and a shallow droop
+dir_mon_log            Droop, reject, emergency, two-rail droop, applied commit, sensor fault and
+                       clear, dropout and restore logged in order with timestamps, then 160
+                       entries into the 128-entry log, the dropped count and ``LOG_OVERFLOW``
+dir_mon_irq            Every interrupt source the ports can reach set with the enable clear,
+                       enabled, stopped and cleared, ``irq_o`` to the cycle, a set and a W1C in
+                       one cycle for ``COMMIT_REJECT`` and ``RAIL_TRIP``
+dir_mon_read_walk      Counter and log reads through four walks with wait states against the
+                       bound, both halves of every read from one value, a counter read in the
+                       clearing walk
 =====================  ============================================================================
 
 No legal configuration makes the watchdog fire, because every limit is held at
@@ -622,8 +692,12 @@ Not yet covered
 ---------------
 
 - Calibration convergence against the plant under varying load.
-- The monitor: energy counters, charging of a moved core's last window to
-  its old partition, the event log and the interrupt line.
+- The ``WATCHDOG`` interrupt and ``EV_WATCHDOG``, which no legal
+  configuration can raise, and ``EV_LIMIT_BINDING``, ``EV_HOTSPOT_LIMIT``
+  and ``EV_PSTATE_TIMEOUT`` in the log test.
+- An event dropped because its source fires again while its pending bit is
+  set. The arbiter's order is not given, so the test cannot place it.
+- A log pop and a log write in one cycle.
 - Emergency and critical readings inside each stage window.
 - Thermal sensors invalid or stale in closed loop, and P-state timeouts.
 - Scaled minimums in closed loop.
