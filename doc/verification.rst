@@ -209,7 +209,8 @@ and charges droops and stretched cycles to the partition the test gives
 each core. It keeps these counts for the last 4,096 cycles, so a counter can
 be compared with the count at its read slot in the walk. With
 ``mon_apb_check`` set, an access that goes past its bound fails the test at
-once with the address, the setup cycle and the wait states.
+once with the address, the setup cycle and the wait states. The monitor
+tests and ``dir_irq_log`` set it, and the other tests leave it clear.
 
 The walk moves each cycle counter at its read slot, boundary + 82 + 2i for
 counter i when no counter read is served during it. The tests bracket the
