@@ -387,5 +387,6 @@ package hrt_ref_pkg;
   endfunction
 
   `include "hrt_ref_commit.svh"
+  `include "dv/tb/hrt_ref_monitor.svh"
 
 endpackage
