@@ -349,7 +349,7 @@ pstate      ``hrt_actuator_       k-induction  4      One core, every input free
 
 Run alone while the machine was lightly loaded, the commit proof took 148 s
 (at depth 3) and the divider 110 s, the other proofs a few seconds each. Under
-a load average near 30 the commit proof at depth 2 took 650 s, most of it in
+a load average near 27 the commit proof at depth 2 took 451 s, most of it in
 reading and flattening the unit. ``scripts/formal.sh`` stops a
 proof after 600 s and counts that as a failure.
 

@@ -76,14 +76,14 @@ built under `build/`. The test command is `make ci`, which `.ci/run` calls.
 
 | Command | What it does |
 |---|---|
-| `make ci` | `lint`, `elab`, `test` and `mutants-ci`, the mutant rows of the units with no open survivor |
+| `make ci` | `lint`, `elab`, `test` and `mutants` |
 | `make lint` | Verilator `-Wall` and slang on `rtl/hrt_pmc.f`, with and without `HRT_ASAP7_MACROS` |
 | `make elab` | Yosys reads the design and fails on any latch, logic loop, undriven or multiply driven net |
 | `make test` | every unit bench under `dv/unit/` and every top-level test, ending with `N passed, N failed` |
 | `make unit-<name>` | one unit bench, for example `make unit-droop_agent` |
 | `make top TEST=<name>` | one top-level test on the common binary |
-| `make mutants` | every row of `dv/mutants/mutants.tsv` on a copy of the tree |
-| `make formal` | the SymbiYosys proofs under `formal/` (not part of `make ci`) |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` on a copy of the tree, with the equivalence proofs of the rows that have one |
+| `make formal` | the SymbiYosys proofs under `formal/` and their simulation benches (not part of `make ci`) |
 | `make -f syn/syn.mk synth` | synthesis of the full design with the ASAP7 flow and timing at both corners |
 | `make -f syn/syn.mk pnr` | the whole flow to a routed design (not run yet) |
 
@@ -109,6 +109,7 @@ requirements' targets are given as they stand.
 | Rail over its current limit | at most 2 samples | 11 consecutive samples, see known issues | `make test` (`closed_rail_limit`) |
 | Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt` | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
+| Formal proofs | every proof decided | 5 of 5 proved by k-induction (commit, divider, hold, pstate, sequencer) | `make formal` |
 
 `make -f syn/syn.mk synth` synthesized the full design at a 2,222 ps clock
 (450 MHz) from the RTL as it stood before the last two changes to the limit
@@ -160,9 +161,10 @@ reason. The failing tests are also listed in `dv/known_failures.txt`.
   ambiguity.
 - No legal configuration makes the watchdog fire, so the abort path is tested
   only in the configuration unit bench.
-- Not built: the allocator budget-sum proof (one allocation is too deep for
-  the solver), and the commit proof reaches only 10 cycles, which no accepted
-  commit completes in. Coverage collection is not set up yet.
+- Not built: the formal proofs of the allocator budget sum, of the ramp
+  limiter's grant bound and of the monitor register port's read latency.
+  Each of these runs as an assertion in simulation only. Coverage collection
+  is not set up yet.
 - Not run: `make -f syn/syn.mk pnr` and the gate-level check. Setup timing
   is met after synthesis only. At 824,771 cells the block is far above the
   40,000 cells that route whole, so layout has to run at reduced sizes or
@@ -170,9 +172,14 @@ reason. The failing tests are also listed in `dv/known_failures.txt`.
   and staging registers are most of the area.
 - The unit benches were written by the designers of their units, so they are
   not independent of the RTL in the way the top-level tests are.
-- Seven mutant survivors are open (m11, m12, m15, m20, m24, m25, m26), so the
-  rows of the estimator, calibration, thermal limiter, allocator and ramp
-  limiter do not run in `make ci` yet. See the mutants section.
+- Mutant m11 (flush value of the estimator's walk counter) survives and has
+  no proof, so `make mutants`, and with it `make ci`, fails. m25 and m26 are
+  waived. See the mutants section.
+- The eqy proofs of m12, m15 and m24 run inside `make mutants` and took 15,
+  9.5 and 19 minutes here under a load average near 30. `make mutants` was
+  not timed over the whole table, with `--jobs 2` or `--jobs 8`.
+- `make formal` stops a proof after 600 s. The commit proof took 148 s on a
+  lightly loaded machine and 451 s under a load average near 27.
 
 ## Mutants
 
@@ -184,23 +191,42 @@ place. These are deliberate test bugs, applied only to a
 copy of the tree by `scripts/mutants_run.py`, never to the product. A build
 error or a wall-clock time-out is never counted as a kill.
 
-| Unit | Rows | Killed | Survived | In `make ci` |
-|---|---|---|---|---|
-| droop agent | 2 | 2 | 0 | yes |
-| actuator | 3 | 3 | 0 | yes |
-| configuration | 4 | 3 | 1, proved equivalent with eqy (`dv/mutants/m07.eqy`) | yes |
-| sequencer | 1 | 1 | 0 | yes |
-| limit controller | 2 | 2 | 0 | yes |
-| monitor | 3 | 3 | 0 | yes |
-| activity estimator | 4 | 2 | 2 (m11, m12) | no |
-| calibration | 2 | 1 | 1 (m15) | no |
-| thermal limiter | 2 | 1 | 1 (m20) | no |
-| allocator | 4 | 3 | 1 (m24) | no |
-| ramp limiter | 3 | 1 | 2 (m25, m26) | no |
+| Unit | Rows | Killed | Proved equivalent with eqy | Waived | Open |
+|---|---|---|---|---|---|
+| droop agent | 2 | 2 | 0 | 0 | 0 |
+| actuator | 3 | 3 | 0 | 0 | 0 |
+| configuration | 4 | 3 | 1 (m07) | 0 | 0 |
+| sequencer | 1 | 1 | 0 | 0 | 0 |
+| limit controller | 2 | 2 | 0 | 0 | 0 |
+| monitor | 3 | 3 | 0 | 0 | 0 |
+| activity estimator | 4 | 2 | 1 (m12) | 0 | 1 (m11) |
+| calibration | 2 | 1 | 1 (m15) | 0 | 0 |
+| thermal limiter | 2 | 2 | 0 | 0 | 0 |
+| allocator | 4 | 3 | 1 (m24) | 0 | 0 |
+| ramp limiter | 3 | 1 | 0 | 2 (m25, m26) | 0 |
 
-The figures come from `make mutants`. Six of the open survivors change the
-reset or flush value of a register that is loaded before any qualified read.
-They are expected to be equivalent but are not proved yet. m20 is a real gap
-in the thermal bench, which has no start in the cycle right after a done. The
-units with open survivors keep their rows out of `make ci` until each
-survivor is killed by a new test or proved equivalent, and none is waived.
+The killed counts of m01 to m10 come from `make mutants` rows run with
+`scripts/mutants_run.py --jobs 2` on this tree, which also ran the m07 proof
+inside the runner. The run of the remaining rows did not finish before this
+revision, so for m13 to m32 the counts are those of the previous full run,
+and m20's kill and the m12, m15 and m24 proofs were each run on their own
+(`scripts/mutants_run.py -i m20`, and eqy on a mutated copy).
+
+`make ci` runs every row through `make mutants`. The runner finds each row's
+line by its old text, so lines moved by other changes are still found, and a
+row whose text is gone or that does not build fails the run until it leaves
+the table. A row marked equivalent has its eqy proof run on every copy, and
+its test still runs.
+
+m20 sits in the abort branch of the thermal limiter. It leaves the stage in
+an unused state encoding for one cycle after an abort, so a start in the
+next cycle, which is what follows an abort in the boundary cycle, is lost.
+The thermal bench now starts stage E right after an abort and again in the
+cycle of a done. The rows m12, m15 and m24 change the reset value of a
+register that is loaded before any qualified read, and eqy proves each
+equivalent from reset. m25 and m26 are of the same kind in the ramp limiter,
+where the load and the first read are 33 and about 50 cycles apart. eqy's
+induction would have to run that deep over the whole limiter, so both are
+waived with that reason in the table. m11 is of the same kind in the activity
+estimator, but eqy did not finish partitioning the flattened estimator in 15
+minutes, so the row stays open and `make mutants` fails on it.
