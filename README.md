@@ -179,7 +179,9 @@ reason. The failing tests are also listed in `dv/known_failures.txt`.
   9.5 and 19 minutes here under a load average near 30. `make mutants` was
   not timed over the whole table, with `--jobs 2` or `--jobs 8`.
 - `make formal` stops a proof after 600 s. The commit proof took 148 s on a
-  lightly loaded machine and 451 s under a load average near 27.
+  lightly loaded machine and 451 s under a load average near 27. The whole
+  `make formal JOBS=2` passed in 1,958 s under that load, far above the
+  10-minute aim, and was not timed on an idle machine.
 
 ## Mutants
 
