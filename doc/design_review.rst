@@ -182,3 +182,35 @@ Second reading
        is scaled to full speed.
      - Estimator unit test (full-rate demand at every level and P-state),
        actuator unit test (P-state handshake). No top-level P-state test yet.
+
+Review of the changed control rules
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The eight cores of a rail move from integer to vector code at the same
+       issue rate, which takes the load from 48 A to 88 A on a 100 A rail with
+       a 10% margin. The load alone stays under the limit, so a trip on the
+       live load does nothing, while the regulator current rings up to 103 A
+       and is over the limit for six or seven samples.
+     - high
+     - Each rail runs a second-order model of its regulator current, driven by
+       the live load of its cores and corrected by every sample, and trips on
+       the peak the model reaches within the next half ring.
+     - ``closed_rail_mix``, ``closed_rail_step``, ``closed_rail_limit``, rail
+       guard unit test
+   * - After a trip the rail sits under its setpoint for about 48 samples while
+       the allocation still reports a rail cut, and the rail integrator climbs
+       during each of them. It ends higher after every trip until the rail loop
+       no longer binds at all.
+     - high
+     - A rail loop integrates upward only after a rail cut with no trip raise
+       in the present or the previous interval, and each update clamps the
+       budget to the rail power of its sample plus RAIL_RISE.
+     - ``closed_rail_repeat``, rail guard unit test

@@ -285,6 +285,16 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x064C  PSTATE_TIMEOUT         1      16    1024                     Cycles without acknowledge before the timeout flag
 0x0650  RAIL_MARGIN            1      16    0                        Rail loop setpoint below each rail limit, current code
 0x0654  RAIL_NOMINAL_VOLTAGE   1      12    0x6CD                    Nominal rail voltage for the commit check, voltage code
+0x0658  RAIL_MODEL_A           1      16    662                      Model step coefficient A, UQ0.16
+0x065C  RAIL_MODEL_B           1      16    3953                     Model step coefficient B, UQ0.16
+0x0660  RAIL_AHEAD_A           1      16    10597                    Look-ahead step coefficient A, UQ0.16
+0x0664  RAIL_AHEAD_B           1      16    15812                    Look-ahead step coefficient B, UQ0.16
+0x0668  RAIL_AHEAD_SHIFT       1      2     2                        Look-ahead step is 2^n model steps
+0x066C  RAIL_LOAD_GAIN         1      16    0                        Rail current per unit of activity per cycle, UQ8.8 current code
+0x0670  RAIL_LOAD_OFFSET       1      16    0                        Rail current at zero activity, current code
+0x0674  RAIL_CORRECT_SHIFT     1      3     0                        A sample corrects the model current by 2^-n of its error
+0x0678  RAIL_BIAS_SHIFT        1      3     2                        A sample moves the model bias by 2^-n of its error
+0x067C  RAIL_RISE              1      20    0xFFFFF                  Rail budget ceiling above the rail power, power format
 ======  =====================  =====  ====  =======================  ================================================================
 
 Status registers
@@ -771,7 +781,7 @@ Errors
 ``pslverr`` is returned in exactly these cases, with no effect on any
 register:
 
-- an address that is not in the register map (0x0014 to 0x00FF, 0x0650 to
+- an address that is not in the register map (0x0014 to 0x00FF, 0x0680 to
   0x07FF, the gaps of the status range, 0x0C00 to 0x0FFF and 0x2000 up)
 - a write to ``ID``, ``VERSION``, ``COMMIT_STATUS`` or a status register
 - a write to a shadow register or to ``COMMIT`` while a commit is pending
@@ -1362,7 +1372,7 @@ upward. The output and integrator reset to the loop's full-scale value.
 ======================  =========  ================  ===================  ==========
 Loop                    Error      Max               Up integration       Reset
 ======================  =========  ================  ===================  ==========
-Rail r                  see below  RAIL_BUDGET_MAX   see below            POWER_MAX
+Rail r                  see below  see below         see below            POWER_MAX
 PL1                     see below  PL1_LIMIT         see below            POWER_MAX
 PL2                     see below  PL2_LIMIT         see below            POWER_MAX
 Hotspot h               see below  240               always               240
@@ -1376,8 +1386,10 @@ port. The 16 x 12 power product and the current margin are formed in the next
 cycle, and the power is registered in the cycle after that.
 
 - Rail power is floor(current x voltage / 2^9), so it has 8 fraction bits.
-- The rail loop error is floor((RAIL_CURRENT_LIMIT[r] - current) x voltage / 2^9),
-  the current margin in power terms. It is signed and fits 21 bits.
+- The rail loop error is floor((setpoint - current) x voltage / 2^9), the
+  margin to the setpoint in power terms, where the setpoint is
+  RAIL_CURRENT_LIMIT[r] - RAIL_MARGIN, or 0 when the margin is larger. It is
+  signed and fits 21 bits.
 - The rail energy adds the rail power of every sample, saturating at
   2^32 - 1, and the sample count saturates at 2047. Both are captured and
   restarted at ``t0``.
@@ -1406,11 +1418,27 @@ The rail loop runs once per valid sample, with the output going to
 ``rail_budget_o[r]``. It does not run while the rail is dropped out, so the
 budget is held. It also skips a sample that arrives while its previous update
 is still running, which can only happen when samples are closer than six
-cycles. Upward integration is enabled when ``rail_limited_i[r]`` is set or
-``binding_o`` is 2 (rail sum), and ``withheld_i`` is low. Both are read as
-levels in the cycle the loop starts. A rail budget that was pulled down
-therefore recovers once its current is under the limit and the allocator
-reports the rail as limiting, even while PL1 or PL2 binds the package.
+cycles. The loop's max is min(RAIL_BUDGET_MAX, P + RAIL_RISE), where P is the
+rail power of the same sample, so no update leaves the budget more than
+RAIL_RISE above the power the rail drew. A rail budget that is not cut by the
+rail therefore follows the rail power, and it can rise by at most RAIL_RISE
+over the power of the last interval when the cores take up their grants.
+
+Upward integration is enabled when all of these hold in the cycle the loop
+starts:
+
+- ``rail_limited_i[r]`` is set, so the rail budget cut the rail's cores in the
+  last allocation,
+- ``withheld_i`` is low,
+- no trip raise (first stage or escalation) has occurred on the rail in the
+  present interval or the one before it. Intervals are counted from ``t0``,
+  and a raise in the ``t0`` cycle belongs to the new interval.
+
+A trip raises slow levels that fall only through grants, and for several
+intervals after it the rail runs under its setpoint with its cores held by the
+trip, not by the budget. Without the last condition the integrator would rise
+after every trip. The loop may always integrate downward. Neither ``binding_o``
+nor the package loops take part in the rule.
 
 Latencies
 ^^^^^^^^^
@@ -1418,37 +1446,123 @@ Latencies
 ========================================  ==================================
 Output                                    Cycle, for a sample at the port in t
 ========================================  ==================================
-``rail_trip_o`` pulse, ``trip_level_o``   t+2
 ``rail_voltage_o``                        t+2
 ``rail_power_o``                          t+3
 ``pl1_power_o``, ``pl2_power_o``          t+5
-``rail_budget_o``                         t+9
+``rail_budget_o``                         t+10
 rail energy and sample count              counted in the window that contains t+2
 ========================================  ==================================
 
 A sample whose energy is added in the ``t0`` cycle counts in the new window.
+The trip outputs follow the frame timing of the rail trip below.
 
 Rail trip
 ~~~~~~~~~
 
-Every valid sample with current strictly above RAIL_CURRENT_LIMIT[r] pulses
-``rail_trip_o[r]`` for one cycle. The trip moves through three stages on
-consecutive over-limit samples of the same rail. Samples that are missing
-between them do not break the sequence.
+The regulator current lags the load of a rail's cores by hundreds of cycles
+and rings after a step, overshooting it by about a third on a typical rail. A
+sample over the limit therefore arrives too late to act on, and a change of
+instruction mix at a constant issue rate raises the load with no grant. Each
+rail predicts its regulator current with a discrete second-order model driven
+by the live load of its eight cores, corrects the model with every sample,
+and trips on the highest current the model reaches over the next half ring.
 
-=========================  ==============================================================
-Sample                     ``trip_level_o`` of cores 8r to 8r+7
-=========================  ==============================================================
-First over the limit       min(TRIP_LEVEL, ``guard_level_i[c]``) on cores with
-                           ``core_alloc_i[c].above``, 0 on the others
-Second over the limit      TRIP_LEVEL on every core
-Each further one           previous level + TRIP_STEP on every core, saturating at 15
-At or under the limit      0 on every core, and the sequence restarts
-=========================  ==============================================================
+Frame
+^^^^^
 
-The flags and guard levels are those present when the first sample is
-registered. Releasing the trip level lowers no core by itself. The actuator
-keeps the raised slow level, and the release goes through grants.
+The model works in frames of 32 cycles. A phase counter that all rails share
+is 0 in cycle 0 and counts 0 to 31. The load S of a frame is the sum of the
+eight cores' ``activity_i`` values (the per-cycle event counts weighted by
+BLAME_WEIGHT) over the 32 cycles from phase 31 of the frame before to phase 30
+of this one. It is registered in phase 31 and used from phase 0 of the next
+frame.
+
+Model step
+^^^^^^^^^^
+
+Model currents are in current codes with 8 fraction bits, held as 26-bit two's
+complement values and saturated after every sum. A coefficient c in UQ0.16
+scales a current x as
+
+  m(c, x) = floor(floor(x / 2^4) x c / 2^12)
+
+The state is the predicted regulator current I, its change per frame W and a
+bias b, all reset to 0. In every frame the model steps once:
+
+  u  = floor(S x RAIL_LOAD_GAIN / 2^5) + RAIL_LOAD_OFFSET x 2^8 + b
+
+  W' = W + m(RAIL_MODEL_A, u - I) - m(RAIL_MODEL_B, W)
+
+  I' = I + W' + floor(e / 2^RAIL_CORRECT_SHIFT)
+
+  b' = b + floor(e / 2^RAIL_BIAS_SHIFT)
+
+u is formed in phase 1, u - I in phase 2, W' in phase 4, and I' and b' in
+phase 5. RAIL_LOAD_GAIN is the rail current per unit of activity per cycle and
+RAIL_LOAD_OFFSET the current at zero activity. For a rail that rings with a
+period of T cycles and a damping ratio z, the coefficients of a step of h
+cycles are A = (2 pi h / T)^2 and B = 4 pi z h / T, with h = 32 for the model
+step. The reset values are those of T = 2000 and z = 0.3.
+
+Correction
+^^^^^^^^^^
+
+A valid sample with current y at the guard input (the port register, one cycle
+after the port) in cycle c sets the innovation e = y x 2^8 - I, with I as it
+is in cycle c. The step in phase 5 uses the latest innovation set since the
+previous step, or e = 0 if there is none. A sample in phase 5 or later
+corrects the next frame's step.
+
+Look-ahead
+^^^^^^^^^^
+
+After the step the model runs eight more steps of H = 32 x 2^RAIL_AHEAD_SHIFT
+cycles with u held, three cycles each in phases 7 to 30, from I0 = I' and
+W0 = W' x 2^RAIL_AHEAD_SHIFT:
+
+  W(k+1) = W(k) + m(RAIL_AHEAD_A, u - I(k)) - m(RAIL_AHEAD_B, W(k))
+
+  I(k+1) = I(k) + W(k+1)
+
+RAIL_AHEAD_A and RAIL_AHEAD_B are the coefficients of a step of H cycles. The
+predicted peak P is the largest of I0 to I8. With the reset shift of 2 the
+look-ahead covers 1024 cycles, about half the ring of a typical rail, where
+the first peak after a step lies.
+
+Trip rule
+^^^^^^^^^
+
+The trip is evaluated in phase 31. The rail is over when P is above
+RAIL_CURRENT_LIMIT[r] x 2^8, or when a valid sample since the previous
+evaluation had a current above RAIL_CURRENT_LIMIT[r].
+
+=======================================  ================================================
+Evaluation                               Action
+=======================================  ================================================
+Not over                                 every trip level of the rail returns to 0 and
+                                         escalation ends
+Over, first evaluation after a raise     none, because the frame between does not show
+                                         the raised levels in its load yet
+Over, otherwise                          one raise, and ``rail_trip_o[r]`` pulses
+=======================================  ================================================
+
+A raise follows the shared-resource order. Among the rail's flagged cores whose
+present level, the larger of the slow level and the trip level, is below the
+guard level, the one with the largest excess is raised to its guard level.
+Ties go to the lower core index. The choice is made from inputs that are two
+or three cycles old, and a core whose flag has fallen by the evaluation is not
+raised then. When no such core exists, so that every flagged core is at its
+guard level, the raise is an escalation: the first sets the escalation level
+to TRIP_LEVEL, each further one adds TRIP_STEP, saturating at 15, and every core
+of the rail whose trip level is lower is raised to it. Each escalation also
+pulses ``rail_guard_o[r]`` (EV_RAIL_GUARD and GUARD_BREAK), because a minimum
+is then broken.
+
+``trip_level_o``, ``rail_trip_o`` and ``rail_guard_o`` change in phase 0, the
+cycle after the evaluation. Raises of one rail are therefore at least 64
+cycles apart, and a sample over the limit in cycle t causes a raise by cycle
+t + 66. Releasing the trip level lowers no core by itself. The actuator keeps
+the raised slow level, and the release goes through grants.
 
 Dropout
 ~~~~~~~

@@ -4,7 +4,7 @@ module hrt_config_regs
 #(
     parameter type cfg_t = hrt_cfg_t,
     parameter type win_t = hrt_win_t,
-    parameter int unsigned ShadowWords = 342,
+    parameter int unsigned ShadowWords = 352,
     parameter int unsigned IndexW = $clog2(ShadowWords)
 ) (
     input  logic                                   clk_i,
@@ -109,8 +109,18 @@ module hrt_config_regs
   localparam int unsigned PstateTimeout = word_of('h064C);
   localparam int unsigned RailMargin = word_of('h0650);
   localparam int unsigned RailNominalVoltage = word_of('h0654);
+  localparam int unsigned RailModelA = word_of('h0658);
+  localparam int unsigned RailModelB = word_of('h065C);
+  localparam int unsigned RailAheadA = word_of('h0660);
+  localparam int unsigned RailAheadB = word_of('h0664);
+  localparam int unsigned RailAheadShift = word_of('h0668);
+  localparam int unsigned RailLoadGain = word_of('h066C);
+  localparam int unsigned RailLoadOffset = word_of('h0670);
+  localparam int unsigned RailCorrectShift = word_of('h0674);
+  localparam int unsigned RailBiasShift = word_of('h0678);
+  localparam int unsigned RailRise = word_of('h067C);
 
-  if (RailNominalVoltage != ShadowWords - 1) begin : g_map_size_check
+  if (RailRise != ShadowWords - 1) begin : g_map_size_check
     $error("hrt_config_regs: ShadowWords does not match the register map");
   end
 
@@ -171,6 +181,17 @@ module hrt_config_regs
     settings.dropout_timeout    = 8'd192;
     settings.rail_margin        = '0;
     settings.rail_nominal_voltage = VOLTAGE_W'(12'h6CD);  // 0.85 V
+    // Rail model of a 2,000-cycle ring with damping 0.3
+    settings.rail_model_a = 16'd662;
+    settings.rail_model_b = 16'd3953;
+    settings.rail_ahead_a = 16'd10597;
+    settings.rail_ahead_b = 16'd15812;
+    settings.rail_ahead_shift = 2'd2;
+    settings.rail_load_gain = '0;
+    settings.rail_load_offset = '0;
+    settings.rail_correct_shift = 3'd0;
+    settings.rail_bias_shift = 3'd2;
+    settings.rail_rise = POWER_MAX;
 
     for (int unsigned i = 0; i < NUM_SENSORS; i++) begin
       settings.sensor_hotspot[i] = HOTSPOT_IDX_W'(i / 5);
@@ -332,6 +353,16 @@ module hrt_config_regs
       if (hit(RailNominalVoltage)) begin
         shadow.rail_nominal_voltage <= VOLTAGE_W'(merge(32'(shadow.rail_nominal_voltage)));
       end
+      if (hit(RailModelA)) shadow.rail_model_a <= 16'(merge(32'(shadow.rail_model_a)));
+      if (hit(RailModelB)) shadow.rail_model_b <= 16'(merge(32'(shadow.rail_model_b)));
+      if (hit(RailAheadA)) shadow.rail_ahead_a <= 16'(merge(32'(shadow.rail_ahead_a)));
+      if (hit(RailAheadB)) shadow.rail_ahead_b <= 16'(merge(32'(shadow.rail_ahead_b)));
+      if (hit(RailAheadShift)) shadow.rail_ahead_shift <= 2'(merge(32'(shadow.rail_ahead_shift)));
+      if (hit(RailLoadGain)) shadow.rail_load_gain <= 16'(merge(32'(shadow.rail_load_gain)));
+      if (hit(RailLoadOffset)) shadow.rail_load_offset <= 16'(merge(32'(shadow.rail_load_offset)));
+      if (hit(RailCorrectShift)) shadow.rail_correct_shift <= 3'(merge(32'(shadow.rail_correct_shift)));
+      if (hit(RailBiasShift)) shadow.rail_bias_shift <= 3'(merge(32'(shadow.rail_bias_shift)));
+      if (hit(RailRise)) shadow.rail_rise <= power_t'(merge(32'(shadow.rail_rise)));
 
       // Thermal
       for (int unsigned i = 0; i < NUM_SENSORS; i++) begin
@@ -478,6 +509,16 @@ module hrt_config_regs
     words_o[DropoutTimeout] = 32'(shadow.dropout_timeout);
     words_o[RailMargin]     = 32'(shadow.rail_margin);
     words_o[RailNominalVoltage] = 32'(shadow.rail_nominal_voltage);
+    words_o[RailModelA] = 32'(shadow.rail_model_a);
+    words_o[RailModelB] = 32'(shadow.rail_model_b);
+    words_o[RailAheadA] = 32'(shadow.rail_ahead_a);
+    words_o[RailAheadB] = 32'(shadow.rail_ahead_b);
+    words_o[RailAheadShift] = 32'(shadow.rail_ahead_shift);
+    words_o[RailLoadGain] = 32'(shadow.rail_load_gain);
+    words_o[RailLoadOffset] = 32'(shadow.rail_load_offset);
+    words_o[RailCorrectShift] = 32'(shadow.rail_correct_shift);
+    words_o[RailBiasShift] = 32'(shadow.rail_bias_shift);
+    words_o[RailRise] = 32'(shadow.rail_rise);
 
     for (int unsigned i = 0; i < NUM_SENSORS; i++) begin
       words_o[SensorHotspot+i] = 32'(shadow.sensor_hotspot[i]);

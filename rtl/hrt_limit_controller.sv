@@ -21,6 +21,8 @@ module hrt_limit_controller
     input  logic            [NUM_RAILS-1:0]                     rail_limited_i,
     input  hrt_core_alloc_t [NUM_CORES-1:0]                     core_alloc_i,
     input  level_t          [NUM_CORES-1:0]                     guard_level_i,
+    input  level_t          [NUM_CORES-1:0]                     slow_level_i,
+    input  logic            [NUM_CORES-1:0][    ACTIVITY_W-1:0] activity_i,
     output level_t          [NUM_CORES-1:0]                     trip_level_o,
     output power_t                                              package_budget_o,
     output power_t                                              pl1_budget_o,
@@ -42,9 +44,7 @@ module hrt_limit_controller
 
   // FORMATS
   localparam int unsigned ProductWidth = CURRENT_W + VOLTAGE_W;
-  localparam int unsigned MarginWidth = CURRENT_W + 1;
   localparam int unsigned ErrorWidth = POWER_W + 1;
-  localparam int unsigned ErrorProductWidth = MarginWidth + VOLTAGE_W + 1;
   localparam int unsigned AgeWidth = 9;
   localparam int unsigned PackageWidth = POWER_W + $clog2(NUM_RAILS);
   localparam int unsigned EmaFrac = 16;
@@ -66,64 +66,36 @@ module hrt_limit_controller
     LimSelect
   } lim_state_e;
 
-  // TRIP STAGES
-  typedef enum logic [1:0] {
-    TripNone,
-    TripFirst,
-    TripRail
-  } trip_state_e;
-
   logic [          1:0] binding_q;
-  logic                 rail_sum_binds;
   logic [NUM_RAILS-1:0] rail_sample_done;  // power registered this cycle
-
-  assign rail_sum_binds = (binding_q == BindRailSum);
 
   // PER-RAIL SAMPLE PATH
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
-    vr_sample_t                          sample_q;
-    logic                                product_valid_q;
-    logic        [     ProductWidth-1:0] power_product_q;
-    logic signed [      MarginWidth-1:0] margin_q;
-    logic                                error_valid_q;
-    logic signed [ErrorProductWidth-1:0] error_product_q;
-    power_t                              rail_power_q;
-    logic        [        VOLTAGE_W-1:0] rail_voltage_q;
-    logic        [    RAIL_ENERGY_W-1:0] energy_acc_q;
-    logic        [   SAMPLE_COUNT_W-1:0] sample_count_q;
-    logic        [    RAIL_ENERGY_W-1:0] rail_energy_q;
-    logic        [   SAMPLE_COUNT_W-1:0] rail_samples_q;
-    logic                                dropped_seen_q;
-    logic                                rail_dropped_q;
-    logic        [         AgeWidth-1:0] age_q;
-    logic                                dropout_q;
-    logic                                good_seen_q;
-    trip_state_e                         trip_state_q;
-    level_t                              rail_level_q;
-    level_t      [   CORES_PER_RAIL-1:0] trip_level_q;
-    logic                                rail_trip_q;
-    logic                                rail_guard_q;
+    localparam int unsigned FirstCore = r * CORES_PER_RAIL;
 
-    logic        [        CURRENT_W-1:0] current_limit;
-    logic                                over_limit;
-    logic                                gap_expired;
-    logic        [            LEVEL_W:0] escalated;
-    level_t                              next_rail_level;
-    power_t                              sample_power;
-    logic        [      RAIL_ENERGY_W:0] energy_sum;
-    logic        [    RAIL_ENERGY_W-1:0] energy_next;
-    logic        [   SAMPLE_COUNT_W-1:0] count_next;
-    logic                                loop_start;
-    logic                                loop_up_en;
-    logic                                loop_busy;
-    error_t                              loop_error;
+    vr_sample_t                       sample_q;
+    logic                             product_valid_q;
+    logic       [   ProductWidth-1:0] power_product_q;
+    logic                             power_valid_q;
+    power_t                           rail_power_q;
+    logic       [      VOLTAGE_W-1:0] rail_voltage_q;
+    logic       [  RAIL_ENERGY_W-1:0] energy_acc_q;
+    logic       [ SAMPLE_COUNT_W-1:0] sample_count_q;
+    logic       [  RAIL_ENERGY_W-1:0] rail_energy_q;
+    logic       [ SAMPLE_COUNT_W-1:0] rail_samples_q;
+    logic                             dropped_seen_q;
+    logic                             rail_dropped_q;
+    logic       [       AgeWidth-1:0] age_q;
+    logic                             dropout_q;
+    logic                             good_seen_q;
 
-    assign current_limit   = cfg_i.rail_current_limit[r];
-    assign over_limit      = (sample_q.current > current_limit);
-    assign gap_expired     = (age_q >= AgeWidth'(cfg_i.dropout_timeout));
+    logic                             gap_expired;
+    power_t                           sample_power;
+    logic       [    RAIL_ENERGY_W:0] energy_sum;
+    logic       [  RAIL_ENERGY_W-1:0] energy_next;
+    logic       [ SAMPLE_COUNT_W-1:0] count_next;
 
-    assign escalated       = {1'b0, rail_level_q} + {1'b0, cfg_i.trip_step};
-    assign next_rail_level = escalated[LEVEL_W] ? level_t'(LEVEL_MAX) : escalated[LEVEL_W-1:0];
+    assign gap_expired = (age_q >= AgeWidth'(cfg_i.dropout_timeout));
 
     // Port register
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -139,23 +111,19 @@ module hrt_limit_controller
       if (!rst_ni) begin
         product_valid_q <= 1'b0;
         power_product_q <= '0;
-        margin_q        <= '0;
         rail_voltage_q  <= '0;
-        error_valid_q   <= 1'b0;
-        error_product_q <= '0;
+        power_valid_q   <= 1'b0;
         rail_power_q    <= '0;
       end else begin
         product_valid_q <= sample_q.valid;
         if (sample_q.valid) begin
           power_product_q <= sample_q.current * sample_q.voltage;
-          margin_q        <= $signed({1'b0, current_limit}) - $signed({1'b0, sample_q.current});
           rail_voltage_q  <= sample_q.voltage;
         end
 
-        error_valid_q <= product_valid_q;
+        power_valid_q <= product_valid_q;
         if (product_valid_q) begin
-          rail_power_q    <= power_t'(power_product_q >> RAIL_POWER_SHIFT);
-          error_product_q <= margin_q * $signed({1'b0, rail_voltage_q});
+          rail_power_q <= power_t'(power_product_q >> RAIL_POWER_SHIFT);
         end
       end
     end
@@ -213,87 +181,42 @@ module hrt_limit_controller
       end
     end
 
-    // Current trip
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        trip_state_q <= TripNone;
-        rail_level_q <= '0;
-        trip_level_q <= '0;
-        rail_trip_q  <= 1'b0;
-        rail_guard_q <= 1'b0;
-      end else begin
-        rail_trip_q  <= sample_q.valid && over_limit;
-        rail_guard_q <= sample_q.valid && over_limit && (trip_state_q == TripFirst);
-        if (sample_q.valid && !over_limit) begin
-          trip_state_q <= TripNone;
-          rail_level_q <= '0;
-          trip_level_q <= '0;
-        end else if (sample_q.valid) begin
-          unique case (trip_state_q)
-            TripNone: begin
-              trip_state_q <= TripFirst;
-              for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
-                automatic int unsigned core = r * CORES_PER_RAIL + lane;
-                if (!core_alloc_i[core].above) begin
-                  trip_level_q[lane] <= '0;
-                end else if (guard_level_i[core] < cfg_i.trip_level) begin
-                  trip_level_q[lane] <= guard_level_i[core];
-                end else begin
-                  trip_level_q[lane] <= cfg_i.trip_level;
-                end
-              end
-            end
-
-            TripFirst: begin
-              trip_state_q <= TripRail;
-              rail_level_q <= cfg_i.trip_level;
-              trip_level_q <= {CORES_PER_RAIL{cfg_i.trip_level}};
-            end
-
-            default: begin
-              rail_level_q <= next_rail_level;
-              trip_level_q <= {CORES_PER_RAIL{next_rail_level}};
-            end
-          endcase
-        end
-      end
-    end
-
-    // Rail loop
-    // The error is the current margin in power terms, (limit - current) x voltage
-    // shifted into the power format. It fits 21 bits for every 16-bit current.
-    assign loop_error = error_t'(error_product_q >>> RAIL_POWER_SHIFT);
-    assign loop_start = error_valid_q && !dropout_q && !loop_busy;
-    assign loop_up_en = (rail_limited_i[r] || rail_sum_binds) && !withheld_i;
-
-    hrt_pi_loop #(
-        .ErrorWidth(ErrorWidth),
-        .OutWidth  (POWER_W),
-        .ResetOut  (POWER_MAX)
-    ) u_rail_loop (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .start_i  (loop_start),
-        .abort_i  (1'b0),
-        .error_i  (loop_error),
-        .kp_i     (cfg_i.rail_kp),
-        .ki_i     (cfg_i.rail_ki),
-        .up_en_i  (loop_up_en),
-        .out_max_i(cfg_i.rail_budget_max),
-        .out_o    (rail_budget_o[r]),
-        .busy_o   (loop_busy)
+    // Current guard and rail loop
+    /* verilator lint_off PINCONNECTEMPTY */
+    hrt_rail_guard #(
+        .cfg_t    (cfg_t),
+        .RailIndex(r)
+    ) u_rail_guard (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .cfg_i           (cfg_i),
+        .core_alloc_i    (core_alloc_i[FirstCore+:CORES_PER_RAIL]),
+        .t0_i            (seq_i.t0),
+        .sample_valid_i  (sample_q.valid),
+        .sample_current_i(sample_q.current),
+        .sample_voltage_i(sample_q.voltage),
+        .dropout_i       (dropout_q),
+        .rail_power_i    (rail_power_q),
+        .withheld_i      (withheld_i),
+        .rail_limited_i  (rail_limited_i[r]),
+        .activity_i      (activity_i[FirstCore+:CORES_PER_RAIL]),
+        .guard_level_i   (guard_level_i[FirstCore+:CORES_PER_RAIL]),
+        .slow_level_i    (slow_level_i[FirstCore+:CORES_PER_RAIL]),
+        .trip_level_o    (trip_level_o[FirstCore+:CORES_PER_RAIL]),
+        .trip_o          (rail_trip_o[r]),
+        .guard_o         (rail_guard_o[r]),
+        .peak_o          (),
+        .budget_o        (rail_budget_o[r])
     );
+    /* verilator lint_on PINCONNECTEMPTY */
 
-    assign rail_sample_done[r]                            = error_valid_q;
-    assign rail_power_o[r]                                = rail_power_q;
-    assign rail_voltage_o[r]                              = rail_voltage_q;
-    assign rail_energy_o[r]                               = rail_energy_q;
-    assign rail_samples_o[r]                              = rail_samples_q;
-    assign rail_dropped_o[r]                              = rail_dropped_q;
-    assign dropout_o[r]                                   = dropout_q;
-    assign rail_trip_o[r]                                 = rail_trip_q;
-    assign rail_guard_o[r]                                = rail_guard_q;
-    assign trip_level_o[r*CORES_PER_RAIL+:CORES_PER_RAIL] = trip_level_q;
+    assign rail_sample_done[r] = power_valid_q;
+    assign rail_power_o[r]     = rail_power_q;
+    assign rail_voltage_o[r]   = rail_voltage_q;
+    assign rail_energy_o[r]    = rail_energy_q;
+    assign rail_samples_o[r]   = rail_samples_q;
+    assign rail_dropped_o[r]   = rail_dropped_q;
+    assign dropout_o[r]        = dropout_q;
   end
 
   // PACKAGE AVERAGES
@@ -520,17 +443,6 @@ module hrt_limit_controller
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) binding_q != 2'd3)
   else $error("hrt_limit_controller: binding code out of range");
-
-  for (genvar core = 0; core < NUM_CORES; core++) begin : g_trip_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
-        trip_level_o[core] != '0
-    ) && $past(
-        g_rail[core/CORES_PER_RAIL].trip_state_q
-    ) == TripNone |-> trip_level_o[core] <= $past(
-        guard_level_i[core], 1
-    ))
-    else $error("hrt_limit_controller: first trip stage above the guard level");
-  end
 `endif
 
 endmodule

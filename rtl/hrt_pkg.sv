@@ -73,6 +73,9 @@ package hrt_pkg;
   localparam int unsigned VOLTAGE_FRAC = 11;
   localparam int unsigned RAIL_POWER_SHIFT = CURRENT_FRAC + VOLTAGE_FRAC - POWER_FRAC;
 
+  // Rail current model coefficients, 16 fraction bits
+  localparam int unsigned RAIL_COEF_W = 16;
+
   // Temperature code LSB is 1/16 degree C, code 0 is 0 degrees C
   localparam int unsigned TEMP_FRAC = 4;
   typedef logic [TEMP_W-1:0] temp_t;
@@ -285,6 +288,16 @@ package hrt_pkg;
     logic [7:0]                                dropout_timeout;
     logic [CURRENT_W-1:0]                      rail_margin;      // setpoint below each rail limit
     logic [VOLTAGE_W-1:0]                      rail_nominal_voltage;
+    logic [RAIL_COEF_W-1:0]                    rail_model_a;     // UQ0.16 per model step
+    logic [RAIL_COEF_W-1:0]                    rail_model_b;
+    logic [RAIL_COEF_W-1:0]                    rail_ahead_a;     // UQ0.16 per look-ahead step
+    logic [RAIL_COEF_W-1:0]                    rail_ahead_b;
+    logic [1:0]                                rail_ahead_shift; // look-ahead step 2^n model steps
+    logic [RAIL_COEF_W-1:0]                    rail_load_gain;   // UQ8.8 current codes per activity
+    logic [CURRENT_W-1:0]                      rail_load_offset;
+    logic [2:0]                                rail_correct_shift;
+    logic [2:0]                                rail_bias_shift;
+    power_t                                    rail_rise;        // rail budget above rail power
 
     // Thermal
     logic [NUM_SENSORS-1:0][HOTSPOT_IDX_W-1:0] sensor_hotspot;

@@ -4,6 +4,7 @@ rtl/hrt_reset_sync.sv
 rtl/hrt_ram_sp.sv
 rtl/hrt_divider.sv
 rtl/hrt_pi_loop.sv
+rtl/hrt_rail_guard.sv
 rtl/hrt_droop_agent.sv
 rtl/hrt_actuator_search.sv
 rtl/hrt_actuator_pstate.sv

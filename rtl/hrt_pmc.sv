@@ -257,6 +257,8 @@ module hrt_pmc
     .rail_limited_i  (rail_limited),
     .core_alloc_i    (core_alloc),
     .guard_level_i   (guard_level),
+    .slow_level_i    (slow_level),
+    .activity_i      (activity),
     .trip_level_o    (trip_level),
     .package_budget_o(package_budget),
     .pl1_budget_o    (pl1_budget),

@@ -117,6 +117,9 @@ endtask
 `include "test_closed_main_path.svh"
 `include "test_closed_limit_step.svh"
 `include "test_closed_rail_limit.svh"
+`include "test_closed_rail_step.svh"
+`include "test_closed_rail_mix.svh"
+`include "test_closed_rail_repeat.svh"
 `include "test_closed_virus_neighbor.svh"
 `include "test_closed_wake_all.svh"
 `include "test_closed_partition_delete.svh"
@@ -191,6 +194,24 @@ initial begin : closed_counter_wrap_process
   closed_finished = 1'b1;
 end
 
+initial begin : closed_rail_step_process
+  wait (closed_selected == 10);
+  test_closed_rail_step();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_rail_mix_process
+  wait (closed_selected == 11);
+  test_closed_rail_mix();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_rail_repeat_process
+  wait (closed_selected == 12);
+  test_closed_rail_repeat();
+  closed_finished = 1'b1;
+end
+
 task automatic run_closed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -204,6 +225,9 @@ task automatic run_closed_test(input string name, output bit found);
     "closed_dropout":            closed_selected = 7;
     "closed_droop_in_throttle":  closed_selected = 8;
     "closed_counter_wrap":       closed_selected = 9;
+    "closed_rail_step":          closed_selected = 10;
+    "closed_rail_mix":           closed_selected = 11;
+    "closed_rail_repeat":        closed_selected = 12;
     default: found = 1'b0;
   endcase
   if (found) wait (closed_finished);

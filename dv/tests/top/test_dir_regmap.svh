@@ -170,6 +170,16 @@ function automatic void dir_build_regmap();
   dir_add("PSTATE_TIMEOUT", 16'h064C, 1, 16, 1024);
   dir_add("RAIL_MARGIN", 16'h0650, 1, 16, 0);
   dir_add("RAIL_NOMINAL_VOLTAGE", 16'h0654, 1, 12, 32'h6CD);
+  dir_add("RAIL_MODEL_A", REG_RAIL_MODEL_A, 1, 16, 662);
+  dir_add("RAIL_MODEL_B", REG_RAIL_MODEL_B, 1, 16, 3953);
+  dir_add("RAIL_AHEAD_A", REG_RAIL_AHEAD_A, 1, 16, 32'h2965);
+  dir_add("RAIL_AHEAD_B", REG_RAIL_AHEAD_B, 1, 16, 32'h3DC4);
+  dir_add("RAIL_AHEAD_SHIFT", REG_RAIL_AHEAD_SHIFT, 1, 2, 2);
+  dir_add("RAIL_LOAD_GAIN", REG_RAIL_LOAD_GAIN, 1, 16, 0);
+  dir_add("RAIL_LOAD_OFFSET", REG_RAIL_LOAD_OFFSET, 1, 16, 0);
+  dir_add("RAIL_CORRECT_SHIFT", REG_RAIL_CORRECT_SHIFT, 1, 3, 0);
+  dir_add("RAIL_BIAS_SHIFT", REG_RAIL_BIAS_SHIFT, 1, 3, 2);
+  dir_add("RAIL_RISE", REG_RAIL_RISE, 1, 20, 32'hFFFFF);
 endfunction
 
 // Status registers, which refuse writes

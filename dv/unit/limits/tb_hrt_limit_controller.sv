@@ -8,13 +8,9 @@ module tb_hrt_limit_controller;
 
   // Output latencies from the port cycle of a sample
   localparam int unsigned LatDropout = 2;
-  localparam int unsigned LatTrip = 2;
   localparam int unsigned LatVoltage = 2;
   localparam int unsigned LatPower = 3;
-  localparam int unsigned LatLoop = 3;  // rail loop start
   localparam int unsigned LatEma = 5;
-  localparam int unsigned LatBudget = 9;
-  localparam int unsigned LoopBusy = 5;  // a start this close to the last is dropped
   localparam int unsigned LatEnergy = 2;
 
   // DUT CONNECTIONS
@@ -28,6 +24,8 @@ module tb_hrt_limit_controller;
   logic            [NUM_RAILS-1:0]                     rail_limited;
   hrt_core_alloc_t [NUM_CORES-1:0]                     core_alloc;
   level_t          [NUM_CORES-1:0]                     guard_level;
+  level_t          [NUM_CORES-1:0]                     slow_level;
+  logic            [NUM_CORES-1:0][    ACTIVITY_W-1:0] activity;
   level_t          [NUM_CORES-1:0]                     trip_level;
   power_t                                              package_budget;
   power_t                                              pl1_budget;
@@ -42,6 +40,7 @@ module tb_hrt_limit_controller;
   logic            [NUM_RAILS-1:0]                     rail_dropped;
   logic            [NUM_RAILS-1:0]                     dropout;
   logic            [NUM_RAILS-1:0]                     rail_trip;
+  logic            [NUM_RAILS-1:0]                     rail_guard;
   logic            [          1:0]                     binding;
   logic                                                done;
 
@@ -56,6 +55,8 @@ module tb_hrt_limit_controller;
       .rail_limited_i  (rail_limited),
       .core_alloc_i    (core_alloc),
       .guard_level_i   (guard_level),
+      .slow_level_i    (slow_level),
+      .activity_i      (activity),
       .trip_level_o    (trip_level),
       .package_budget_o(package_budget),
       .pl1_budget_o    (pl1_budget),
@@ -70,6 +71,7 @@ module tb_hrt_limit_controller;
       .rail_dropped_o  (rail_dropped),
       .dropout_o       (dropout),
       .rail_trip_o     (rail_trip),
+      .rail_guard_o    (rail_guard),
       .binding_o       (binding),
       .done_o          (done)
   );
@@ -141,15 +143,9 @@ module tb_hrt_limit_controller;
 
   // MODEL STATE
   longint m_power        [NUM_RAILS];
-  longint m_integral     [NUM_RAILS];
-  longint m_budget       [NUM_RAILS];
   int     m_gap          [NUM_RAILS];
   bit     m_dropout      [NUM_RAILS];
   bit     m_good         [NUM_RAILS];
-  int     m_trip_state   [NUM_RAILS];
-  int     m_rail_level   [NUM_RAILS];
-  int     m_trip         [NUM_CORES];
-  longint m_last_loop    [NUM_RAILS];
   longint m_pl1_state;
   longint m_pl2_state;
   longint m_pl1_integral;
@@ -161,16 +157,11 @@ module tb_hrt_limit_controller;
   // pending work from the previous port cycle
   bit     p_ema;
   longint p_power        [NUM_RAILS];
-  bit     p_loop         [NUM_RAILS];
-  longint p_error        [NUM_RAILS];
 
   // Expected outputs and the ring of scheduled changes
   bit     e_dropout      [NUM_RAILS];
-  int     e_trip         [NUM_CORES];
-  bit     e_rail_trip    [NUM_RAILS];
   longint e_voltage      [NUM_RAILS];
   longint e_power        [NUM_RAILS];
-  longint e_budget       [NUM_RAILS];
   longint e_pl1_power;
   longint e_pl2_power;
   longint e_energy       [NUM_RAILS];
@@ -183,15 +174,10 @@ module tb_hrt_limit_controller;
 
   bit     r_dropout_v    [     Ring] [NUM_RAILS];
   bit     r_dropout      [     Ring] [NUM_RAILS];
-  bit     r_trip_v       [     Ring] [NUM_RAILS];
-  int     r_trip         [     Ring] [NUM_CORES];
-  bit     r_rail_trip    [     Ring] [NUM_RAILS];
   bit     r_voltage_v    [     Ring] [NUM_RAILS];
   longint r_voltage      [     Ring] [NUM_RAILS];
   bit     r_power_v      [     Ring] [NUM_RAILS];
   longint r_power        [     Ring] [NUM_RAILS];
-  bit     r_budget_v     [     Ring] [NUM_RAILS];
-  longint r_budget       [     Ring] [NUM_RAILS];
   bit     r_ema_v        [     Ring];
   longint r_pl1          [     Ring];
   longint r_pl2          [     Ring];
@@ -205,40 +191,25 @@ module tb_hrt_limit_controller;
   task automatic model_reset();
     for (int r = 0; r < NUM_RAILS; r++) begin
       m_power[r]      = 0;
-      m_integral[r]   = PowerMax <<< GainFrac;
-      m_budget[r]     = PowerMax;
       m_gap[r]        = 1;  // reset release acts as a sample two cycles earlier
       m_dropout[r]    = 0;
       m_good[r]       = 0;
-      m_trip_state[r] = 0;
-      m_rail_level[r] = 0;
-      m_last_loop[r]  = -100;
       m_energy_acc[r] = 0;
       m_count_acc[r]  = 0;
       m_seen_drop[r]  = 0;
-      p_loop[r]       = 0;
       e_dropout[r]    = 0;
-      e_rail_trip[r]  = 0;
       e_voltage[r]    = 0;
       e_power[r]      = 0;
-      e_budget[r]     = PowerMax;
       e_energy[r]     = 0;
       e_samples[r]    = 0;
       e_dropped[r]    = 0;
-    end
-    for (int c = 0; c < NUM_CORES; c++) begin
-      m_trip[c] = 0;
-      e_trip[c] = 0;
     end
     for (int s = 0; s < Ring; s++) begin
       r_ema_v[s] = 0;
       for (int r = 0; r < NUM_RAILS; r++) begin
         r_dropout_v[s][r] = 0;
-        r_trip_v[s][r]    = 0;
-        r_rail_trip[s][r] = 0;
         r_voltage_v[s][r] = 0;
         r_power_v[s][r]   = 0;
-        r_budget_v[s][r]  = 0;
         r_energy_v[s][r]  = 0;
       end
     end
@@ -262,25 +233,15 @@ module tb_hrt_limit_controller;
     s = slot(cycle);
     for (int r = 0; r < NUM_RAILS; r++) begin
       if (r_dropout_v[s][r]) e_dropout[r] = r_dropout[s][r];
-      if (r_trip_v[s][r]) begin
-        for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
-          e_trip[r*CORES_PER_RAIL+lane] = r_trip[s][r*CORES_PER_RAIL+lane];
-        end
-      end
-      e_rail_trip[r] = r_rail_trip[s][r];
       if (r_voltage_v[s][r]) e_voltage[r] = r_voltage[s][r];
       if (r_power_v[s][r]) e_power[r] = r_power[s][r];
-      if (r_budget_v[s][r]) e_budget[r] = r_budget[s][r];
       if (r_energy_v[s][r]) begin
         e_samples[r] = r_energy[s][r] >> 40;
         e_energy[r]  = r_energy[s][r] & 64'hFFFF_FFFF;
       end
       r_dropout_v[s][r] = 0;
-      r_trip_v[s][r]    = 0;
-      r_rail_trip[s][r] = 0;
       r_voltage_v[s][r] = 0;
       r_power_v[s][r]   = 0;
-      r_budget_v[s][r]  = 0;
       r_energy_v[s][r]  = 0;
     end
     if (r_ema_v[s]) begin
@@ -330,23 +291,7 @@ module tb_hrt_limit_controller;
       end
     end
 
-    // Pending loop starts and average update from the previous cycle
-    for (int r = 0; r < NUM_RAILS; r++) begin
-      if (p_loop[r]) begin
-        longint start_at = longint'(now) - 1 + LatLoop;
-        p_loop[r] = 0;
-        if (!m_dropout[r] && (start_at - m_last_loop[r] > LoopBusy)) begin
-          longint out;
-          bit up_en = (rail_limited[r] || e_binding == 2) && !withheld;
-          m_last_loop[r] = start_at;
-          pi_step(m_integral[r], out, p_error[r], cfg.rail_kp, cfg.rail_ki, up_en,
-                  longint'(cfg.rail_budget_max));
-          m_budget[r] = out;
-          r_budget_v[slot(now-1+LatBudget)][r] = 1;
-          r_budget[slot(now-1+LatBudget)][r] = out;
-        end
-      end
-    end
+    // Average update from the previous cycle
     if (p_ema) begin
       longint package_power = 0;
       for (int r = 0; r < NUM_RAILS; r++) begin
@@ -377,40 +322,6 @@ module tb_hrt_limit_controller;
         r_voltage[slot(now+LatVoltage)][r]   = voltage;
         d_energy_v[LatEnergy][r]             = 1;
         d_energy[LatEnergy][r]               = m_power[r];
-
-        // loop error in power terms
-        p_loop[r]                            = 1;
-        p_error[r]                           = ((limit - current) * voltage) >>> RAIL_POWER_SHIFT;
-
-        // trip stages
-        r_rail_trip[slot(now+LatTrip)][r]    = over;
-        if (!over) begin
-          m_trip_state[r] = 0;
-          m_rail_level[r] = 0;
-          for (int lane = 0; lane < CORES_PER_RAIL; lane++) m_trip[r*CORES_PER_RAIL+lane] = 0;
-        end else if (m_trip_state[r] == 0) begin
-          m_trip_state[r] = 1;
-          for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
-            int core = r * CORES_PER_RAIL + lane;
-            int level = int'(cfg.trip_level);
-            if (int'(guard_level[core]) < level) level = int'(guard_level[core]);
-            m_trip[core] = core_alloc[core].above ? level : 0;
-          end
-        end else if (m_trip_state[r] == 1) begin
-          m_trip_state[r] = 2;
-          m_rail_level[r] = int'(cfg.trip_level);
-          for (int lane = 0; lane < CORES_PER_RAIL; lane++)
-          m_trip[r*CORES_PER_RAIL+lane] = m_rail_level[r];
-        end else begin
-          m_rail_level[r] = m_rail_level[r] + int'(cfg.trip_step);
-          if (m_rail_level[r] > 15) m_rail_level[r] = 15;
-          for (int lane = 0; lane < CORES_PER_RAIL; lane++)
-          m_trip[r*CORES_PER_RAIL+lane] = m_rail_level[r];
-        end
-        r_trip_v[slot(now+LatTrip)][r] = 1;
-        for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
-          r_trip[slot(now+LatTrip)][r*CORES_PER_RAIL+lane] = m_trip[r*CORES_PER_RAIL+lane];
-        end
       end
       snapshot[r] = m_power[r];
     end
@@ -457,22 +368,14 @@ module tb_hrt_limit_controller;
       for (int r = 0; r < NUM_RAILS; r++) begin
         `CHECK(dropout[r] == e_dropout[r], $sformatf(
                "dropout[%0d] %0b expected %0b", r, dropout[r], e_dropout[r]));
-        `CHECK(rail_trip[r] == e_rail_trip[r], $sformatf(
-               "rail_trip[%0d] %0b expected %0b", r, rail_trip[r], e_rail_trip[r]));
         `CHECK(longint'(rail_voltage[r]) == e_voltage[r], $sformatf("rail_voltage[%0d]", r));
         `CHECK(longint'(rail_power[r]) == e_power[r], $sformatf(
                "rail_power[%0d] %0d expected %0d", r, rail_power[r], e_power[r]));
-        `CHECK(longint'(rail_budget[r]) == e_budget[r], $sformatf(
-               "rail_budget[%0d] %0d expected %0d", r, rail_budget[r], e_budget[r]));
         `CHECK(longint'(rail_energy[r]) == e_energy[r], $sformatf(
                "rail_energy[%0d] %0d expected %0d", r, rail_energy[r], e_energy[r]));
         `CHECK(longint'(rail_samples[r]) == e_samples[r], $sformatf(
                "rail_samples[%0d] %0d expected %0d", r, rail_samples[r], e_samples[r]));
         `CHECK(rail_dropped[r] == e_dropped[r], $sformatf("rail_dropped[%0d]", r));
-      end
-      for (int c = 0; c < NUM_CORES; c++) begin
-        `CHECK(int'(trip_level[c]) == e_trip[c], $sformatf(
-               "trip_level[%0d] %0d expected %0d", c, trip_level[c], e_trip[c]));
       end
       `CHECK(longint'(pl1_power) == e_pl1_power, $sformatf(
              "pl1_power %0d expected %0d", pl1_power, e_pl1_power));
@@ -540,7 +443,8 @@ module tb_hrt_limit_controller;
     pi_step(pl2_int, out2, longint'(cfg.pl2_limit) - e_pl2_power, cfg.pl2_kp, cfg.pl2_ki, up2,
             longint'(cfg.pl2_limit));
     rail_sum = 0;
-    for (int r = 0; r < NUM_RAILS; r++) rail_sum += e_budget[r];
+    // The rail budgets come from the rail guards, which have a bench of their own
+    for (int r = 0; r < NUM_RAILS; r++) rail_sum += longint'(rail_budget[r]);
     if (out1 <= out2 && out1 <= rail_sum) begin
       minimum = out1;
       term    = 0;
@@ -599,6 +503,7 @@ module tb_hrt_limit_controller;
     cfg.trip_level      = level_t'(6);
     cfg.trip_step       = level_t'(4);
     cfg.dropout_timeout = 8'd100;
+    cfg.rail_rise       = POWER_MAX;
     for (int r = 0; r < NUM_RAILS; r++) cfg.rail_current_limit[r] = CURRENT_W'(80 << CURRENT_FRAC);
   endtask
 
@@ -695,61 +600,6 @@ module tb_hrt_limit_controller;
     report("window_energy");
   endtask
 
-  task automatic case_trip();
-    int unsigned limit = 80 << CURRENT_FRAC;
-    for (int c = 0; c < NUM_CORES; c++) begin
-      core_alloc[c].above = 1'($urandom_range(0, 1));
-      guard_level[c]      = level_t'($urandom_range(0, 15));
-    end
-    // rail 1 with flagged cores whose guard sits below the trip level
-    core_alloc[8].above  = 1'b1;
-    guard_level[8]       = level_t'(2);
-    core_alloc[9].above  = 1'b0;
-    core_alloc[10].above = 1'b1;
-    guard_level[10]      = level_t'(12);
-    send(4'hF, 100, 1800);
-    idle(4);
-    for (int round = 0; round < 3; round++) begin
-      send(4'b0010, limit + 1 + 40 * round, 1800);
-      idle(3);
-      check(trip_level[8] == level_t'(2) && trip_level[9] == '0 && trip_level[10] == cfg.trip_level,
-            "first stage levels");
-      send(4'b0010, limit + 200, 1800);
-      idle(3);
-      for (int c = 8; c < 16; c++) check(trip_level[c] == cfg.trip_level, "second stage levels");
-      send(4'b0010, limit + 200, 1800);
-      idle(3);
-      check(trip_level[11] == level_t'(10), "first escalation");
-      send(4'b0010, limit + 200, 1800);
-      idle(3);
-      check(trip_level[12] == level_t'(14), "second escalation");
-      send(4'b0010, limit + 200, 1800);
-      idle(3);
-      check(trip_level[13] == level_t'(15), "saturated escalation");
-      for (int c = 0; c < NUM_CORES; c++) begin
-        if (c < 8 || c >= 16) check(trip_level[c] == '0, "trip on another rail");
-      end
-      send(4'b0010, limit, 1800);
-      idle(3);
-      for (int c = 8; c < 16; c++) check(trip_level[c] == '0, "release on an under-limit sample");
-      idle(8);
-    end
-    // random currents around the limit on every rail
-    for (int k = 0; k < 200; k++) begin
-      for (int c = 0; c < NUM_CORES; c++) begin
-        core_alloc[c].above = 1'($urandom_range(0, 1));
-        guard_level[c]      = level_t'($urandom_range(0, 15));
-      end
-      cfg.trip_level = level_t'($urandom_range(0, 15));
-      cfg.trip_step  = level_t'($urandom_range(0, 15));
-      send(NUM_RAILS'($urandom_range(1, 15)), $urandom_range(limit - 100, limit + 100), 1700);
-      idle(8);
-    end
-    cfg_default();
-    idle(4);
-    report("trip_sequence");
-  endtask
-
   task automatic case_dropout();
     int unsigned timeout = cfg.dropout_timeout;
     for (int r = 0; r < NUM_RAILS; r++) rail_estimate[r] = power_t'((30 + 5 * r) << POWER_FRAC);
@@ -793,56 +643,6 @@ module tb_hrt_limit_controller;
       if (k % 10 == 0) pulse_t0();
     end
     report("dropout_and_restore");
-  endtask
-
-  task automatic case_rail_windup();
-    power_t prior;
-    cfg.rail_kp = '0;
-    cfg.rail_ki = gain_t'(16'h0100);
-    // lift rail 3 from wherever earlier traffic left it, then pull it down
-    rail_limited[3] = 1'b1;
-    for (int k = 0; k < 10; k++) begin
-      send(4'b1000, 40 << CURRENT_FRAC, 1800);
-      idle(10);
-    end
-    rail_limited[3] = 1'b0;
-    for (int k = 0; k < 4; k++) begin
-      send(4'b1000, 90 << CURRENT_FRAC, 1800);
-      idle(10);
-    end
-    // under the limit but withheld, the budget must hold
-    withheld        = 1'b1;
-    rail_limited[3] = 1'b1;
-    prior           = rail_budget[3];
-    for (int k = 0; k < 6; k++) begin
-      send(4'b1000, 40 << CURRENT_FRAC, 1800);
-      idle(10);
-    end
-    check(rail_budget[3] == prior, "rail budget rose while withheld");
-    // not limited and the rail sum not binding, still held
-    withheld        = 1'b0;
-    rail_limited[3] = 1'b0;
-    for (int k = 0; k < 6; k++) begin
-      send(4'b1000, 40 << CURRENT_FRAC, 1800);
-      idle(10);
-    end
-    check(rail_budget[3] == prior, "rail budget rose while not limited");
-    // limited by the allocation, it recovers
-    rail_limited[3] = 1'b1;
-    for (int k = 0; k < 6; k++) begin
-      send(4'b1000, 40 << CURRENT_FRAC, 1800);
-      idle(10);
-    end
-    check(rail_budget[3] > prior, "rail budget did not recover");
-    // over the limit it may always fall
-    withheld = 1'b1;
-    prior = rail_budget[3];
-    send(4'b1000, 90 << CURRENT_FRAC, 1800);
-    idle(12);
-    check(rail_budget[3] < prior, "rail budget did not fall while withheld");
-    withheld = 1'b0;
-    cfg_default();
-    report("rail_anti_windup");
   endtask
 
   task automatic case_package();
@@ -948,6 +748,8 @@ module tb_hrt_limit_controller;
     rail_estimate = '0;
     core_alloc    = '0;
     guard_level   = '0;
+    slow_level    = '0;
+    activity      = '0;
     cfg_default();
     do_reset();
 
@@ -956,9 +758,7 @@ module tb_hrt_limit_controller;
     case_ema();
     case_coincident();
     case_window();
-    case_trip();
     case_dropout();
-    case_rail_windup();
     case_package();
     case_package_windup();
     case_abort();
