@@ -42,6 +42,33 @@ task automatic write_rail_guard(input real margin_amps, input real rise_watts);
   reg_write(REG_RAIL_RISE, watts(rise_watts));
 endtask
 
+// One line per call with every rail's budget and power and the levels,
+// demand and budget of the first core of each rail, read 300 cycles after
+// the last boundary.
+task automatic print_rail_state();
+  logic [31:0] budget[NUM_RAILS];
+  logic [31:0] power[NUM_RAILS];
+  logic [31:0] level[NUM_RAILS];
+  logic [31:0] demand[NUM_RAILS];
+  logic [31:0] core_budget[NUM_RAILS];
+  string       line;
+  wait_until_cycle(boundary_cycle + AllocReadDelay);
+  line = $sformatf("RAILS %s window %0d", test_name, boundary_index);
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    reg_read(REG_RAIL_BUDGET + 16'(4 * r), budget[r]);
+    reg_read(REG_RAIL_POWER + 16'(4 * r), power[r]);
+    reg_read(REG_CORE_LEVEL + 16'(4 * CORES_PER_RAIL * r), level[r]);
+    reg_read(REG_CORE_DEMAND + 16'(4 * CORES_PER_RAIL * r), demand[r]);
+    reg_read(REG_CORE_BUDGET + 16'(4 * CORES_PER_RAIL * r), core_budget[r]);
+    line = {line, $sformatf(" | rail %0d budget %0.1f power %0.1f level %03h demand %0.2f core %0.2f",
+                            r, real'(budget[r][POWER_W-1:0]) * POWER_LSB,
+                            real'(power[r][POWER_W-1:0]) * POWER_LSB, level[r][11:0],
+                            real'(demand[r][POWER_W-1:0]) * POWER_LSB,
+                            real'(core_budget[r][POWER_W-1:0]) * POWER_LSB)};
+  end
+  $display("%s", line);
+endtask
+
 // Prints the worst over-limit run of every rail and returns the largest.
 function automatic int unsigned report_rail_runs();
   int unsigned worst;
@@ -67,7 +94,7 @@ task automatic test_closed_rail_limit();
 
   // SETUP
   write_plant_model(512);
-  write_rail_guard(5.0, 8.0);
+  write_rail_guard(5.0, 24.0);
   reg_write(REG_RAIL_CURRENT_LIMIT, 50 * 64);
   for (int r = 1; r < NUM_RAILS; r++) reg_write(REG_RAIL_CURRENT_LIMIT + 16'(4 * r), 120 * 64);
   wait_boundary();
@@ -75,7 +102,10 @@ task automatic test_closed_rail_limit();
   clear_rail_overruns();
 
   // RUN
-  for (int window = 0; window < 30; window++) wait_boundary();
+  for (int window = 0; window < 30; window++) begin
+    wait_boundary();
+    print_rail_state();
+  end
 
   worst = report_rail_runs();
   test_check(rail_samples[0] > 200, "too few rail 0 samples");

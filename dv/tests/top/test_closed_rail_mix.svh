@@ -7,7 +7,7 @@ localparam real MixRate = 2.07;
 
 task automatic test_closed_rail_mix();
   int unsigned worst;
-  real         before;
+  real         start_power;
 
   set_watchdog(80_000);
   set_workloads(0, 7, WorkHeavy);
@@ -16,23 +16,26 @@ task automatic test_closed_rail_mix();
 
   // SETUP
   write_plant_model(512);
-  write_rail_guard(10.0, 8.0);
+  write_rail_guard(10.0, 24.0);
   reg_write(REG_RAIL_CURRENT_LIMIT, 100 * 64);
   for (int r = 1; r < NUM_RAILS; r++) reg_write(REG_RAIL_CURRENT_LIMIT + 16'(4 * r), 120 * 64);
   wait_boundary();
   commit_or_fail();
   for (int window = 0; window < 14; window++) wait_boundary();
-  before = window_rail_power[0];
+  start_power = window_rail_power[0];
   clear_rail_overruns();
 
   // RUN
   for (int c = 0; c < CORES_PER_RAIL; c++) core_workload[c] = WorkVector;
-  for (int window = 0; window < 16; window++) wait_boundary();
+  for (int window = 0; window < 16; window++) begin
+    wait_boundary();
+    print_rail_state();
+  end
 
   worst = report_rail_runs();
-  measure("rail0_power_before_mix", before, "W");
-  test_check(before > 30.0, "rail 0 did not reach its issue rate before the switch");
-  test_check(window_rail_power[0] > 1.5 * before, "the instruction mix did not raise the load");
+  measure("rail0_power_before_mix", start_power, "W");
+  test_check(start_power > 30.0, "rail 0 did not reach its issue rate start_power the switch");
+  test_check(window_rail_power[0] > 1.5 * start_power, "the instruction mix did not raise the load");
   test_check(worst <= 2, $sformatf("a rail stayed over its current limit for %0d samples", worst));
   report_invariants();
 endtask

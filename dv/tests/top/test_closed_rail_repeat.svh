@@ -23,7 +23,7 @@ task automatic test_closed_rail_repeat();
   set_workloads(0, 7, WorkHeavy);
   set_workloads(8, 31, WorkLight);
   for (int c = 0; c < CORES_PER_RAIL; c++) core_rate[c] = MixRate;
-  rise = 8.0;
+  rise = 24.0;
 
   // SETUP
   write_plant_model(512);
