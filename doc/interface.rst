@@ -1513,6 +1513,10 @@ is in cycle c. The step in phase 5 uses the latest innovation set since the
 previous step, or e = 0 if there is none. A sample in phase 5 or later
 corrects the next frame's step.
 
+A change of RAIL_LOAD_GAIN or RAIL_LOAD_OFFSET, as a commit applies it, clears
+b at the end of that cycle. The bias has taken up whatever load the old
+settings missed, and it would otherwise count that load a second time.
+
 Look-ahead
 ^^^^^^^^^^
 

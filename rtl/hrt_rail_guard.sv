@@ -214,9 +214,20 @@ module hrt_rail_guard
   assign peak_final     = (ahead_level_q > peak_q) ? ahead_level_q : peak_q;
   assign limit_state    = state_t'({current_limit, {StateFrac{1'b0}}});
 
+  // A new load gain or offset clears the bias, which would otherwise count
+  // the load it had taken up a second time.
+  logic [RAIL_COEF_W-1:0] load_gain_q;
+  logic [  CURRENT_W-1:0] load_offset_q;
+  logic                   load_changed;
+
+  assign load_changed = (load_gain_q != cfg_i.rail_load_gain) ||
+                        (load_offset_q != cfg_i.rail_load_offset);
+
   // Step: drive u, W' = W + A(u - I) - B W, I' = I + W' plus the correction
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      load_gain_q    <= '0;
+      load_offset_q  <= '0;
       load_product_q <= '0;
       drive_q        <= '0;
       diff_q         <= '0;
@@ -226,6 +237,8 @@ module hrt_rail_guard
       product_a_q    <= '0;
       product_b_q    <= '0;
     end else begin
+      load_gain_q   <= cfg_i.rail_load_gain;
+      load_offset_q <= cfg_i.rail_load_offset;
       if (model_multiply || ahead_multiply) begin
         product_a_q <= operand_a * $signed({1'b0, coef_a});
         product_b_q <= operand_b * $signed({1'b0, coef_b});
@@ -241,6 +254,9 @@ module hrt_rail_guard
         end
         default: ;
       endcase
+      if (load_changed) begin
+        bias_q <= '0;
+      end
     end
   end
 

@@ -153,6 +153,8 @@ module tb_hrt_rail_guard;
   // DUT's frame counter so that the bench and the DUT share phase 0. The
   // bench changes the configuration only in phases 29 to 31.
   longint m_frame_load;
+  logic [RAIL_COEF_W-1:0] m_gain;
+  logic [CURRENT_W-1:0] m_offset;
 
   always @(negedge clk) begin
     int     phase;
@@ -161,6 +163,10 @@ module tb_hrt_rail_guard;
       phase = int'(u_dut.phase_q);
       level_before = m_level;
       if (phase == 5) model_frame(m_frame_load);
+      // a new load gain or offset clears the bias at the end of the cycle
+      if (cfg.rail_load_gain != m_gain || cfg.rail_load_offset != m_offset) m_bias = 0;
+      m_gain   = cfg.rail_load_gain;
+      m_offset = cfg.rail_load_offset;
       if (sample_valid) begin
         m_innovation = sat((longint'(sample_current) <<< StateFrac) - level_before);
         m_innovation_valid = 1;
@@ -249,6 +255,8 @@ module tb_hrt_rail_guard;
     m_prev_sum         = 0;
     m_peak_code        = 0;
     m_frame_load       = 0;
+    m_gain             = '0;
+    m_offset           = '0;
     @(negedge clk);
     rst_n = 1'b1;
     idle(1);
