@@ -217,3 +217,23 @@ Changed control rules
        rail exceed that rail's limit less the margin at the nominal voltage
        (code RAIL_MIN).
      - ``closed_rail_min_commit``, configuration unit test (code 11 cases)
+   * - The eight cores of a rail move from integer to vector code at the same
+       issue rate, which takes the load from 48 A to 88 A on a 100 A rail with
+       a 10% margin. The load alone stays under the limit, so a trip on the
+       live load does nothing, while the regulator current rings up to 103 A
+       and is over the limit for six or seven samples.
+     - high
+     - Each rail runs a second-order model of its regulator current, driven by
+       the live load of its cores and corrected by every sample, and trips on
+       the peak the model reaches within the next half ring.
+     - ``closed_rail_mix``, ``closed_rail_step``, ``closed_rail_limit``, rail
+       guard unit test
+   * - After a trip the rail sits under its setpoint for about 48 samples while
+       the allocation still reports a rail cut, and the rail integrator climbs
+       during each of them. It ends higher after every trip until the rail loop
+       no longer binds at all.
+     - high
+     - A rail loop integrates upward only after a rail cut with no trip raise
+       in the present or the previous interval, and each update clamps the
+       budget to the rail power of its sample plus RAIL_RISE.
+     - ``closed_rail_repeat``, rail guard unit test
