@@ -182,3 +182,25 @@ Second reading
        is scaled to full speed.
      - Estimator unit test (full-rate demand at every level and P-state),
        actuator unit test (P-state handshake). No top-level P-state test yet.
+
+Review of the changed control rules
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A PL1 step from 100 W to 70 W with a 256-sample average. The average
+       stayed above the new limit for about 98 intervals, so a trim that
+       integrated the error of the average kept pulling the budget down and
+       held the package at 66.5 W, well under the limit.
+     - medium
+     - The package trim works on the short-window power against its target,
+       with the target fed forward into the budget. The long-window average
+       only picks the target, PL2 while it is under PL1 and PL1 once it has
+       reached it.
+     - ``closed_limit_step``, ``closed_load_step``, limit controller unit test
