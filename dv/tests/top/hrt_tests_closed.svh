@@ -124,6 +124,7 @@ endtask
 `include "test_closed_dropout.svh"
 `include "test_closed_droop_in_throttle.svh"
 `include "test_closed_counter_wrap.svh"
+`include "test_closed_load_step.svh"
 
 // TEST PROCESSES
 // Each test runs in a process of its own. Called from one task, every test
@@ -191,6 +192,12 @@ initial begin : closed_counter_wrap_process
   closed_finished = 1'b1;
 end
 
+initial begin : closed_load_step_process
+  wait (closed_selected == 10);
+  test_closed_load_step();
+  closed_finished = 1'b1;
+end
+
 task automatic run_closed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -204,6 +211,7 @@ task automatic run_closed_test(input string name, output bit found);
     "closed_dropout":            closed_selected = 7;
     "closed_droop_in_throttle":  closed_selected = 8;
     "closed_counter_wrap":       closed_selected = 9;
+    "closed_load_step":          closed_selected = 10;
     default: found = 1'b0;
   endcase
   if (found) wait (closed_finished);
