@@ -25,6 +25,28 @@ task automatic write_package_loops();
   reg_write(REG_RAMP_STEP, 128);
 endtask
 
+// The P-state policy lowers cores that sit at level 15 after reset and
+// raises them again only after intervals at level 0. Every core runs at its
+// full issue rate under the reset limits until it is back at P-state 0.
+task automatic wait_pstates_fastest();
+  logic [31:0] value;
+  int          slow;
+  for (int c = 0; c < NUM_CORES; c++) core_rate[c] = real'(ISSUE_PEAK);
+  for (int window = 0; window < 60; window++) begin
+    wait_boundary();
+    slow = 0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      reg_read(REG_CORE_LEVEL + 16'(4 * c), value);
+      if (value[14:12] != 3'd0) slow++;
+    end
+    if (slow == 0) begin
+      measure("pstate_recovery", real'(window + 1), "windows");
+      return;
+    end
+  end
+  test_fail($sformatf("%0d cores still below P-state 0 after 60 windows", slow));
+endtask
+
 // Reads the stage L results and the other limits of the running window and
 // checks that the term in force is PL1, or a PL2 term at the same limit.
 task automatic check_pl1_binds(input string label, input int window);
@@ -49,6 +71,10 @@ task automatic check_pl1_binds(input string label, input int window);
     reg_read(REG_RAIL_BUDGET + 16'(4 * r), value);
     rail_sum += longint'(value[POWER_W-1:0]);
   end
+  reg_read(REG_PL2_POWER, value);
+  $display("LOOP %s %s window %0d power %0.2f W short %0.2f W PL1 %0.2f W PL2 %0.2f W", test_name,
+           label, window, window_package_power, real'(value[POWER_W-1:0]) * POWER_LSB,
+           real'(pl1_budget) * POWER_LSB, real'(pl2_budget) * POWER_LSB);
   pl1_term = pl1_budget <= pl2_budget && pl1_budget <= rail_sum;
   pl2_term = pl2_budget <= rail_sum && active_cfg.pl2_limit == active_cfg.pl1_limit;
   test_check(pl1_term || pl2_term, $sformatf(
@@ -137,18 +163,19 @@ task automatic test_closed_limit_step();
   real high_limit;
   real low_limit;
 
-  set_watchdog(120_000);
-  set_workloads(0, 31, WorkHeavy);
+  set_watchdog(150_000);
   high_limit = 110.0;
   low_limit  = 77.0;
 
   // SETUP
+  wait_pstates_fastest();
+  set_workloads(0, 31, WorkHeavy);
   write_plant_model(512);
   write_package_loops();
   write_limits(high_limit, high_limit);
   wait_boundary();
   commit_or_fail();
-  limit_phase("initial", high_limit, 1'b1, 25, 1'b0, settle, overshoot);
+  limit_phase("initial", high_limit, 1'b1, 25, 1'b1, settle, overshoot);
 
   // STEP DOWN
   write_limits(low_limit, high_limit);

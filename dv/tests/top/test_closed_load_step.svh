@@ -5,11 +5,12 @@ task automatic test_closed_load_step();
   real overshoot;
   real limit;
 
-  set_watchdog(120_000);
-  set_workloads(0, 31, WorkLight);
+  set_watchdog(150_000);
   limit = 90.0;
 
   // SETUP
+  wait_pstates_fastest();
+  set_workloads(0, 31, WorkLight);
   write_plant_model(512);
   write_package_loops();
   write_limits(limit, limit);
