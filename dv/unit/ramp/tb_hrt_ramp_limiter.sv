@@ -752,8 +752,8 @@ module tb_hrt_ramp_limiter;
     end_case(64);
   endtask
 
-  // Every core runs at full usage with room 4 and the step leaves 120, so
-  // two cores are cut each interval. The start of the trim moves to the first
+  // Every core runs at full usage, so neither the slack nor the rounding
+  // takes from the step of 120, and with room 4 two cores are cut each interval. The start of the trim moves to the first
   // pair cut, and the cut walks down two cores an interval.
   task automatic case_rotation();
     start_case("trim_rotation");
@@ -765,7 +765,7 @@ module tb_hrt_ramp_limiter;
       plan_target[core]  = 0;
       plan_limited[core] = 1'b1;
       plan_issued[core]  = 3 * Window;
-      plan_live[core]    = 3 * (Window - PreLead);
+      plan_live[core]    = 3 * Window;
     end
     run_window(1'b0);
     for (int interval = 0; interval < 3; interval++) begin
