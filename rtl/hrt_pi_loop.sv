@@ -124,14 +124,12 @@ module hrt_pi_loop
             kp_q      <= kp_i;
             ki_q      <= ki_i;
             up_en_q   <= up_en_i;
-            out_max_q <= out_cap(out_max_i, ceiling_i);
-            if (Feedforward) begin
-              base_q     <= sum_t'({base_i, {PI_GAIN_FRAC{1'b0}}});
-              trim_max_q <= sum_t'({trim_max_i, {PI_GAIN_FRAC{1'b0}}});
-              rise_q     <= sum_t'({ceiling_i, {PI_GAIN_FRAC{1'b0}}})
-                          - sum_t'({base_i, {PI_GAIN_FRAC{1'b0}}});
-            end
-            state_q <= PiMulIntegral;
+            out_max_q  <= out_cap(out_max_i, ceiling_i);
+            base_q     <= Feedforward ? sum_t'({base_i, {PI_GAIN_FRAC{1'b0}}}) : '0;
+            trim_max_q <= Feedforward ? sum_t'({trim_max_i, {PI_GAIN_FRAC{1'b0}}}) : '0;
+            rise_q     <= Feedforward ? sum_t'({ceiling_i, {PI_GAIN_FRAC{1'b0}}})
+                                        - sum_t'({base_i, {PI_GAIN_FRAC{1'b0}}}) : '0;
+            state_q    <= PiMulIntegral;
           end
         end
 
