@@ -130,6 +130,7 @@ endtask
 `include "test_closed_hotspot_escalation.svh"
 `include "test_closed_rail_min_commit.svh"
 `include "test_closed_blame_mix.svh"
+`include "test_closed_load_step.svh"
 
 // TEST PROCESSES
 // Each test runs in a process of its own. Called from one task, every test
@@ -233,6 +234,12 @@ initial begin : closed_rail_repeat_process
   closed_finished = 1'b1;
 end
 
+initial begin : closed_load_step_process
+  wait (closed_selected == 16);
+  test_closed_load_step();
+  closed_finished = 1'b1;
+end
+
 task automatic run_closed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -252,6 +259,7 @@ task automatic run_closed_test(input string name, output bit found);
     "closed_rail_step":          closed_selected = 13;
     "closed_rail_mix":           closed_selected = 14;
     "closed_rail_repeat":        closed_selected = 15;
+    "closed_load_step":          closed_selected = 16;
     default: found = 1'b0;
   endcase
   if (found) wait (closed_finished);
