@@ -384,4 +384,6 @@ package hrt_ref_pkg;
     return real'(issued) * real'(CAP_FULL) / (real'(ISSUE_PEAK) * real'(interval));
   endfunction
 
+`include "hrt_ref_droop.svh"
+
 endpackage

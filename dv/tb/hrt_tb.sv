@@ -56,6 +56,15 @@ module hrt_tb;
       .rsp_i (apb_rsp)
   );
 
+  hrt_droop_scoreboard u_droop_scoreboard (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .apb_req_i (apb_req),
+      .apb_rsp_i (apb_rsp),
+      .core_req_i(core_req),
+      .core_rsp_i(core_rsp)
+  );
+
   // PLANT SETTINGS
   int                     core_workload        [   NUM_CORES];
   real                    core_rate            [   NUM_CORES];
@@ -240,6 +249,8 @@ module hrt_tb;
   function automatic void test_fail(input string msg);
     if (finished) return;
     finished = 1'b1;
+    $display("MEASURE %s droop_scoreboard_cycles %0d cycles", test_name,
+             u_droop_scoreboard.cycles_checked);
     $display("RESULT %s FAIL %s", test_name, msg);
     $fatal(1, "test %s failed", test_name);
   endfunction
@@ -250,6 +261,9 @@ module hrt_tb;
 
   function automatic void test_pass();
     if (finished) return;
+    if (u_droop_scoreboard.failed) test_fail(u_droop_scoreboard.failure);
+    test_check(u_droop_scoreboard.cycles_checked > 0, "droop scoreboard checked no cycle");
+    measure("droop_scoreboard_cycles", real'(u_droop_scoreboard.cycles_checked), "cycles");
     finished = 1'b1;
     $display("RESULT %s PASS", test_name);
     $finish;
@@ -806,6 +820,11 @@ module hrt_tb;
       end
     end
   endtask
+
+  // DROOP SCOREBOARD
+  always @(posedge clk) begin
+    if (u_droop_scoreboard.failed) test_fail(u_droop_scoreboard.failure);
+  end
 
   // WATCHDOG
   always @(posedge clk) begin
