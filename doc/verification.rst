@@ -28,6 +28,7 @@ Part                        Content
 ``u_rc_thermal``            RC thermal network, one node per cluster
 ``u_thermal``               Thermal sensor bus
 ``hrt_ref_pkg``             Register map, configuration mirror and reference model
+``u_droop_scoreboard``      Droop agent model run beside the block, compared every cycle
 ==========================  ===============================================================
 
 The testbench provides these tasks to every test:
@@ -180,6 +181,69 @@ The model in ``hrt_ref_pkg`` evaluates the specification in floating point.
 - Ramp. The total issue rate of a window in sixteenths is 16 x issued /
   (3 x interval), from the issued counts the plant drove.
 
+Droop agents
+~~~~~~~~~~~~
+
+The droop agents are modelled cycle by cycle in ``hrt_ref_droop.svh``, which
+``hrt_ref_pkg`` includes. The model keeps, per core, the last four registered
+codes, ``deep``, ``shallow``, ``changed``, ``fault``, the range, stuck and
+clear counts and the four requests. Each request is kept as its raise cycle
+and the hold taken at that raise, so "the hold has run" is a compare of
+cycles. Every rule of the droop agent section is modelled: both compares with
+their hysteresis, the filter, the holds, propagation to the three siblings,
+the out-of-range, stuck and clear rules, the faulted agent finishing its hold,
+and the reset hold of 255 cycles from cycle -1.
+
+``hrt_droop_scoreboard`` runs the model in every top-level test. It watches
+only the ports:
+
+- Completed APB writes with ``pslverr`` low are merged into a copy of the
+  shadow words by byte strobe. A write of 1 to ``COMMIT`` is checked against
+  the rejection table of the specification, and an accepted set is applied
+  at the first boundary at or after w + 5, from the following cycle on.
+- Boundaries are predicted from the sequencer timing (cycle 512, then
+  ``INTERVAL`` on from each boundary). The prediction sits in one function of
+  the scoreboard, ``boundary_after``, so a shared prediction can replace it.
+- Cycle 0 is found from ``rst_ni`` through a copy of the two-stage
+  synchronizer.
+
+Every cycle the scoreboard checks:
+
+=======================  ====================================================================
+Output                   Check
+=======================  ====================================================================
+``stretch``              Equal to the model on all 32 cores, and 1 in reset and until cycle 0
+``throttle``             At least ``DROOP_LEVEL`` in t+1 when the model's droop throttle is
+                         high in t, at least ``FAULT_LEVEL`` in t+1 when the model's fault is
+                         high in t, and exactly 15 in reset and in cycle 0
+=======================  ====================================================================
+
+The throttle output is the largest of the slow level, the trip, thermal,
+emergency and budget levels and the droop sources, and it falls only
+through grants. The model does not follow the other sources, so it checks a
+floor, not the value. The first mismatch fails the test and prints the core,
+the cycle, the last eight codes, the active droop fields and the model's
+requests.
+
+These readings of the specification are built into the model:
+
+- No code is registered in reset, so the code register is empty in cycle 0.
+  An empty entry takes no part in a compare, in the filter or in the range
+  count, and ``changed`` is low until cycle 3.
+- The range, stuck and clear counts are compared each cycle with the
+  ``FAULT_TIME``, ``STUCK_TIME`` and ``FAULT_CLEAR_TIME`` active in that
+  cycle, so a commit can fault a sensor whose count already passed the new
+  value.
+- ``deep`` and ``shallow`` restart from their compares after a fault clears.
+
+Some of the droop agent is left to directed checks. ``droop_event`` and the
+counts reach the ports only through the event log, the counters and
+``CORE_LEVEL``, which the scoreboard does not read, because reads would
+change the APB traffic of the test. ``dir_droop_model`` reads the fault bit of
+``CORE_LEVEL`` and the ``SENSOR_FAULT`` interrupt at quiet points. No test
+checks the exact throttle value during a droop, because it also depends on
+grants and on the trip, thermal and budget levels that no model follows.
+
 How the targets are measured
 ----------------------------
 
@@ -203,6 +267,9 @@ Levels fall only through grants        A fall of a throttle output is allowed on
 Stretch latency                        Edges from the code below ``DROOP_TH2`` to stretch, 2 on the core
                                        and 3 on its siblings
 Stretch hold                           Every stretch lasts at least ``DROOP_HOLD`` cycles
+Droop agents every cycle               ``stretch`` of all 32 cores equal to the droop model, and
+                                       ``throttle`` at or above its droop and fault floors, in every
+                                       top-level test
 =====================================  ==================================================================
 
 Closed-loop tests
@@ -273,6 +340,14 @@ dir_watchdog           Every watchdog limit at its worst case under a power viru
 dir_reset_mid_traffic  Reset during APB traffic and a held droop, an access and a droop in the
                        first cycle after release
 dir_irq_log            Interrupt enable, W1C status, ``irq_o``, a set and a clear in one cycle
+dir_droop_model        Codes that reach every rule of the droop model on the plant's noisy codes:
+                       each threshold with its hysteresis, the filter, holds ending before and
+                       after the code recovers, propagation from each position, a droop longer
+                       than the hold, a sensor dead from reset, out of range low and high, a
+                       stuck sensor on an idle cluster, fault clearing, new thresholds and hold
+                       committed during a hold with codes around the boundary, and a reset in a
+                       droop. It fails when a rule of the model is never reached, and checks the
+                       ``CORE_LEVEL`` fault bits and the sticky ``SENSOR_FAULT`` bit
 =====================  ============================================================================
 
 No legal configuration makes the watchdog fire, because every limit is held at

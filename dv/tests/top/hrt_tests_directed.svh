@@ -70,6 +70,7 @@ endfunction
 `include "test_dir_emergency.svh"
 `include "test_dir_reset.svh"
 `include "test_dir_irq.svh"
+`include "test_dir_droop_model.svh"
 
 // TEST PROCESSES
 // Each test runs in its own process, started by the dispatcher, so Verilator
@@ -132,6 +133,12 @@ initial begin : dir_irq_log_process
   dir_finished = 1'b1;
 end
 
+initial begin : dir_droop_model_process
+  wait (dir_selected == 9);
+  test_dir_droop_model();
+  dir_finished = 1'b1;
+end
+
 task automatic run_directed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -144,6 +151,7 @@ task automatic run_directed_test(input string name, output bit found);
     "dir_watchdog":          dir_selected = 6;
     "dir_reset_mid_traffic": dir_selected = 7;
     "dir_irq_log":           dir_selected = 8;
+    "dir_droop_model":       dir_selected = 9;
     default:                 found = 1'b0;
   endcase
   if (found) wait (dir_finished);
