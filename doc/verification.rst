@@ -218,6 +218,11 @@ Output                   Check
                          high in t, and exactly 15 in reset and in cycle 0
 =======================  ====================================================================
 
+The first clock edge of a run is not checked. Builds start from random
+two-state values, and a flop whose random value already equals its reset
+value sees no falling reset edge, so it takes the reset value only at that
+edge. Seed 3 shows this at 1.1 ns on every test.
+
 The throttle output is the largest of the slow level, the trip, thermal,
 emergency and budget levels and the droop sources, and it falls only
 through grants. The model does not follow the other sources, so it checks a

@@ -35,6 +35,7 @@ module hrt_droop_scoreboard
   longint         next_boundary = RefFirstBoundary;
   logic     [1:0] sync_q = 2'b00;
   int unsigned    edges_in_reset = 0;
+  bit             powered = 1'b0;
   int             code_ring[NUM_CORES][CodeHistory];
 
   // BOUNDARY PREDICTION
@@ -146,7 +147,13 @@ module hrt_droop_scoreboard
     in_reset = (rst_ni !== 1'b1) || !sync_q[1];
     sync_q <= (rst_ni === 1'b1) ? {sync_q[0], 1'b1} : 2'b00;
 
-    if (in_reset) begin
+    // The first edge of the run is not checked. A flop whose random initial
+    // value already equals its reset value sees no reset edge, so it takes
+    // the reset value only at this edge.
+    if (in_reset && !powered) begin
+      powered = 1'b1;
+      reset_mirror();
+    end else if (in_reset) begin
       string unsafe;
       int first_unsafe;
       unsafe = "";

@@ -30,6 +30,22 @@ task automatic droop_sequence(input int core, input int codes[$], input int leng
   code_force[core] = -1;
 endtask
 
+// A first code for a number of cycles from cycle t, then codes of low and
+// low + 1 in turn, in range and changing, then the plant's code. Below
+// threshold 2 they show through the stretch the cycle in which a fault clears.
+task automatic droop_alternate(input int core, input int first, input int first_cycles,
+                               input int low, input int cycles, input longint t);
+  int codes[$];
+  int lengths[$];
+  codes.push_back(first);
+  lengths.push_back(first_cycles);
+  for (int i = 0; i < cycles; i++) begin
+    codes.push_back(low + i % 2);
+    lengths.push_back(1);
+  end
+  droop_sequence(core, codes, lengths, t);
+endtask
+
 // Writes the shadow registers and COMMIT early in a window and returns the
 // boundary that applies them
 task automatic droop_commit(input logic [15:0] addrs[$], input logic [31:0] values[$],
@@ -118,19 +134,23 @@ task automatic test_dir_droop_model();
   test_check(droop_fault_rises() == rises, "droop model: a fault during the droop cases");
   droop_check_irq(1'b0, "droops without a fault");
 
-  // Code 0 on core 16 past the fault time, a sibling droop while it is
-  // faulted, then the plant's code clears it
+  // Code 0 on core 16 past the fault time and 253 on core 25, a sibling
+  // droop while core 16 is faulted, then changing codes below threshold 2
+  // clear both
   t = droop_now() + 4;
   fork
-    droop_sequence(16, '{0}, '{300}, t);
+    droop_alternate(16, 0, 300, 50, 80, t);
     droop_sequence(18, '{40}, '{1}, t + 200);
-    droop_sequence(25, '{253}, '{150}, t);
+    droop_alternate(25, 253, 150, 60, 80, t);
+    begin
+      droop_at(t + 200);
+      droop_check_fault_bits("out of range");
+    end
   join
   droop_check_irq(1'b1, "out of range");
-  droop_check_fault_bits("out of range");
   droop_at(droop_now() + 80);
   test_check(!u_droop_scoreboard.model.agent[16].fault && !u_droop_scoreboard.model.agent[25].fault,
-             "droop model: out-of-range faults did not clear on the plant's code");
+             "droop model: out-of-range faults did not clear");
   droop_check_fault_bits("cleared");
   droop_check_irq(1'b1, "sticky after the clear");
   dir_write(ADDR_IRQ_STATUS, 32'(1) << IRQ_SENSOR_FAULT);
@@ -154,9 +174,10 @@ task automatic test_dir_droop_model();
   droop_commit_applied(boundary, 2, "thresholds in a hold");
   droop_at(droop_now() + 200);
 
-  // Idle cluster 5 never counts, then a changing sibling makes the others
-  // stuck. A sibling droop still stretches them, and the plant clears them.
-  for (int core = 20; core < 24; core++) code_force[core] = 180;
+  // Idle cluster 5 at code 50 never counts, then a changing sibling makes the
+  // others stuck, which ends their stretch. A sibling droop still stretches
+  // them, and changing codes below threshold 2 clear them.
+  for (int core = 20; core < 24; core++) code_force[core] = 50;
   droop_commit('{REG_STUCK_TIME}, '{40}, boundary);
   droop_commit_applied(boundary, 3, "stuck time 40");
   droop_at(boundary + 200);
@@ -170,8 +191,13 @@ task automatic test_dir_droop_model();
     droop_sequence(22, '{40}, '{1}, t + 60);
   join
   droop_at(droop_now() + 60);
-  for (int core = 20; core < 24; core++) code_force[core] = -1;
-  droop_at(droop_now() + 120);
+  t = droop_now() + 4;
+  fork
+    droop_alternate(20, 60, 0, 60, 80, t);
+    droop_alternate(22, 60, 0, 60, 80, t);
+    droop_alternate(23, 60, 0, 60, 80, t);
+  join
+  droop_at(droop_now() + 60);
   droop_check_fault_bits("stuck cleared");
 
   // Reset in the middle of a droop
