@@ -397,6 +397,7 @@ package hrt_ref_pkg;
   endfunction
 
   `include "hrt_ref_commit.svh"
-  `include "dv/tb/hrt_ref_monitor.svh"
+  `include "hrt_ref_monitor.svh"
+  `include "hrt_ref_droop.svh"
 
 endpackage

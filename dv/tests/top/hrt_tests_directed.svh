@@ -78,6 +78,7 @@ endfunction
 `include "test_dir_mon_energy.svh"
 `include "test_dir_mon_residency.svh"
 `include "test_dir_mon_read_walk.svh"
+`include "test_dir_droop_model.svh"
 
 // TEST PROCESSES
 // Each test runs in its own process, started by the dispatcher, so Verilator
@@ -182,6 +183,12 @@ initial begin : dir_mon_read_walk_process
   dir_finished = 1'b1;
 end
 
+initial begin : dir_droop_model_process
+  wait (dir_selected == 32);
+  test_dir_droop_model();
+  dir_finished = 1'b1;
+end
+
 task automatic run_directed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -201,6 +208,7 @@ task automatic run_directed_test(input string name, output bit found);
     "dir_mon_log":           dir_selected = 11;
     "dir_mon_irq":           dir_selected = 12;
     "dir_mon_read_walk":     dir_selected = 13;
+    "dir_droop_model":       dir_selected = 32;
     default:                 found = 1'b0;
   endcase
   if (found) wait (dir_finished);
