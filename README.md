@@ -136,9 +136,14 @@ reason. The failing tests are also listed in `dv/known_failures.txt`.
   step withholds increases); the figures of the last run are in the test log.
 - `closed_rail_limit`: rail 0 stays over its current limit for 11 consecutive
   samples against the target of 2. Not yet diagnosed.
-- `closed_virus_neighbor`: the neighbour's share falls to 4.9 W against its
-  18 W minimum while a virus shares its rail and hotspot. Not yet diagnosed
-  whether its demand is capped by the hotspot or trip levels.
+- `closed_virus_neighbor`, `closed_hotspot_escalation`,
+  `closed_rail_min_commit`, `closed_blame_mix`: rewritten or new with the
+  shared-resource order (hotspot steps by excess up to the guard levels,
+  escalation with GUARD_BREAK, demand cap above the guaranteed portion, commit
+  code RAIL_MIN). None has a complete run yet. The second trip stage and the
+  trip escalation still raise every core of a rail.
+- The commit check result now comes in w + 8 (seven stages for RAIL_MIN), and
+  `dir_commit` still expects w + 5.
 - `closed_counter_wrap`: `CORE_ISSUED` differs from the plant by 5 counts
   after the commit to a 65,535-cycle interval. Not yet diagnosed whether the
   testbench's boundary mirror or the design is off.
