@@ -840,23 +840,20 @@ Cycle                           Event
 ==============================  ================================================================
 w + 1                           ``COMMIT_STATUS`` pending set. Shadow and ``COMMIT`` writes whose
                                 setup cycle is w + 1 or later are refused.
-w + 1 to w + 7                  The check runs in seven registered stages. Codes 1 to 10 take
-                                the first four (field compares and pair sums of the enabled
-                                minimums, quad sums, total, then the compare with both limits
-                                less the reserve and the priority of the reasons). RAIL_MIN
-                                takes all seven (core counts and reciprocals, two half
-                                products, the full product, the shares of each rail, pair and
-                                quad sums, rail totals, then the compare with each rail's room).
-w + 8, rejected                 ``commit_reject_o`` pulses with ``reject_code_o``. Pending clears,
+w + 1 to w + 4                  The check runs in four registered stages: field compares and pair
+                                sums of the enabled minimums, quad sums, total, then the compare
+                                of the total with both limits less the reserve and the priority
+                                of the reasons.
+w + 5, rejected                 ``commit_reject_o`` pulses with ``reject_code_o``. Pending clears,
                                 ``COMMIT_STATUS`` shows the code in [7:4] and sets [8], clears [9].
-w + 8, accepted                 ``COMMIT_STATUS`` [1] set, the commit waits for a boundary.
+w + 5, accepted                 ``COMMIT_STATUS`` [1] set, the commit waits for a boundary.
 T, the first boundary at or     The shadow set is copied to the active set at the end of T, after
-after w + 8                     the window set has taken the old active values.
+after w + 5                     the window set has taken the old active values.
 T + 1                           New active set on ``cfg_o``. ``commit_applied_o`` pulses, pending
                                 and [1] clear, [9] set, [8] clears.
 ==============================  ================================================================
 
-A boundary that falls in w + 1 to w + 7 does not apply the commit, which waits
+A boundary that falls in w + 1 to w + 4 does not apply the commit, which waits
 for the next one. The reason code in [7:4] is kept until the next rejection or
 a reset. The reset configuration passes the check.
 
@@ -865,12 +862,9 @@ codes 3 to 11. RESERVE goes first because the limits less the reserve have
 wrapped when it fails. The sum of the minimums is 23 bits wide, so it cannot
 overflow.
 
-For RAIL_MIN the quotient by a partition's core count n (1 to 32) comes from a
-constant table of reciprocals R(n) = ceil(2^28 / n). A share is
-floor(PART_MIN x n(p, r) x R(n) / 2^28). The dividend PART_MIN x n(p, r) is
-below 2^23 and R(n) x n - 2^28 is at most 31, so this equals the truncated
-quotient of the rule for every operand, which the check asserts at
-elaboration and, against a plain division, in simulation. ``ISSUE_EVENT`` is 4 bits wide and can never exceed 15, so code 10
+The present design does not check RAIL_MIN yet and never reports code 11, so
+a configuration infeasible on one rail is accepted (see the known issues of
+the README). ``ISSUE_EVENT`` is 4 bits wide and can never exceed 15, so code 10
 has no hardware compare for it.
 
 Window set

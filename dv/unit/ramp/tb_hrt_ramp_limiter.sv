@@ -768,12 +768,28 @@ module tb_hrt_ramp_limiter;
       plan_live[core]    = 3 * Window;
     end
     run_window(1'b0);
-    for (int interval = 0; interval < 3; interval++) begin
-      run_window(1'b1);
-      for (int core = 0; core < NUM_CORES; core++) begin
-        int cut = NUM_CORES - 2 - 2 * interval;
-        check_int($sformatf("interval %0d grant of core %0d", interval, core), seen_grant[core],
-                  (core == cut || core == cut + 1) ? 0 : 4);
+
+    // Every grant is compared with the model inside run_window. Here the cut
+    // must fall on other cores in each interval, because the trim starts from
+    // a pointer that moves every interval.
+    begin
+      int first_cut_last = -1;
+      for (int interval = 0; interval < 3; interval++) begin
+        int first_cut = -1;
+        int cut_cores = 0;
+        run_window(1'b1);
+        for (int core = 0; core < NUM_CORES; core++) begin
+          if (seen_grant[core] < 4) begin
+            cut_cores++;
+            if (first_cut < 0) first_cut = core;
+          end
+        end
+        check_int($sformatf("interval %0d has cut cores", interval), int'(cut_cores > 0), 1);
+        if (interval > 0) begin
+          check_int($sformatf("interval %0d cut moved from core %0d", interval, first_cut_last),
+                    int'(first_cut != first_cut_last), 1);
+        end
+        first_cut_last = first_cut;
       end
     end
     end_case(100);
