@@ -259,9 +259,12 @@ reason. The failing tests are also listed in `dv/known_failures.txt`.
   full design was produced. Their scripts have not been exercised on a
   netlist, so neither check has a result.
 - `make pnr`: only the droop agent was started. The first attempt stopped in
-  clock tree synthesis with 114 hold endpoints failing, after 426 hold
-  buffers hit the flow's buffer limit. The second attempt, with the unit budgets taken from a clock pin of the unit and hold repaired to zero slack, passed clock tree synthesis and global routing and was in detailed routing at the deadline, so it has no routed figures. No other unit or slice
-  was laid out, so no unit has a routing, DRC or routed timing figure.
+  clock tree synthesis with 114 hold endpoints failing, after 426 hold buffers
+  hit the flow's buffer limit. The second attempt, with the unit budgets taken
+  from a clock pin of the unit and hold repaired to zero slack, passed clock
+  tree synthesis and global routing and was in detailed routing at the
+  deadline, so it has no routed figures. No other unit or slice was laid out,
+  so no unit has a routing, DRC or routed timing figure.
 - Every unit takes the whole configuration struct, so unit dies are set by
   their port count (3,907 port bits and a 69.66 um die at 4 percent use for
   the droop agent), and the wires from the pins are long.
