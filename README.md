@@ -201,14 +201,15 @@ zero or a negative slack in either scene.
 | Run | Cells | Area | Setup WNS / TNS, WC and BC | Hold WNS / TNS, WC and BC | DRC | Unrouted nets | Wall time | Peak memory | Result |
 |---|---|---|---|---|---|---|---|---|---|
 | `make pnr UNIT=hrt_droop_agent`, first attempt | 1,104 after synthesis | 183 um2 placed, die 69.66 um square (4 percent used, set by 3,907 port bits) | none found by the clock-tree repair | 114 endpoints failing | not reached | not reached | 1,808 s to the stop | 455 MB | stopped in clock tree synthesis: hold repair inserted 426 buffers and hit the flow's buffer limit (RSZ-0060) |
-| `make pnr UNIT=hrt_droop_agent`, second attempt | 1,104 after synthesis | 201 um2 after the clock tree | none found by the clock-tree repair | 59 endpoints repaired with 104 hold buffers | not finished | global routing done, 6,415 um | 2,467 s to the start of detailed routing | 496 MB | not finished by the deadline, in the first detailed-routing pass |
+| `make pnr UNIT=hrt_droop_agent`, second attempt | 1,470 after layout | 178.8 um2 | WC +319.6 / 0, BC +739.4 / 0 | WC +57.5 / 0, BC -4.5 / -20.3 | 0 | 0 | 2,707 s | 2,544 MB | fails: negative hold slack at BC |
 
 The first attempt budgeted the unit ports against the ideal clock, so the
 clock insertion delay of the unit's own tree showed as a hold violation at
 every input. The SDC now takes the unit budgets from the clock pin of one of
 the unit's flops, which stands for the neighbouring unit's flop on the same
 balanced tree, and hold is repaired to zero slack rather than 20 ps. With
-both, the second attempt passed clock tree synthesis.
+both, the second attempt routed with no DRC violation and no unrouted net,
+but misses hold at BC by 4.5 ps. It is listed as failing after two attempts.
 
 ## Known issues
 
@@ -258,13 +259,11 @@ reason. The failing tests are also listed in `dv/known_failures.txt`.
 - Not run: `make gate-sim` and `make gate-reset`, because no netlist of the
   full design was produced. Their scripts have not been exercised on a
   netlist, so neither check has a result.
-- `make pnr`: only the droop agent was started. The first attempt stopped in
-  clock tree synthesis with 114 hold endpoints failing, after 426 hold buffers
-  hit the flow's buffer limit. The second attempt, with the unit budgets taken
-  from a clock pin of the unit and hold repaired to zero slack, passed clock
-  tree synthesis and global routing and was in detailed routing at the
-  deadline, so it has no routed figures. No other unit or slice was laid out,
-  so no unit has a routing, DRC or routed timing figure.
+- `make pnr UNIT=hrt_droop_agent` fails after two attempts. The first
+  stopped in clock tree synthesis after 426 hold buffers hit the flow's
+  buffer limit. The second routed with 0 DRC violations and 0 unrouted nets
+  but has BC hold slack of -4.5 ps (TNS -20.3 ps). No other unit or slice was
+  laid out, so no other unit has a routing, DRC or routed timing figure.
 - Every unit takes the whole configuration struct, so unit dies are set by
   their port count (3,907 port bits and a 69.66 um die at 4 percent use for
   the droop agent), and the wires from the pins are long.
