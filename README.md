@@ -209,7 +209,10 @@ every input. The SDC now takes the unit budgets from the clock pin of one of
 the unit's flops, which stands for the neighbouring unit's flop on the same
 balanced tree, and hold is repaired to zero slack rather than 20 ps. With
 both, the second attempt routed with no DRC violation and no unrouted net,
-but misses hold at BC by 4.5 ps. It is listed as failing after two attempts.
+but misses hold at BC by 4.5 ps. The failing paths are the registered
+outputs (`stretch_q` to the stretch bit of `rsp_o`, -4.48 ps, and `fault_q` to
+the fault bit, -3.81 ps), where the 20 ps output hold of the budget exceeds
+the flop's clock-to-output time. It is listed as failing after two attempts.
 
 ## Known issues
 
