@@ -1234,6 +1234,23 @@ the true gain, and the offset follows the remaining mean error. The step of
 the offset is bounded by ``cal_offset_step`` plus the compensation, which is at
 most ``cal_gain_step`` x M x 2^-14.
 
+The block must meet the following convergence rule, which follows from the
+bounded steps. Take a rail whose power obeys P = g* x S + o* with g* and o*
+inside the ranges, under a load that departs from its running mean by at
+least M / 8 in every window. Starting from gain g0 and offset o0, the gain and
+offset can travel to g* and o* at their step limits in
+
+.. code-block:: none
+
+   N0 = ceil( |g* - g0| / cal_gain_step ) + ceil( |o* - o0| / cal_offset_step )
+
+windows. After N0 + 32 windows the gain must be within 4 x ``cal_gain_step``
+of g* and the offset within 4 x ``cal_offset_step`` + 4 x ``cal_gain_step`` x
+M x 2^-14 of o*. The 32 windows allow for the unclamped steps, which remove at
+least a quarter of the remaining error per window. The residual allows the
+gain and offset to dither by a few steps around the plant values, and a gain
+error to be traded against the offset at the mean load.
+
 Engineering notes
 ~~~~~~~~~~~~~~~~~
 

@@ -306,6 +306,27 @@ closed_counter_wrap            Cores 0 to 3 drive 3 counts on every event in eve
                                and 9, and a raw estimate that is an exact integer sum over the 16 counts
                                (scale 2^-8 per count, weights of 1 to 7 W, zero leakage), so a count off
                                by one in any event changes it.
+closed_calibration             Every rail alternates between light and heavy work with no leakage table.
+                               ``CAL_GAIN`` and ``CAL_OFFSET`` of each rail after N0 + 32 intervals
+                               against the plant's gain and offset, which follow from the plant's voltage
+                               scale and leakage law and the programmed estimator gain of 0.7, within the
+                               convergence bound of the specification.
+closed_min_scaled              Four partitions with 30 W minimums under low rail current limits, so the
+                               rail sum pulls the package budget below the sum of the minimums. Shares
+                               against the reference model's scaled minimums, core budgets within the
+                               package budget less the reserve, the minimums-scaled flag against the
+                               model's case, the ``MIN_SCALED`` interrupt and its log entry.
+closed_thermal                 Cluster 0 heated above a 70 C limit must settle within ``THERMAL_MARGIN``
+                               of the limit (plant temperature). Hotspots 1 and 2 lose every sensor to
+                               invalid and stale readings, and their cores must reach
+                               ``HOTSPOT_SAFE_LEVEL`` with the flag, interrupt and log entry. A reading
+                               above ``CRITICAL_LIMIT`` must bring every core to the emergency level
+                               within 3 cycles of the reading at ``therm_i``.
+closed_pstate                  A model of the P-state policy predicts every request of two parked cores
+                               from their output levels, through steps down and back up. Requests are
+                               held with a stable target until a late acknowledge, and a request never
+                               acknowledged raises ``PSTATE_TIMEOUT`` after the timeout, stays valid and
+                               is logged.
 =============================  ============================================================================
 
 Directed tests
@@ -691,12 +712,9 @@ are open:
 Not yet covered
 ---------------
 
-- Calibration convergence against the plant under varying load.
 - The monitor: energy counters, charging of a moved core's last window to
   its old partition, the event log and the interrupt line.
 - Emergency and critical readings inside each stage window.
-- Thermal sensors invalid or stale in closed loop, and P-state timeouts.
-- Scaled minimums in closed loop.
 - Leakage is scored with the last regulator voltage before the boundary.
   The specification does not yet say which voltage sample the estimator
   takes, so a design that uses another sample can differ when the rail

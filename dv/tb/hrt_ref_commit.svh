@@ -24,9 +24,13 @@
     int unsigned part_cap[NUM_PARTS];
     int unsigned ramp_step;
     int unsigned ramp_headroom;
+    int unsigned rail_current_limit[NUM_RAILS];
+    int unsigned rail_margin;
+    int unsigned rail_nominal_voltage;
+    int unsigned core_part[NUM_CORES];
   } ref_commit_set_t;
 
-  localparam int unsigned REF_COMMIT_CODES = 10;  // highest rejection code
+  localparam int unsigned REF_COMMIT_CODES = 11;  // highest rejection code
   localparam int unsigned REF_STAGE_WORST[NUM_STAGES] = '{
       WC_ESTIMATE,
       WC_CALIBRATE,
@@ -38,7 +42,7 @@
 
   // Reporting order of the rejection codes. A new code is one more entry
   // here and one more case in ref_commit_fails.
-  localparam int unsigned REF_COMMIT_ORDER[REF_COMMIT_CODES] = '{2, 1, 3, 4, 5, 6, 7, 8, 9, 10};
+  localparam int unsigned REF_COMMIT_ORDER[REF_COMMIT_CODES] = '{2, 1, 3, 4, 5, 6, 7, 8, 9, 10, 11};
 
   function automatic string ref_commit_name(input int unsigned code);
     case (code)
@@ -53,6 +57,7 @@
       8: return "STEP";
       9: return "WATCHDOG";
       10: return "RANGE";
+      11: return "RAIL_MIN";
       default: return $sformatf("CODE_%0d", code);
     endcase
   endfunction
@@ -83,6 +88,10 @@
     end
     set.ramp_step = 128;
     set.ramp_headroom = 1;
+    for (int r = 0; r < NUM_RAILS; r++) set.rail_current_limit[r] = 'hFFFF;
+    set.rail_margin = 0;
+    set.rail_nominal_voltage = 'h6CD;
+    for (int c = 0; c < NUM_CORES; c++) set.core_part[c] = 0;
     return set;
   endfunction
 
@@ -134,6 +143,13 @@
     else if (word == REG_RAMP_STEP) set.ramp_step = ref_merge(set.ramp_step, data, strb, STEP_W);
     else if (word == REG_RAMP_HEADROOM)
       set.ramp_headroom = ref_merge(set.ramp_headroom, data, strb, 4);
+    else if (in_array(word, REG_RAIL_CURRENT_LIMIT, NUM_RAILS, i))
+      set.rail_current_limit[i] = ref_merge(set.rail_current_limit[i], data, strb, 16);
+    else if (word == REG_RAIL_MARGIN) set.rail_margin = ref_merge(set.rail_margin, data, strb, 16);
+    else if (word == REG_RAIL_NOMINAL_VOLTAGE)
+      set.rail_nominal_voltage = ref_merge(set.rail_nominal_voltage, data, strb, 12);
+    else if (in_array(word, REG_CORE_PART, NUM_CORES, i))
+      set.core_part[i] = ref_merge(set.core_part[i], data, strb, 3);
   endfunction
 
   typedef int unsigned ref_field_list_t[$];
@@ -144,7 +160,10 @@
     fields = '{set.interval, set.droop_th1, set.droop_th2, set.droop_hold, set.code_valid_min,
                set.code_valid_max, set.fault_time, set.issue_event, set.cal_gain_min,
                set.cal_gain_max, set.pl1_limit, set.pl2_limit, set.reserve, set.temp_valid_min,
-               set.temp_valid_max, set.part_enable, set.ramp_step, set.ramp_headroom};
+               set.temp_valid_max, set.part_enable, set.ramp_step, set.ramp_headroom,
+               set.rail_margin, set.rail_nominal_voltage};
+    foreach (set.rail_current_limit[r]) fields.push_back(set.rail_current_limit[r]);
+    foreach (set.core_part[c]) fields.push_back(set.core_part[c]);
     foreach (set.wd_limit[s]) fields.push_back(set.wd_limit[s]);
     foreach (set.part_min[p]) fields.push_back(set.part_min[p]);
     foreach (set.part_cap[p]) fields.push_back(set.part_cap[p]);
@@ -165,6 +184,32 @@
     longint sum = 0;
     for (int p = 0; p < NUM_PARTS; p++) if (set.part_enable[p]) sum += longint'(set.part_min[p]);
     return sum;
+  endfunction
+
+  // Guaranteed power of the enabled partitions that falls on one rail, each
+  // minimum split by the partition's cores on the rail over all its cores
+  function automatic longint ref_rail_min(input ref_commit_set_t set, input int unsigned rail);
+    longint sum = 0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      longint cores = 0;
+      longint on_rail = 0;
+      if (!set.part_enable[p]) continue;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (set.core_part[c] != p) continue;
+        cores++;
+        if (c / CORES_PER_RAIL == rail) on_rail++;
+      end
+      if (cores > 0) sum += longint'(set.part_min[p]) * on_rail / cores;
+    end
+    return sum;
+  endfunction
+
+  // Rail power at its limit less the margin, at the nominal voltage
+  function automatic longint ref_rail_capacity(input ref_commit_set_t set, input int unsigned rail);
+    longint headroom;
+    headroom = longint'(set.rail_current_limit[rail]) - longint'(set.rail_margin);
+    if (headroom < 0) headroom = 0;
+    return (headroom * longint'(set.rail_nominal_voltage)) >>> 9;
   endfunction
 
   // Whether the condition of one rejection code holds, regardless of order
@@ -195,6 +240,11 @@
         fails = set.code_valid_min > set.code_valid_max
              || set.temp_valid_min > set.temp_valid_max
              || set.cal_gain_min > set.cal_gain_max || set.issue_event > 15;
+      end
+      11: begin
+        for (int r = 0; r < NUM_RAILS; r++) begin
+          if (ref_rail_min(set, r) > ref_rail_capacity(set, r)) fails = 1'b1;
+        end
       end
       default: fails = 1'b0;
     endcase

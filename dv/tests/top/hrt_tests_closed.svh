@@ -114,6 +114,26 @@ task automatic report_invariants();
              "%0d output level falls away from grant application", level_drop_violations));
 endtask
 
+// Event log and interrupt status
+localparam logic [15:0] REG_IRQ_STATUS = 16'h1000;
+localparam logic [15:0] REG_LOG_STATUS = 16'h1008;
+localparam logic [15:0] REG_LOG_POP = 16'h100C;
+localparam logic [15:0] REG_LOG_DATA_LO = 16'h1010;
+
+// Pops up to a number of log entries and adds those with a code, and with a
+// source unless the source is negative, to a count
+task automatic closed_log_count(input logic [7:0] code, input int source, input int unsigned most,
+                                inout int unsigned found);
+  logic [31:0] status;
+  logic [31:0] entry;
+  reg_read(REG_LOG_STATUS, status);
+  repeat ((status[7:0] < most) ? status[7:0] : most) begin
+    reg_read(REG_LOG_DATA_LO, entry);
+    if (entry[31:24] == code && (source < 0 || int'(entry[23:16]) == source)) found++;
+    reg_write(REG_LOG_POP, 32'h1);
+  end
+endtask
+
 `include "test_closed_main_path.svh"
 `include "test_closed_limit_step.svh"
 `include "test_closed_rail_limit.svh"
@@ -124,6 +144,10 @@ endtask
 `include "test_closed_dropout.svh"
 `include "test_closed_droop_in_throttle.svh"
 `include "test_closed_counter_wrap.svh"
+`include "test_closed_calibration.svh"
+`include "test_closed_min_scaled.svh"
+`include "test_closed_thermal.svh"
+`include "test_closed_pstate.svh"
 
 // TEST PROCESSES
 // Each test runs in a process of its own. Called from one task, every test
@@ -191,6 +215,30 @@ initial begin : closed_counter_wrap_process
   closed_finished = 1'b1;
 end
 
+initial begin : closed_calibration_process
+  wait (closed_selected == 10);
+  test_closed_calibration();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_min_scaled_process
+  wait (closed_selected == 11);
+  test_closed_min_scaled();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_thermal_process
+  wait (closed_selected == 12);
+  test_closed_thermal();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_pstate_process
+  wait (closed_selected == 13);
+  test_closed_pstate();
+  closed_finished = 1'b1;
+end
+
 task automatic run_closed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -204,6 +252,10 @@ task automatic run_closed_test(input string name, output bit found);
     "closed_dropout":            closed_selected = 7;
     "closed_droop_in_throttle":  closed_selected = 8;
     "closed_counter_wrap":       closed_selected = 9;
+    "closed_calibration":        closed_selected = 10;
+    "closed_min_scaled":         closed_selected = 11;
+    "closed_thermal":            closed_selected = 12;
+    "closed_pstate":             closed_selected = 13;
     default: found = 1'b0;
   endcase
   if (found) wait (closed_finished);

@@ -93,6 +93,24 @@ task automatic commit_draw_set(output ref_commit_set_t set);
   set.ramp_headroom = $urandom_range(15);
   set.ramp_step = commit_draw_floor(32 * (set.ramp_headroom + 1), (1 << STEP_W) - 1,
                                     commit_draw_bad(8), 16);
+
+  // Rail limits well above the guaranteed power, except one rail that lands
+  // on its guaranteed power or one current step below it
+  for (int c = 0; c < NUM_CORES; c++) set.core_part[c] = $urandom_range(NUM_PARTS - 1);
+  set.rail_margin = $urandom_range(255);
+  set.rail_nominal_voltage = $urandom_range(12'hFFF, 12'h600);
+  for (int r = 0; r < NUM_RAILS; r++) set.rail_current_limit[r] = $urandom_range(16'hFFFF, 16'hC000);
+  if (commit_draw_bad(10)) begin
+    int unsigned rail;
+    longint      current;
+    rail = $urandom_range(NUM_RAILS - 1);
+    current = longint'(set.rail_margin)
+            + ref_rail_min(set, rail) * 512 / longint'(set.rail_nominal_voltage)
+            - longint'($urandom_range(1));
+    if (current < 0) current = 0;
+    if (current > 16'hFFFF) current = 16'hFFFF;
+    set.rail_current_limit[rail] = int'(current);
+  end
 endtask
 
 task automatic commit_write_set(input ref_commit_set_t set);
@@ -120,6 +138,12 @@ task automatic commit_write_set(input ref_commit_set_t set);
   end
   reg_write(REG_RAMP_HEADROOM, set.ramp_headroom);
   reg_write(REG_RAMP_STEP, set.ramp_step);
+  for (int c = 0; c < NUM_CORES; c++) reg_write(REG_CORE_PART + 16'(4 * c), set.core_part[c]);
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    reg_write(REG_RAIL_CURRENT_LIMIT + 16'(4 * r), set.rail_current_limit[r]);
+  end
+  reg_write(REG_RAIL_MARGIN, set.rail_margin);
+  reg_write(REG_RAIL_NOMINAL_VOLTAGE, set.rail_nominal_voltage);
 endtask
 
 task automatic test_dir_commit_random();
