@@ -117,7 +117,9 @@ Commit model
 
 The commit model (``dv/tb/hrt_ref_commit.svh``, part of ``hrt_ref_pkg``)
 decides every commit from the mirrored shadow set: accept, or the first
-failing rejection code in the order RESERVE, MIN_SUM, then codes 3 to 10.
+failing rejection code in the order RESERVE, MIN_SUM, then codes 3 to 11.
+For RAIL_MIN it mirrors the rail current limits, ``RAIL_MARGIN``,
+``RAIL_NOMINAL_VOLTAGE`` and the shadow ``CORE_PART`` map.
 The monitor hands it every ``COMMIT`` write the port accepts, in every test.
 From the verdict and the cycle w of the write the testbench predicts
 ``COMMIT_STATUS`` for any setup cycle, and the monitor compares every read
@@ -361,8 +363,9 @@ dir_reset_stages       Reset in the middle of each stage window E to R and in th
                        own stretch first low in cycle 257, siblings in 258, other cores in 255
 dir_commit_random      200 random shadow sets on a fixed seed (``$urandom``), each committed and
                        compared with the commit model, with fields on and next to the edge of
-                       every rule. Fails when any verdict (accept and codes 1 to 10) is never
-                       reached
+                       every rule. One draw in ten puts a rail limit on, or one code below, the
+                       guaranteed power of its rail. Fails when any verdict (accept and codes 1
+                       to 11) is never reached
 dir_irq_log            Interrupt enable, W1C status, ``irq_o``, a set and a clear in one cycle
 =====================  ============================================================================
 

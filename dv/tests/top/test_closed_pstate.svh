@@ -134,7 +134,10 @@ task automatic test_closed_pstate();
 
   set_watchdog(80_000);
   set_workloads(0, NUM_CORES - 1, WorkLight);
-  core_ack_enable[30] = 1'b0;
+
+  // Cores 28 to 31 want every slot, so the ramp caps them at full rate and
+  // their levels can reach 0 once they have a budget
+  for (int c = 28; c < NUM_CORES; c++) core_rate[c] = real'(ISSUE_PEAK);
   gen_core[29].u_core.ack_delay = PstateLateAck;
 
   // SETUP
@@ -169,7 +172,10 @@ task automatic test_closed_pstate();
   join_none
   fork
     begin
-      // Timeout of core 30: first request from here on, never acknowledged
+      // Timeout of core 30: the acknowledge is cut while no request is
+      // pending, so the first request from here on is never acknowledged
+      while (core_rsp[30].pstate_valid) @(negedge clk);
+      core_ack_enable[30] = 1'b0;
       valid_cycle = -1;
       irq_cycle = -1;
       while (valid_cycle < 0) begin

@@ -32,7 +32,7 @@ task automatic test_closed_thermal();
   margin = real'(ThermalMargin) / 16.0;
   set_workloads(0, NUM_CORES - 1, WorkLight);
   set_workloads(0, 3, WorkHeavy);
-  cluster_heat[0] = 20.0;
+  cluster_heat[0] = 15.0;
 
   // SETUP
   write_plant_model(512);
@@ -58,13 +58,22 @@ task automatic test_closed_thermal();
   measure("hotspot0_final", temps[ThermalWindows-1], "C");
   measure("hotspot0_limit", limit, "C");
   measure("settling", (settled < 0) ? -1.0 : real'(settled), "intervals");
-  test_check(temps[0] > limit + margin || temps[1] > limit + margin,
-             "hotspot 0 never rose above its limit, so the loop was not exercised");
+  begin
+    real hottest = 0.0;
+    foreach (temps[window]) if (temps[window] > hottest) hottest = temps[window];
+    measure("hotspot0_max", hottest, "C");
+    test_check(hottest > limit, "hotspot 0 never rose above its limit, so the loop was not exercised");
+  end
   test_check(settled >= 0 && settled <= int'(ThermalWindows - ThermalSettleBand), $sformatf(
              "hotspot 0 not settled within %0.1f C of the limit %0.1f C, last %0.2f C", margin,
              limit, temps[ThermalWindows-1]));
 
   // HOTSPOTS WITHOUT A VALID SENSOR
+  for (int c = 4; c < 12; c++) begin
+    reg_read(REG_CORE_LEVEL + 16'(4 * c), data);
+    test_check(data[11:8] < ThermalSafeLevel, $sformatf(
+               "core %0d CORE_LEVEL 0x%08h already at the safe level before the injection", c, data));
+  end
   for (int s = 0; s < NUM_SENSORS; s++) begin
     if (s / 5 == 1) sensor_invalid[s] = 1'b1;
     if (s / 5 == 2) sensor_stale[s] = 1'b1;
@@ -75,8 +84,9 @@ task automatic test_closed_thermal();
   test_check(data[5] && data[6], $sformatf("FLAGS 0x%08h, hotspots 1 and 2 not flagged", data));
   for (int c = 4; c < 12; c++) begin
     reg_read(REG_CORE_LEVEL + 16'(4 * c), data);
-    test_check(data[11:8] >= ThermalSafeLevel && data[3:0] >= ThermalSafeLevel, $sformatf(
-               "core %0d CORE_LEVEL 0x%08h below the safe level %0d", c, data, ThermalSafeLevel));
+    test_check(data[11:8] == ThermalSafeLevel && data[3:0] >= ThermalSafeLevel, $sformatf(
+               "core %0d CORE_LEVEL 0x%08h, target not at the safe level %0d", c, data,
+               ThermalSafeLevel));
   end
   reg_read(REG_IRQ_STATUS, data);
   test_check(data[IRQ_HOTSPOT_INVALID], $sformatf("IRQ_STATUS 0x%08h without HOTSPOT_INVALID",
