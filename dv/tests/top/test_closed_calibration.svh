@@ -1,5 +1,7 @@
-// Every rail alternates between light and heavy work, so the load departs
-// from its running mean in every window. The estimator runs without its
+// Every rail alternates between light and heavy work in blocks of eight
+// windows, so the load departs from its running mean in most windows. A
+// block spans two ring periods of the power delivery network, so the
+// regulator current has settled over most of each block. The estimator runs without its
 // leakage table, so a core's raw estimate is 0.25 W plus the programmed gain
 // times its dynamic power at nominal voltage, and the plant's rail power is
 // the voltage scale times that dynamic power plus the leakage.
@@ -9,6 +11,7 @@ localparam int unsigned CalGainStep = 'h100;
 localparam int unsigned CalOffsetStep = 'h40;
 localparam int unsigned CalSettleWindows = 32;
 localparam int unsigned CalAverageWindows = 16;
+localparam int unsigned CalBlockWindows = 8;
 
 function automatic real cal_abs(input real value);
   return (value < 0.0) ? -value : value;
@@ -82,7 +85,7 @@ task automatic test_closed_calibration();
     raw_mean[r] = 0.0;
   end
   for (int window = 0; window < windows; window++) begin
-    set_workloads(0, NUM_CORES - 1, (window % 2 == 0) ? WorkHeavy : WorkLight);
+    set_workloads(0, NUM_CORES - 1, ((window / CalBlockWindows) % 2 == 0) ? WorkHeavy : WorkLight);
     wait_boundary();
     if (window + CalAverageWindows < windows) continue;
     for (int r = 0; r < NUM_RAILS; r++) begin
