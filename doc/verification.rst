@@ -118,7 +118,9 @@ Commit model
 
 The commit model (``dv/tb/hrt_ref_commit.svh``, part of ``hrt_ref_pkg``)
 decides every commit from the mirrored shadow set: accept, or the first
-failing rejection code in the order RESERVE, MIN_SUM, then codes 3 to 10.
+failing rejection code in the order RESERVE, MIN_SUM, then codes 3 to 11.
+For RAIL_MIN it mirrors the rail current limits, ``RAIL_MARGIN``,
+``RAIL_NOMINAL_VOLTAGE`` and the shadow ``CORE_PART`` map.
 The monitor hands it every ``COMMIT`` write the port accepts, in every test.
 From the verdict and the cycle w of the write the testbench predicts
 ``COMMIT_STATUS`` for any setup cycle, and the monitor compares every read
@@ -440,6 +442,27 @@ closed_counter_wrap            Cores 0 to 3 drive 3 counts on every event in eve
                                and 9, and a raw estimate that is an exact integer sum over the 16 counts
                                (scale 2^-8 per count, weights of 1 to 7 W, zero leakage), so a count off
                                by one in any event changes it.
+closed_calibration             Every rail alternates between light and heavy work with no leakage table.
+                               ``CAL_GAIN`` and ``CAL_OFFSET`` of each rail after N0 + 32 intervals
+                               against the plant's gain and offset, which follow from the plant's voltage
+                               scale and leakage law and the programmed estimator gain of 0.7, within the
+                               convergence bound of the specification.
+closed_min_scaled              Four partitions with 30 W minimums under low rail current limits, so the
+                               rail sum pulls the package budget below the sum of the minimums. Shares
+                               against the reference model's scaled minimums, core budgets within the
+                               package budget less the reserve, the minimums-scaled flag against the
+                               model's case, the ``MIN_SCALED`` interrupt and its log entry.
+closed_thermal                 Cluster 0 heated above a 70 C limit must settle within ``THERMAL_MARGIN``
+                               of the limit (plant temperature). Hotspots 1 and 2 lose every sensor to
+                               invalid and stale readings, and their cores must reach
+                               ``HOTSPOT_SAFE_LEVEL`` with the flag, interrupt and log entry. A reading
+                               above ``CRITICAL_LIMIT`` must bring every core to the emergency level
+                               within 3 cycles of the reading at ``therm_i``.
+closed_pstate                  A model of the P-state policy predicts every request of two parked cores
+                               from their output levels, through steps down and back up. Requests are
+                               held with a stable target until a late acknowledge, and a request never
+                               acknowledged raises ``PSTATE_TIMEOUT`` after the timeout, stays valid and
+                               is logged.
 =============================  ============================================================================
 
 Directed tests
@@ -474,8 +497,9 @@ dir_reset_stages       Reset in the middle of each stage window E to R and in th
                        own stretch first low in cycle 257, siblings in 258, other cores in 255
 dir_commit_random      200 random shadow sets on a fixed seed (``$urandom``), each committed and
                        compared with the commit model, with fields on and next to the edge of
-                       every rule. Fails when any verdict (accept and codes 1 to 10) is never
-                       reached
+                       every rule. One draw in ten puts a rail limit on, or one code below, the
+                       guaranteed power of its rail. Fails when any verdict (accept and codes 1
+                       to 11) is never reached
 dir_irq_log            Interrupt enable, W1C status, ``irq_o``, a set and a clear in one cycle
 dir_mon_energy         Eight partitions of four cores over six 2,048-cycle windows of random
                        workloads, every energy counter against the model after each walk, core 5
@@ -902,7 +926,6 @@ m11         Open. Equivalent by reading, but eqy did not finish partitioning the
 Not yet covered
 ---------------
 
-- Calibration convergence against the plant under varying load.
 - The ``WATCHDOG`` interrupt and ``EV_WATCHDOG``, which no legal
   configuration can raise, and ``EV_LIMIT_BINDING``, ``EV_HOTSPOT_LIMIT``
   and ``EV_PSTATE_TIMEOUT`` in the log test.
@@ -910,8 +933,6 @@ Not yet covered
   set. The arbiter's order is not given, so the test cannot place it.
 - A log pop and a log write in one cycle.
 - Emergency and critical readings inside each stage window.
-- Thermal sensors invalid or stale in closed loop, and P-state timeouts.
-- Scaled minimums in closed loop.
 - Leakage is scored with the last regulator voltage before the boundary.
   The specification does not yet say which voltage sample the estimator
   takes, so a design that uses another sample can differ when the rail
