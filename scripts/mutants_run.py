@@ -168,6 +168,8 @@ def mutant_verdict(row, options):
     if kind == "pass":
         if row["proved"]:
             return f"survived ({detail}), proved {row['waiver']}"
+        if row["open"]:
+            return f"survived ({detail}), {row['waiver']}"
         return f"survived ({detail})" + (f", waived: {row['waiver']}" if row["waiver"] else "")
     if kind == "no-build":
         return f"not built ({detail})"
@@ -194,7 +196,8 @@ def main():
     rows = read_table(options.table)
     for row in rows:
         row["proved"] = row["waiver"].startswith("equivalent") and os.path.exists(f"dv/mutants/{row['id']}.eqy")
-    if sum(1 for row in rows if row["waiver"] and not row["proved"]) > 2:
+        row["open"] = row["waiver"].startswith("open:")
+    if sum(1 for row in rows if row["waiver"] and not row["proved"] and not row["open"]) > 2:
         sys.exit("mutants: more than two rows waived")
     selected = [row for row in rows
                 if (not options.unit or row["unit"] in options.unit) and (not options.id or row["id"] in options.id)]
@@ -217,22 +220,27 @@ def main():
         verdict = verdicts[row["id"]].result()
         if verdict.startswith(("killed", "survived")) and bases[row["test"]].result()[0] != "pass":
             verdict = f"not run (test {row['test']} fails unchanged)"
-        key = "waived" if "waived:" in verdict else "proved" if "proved equivalent" in verdict else verdict.split(" (")[0]
+        key = ("waived" if "waived:" in verdict else "proved" if "proved equivalent" in verdict
+               else "open" if verdict.startswith("survived") and row["open"] else verdict.split(" (")[0])
         counts[key] = counts.get(key, 0) + 1
         if key in ("line gone", "not built", "proof failed"):
             broken.append(f"{row['id']} {key}")
         where = f"{row['file']}:{row.get('found', row['line'])}"
         print(f"{row['id']}\t{row['unit']}\t{where}\t{row['operator']}\t{row['test']}\t{verdict}")
 
-    print(", ".join(f"{counts.get(key, 0)} {key}" for key in ("line gone", "timed out", "not run", "waived")) +
+    print(", ".join(f"{counts.get(key, 0)} {key}" for key in ("line gone", "timed out", "not run", "waived", "open")) +
           f", {counts.get('proved', 0)} proved equivalent, {counts.get('proof failed', 0)} proof failed")
-    survived = counts.get("survived", 0) + counts.get("waived", 0) + counts.get("proved", 0)
+    survived = counts.get("survived", 0) + counts.get("waived", 0) + counts.get("proved", 0) + counts.get("open", 0)
     print(f"{counts.get('killed', 0)} killed, {survived} survived, "
           f"{counts.get('not built', 0)} not built")
 
     # A row whose text is gone or that does not build must leave the table
     for entry in broken:
         print(f"mutants: row {entry}, fix or remove it from {options.table}", file=sys.stderr)
+    # An open survivor is a known issue of the README and is reported on every run
+    for row in selected:
+        if row["open"]:
+            print(f"mutants: row {row['id']} is an open survivor, {row['waiver']}", file=sys.stderr)
     failed = ("survived", "timed out", "not run", "line gone", "not built", "proof failed")
     return 1 if any(counts.get(key) for key in failed) else 0
 

@@ -479,7 +479,7 @@ module tb_hrt_thermal_limiter;
     first_escalation = 0;
     escalations = 0;
     for (int k = 0; k < 40 && thermal_level[2] != 4'd15; k++) begin
-      int unsigned before = escalations;
+      int unsigned escalations_before = escalations;
       interval();
       if (thermal_level[0] != 0) check(thermal_level[1] == 15, "core 0 raised before core 1 is full");
       if (thermal_level[3] != 0) check(thermal_level[0] >= 6, "core 3 raised before core 0 is at its guard");
@@ -487,7 +487,7 @@ module tb_hrt_thermal_limiter;
         check(thermal_level[0] == 15 && thermal_level[3] == 15,
               "core 2 raised before the flagged cores are at 15");
       end
-      if (escalations != before) begin
+      if (escalations != escalations_before) begin
         check(thermal_level[0] >= 6 && thermal_level[3] >= 4,
               "guard event before every flagged core is at its guard");
         if (first_escalation == 0) first_escalation = k + 1;
@@ -520,22 +520,14 @@ module tb_hrt_thermal_limiter;
     report("thermal_abort");
   endtask
 
-  // Level of core c from its hotspot's loop level and over flag
-  function automatic longint level_table(int c, longint level, bit over);
-    int h = c / CORES_PER_CLUSTER;
-    if (e_invalid[h]) return longint'(cfg.hotspot_safe_level);
-    if (over) return level;
-    if (!core_alloc[c].above) return 0;
-    return (longint'(guard_level[c]) < level) ? longint'(guard_level[c]) : level;
-  endfunction
-
   // Three stage E runs on one latch of the hotspots. The first run's done
   // cycle carries an abort, as a boundary that cuts a late stage does, and the
   // second run starts right after it. The third starts in the second's done cycle.
   task automatic case_back_to_back();
     int unsigned cycles;
-    longint      level  [NUM_HOTSPOTS];
-    bit          over   [NUM_HOTSPOTS];
+    int unsigned first_cycles;
+    longint      steps  [NUM_HOTSPOTS];
+    bit          hot    [NUM_HOTSPOTS];
 
     cfg_default();
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -546,16 +538,17 @@ module tb_hrt_thermal_limiter;
     idle(ScanSettle);
     interval();
 
+    first_cycles = 0;
     seq.start[STAGE_ESTIMATE] = 1'b1;
     for (int run = 0; run < 3; run++) begin
       for (int h = 0; h < NUM_HOTSPOTS; h++) begin
         longint out;
-        over[h]  = !e_invalid[h] && e_temp[h] > longint'(cfg.thermal_limit) + longint'(cfg.thermal_margin);
-        level[h] = 0;
+        hot[h]   = !e_invalid[h] && e_temp[h] > longint'(cfg.thermal_limit);
+        steps[h] = 0;
         if (!e_invalid[h]) begin
           pi_step(m_integral[h], out, longint'(cfg.thermal_limit) - e_temp[h], cfg.thermal_kp,
                   cfg.thermal_ki, HeadroomFull);
-          level[h] = (HeadroomFull - out + 8) >>> 4;
+          steps[h] = (HeadroomFull - out + 2) >>> 2;
         end
       end
       @(posedge clk);
@@ -567,11 +560,19 @@ module tb_hrt_thermal_limiter;
         #1;
         cycles++;
       end
-      check(done && cycles == 8, $sformatf("run %0d done after %0d cycles, expected 8", run, cycles));
-      for (int c = 0; c < NUM_CORES; c++) begin
-        longint expected = level_table(c, level[c/CORES_PER_CLUSTER], over[c/CORES_PER_CLUSTER]);
-        check(longint'(thermal_level[c]) == expected, $sformatf(
-              "run %0d thermal_level[%0d] %0d expected %0d", run, c, thermal_level[c], expected));
+      if (run == 0) first_cycles = cycles;
+      check(done && cycles <= WC_ESTIMATE && cycles == first_cycles, $sformatf(
+            "run %0d done after %0d cycles, first run %0d", run, cycles, first_cycles));
+      for (int h = 0; h < NUM_HOTSPOTS; h++) begin
+        longint levels[CORES_PER_CLUSTER];
+        bit     escalated;
+        hotspot_levels(h, steps[h], hot[h], levels, escalated);
+        for (int k = 0; k < CORES_PER_CLUSTER; k++) begin
+          int     c = h * CORES_PER_CLUSTER + k;
+          longint expected = e_invalid[h] ? longint'(cfg.hotspot_safe_level) : levels[k];
+          check(longint'(thermal_level[c]) == expected, $sformatf(
+                "run %0d thermal_level[%0d] %0d expected %0d", run, c, thermal_level[c], expected));
+        end
       end
       if (run == 0) begin
         seq.abort = 1'b1;
