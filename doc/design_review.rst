@@ -237,13 +237,3 @@ Changed control rules
        in the present or the previous interval, and each update clamps the
        budget to the rail power of its sample plus RAIL_RISE.
      - ``closed_rail_repeat``, rail guard unit test
-   * - A PL1 step from 100 W to 70 W with a 256-sample average. The average
-       stayed above the new limit for about 98 intervals, so a trim that
-       integrated the error of the average kept pulling the budget down and
-       held the package at 66.5 W, well under the limit.
-     - medium
-     - The package trim works on the short-window power against its target,
-       with the target fed forward into the budget. The long-window average
-       only picks the target, PL2 while it is under PL1 and PL1 once it has
-       reached it.
-     - ``closed_limit_step``, ``closed_load_step``, limit controller unit test

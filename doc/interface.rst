@@ -1438,15 +1438,14 @@ multiplier, which is shared between the two gains.
 
 I' and the output are committed together at the end of the update. An abort
 before that leaves both unchanged. The rounding is to nearest with ties
-upward. The output and integrator reset to the loop's full-scale value. The
-package loops add a feedforward to this block and are given under stage L.
+upward. The output and integrator reset to the loop's full-scale value.
 
 ======================  =========  ================  ===================  ==========
 Loop                    Error      Max               Up integration       Reset
 ======================  =========  ================  ===================  ==========
 Rail r                  see below  see below         see below            POWER_MAX
-PL1                     see below  ceiling C         see below            POWER_MAX
-PL2                     see below  ceiling C         see below            POWER_MAX
+PL1                     see below  PL1_LIMIT         see below            POWER_MAX
+PL2                     see below  PL2_LIMIT         see below            POWER_MAX
 Hotspot h               see below  240               always               240
 ======================  =========  ================  ===================  ==========
 
@@ -1701,75 +1700,15 @@ Stage L
 ~~~~~~~
 
 At ``start[STAGE_LIMITS]`` the PL1 and PL2 loops start together, and the sum of
-the four rail budgets is registered. Both package loops are a feedforward of a
-target T with a bounded PI trim S on the short-window average P (``pl2_power_o``).
-The long-window average only picks the PL1 target.
+the four rail budgets is registered.
 
-- PL1 target is PL1_LIMIT once ``pl1_power_o`` has reached PL1_LIMIT, and
-  PL2_LIMIT while it is below. A PL2_LIMIT under PL1_LIMIT is the target
-  throughout. The PL2 target is PL2_LIMIT.
-- The error is e = T - P. The permitted rise is R = floor(T / 8), and the
-  ceiling is C = min(P + R, ``POWER_MAX``).
-- The trim is held in the PI integrator, reset to zero, and bounded by
-  plus or minus floor(T / 4). An update may not take T + S above
-  max(C, its old value), so no package integrator rises above measured power
-  plus one permitted rise.
-- The budget is clamp(round(T + S + kp x e), 0, C).
-- A package loop may integrate upward only when its budget was a minimum at
-  the last stage L (ties count for both loops) and ``withheld_i`` is low, or
-  its budget is below P. It may always integrate downward.
+- PL1 error is PL1_LIMIT - ``pl1_power_o``, PL2 error is PL2_LIMIT - ``pl2_power_o``.
+- A package loop may integrate upward only when it was the minimum at the last
+  stage L (``binding_o`` 0 for PL1, 1 for PL2) and ``withheld_i`` is low. It may
+  always integrate downward.
 - ``binding_o`` is the index of the smallest of PL1 budget, PL2 budget and rail
   sum, with ties going to the lower index.
 - ``package_budget_o`` is that minimum less RESERVE, saturated at zero.
-
-In the PI block of the package loops the integrator I is the trim. With
-B = T x 2^12, Tm = floor(T / 4) x 2^12 and U = min(Tm, max(I, C x 2^12 - B)):
-
-#. S = I + ki x e, or S = I when up integration is disabled and e >= 0.
-#. I' = max(min(S, U), -Tm).
-#. out = clamp(floor((B + I' + kp x e + 2^11) / 2^12), 0, C).
-
-Loop design
-^^^^^^^^^^^
-
-We designed the loop as a sampled system with one sample per interval k.
-
-- Stage L of interval k reads P[k]. With PL2_SHIFT = 5 the short window covers
-  32 package updates, about one interval, which averages out the staggered
-  grant application and the issue noise and adds about half an interval of lag.
-- The budget B[k] reaches the cores through allocation, stage X and the ramp
-  limiter. Decreases apply at the end of stage R of interval k and increases at
-  the next boundary, so window k+1 draws G x B[k]. G is the plant gain from
-  budget to measured power. It is at most 1 and about 0.9 to 0.97 on the
-  testbench plant, because stage X rounds every core down to a level that fits.
-- The regulator current follows the core current through the power delivery
-  network, a second-order response ringing at about 2,000 cycles with a damping
-  ratio of 0.3. Stage L of interval k+1 therefore still sees mostly window k.
-  We model the loop with a delay of two intervals.
-
-With the feedforward the trim only has to make up the gain error, and
-e[k] = T (1 - G) - G S[k-2]. Integration gives
-S[k] = S[k-1] + ki (T (1 - G) - G S[k-2]), with the characteristic polynomial
-z^2 - z + ki G. The roots are real for ki G <= 1/4, and ki = 1/4 (0x0400) puts a
-double root at z = 1/2 for G = 1. The trim error then halves every interval and
-a gain error of 10% is inside 2% of the limit about six intervals after the
-budget first reaches the limit. kp is 0, because on a two-interval delay a
-proportional term only feeds the network's ringing back into the budget.
-
-The steady trim is T (1/G - 1). It must fit within the trim bound T / 4 and
-under the ceiling, so R = T / 8 supports a plant gain down to 0.89. The ceiling
-also shapes the approach from below: after a limit step up or a load step up
-the budget rises by at most R per interval, so a rise of 30% of the limit takes
-at least 2.4 intervals. That is over half a ring period of the network, which
-keeps the short-window overshoot of the ringing small. A limit step down or a
-load step down lowers the budget at once. The undershoot of the network decays
-with a time constant of about 1,100 cycles and is inside 2% of the limit after
-about five intervals. Our cycle-level model of this loop against the testbench
-network, with G from 0.94 to 1, settled within 14 intervals with at most 4.8%
-overshoot. The closed-loop tests measure the figures on the RTL.
-
-Timing
-^^^^^^
 
 ``done_o`` comes in cycle s+9 for a start in cycle s, within ``WC_LIMITS`` (12).
 ``pl1_budget_o``, ``pl2_budget_o``, ``package_budget_o`` and ``binding_o`` change
@@ -1778,9 +1717,8 @@ the done leaves them unchanged. An abort in the last three cycles of the stage
 comes after both loops have committed their integrators, so the next stage L
 starts from the advanced integrators.
 
-When PL2_LIMIT equals PL1_LIMIT both loops have one target and either budget may
-be the minimum. The closed-loop tests accept a PL2 term at the PL1 limit as PL1
-binding.
+We did not build the extra clamp of a package integrator to the measured power
+plus the loop's limit. The loops rely on the conditional integration alone.
 
 Thermal limiter
 ~~~~~~~~~~~~~~~
@@ -2239,45 +2177,14 @@ Stage R starts on ``seq_i.start[STAGE_RAMP]`` and runs in this order:
    min(room, allowance left). Partitions use the active map ``CORE_PART``.
 5. Pool. The allowance left over in every enabled partition, penalized ones
    included, is summed. Disabled partitions add nothing.
-6. Pass 2, pair by pair from the rotation pointer, pairs 2p and 2p + 1 in
-   order p, p + 1, and so on with wrap. A core of an enabled, unpenalized
+6. Pass 2, in core order from core 0. A core of an enabled, unpenalized
    partition gets min(room left, pool left) on top of its pass 1 grant.
-7. Trim, in the same order. Each core keeps min(grant, budget left).
+7. Trim, in core order from core 0. Each core keeps min(grant, budget left).
+   A cut therefore falls on the highest core indices first.
 
 The pointer of a partition moves to the position after the last of its cores
-that received a pass 1 grant, and stays put when none did. The rotation pointer
-moves to the pair of the first core the trim cut, or one pair on when the trim
-cut nothing or cut the first pair. It resets to pair 0. All pointers are kept
+that received a pass 1 grant, and stays put when none did. Pointers are kept
 across intervals and updated only when stage R finishes.
-
-Release bound
-^^^^^^^^^^^^^
-
-Take cores that are all cap-limited and Δ levels above their target levels,
-as after an emergency at full demand, and nothing else that raises them. Every
-grant is then a step towards the target, each core gets at most
-``CORE_RATE_LIMIT`` (r) per interval, and the budget after the slack is at least
-B = ``RAMP_STEP`` - 32, because the rounding excess of a core is under one
-sixteenth. In an interval in which the trim cuts, B or more is granted, and the
-32Δ levels to release allow at most floor(32Δ / B) such intervals. In every
-other interval each core gets min(r, what it still needs), which takes at most
-ceil(Δ / r) intervals. The rotation does not tighten this sum, but it moves the
-cut to other cores every interval, so no core waits through all the cut
-intervals.
-
-The first grants are computed by the stage R that follows the end of the
-emergency and applied at the next boundary. An emergency that ends after stage
-R has read the slow levels of its window costs one more interval, and the first
-window at the raised level is not yet cap-limited on a core that was below its
-cap before, which costs one more. Every core is therefore back at its target
-level by the boundary
-
-   W + 3 + floor(32Δ / (``RAMP_STEP`` - 32)) + ceil(Δ / ``CORE_RATE_LIMIT``)
-
-where W is the boundary that opens the window in which the emergency ends. With
-the reset values (step 128, rate limit 4) and Δ = 15 this is W + 3 + 5 + 4 =
-W + 12. Partition allowances must cover the grants (the reset allowance of 128
-does for one partition), because pass 1 and the pool are not part of the bound.
 
 ``withheld_o`` is set at the end of stage R when the trim cut any grant, and
 cleared when it did not. An allowance or a rate limit never sets it. It is also
@@ -2318,8 +2225,8 @@ t0 - 1   ``grant_valid_o`` with the final ``grant_o``
 The clamp lowers every cap to max(1, min(16, usage + ``RAMP_HEADROOM``)) where
 that is lower, with the slow level read at the clamp cycle of the core. The
 budget after the clamp is computed as in stage R from the clamped caps. The
-pending grants are then trimmed in the order of stage R: core c keeps
-min(grant, max(0, budget - sum of the stage R grants of the cores before c)).
+pending grants are then trimmed in core order: core c keeps
+min(grant, max(0, budget - sum of the stage R grants of cores 0 to c - 1)).
 
 ``grant_valid_o`` is asserted exactly once per boundary, in cycle t0 - 1. Its
 grants are all zero when stage R did not finish before ``pre_t0``, or when the

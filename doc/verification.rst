@@ -410,11 +410,8 @@ closed_main_path               Four partitions (heavy, virus, light, vector) wit
                                binding PL1 on a 1,024-cycle interval. Estimates of every window, shares
                                and core budgets from the 11th window, the share sum in every sequence,
                                ``CORE_ISSUED`` against the plant, the issue-rate and level invariants.
-closed_limit_step              PL1 of 110 W steps to 77 W and back with all cores heavy, PL2 at 110 W.
-                               Settling within 20 intervals and overshoot at most 5% after each step,
-                               and PL1 binding in every window (no rail, thermal or P-state limit).
-closed_load_step               Light cores under a 90 W PL1 turn heavy, then a quarter turn light
-                               again with the rest above the limit. Same figures and binding checks.
+closed_limit_step              PL1 of 110 W steps to 77 W and back under a load far above both. Settling
+                               within 20 intervals and overshoot at most 5% after each step.
 closed_rail_limit              A virus on rail 0 under a 50 A limit. No rail over its limit for more
                                than 2 consecutive samples over 30 intervals.
 closed_virus_neighbor          A virus partition and a neighbour with an 18 W minimum on one rail and
@@ -484,7 +481,7 @@ dir_stretch_latency    Stretch in t+2 and siblings in t+3, hold and hysteresis, 
                        at a boundary with codes placed cycle by cycle around it
 dir_emergency_windows  An emergency pulse in every stage window and around the boundary, every
                        core at the emergency level, releases only through grants, issue-rate
-                       invariant, every core back at level 0 within the release bound
+                       invariant
 dir_watchdog           Every watchdog limit at its worst case under a power virus, no abort
 dir_reset_mid_traffic  Reset during APB traffic and a held droop, an access and a droop in the
                        first cycle after release

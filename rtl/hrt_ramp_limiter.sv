@@ -379,13 +379,9 @@ module hrt_ramp_limiter
   end
 
   // PASS 2 AND TRIM
-  // Pass 2 hands the pooled leftovers to unpenalized partitions pair by pair
-  // from a rotating start, and the trim keeps the running total within the
-  // budget in the same order. The start moves to the first pair cut, or one
-  // pair on when nothing was cut, so a cut never stays on the same cores.
-  logic   [    PairW-1:0] rotate;
-  logic   [    PairW-1:0] first_cut;
-  logic   [    PairW-1:0] pass_pair;
+  // Pass 2 hands the pooled leftovers to unpenalized partitions in core order.
+  // The trim keeps the running total within the budget in the same order, so a
+  // cut falls on the highest core indices.
   pool_t                  pool_left;
   step_t                  budget_left;
   step_t                  granted_sum;
@@ -395,12 +391,10 @@ module hrt_ramp_limiter
   level_t [          1:0] pass2_extra;
   pool_t                  pool_after;
 
-  assign pass_pair = pair_step + rotate;
-
   always_comb begin
     pool_after = pool_left;
     for (int slot = 0; slot < 2; slot++) begin
-      automatic int core = 2 * int'(pass_pair) + slot;
+      automatic int core = 2 * int'(pair_step) + slot;
       automatic part_t part = cfg_i.core_part[core];
       pass2_extra[slot] = '0;
       if (!penalized_o[part] && cfg_i.part_enable[part]) begin
@@ -423,8 +417,6 @@ module hrt_ramp_limiter
       ramp_cut       <= 1'b0;
       pair_busy      <= 1'b0;
       trim_pair      <= '0;
-      rotate         <= '0;
-      first_cut      <= '0;
       pair_request   <= '0;
       prefix         <= '0;
     end else begin
@@ -467,11 +459,11 @@ module hrt_ramp_limiter
 
       // Pass 2 stage
       pair_busy <= (state == RAMP_PASS2);
-      trim_pair <= pass_pair;
+      trim_pair <= pair_step;
       if (state == RAMP_PASS2) begin
         pool_left <= pool_after;
         for (int slot = 0; slot < 2; slot++) begin
-          pair_request[slot] <= grant[2*int'(pass_pair)+slot] + pass2_extra[slot];
+          pair_request[slot] <= grant[2*int'(pair_step)+slot] + pass2_extra[slot];
         end
       end
 
@@ -485,9 +477,6 @@ module hrt_ramp_limiter
           given = (step_t'(pair_request[slot]) > left) ? level_t'(left) : pair_request[slot];
           if (given != pair_request[slot]) begin
             ramp_cut <= 1'b1;
-            if (!ramp_cut) begin
-              first_cut <= trim_pair;
-            end
           end
           grant[core]  <= given;
           prefix[core] <= total;
@@ -500,7 +489,6 @@ module hrt_ramp_limiter
 
       if (ramp_finish && !seq_i.abort) begin
         pointer <= pointer_next;
-        rotate  <= (ramp_cut && first_cut != rotate) ? first_cut : rotate + 1'b1;
       end
     end
   end

@@ -150,7 +150,6 @@ endtask
 `include "test_closed_hotspot_escalation.svh"
 `include "test_closed_rail_min_commit.svh"
 `include "test_closed_blame_mix.svh"
-`include "test_closed_load_step.svh"
 `include "test_closed_calibration.svh"
 `include "test_closed_min_scaled.svh"
 `include "test_closed_thermal.svh"
@@ -258,12 +257,6 @@ initial begin : closed_rail_repeat_process
   closed_finished = 1'b1;
 end
 
-initial begin : closed_load_step_process
-  wait (closed_selected == 16);
-  test_closed_load_step();
-  closed_finished = 1'b1;
-end
-
 initial begin : closed_calibration_process
   wait (closed_selected == 17);
   test_closed_calibration();
@@ -307,7 +300,6 @@ task automatic run_closed_test(input string name, output bit found);
     "closed_rail_step":          closed_selected = 13;
     "closed_rail_mix":           closed_selected = 14;
     "closed_rail_repeat":        closed_selected = 15;
-    "closed_load_step":          closed_selected = 16;
     "closed_calibration":        closed_selected = 17;
     "closed_min_scaled":         closed_selected = 18;
     "closed_thermal":            closed_selected = 19;

@@ -98,6 +98,9 @@ task automatic mon_irq_provoke(input irq_e source);
       mon_irq_set(IRQ_DROPOUT);
     end
     IRQ_RAIL_TRIP: begin
+      // A limit of 1 leaves no flagged core to raise, so the trip also
+      // escalates past the guard levels at a time the test does not place
+      mon_irq_ignore[IRQ_GUARD_BREAK] = 1'b1;
       dir_write(REG_RAIL_CURRENT_LIMIT + 16'(4 * MonTripRail), 32'd1);
       dir_commit_applied("rail current limit of 1");
       mon_irq_set(IRQ_COMMIT_APPLIED);

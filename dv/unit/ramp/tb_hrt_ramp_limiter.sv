@@ -7,7 +7,6 @@ module tb_hrt_ramp_limiter;
   localparam int PreLead = PRE_T0_LEAD;
   localparam int WatchdogCycles = 2_000_000;
   localparam int Sixteenths = CAP_FULL;
-  localparam int Pairs = NUM_CORES / 2;
 
   logic                                            clk;
   // Reset is asynchronous in the design and also gates the testbench checks
@@ -126,16 +125,14 @@ module tb_hrt_ramp_limiter;
   // excess ceil(usage) - usage is charged in 1/16 steps rounded up, and the
   // charge sum is rounded up to whole sixteenths before it is taken from the step.
   int model_pointer[NUM_PARTS];
-  int model_rotate;  // first pair of pass 2 and the trim
 
   typedef struct {
     int level[NUM_CORES];    // slow level after the decreases
     int grant[NUM_CORES];    // grants after the trim
-    int prefix[NUM_CORES];   // grants of the cores before, in pass 2 order
+    int prefix[NUM_CORES];   // grants of lower cores
     int budget;
     bit withheld;
     int pointer[NUM_PARTS];
-    int rotate;              // start of the next stage R
   } ramp_result_t;
 
   function automatic longint product_of(int count, int scale);
@@ -213,12 +210,10 @@ module tb_hrt_ramp_limiter;
       if (c.part_enable[part]) pool += left[part];
     end
 
-    // Pass 2 and the budget, pair by pair from the rotating start
+    // Pass 2 in core order, then the budget in core order
     budget_left = r.budget;
     r.withheld  = 1'b0;
-    r.rotate    = (model_rotate + 1) % Pairs;
-    for (int position = 0; position < NUM_CORES; position++) begin
-      int core = (2 * model_rotate + position) % NUM_CORES;
+    for (int core = 0; core < NUM_CORES; core++) begin
       int part = c.core_part[core];
       int wanted = r.grant[core];
       if (!pen[part] && c.part_enable[part]) begin
@@ -227,7 +222,6 @@ module tb_hrt_ramp_limiter;
         wanted += extra;
       end
       r.grant[core] = min2(wanted, budget_left);
-      if (r.grant[core] < wanted && !r.withheld && core / 2 != model_rotate) r.rotate = core / 2;
       if (r.grant[core] < wanted) r.withheld = 1'b1;
       budget_left -= r.grant[core];
       r.prefix[core] = total;
@@ -393,7 +387,6 @@ module tb_hrt_ramp_limiter;
       plan_target[core]   = 0;
     end
     for (int part = 0; part < NUM_PARTS; part++) model_pointer[part] = 0;
-    model_rotate = 0;
     push_levels();
     win            = '0;
     win.interval   = cfg.interval;
@@ -532,7 +525,6 @@ module tb_hrt_ramp_limiter;
         pending_valid   = 1'b1;
         for (int part = 0; part < NUM_PARTS; part++)
         model_pointer[part] = expected_ramp.pointer[part];
-        model_rotate = expected_ramp.rotate;
       end
       if (grant_valid) begin
         seen_grant_count++;
@@ -750,49 +742,6 @@ module tb_hrt_ramp_limiter;
     check_int("grant of core 0", seen_grant[0], 4);
     check_int("grant of core 31", seen_grant[31], 0);
     end_case(64);
-  endtask
-
-  // Every core runs at full usage, so neither the slack nor the rounding
-  // takes from the step of 120, and with room 4 two cores are cut each interval. The start of the trim moves to the first
-  // pair cut, and the cut walks down two cores an interval.
-  task automatic case_rotation();
-    start_case("trim_rotation");
-    cfg           = default_cfg();
-    cfg.ramp_step = 10'd120;
-    reset_dut();
-    for (int core = 0; core < NUM_CORES; core++) begin
-      slow_model[core]   = 15;
-      plan_target[core]  = 0;
-      plan_limited[core] = 1'b1;
-      plan_issued[core]  = 3 * Window;
-      plan_live[core]    = 3 * Window;
-    end
-    run_window(1'b0);
-
-    // Every grant is compared with the model inside run_window. Here the cut
-    // must fall on other cores in each interval, because the trim starts from
-    // a pointer that moves every interval.
-    begin
-      int first_cut_last = -1;
-      for (int interval = 0; interval < 3; interval++) begin
-        int first_cut = -1;
-        int cut_cores = 0;
-        run_window(1'b1);
-        for (int core = 0; core < NUM_CORES; core++) begin
-          if (seen_grant[core] < 4) begin
-            cut_cores++;
-            if (first_cut < 0) first_cut = core;
-          end
-        end
-        check_int($sformatf("interval %0d has cut cores", interval), int'(cut_cores > 0), 1);
-        if (interval > 0) begin
-          check_int($sformatf("interval %0d cut moved from core %0d", interval, first_cut_last),
-                    int'(first_cut != first_cut_last), 1);
-        end
-        first_cut_last = first_cut;
-      end
-    end
-    end_case(100);
   endtask
 
   task automatic case_abort();
@@ -1180,7 +1129,6 @@ module tb_hrt_ramp_limiter;
     case_second_pass();
     case_rate_limit();
     case_withheld();
-    case_rotation();
     case_abort();
     case_late_ramp();
     case_short_idle();
