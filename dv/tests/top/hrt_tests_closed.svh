@@ -154,6 +154,7 @@ endtask
 `include "test_closed_min_scaled.svh"
 `include "test_closed_thermal.svh"
 `include "test_closed_pstate.svh"
+`include "test_closed_share_clamps.svh"
 
 // TEST PROCESSES
 // Each test runs in a process of its own. Called from one task, every test
@@ -281,6 +282,12 @@ initial begin : closed_pstate_process
   closed_finished = 1'b1;
 end
 
+initial begin : closed_share_clamps_process
+  wait (closed_selected == 21);
+  test_closed_share_clamps();
+  closed_finished = 1'b1;
+end
+
 task automatic run_closed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -304,6 +311,7 @@ task automatic run_closed_test(input string name, output bit found);
     "closed_min_scaled":         closed_selected = 18;
     "closed_thermal":            closed_selected = 19;
     "closed_pstate":             closed_selected = 20;
+    "closed_share_clamps":       closed_selected = 21;
     default: found = 1'b0;
   endcase
   if (found) wait (closed_finished);
