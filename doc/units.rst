@@ -79,16 +79,22 @@ Calibration (C)
   which replaces the measurement of a dropped-out rail.
 
 Limit controller (L)
-  Per regulator sample it updates rail power, the rail loops, the package
-  averages and the trip. Once per interval, at stage L, it updates PL1 and PL2
-  and forms ``package_budget_o``, which is already less the reserve and
-  saturated at zero. ``trip_level_o`` is 0 for a core that is not tripped.
-  First-stage trip levels are limited to ``guard_level_i``.
+  Per regulator sample it updates rail power and the package averages. Once
+  per interval, at stage L, it updates PL1 and PL2 and forms
+  ``package_budget_o``, which is already less the reserve and saturated at
+  zero. The rail loop and the trip of each rail sit in one ``hrt_rail_guard``
+  per rail, which takes the rail's samples, the cores' ``activity`` and slow
+  levels, ``core_alloc`` and ``guard_level_i``, and gives the rail budget,
+  ``trip_level_o`` (0 for a core that is not tripped), ``rail_trip_o`` and
+  ``rail_guard_o``. Trip levels stay at or below ``guard_level_i`` except in an
+  escalation, which pulses ``rail_guard_o``.
 
 Thermal limiter (beside E)
-  ``thermal_level_o`` is 0 for a core with no thermal request. The first-stage
-  hotspot level is limited to ``guard_level_i`` and applies to cores whose
-  ``core_alloc_i.above`` is set. ``hotspot_temp_o`` is latched at ``t0``.
+  ``thermal_level_o`` is 0 for a core with no thermal request. The hotspot
+  loop's steps go to cores whose ``core_alloc_i.above`` is set, largest excess
+  first, up to ``guard_level_i``. Only an escalation above the limit passes a
+  guard level, and it pulses ``hotspot_guard_o``. ``hotspot_temp_o`` is latched
+  at ``t0``.
 
 Allocator (A)
   Reads ``est_i.demand``, ``package_budget_i``, ``rail_budget_i`` and the
