@@ -920,6 +920,15 @@ m11         Open. Equivalent by reading, but eqy did not finish partitioning the
             flattened activity estimator in 15 minutes.
 ==========  ==========================================================================
 
+Rows m14 and m19 left the table when the estimator's full-rate stage and the
+hotspot levels were rewritten and their lines were gone, so the table holds 28
+rows. The draw of two rows in their place is not made yet. In the last full
+``make mutants`` of the tree, 21 rows were killed, m07, m12, m15 and m24 were
+proved equivalent, m25 and m26 were waived and m11 stayed open. The runner
+marks a row whose last column starts with ``open:`` as an open survivor, which
+it reports on every run without failing, and the README lists it as a known
+issue.
+
 Not yet covered
 ---------------
 

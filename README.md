@@ -126,13 +126,13 @@ unless a seed is given. The requirements' targets are given as they stand.
 | Energy counters per core and partition | equal to the model | equal over six windows, a moved core charged to its old partition | `make test` (`dir_mon_energy`) |
 | Monitor read latency | the specification's bound | `COUNTER_LO` 3 to 4 wait states against 4, `LOG_DATA_LO` 3 against 3 | `make test` (`dir_mon_read_walk`) |
 | Critical reading to the emergency level | 3 cycles | 3 cycles | `make test` (`closed_thermal`) |
-| Line and branch coverage of the RTL | 90% each | 96.9% of lines and 95.3% of branches over the whole RTL; per unit in `build/coverage-report.txt` | `make coverage` |
-| Cover points | every one hit | 12 of 12 | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 96.9% of lines and 95.3% of branches over the whole RTL; per unit in `build/coverage-report.txt` | `scripts/coverage.py`, the last step of `make coverage`, on the coverage files of the `.ci/run` below |
+| Cover points | every one hit | 12 of 12 | the same run of `scripts/coverage.py` |
 | Formal proofs | every proof decided | 5 of 5 proved by k-induction (commit at depth 2, divider 8, hold 24, P-state 4, sequencer 6) in 6 min 18 s | `make formal` |
-| Mutants | every row killed, proved or waived (at most two) | @MUT@ | `make mutants` |
+| Mutants | every row killed, proved or waived (at most two) | 28 rows: 21 killed, 4 proved equivalent (m07, m12, m15, m24), 2 waived (m25, m26), 1 open (m11) | `make mutants` |
 | Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt` | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
-| `.ci/run` wall time | about half an hour | @CITIME@ | `.ci/run` |
+| `.ci/run` wall time | about half an hour | 25 min 42 s on 8 cores, from a clean clone with an empty HOME; that run stopped before `make coverage` because `dir_mon_irq` failed, which is now a known failure | `.ci/run` |
 
 ## Synthesis and layout
 
@@ -359,7 +359,22 @@ changes are still found, and a row whose text is gone or that does not build
 fails the run until it leaves the table. A row marked equivalent has its eqy
 proof run on every copy, and its test still runs. `make ci` runs every row.
 
-@MUTTABLE@
+| Unit | Rows | Killed | Proved equivalent with eqy | Waived | Open |
+|---|---|---|---|---|---|
+| droop agent | 2 | 2 | 0 | 0 | 0 |
+| actuator | 3 | 3 | 0 | 0 | 0 |
+| configuration | 4 | 3 | 1 (m07) | 0 | 0 |
+| sequencer | 1 | 1 | 0 | 0 | 0 |
+| activity estimator | 3 | 1 | 1 (m12) | 0 | 1 (m11) |
+| calibration | 2 | 1 | 1 (m15) | 0 | 0 |
+| limit controller | 2 | 2 | 0 | 0 | 0 |
+| thermal limiter | 1 | 1 | 0 | 0 | 0 |
+| allocator | 4 | 3 | 1 (m24) | 0 | 0 |
+| ramp limiter | 3 | 1 | 0 | 2 (m25, m26) | 0 |
+| monitor | 3 | 3 | 0 | 0 | 0 |
+| all | 28 | 21 | 4 | 2 | 1 |
+
+The figures come from `make mutants` in one `.ci/run` of this revision (28 rows, 8 jobs, about 13 minutes with the four equivalence proofs). Every named test passed on the unchanged copy, no row failed to build and no line was gone.
 
 m20 leaves the thermal limiter in an unused state for one cycle after an
 abort, and the thermal bench kills it by starting stage E right after an abort
