@@ -17,6 +17,7 @@ module hrt_tb_cover
     input logic            [1:0]                binding_i,
     input logic                                 commit_applied_i,
     input logic                                 alloc_done_i,
+    input logic            [NUM_STAGES-1:0]     stage_done_i,
     input power_t          [NUM_PARTS-1:0]      alloc_lo_i,
     input power_t          [NUM_PARTS-1:0]      alloc_hi_i,
     input power_t          [NUM_PARTS-1:0]      share_i
@@ -163,6 +164,29 @@ module hrt_tb_cover
     end
   end
 
+  // STAGE WINDOWS
+  // A stage is busy from its start to its done. The idle tail is every cycle
+  // with no stage busy.
+  logic [NUM_STAGES-1:0] stage_busy_q;
+  logic [NUM_STAGES-1:0] trip_in_stage;
+  logic                  trip_in_idle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_busy_q <= '0;
+    end else if (seq_i.abort) begin
+      stage_busy_q <= '0;
+    end else begin
+      stage_busy_q <= (stage_busy_q | seq_i.start) & ~stage_done_i;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_STAGES; s++) trip_in_stage[s] = (|rail_trip_i) && stage_busy_q[s];
+  end
+
+  assign trip_in_idle = (|rail_trip_i) && (stage_busy_q == '0);
+
   // COVER POINTS
   cover_wake_all :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -185,6 +209,27 @@ module hrt_tb_cover
 
   cover_rail_trip_first :
   cover property (@(posedge clk_i) disable iff (!rst_ni) |rail_trip_i);
+
+  cover_rail_trip_in_estimate :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) trip_in_stage[STAGE_ESTIMATE]);
+
+  cover_rail_trip_in_calibrate :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) trip_in_stage[STAGE_CALIBRATE]);
+
+  cover_rail_trip_in_limits :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) trip_in_stage[STAGE_LIMITS]);
+
+  cover_rail_trip_in_allocate :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) trip_in_stage[STAGE_ALLOCATE]);
+
+  cover_rail_trip_in_actuate :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) trip_in_stage[STAGE_ACTUATE]);
+
+  cover_rail_trip_in_ramp :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) trip_in_stage[STAGE_RAMP]);
+
+  cover_rail_trip_in_idle_tail :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) trip_in_idle);
 
   cover_rail_trip_guard :
   cover property (@(posedge clk_i) disable iff (!rst_ni) |rail_guard_i);
@@ -221,6 +266,7 @@ bind hrt_pmc hrt_tb_cover u_tb_cover (
     .binding_i       (binding),
     .commit_applied_i(commit_applied),
     .alloc_done_i    (u_allocator.done_o),
+    .stage_done_i    (stage_done),
     .alloc_lo_i      (u_allocator.u_search.lo_i),
     .alloc_hi_i      (u_allocator.u_search.hi_i),
     .share_i         (u_allocator.share_o)
