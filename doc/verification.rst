@@ -767,16 +767,35 @@ Work folders go under ``$(BUILD)/formal``.
 Cover points
 ------------
 
-The tests report these as ``MEASURE`` lines or check that they happen.
+The cover points are SVA cover properties in ``dv/tb/hrt_tb_cover.sv``, which
+is bound into ``hrt_pmc`` in every top-level test. ``make coverage`` adds up
+their hits over all tests and fails on any point that was never hit.
 
-- A budget throttle above level 0 before a droop and before a partition is
-  deleted.
-- Binding PL1, binding rail current limit, and a hotspot above its limit.
-- Shares at a floor, at a cap and on lambda in one sequence.
-- An interval change and a coefficient change in one commit.
-- A counter at 196,605 at a boundary.
-- A dropout starting mid-window and ending mid-window.
-- Every core waking in one window.
+======================================  ======================================================================
+Cover point                             Condition
+======================================  ======================================================================
+``cover_wake_all``                      At a boundary every core was idle (issued below an eighth of its peak)
+                                        in the window before and issued more in this one
+``cover_partition_deleted_throttled``   A commit disables the partition of a core whose throttle was above 0
+``cover_interval_and_weights_commit``   One commit changes the interval and the estimator weights
+``cover_droop_in_budget_throttle``      A droop event on a core whose slow level is above 0
+``cover_dropout_mid_window``            A dropout that starts and ends away from a boundary
+``cover_counter_max_at_boundary``       An event count of 196,605 at a boundary
+``cover_rail_trip_first``               A first-stage rail trip
+``cover_rail_trip_in_estimate``         A rail trip while stage E runs
+``cover_rail_trip_in_calibrate``        A rail trip while stage C runs
+``cover_rail_trip_in_limits``           A rail trip while stage L runs
+``cover_rail_trip_in_allocate``         A rail trip while stage A runs
+``cover_rail_trip_in_actuate``          A rail trip while stage X runs
+``cover_rail_trip_in_ramp``             A rail trip while stage R runs
+``cover_rail_trip_in_idle_tail``        A rail trip while no stage runs
+``cover_rail_trip_guard``               An escalation past the guard levels
+``cover_binding_pl1``                   PL1 binds with the package budget below its limit
+``cover_binding_rail``                  The rail current limit binds
+``cover_hotspot_over``                  A hotspot above its limit
+``cover_floor_cap_lambda``              One allocation with a share at its floor, one at its cap and one on
+                                        lambda
+======================================  ======================================================================
 
 Mutants
 -------
