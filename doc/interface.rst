@@ -2243,11 +2243,19 @@ Droop blame
 ~~~~~~~~~~~
 
 Activity is summed per core over aligned 64-cycle spans counted from reset
-release. For each core the rise is the sum of the last complete span less the
-sum of the span before it. A rail leader is kept per rail, which is the core of
-the rail (cores 8r to 8r + 7) with the largest rise, the lowest index winning a
-tie. The rises and leaders are registered, so a droop sees spans that ended up
+release. It is the ``activity_i`` of the rail trip, the per-cycle event counts
+weighted by BLAME_WEIGHT, so a change of instruction mix at a constant issue
+count moves it. For each core the rise is the sum of the last complete span less
+the sum of the span before it. A rail leader is kept per rail, which is the core
+of the rail (cores 8r to 8r + 7) with the largest rise, the lowest index winning
+a tie. The rises and leaders are registered, so a droop sees spans that ended up
 to 66 cycles earlier.
+
+Note that a step of activity is seen in full only when it lands on a span
+start. For a step in span n, droops from 3 to 66 cycles after the end of span n
+see the part of span n after the step, and droops in the 64 cycles after those
+see the part before it. A droop within the span of the step sees none of it and
+can be charged to another core of the rail.
 
 On ``droop_i[c].droop_event`` the droop is charged to the partition of the
 rail leader when the leader's rise is above 0, and to the partition of core c

@@ -4,14 +4,23 @@ localparam int BlameWeights[NUM_EVENTS] = '{9, 2, 4, 4, 7, 7, 7, 7, 2, 6, 10, 6,
 // Core 0 (partition 1) and core 4 (partition 2) share rail 0 and issue at the
 // same steady rate. Core 0 then switches from integer to vector code at that
 // rate, so its issued count does not move but its weighted activity does, and
-// 30 cycles later the code of core 4 is pulled below threshold 2. The droop
-// must be charged to partition 1, whose activity rose, and not to core 4's
-// own partition.
+// the code of core 4 is then pulled below threshold 2. The droop must be
+// charged to partition 1, whose activity rose, and not to core 4's own
+// partition.
+//
+// Blame compares the last complete 64-cycle span with the one before it, and
+// the spans are aligned to cycle 0. The switch is placed on a span start and
+// the droop comes in the next span, so the rise it sees is one whole vector
+// span against one whole integer span.
+localparam int unsigned BlameSpan = 64;
+localparam int unsigned BlameDroopOffset = 80;  // span start to forced code, 66 to 120
+
 task automatic test_closed_blame_mix();
   longint unsigned charged_before[3];
   longint unsigned charged_after[3];
   logic [31:0] issued_before;
   logic [31:0] issued_after;
+  longint span_start;
 
   set_watchdog(80_000);
   set_workloads(0, 31, WorkIdle);
@@ -36,9 +45,13 @@ task automatic test_closed_blame_mix();
   for (int p = 0; p < 3; p++) read_counter(104 + p, charged_before[p]);
 
   // MIX CHANGE AND DROOP
+  // The events of a workload set in cycle s - 2 reach the blame sums in s.
   wait_until_cycle(boundary_cycle + 600);
+  span_start = cycle0 + ((cycle - cycle0) / BlameSpan + 1) * BlameSpan;
+  wait_until_cycle(span_start - 2);
+  @(negedge clk);
   core_workload[0] = WorkVector;
-  wait_cycles(30);
+  wait_until_cycle(span_start + BlameDroopOffset);
   @(negedge clk);
   code_force[4] = 40;
   wait_cycles(8);
