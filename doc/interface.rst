@@ -1549,10 +1549,20 @@ Order             Flagged cores by excess, largest first, with ties going to the
                   lower core index
 Guard level       ``guard_level_i[c]``, the level at which the core's
                   guaranteed portion fits
-Escalation        A shared-resource level above a core's guard level. It is
+Keep level        The guard level less one when the core has a guaranteed
+                  portion and the guard level is above 0, otherwise the guard
+                  level
+Escalation        A shared-resource level above a core's keep level. It is
                   allowed only when every flagged core of the rail or hotspot is
-                  at its guard level and the limit is still exceeded.
+                  at its keep level and the limit is still exceeded.
 ================  ===============================================================
+
+The guard level is the lowest level whose draw fits the guaranteed portion, so
+at the guard level a core draws up to one level's power less than that portion.
+The keep level is the highest level at which it still draws more (the same
+g - 1 that limits the demand cap of the non-budget level), so a partition held
+there by a rail or hotspot keeps its minimum in delivered power. A core with no
+guaranteed portion has nothing to keep and may go to its guard level.
 
 A core that is not flagged is left at level 0 by these limits until
 escalation. Every escalation pulses ``rail_guard`` or ``hotspot_guard``, which
@@ -1657,11 +1667,11 @@ Over, otherwise                          one raise, and ``rail_trip_o[r]`` pulse
 
 A raise follows the shared-resource order. Among the rail's flagged cores whose
 present level, the larger of the slow level and the trip level, is below the
-guard level, the one with the largest excess is raised to its guard level.
+keep level, the one with the largest excess is raised to its keep level.
 Ties go to the lower core index. The choice is made from inputs that are two
 or three cycles old, and a core whose flag has fallen by the evaluation is not
 raised then. When no such core exists, so that every flagged core is at its
-guard level, the raise is an escalation: the first sets the escalation level
+keep level, the raise is an escalation: the first sets the escalation level
 to TRIP_LEVEL, each further one adds TRIP_STEP, saturating at 15, and every core
 of the rail whose trip level is lower is raised to it. Each escalation also
 pulses ``rail_guard_o[r]`` (EV_RAIL_GUARD and GUARD_BREAK), because a minimum
@@ -1766,11 +1776,11 @@ from 0 to 60, where one step is one level on one core, so a full shortfall
 gives 15 levels on all four cores. An invalid hotspot's loop is not run.
 
 The steps are placed by the shared-resource order, with flags, excesses and
-guard levels sampled at the start:
+keep levels sampled at the start:
 
 #. The flagged cores of the hotspot, in order, each take steps up to their
-   guard level until N runs out. Cores that are not flagged take none.
-#. Steps left after every flagged core is at its guard level escalate only when
+   keep level until N runs out. Cores that are not flagged take none.
+#. Steps left after every flagged core is at its keep level escalate only when
    the hotspot is above THERMAL_LIMIT (``hotspot_temp_o[h]`` greater than the
    limit). All four cores then take them up to level 15, flagged cores first in
    the same order and then the others by core index.
@@ -2401,7 +2411,7 @@ Bit    Name                 Set by
 13     LOG_NONEMPTY         Level, high while the log holds entries; not cleared
                             by W1C
 14     GUARD_BREAK          Any ``rail_guard`` or ``hotspot_guard`` pulse, a
-                            shared-resource level set past a guard level
+                            shared-resource level set past a keep level
 =====  ===================  ======================================================
 
 Edge detectors reset to 0, so a level that is high when reset ends counts as a

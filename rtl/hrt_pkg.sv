@@ -373,6 +373,16 @@ package hrt_pkg;
     logic    above;         // partition above lo, or core cut by its rail
   } hrt_core_alloc_t;
 
+  // Keep level of a flagged core: the highest shared-resource level at which
+  // it still draws its guaranteed portion. At the guard level itself the draw
+  // is at most that portion, so a core with a guarantee stops one short.
+  function automatic level_t keep_level(level_t guard, power_t guaranteed);
+    if (guaranteed == '0 || guard == '0) begin
+      return guard;
+    end
+    return guard - 1'b1;
+  endfunction
+
   typedef struct packed {
     logic                  valid;
     logic [7:0]            code;

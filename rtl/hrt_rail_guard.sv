@@ -326,7 +326,7 @@ module hrt_rail_guard
   end
 
   // SHARED-RESOURCE ORDER
-  // A candidate is a flagged core below its guard level. The choice is
+  // A candidate is a flagged core below its keep level. The choice is
   // pipelined over two cycles and is at most three cycles old when used.
   logic  [CORES_PER_RAIL-1:0] candidate_q;
   power_t [CORES_PER_RAIL-1:0] excess_q;
@@ -336,6 +336,11 @@ module hrt_rail_guard
   pick_t                     pick;
   /* verilator lint_on UNUSEDSIGNAL */
   level_t [CORES_PER_RAIL-1:0] trip_level_q;
+  level_t [CORES_PER_RAIL-1:0] keep;
+
+  for (genvar lane = 0; lane < CORES_PER_RAIL; lane++) begin : g_keep
+    assign keep[lane] = keep_level(guard_level_i[lane], core_alloc_i[lane].guaranteed);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -346,7 +351,7 @@ module hrt_rail_guard
       for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
         automatic level_t present;
         present = (slow_level_i[lane] > trip_level_q[lane]) ? slow_level_i[lane] : trip_level_q[lane];
-        candidate_q[lane] <= core_alloc_i[lane].above && (present < guard_level_i[lane]);
+        candidate_q[lane] <= core_alloc_i[lane].above && (present < keep[lane]);
         excess_q[lane] <= (core_alloc_i[lane].budget > core_alloc_i[lane].guaranteed) ?
                           core_alloc_i[lane].budget - core_alloc_i[lane].guaranteed : '0;
       end
@@ -407,7 +412,7 @@ module hrt_rail_guard
       end else if (raise && pick.valid) begin
         // A flag that fell since the choice was made waits for the next evaluation
         if (core_alloc_i[pick.lane].above) begin
-          trip_level_q[pick.lane] <= guard_level_i[pick.lane];
+          trip_level_q[pick.lane] <= keep[pick.lane];
           settle_q                <= 1'b1;
         end
       end else if (raise) begin
@@ -531,12 +536,12 @@ module hrt_rail_guard
   assert property (@(posedge clk_i) disable iff (!rst_ni) trip_o |=> !trip_o)
   else $error("hrt_rail_guard: trip pulse longer than one cycle");
 
-  // Until escalation, a core is only ever raised to its guard level
+  // Until escalation, a core is only ever raised to its keep level
   for (genvar lane = 0; lane < CORES_PER_RAIL; lane++) begin : g_lane_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !escalating_q && $changed(trip_level_q[lane]) && trip_level_q[lane] != '0 |->
-        trip_level_q[lane] == $past(guard_level_i[lane]) && $past(core_alloc_i[lane].above))
-    else $error("hrt_rail_guard: first stage raised a core past its guard level");
+        trip_level_q[lane] == $past(keep[lane]) && $past(core_alloc_i[lane].above))
+    else $error("hrt_rail_guard: first stage raised a core past its keep level");
   end
 `endif
 

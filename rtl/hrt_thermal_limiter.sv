@@ -233,19 +233,19 @@ module hrt_thermal_limiter
   // the order is settled long before the loops finish.
   power_t [NUM_CORES-1:0] excess_q;
   logic   [NUM_CORES-1:0] flagged_q;
-  level_t [NUM_CORES-1:0] guard_q;
+  level_t [NUM_CORES-1:0] keep_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       excess_q  <= '0;
       flagged_q <= '0;
-      guard_q   <= '0;
+      keep_q    <= '0;
     end else if (stage_start) begin
       for (int core = 0; core < NUM_CORES; core++) begin
         excess_q[core]  <= (core_alloc_i[core].budget > core_alloc_i[core].guaranteed) ?
                            core_alloc_i[core].budget - core_alloc_i[core].guaranteed : '0;
         flagged_q[core] <= core_alloc_i[core].above;
-        guard_q[core]   <= guard_level_i[core];
+        keep_q[core]    <= keep_level(guard_level_i[core], core_alloc_i[core].guaranteed);
       end
     end
   end
@@ -263,7 +263,7 @@ module hrt_thermal_limiter
   // ahead_q[c][k]: cluster sibling k of core c comes before it
   logic   [   NUM_CORES-1:0][CORES_PER_CLUSTER-1:0] ahead;
   logic   [   NUM_CORES-1:0][CORES_PER_CLUSTER-1:0] ahead_q;
-  step_t  [   NUM_CORES-1:0]                        room_ahead;  // guards of flagged cores ahead
+  step_t  [   NUM_CORES-1:0]                        room_ahead;  // keep levels of flagged cores ahead
   step_t  [   NUM_CORES-1:0]                        room_ahead_q;
   step_t  [NUM_HOTSPOTS-1:0]                        room_total;
   step_t  [NUM_HOTSPOTS-1:0]                        room_total_q;
@@ -275,7 +275,7 @@ module hrt_thermal_limiter
       for (int k = 0; k < CORES_PER_CLUSTER; k++) begin
         ahead[core][k] = (base + k != core) && ahead_of(base + k, core);
         if (ahead_q[core][k] && flagged_q[base+k]) begin
-          room_ahead[core] = room_ahead[core] + step_t'(guard_q[base+k]);
+          room_ahead[core] = room_ahead[core] + step_t'(keep_q[base+k]);
         end
       end
     end
@@ -283,7 +283,7 @@ module hrt_thermal_limiter
       room_total[h] = '0;
       for (int k = 0; k < CORES_PER_CLUSTER; k++) begin
         if (flagged_q[h*CORES_PER_CLUSTER+k]) begin
-          room_total[h] = room_total[h] + step_t'(guard_q[h*CORES_PER_CLUSTER+k]);
+          room_total[h] = room_total[h] + step_t'(keep_q[h*CORES_PER_CLUSTER+k]);
         end
       end
     end
@@ -303,7 +303,7 @@ module hrt_thermal_limiter
   end
 
   // CORE LEVELS
-  // The first pass fills flagged cores up to their guard levels in order.
+  // The first pass fills flagged cores up to their keep levels in order.
   // Steps left over escalate only while the hotspot is above its limit, and
   // then fill every core of the hotspot up to 15 in the same order.
   function automatic level_t fill(step_t steps, step_t ahead_room, level_t room);
@@ -322,7 +322,7 @@ module hrt_thermal_limiter
     for (int core = 0; core < NUM_CORES; core++) begin
       automatic int unsigned h = core / CORES_PER_CLUSTER;
       first_level[core] = flagged_q[core] ?
-                          fill(hotspot_steps[h], room_ahead_q[core], guard_q[core]) : '0;
+                          fill(hotspot_steps[h], room_ahead_q[core], keep_q[core]) : '0;
     end
   end
 
@@ -439,19 +439,19 @@ module hrt_thermal_limiter
     |=> critical_o)
   else $error("hrt_thermal_limiter: critical reading missed");
 
-  // Without escalation no core passes its guard level and unflagged cores stay at 0
+  // Without escalation no core passes its keep level and unflagged cores stay at 0
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_level_check
     localparam int unsigned H = core / CORES_PER_CLUSTER;
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       done_o && !hotspot_invalid_o[H] && !hotspot_guard_o[H]
-      |-> thermal_level_o[core] <= (flagged_q[core] ? guard_q[core] : '0))
-    else $error("hrt_thermal_limiter: level above the guard level without escalation");
+      |-> thermal_level_o[core] <= (flagged_q[core] ? keep_q[core] : '0))
+    else $error("hrt_thermal_limiter: level above the keep level without escalation");
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == ThermApply && escalate[H] && flagged_q[core]
-      |-> first_level_q[core] == guard_q[core])
-    else $error("hrt_thermal_limiter: escalation with a flagged core below its guard level");
+      |-> first_level_q[core] == keep_q[core])
+    else $error("hrt_thermal_limiter: escalation with a flagged core below its keep level");
   end
 `endif
 

@@ -325,8 +325,10 @@ module tb_hrt_rail_guard;
   endtask
 
   // Every evaluation over the limit raises one flagged core, largest excess
-  // first, to its guard level, then skips one evaluation. With every
-  // flagged core at its guard the rail escalates and pulses the guard break.
+  // first, to its keep level, then skips one evaluation. The keep level is
+  // one under the guard level for a core with a guaranteed portion and the
+  // guard level for lane 7, which has none. With every flagged core at its
+  // keep level the rail escalates and pulses the guard break.
   task automatic case_order();
     int unsigned order[$];
     int unsigned raised;
@@ -343,10 +345,12 @@ module tb_hrt_rail_guard;
     core_alloc[2].guaranteed = power_t'(1 << POWER_FRAC);
     core_alloc[5].guaranteed = power_t'(1 << POWER_FRAC);
     core_alloc[0].guaranteed = '0;
+    core_alloc[7].budget = power_t'(1 << POWER_FRAC);
+    core_alloc[7].guaranteed = '0;
     foreach (order[k]) order.delete(k);
     for (int lane = 2; lane < CORES_PER_RAIL; lane++) core_alloc[lane].above = 1'b1;
     for (int lane = 0; lane < CORES_PER_RAIL; lane++) guard_level[lane] = level_t'(9 + lane % 3);
-    slow_level[4] = level_t'(12);  // already past its guard
+    slow_level[4] = level_t'(12);  // already past its keep level
     idle(2 * Frame);
     check(trip_level == '0, "trip levels prior any over-limit sample");
 
@@ -366,7 +370,7 @@ module tb_hrt_rail_guard;
       for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
         if (trip_level[lane] != prior[lane] && prior[lane] == '0) begin
           order.push_back(lane);
-          check(trip_level[lane] == guard_level[lane], $sformatf(
+          check(trip_level[lane] == guard_level[lane] - ((lane == 7) ? 0 : 1), $sformatf(
                 "lane %0d raised to %0d, guard %0d", lane, trip_level[lane], guard_level[lane]));
         end
       end
@@ -376,7 +380,7 @@ module tb_hrt_rail_guard;
       check(order[0] == 2 && order[1] == 5 && order[2] == 3 && order[3] == 6 && order[4] == 7,
             $sformatf("order %p", order));
     end
-    check(raised == 1, "no escalation after the last flagged core reached its guard");
+    check(raised == 1, "no escalation after the last flagged core reached its keep level");
     check(trip_level[0] == cfg.trip_level && trip_level[1] == cfg.trip_level &&
           trip_level[4] == cfg.trip_level, "first escalation not at TRIP_LEVEL");
 
@@ -389,7 +393,7 @@ module tb_hrt_rail_guard;
         idle(Frame - 2);
       end
     end
-    check(trip_level[0] == cfg.trip_level + cfg.trip_step && trip_level[2] == guard_level[2],
+    check(trip_level[0] == cfg.trip_level + cfg.trip_step && trip_level[2] == guard_level[2] - 1,
           "second escalation not at TRIP_LEVEL + TRIP_STEP");
 
     // release on an evaluation at or under the limit with a low prediction

@@ -139,9 +139,15 @@ module tb_hrt_thermal_limiter;
 
   // SHARED-RESOURCE ORDER
   // Flagged cores first by excess, largest first, then the rest, ties to the
-  // lower index. Pass one fills flagged cores up to their guard levels, and
+  // lower index. Pass one fills flagged cores up to their keep levels, and
   // steps left over go to every core up to 15 while the hotspot is above its
-  // limit.
+  // limit. The keep level is one under the guard level for a core with a
+  // guaranteed portion, and the guard level for a core without.
+  function automatic longint keep_of(int c);
+    if (core_alloc[c].guaranteed == '0 || guard_level[c] == '0) return longint'(guard_level[c]);
+    return longint'(guard_level[c]) - 1;
+  endfunction
+
   function automatic longint excess_of(int c);
     longint b = longint'(core_alloc[c].budget);
     longint g = longint'(core_alloc[c].guaranteed);
@@ -172,7 +178,7 @@ module tb_hrt_thermal_limiter;
     left = steps;
     for (int i = 0; i < CORES_PER_CLUSTER; i++) begin
       int     c = order[i];
-      longint room = core_alloc[c].above ? longint'(guard_level[c]) : 0;
+      longint room = core_alloc[c].above ? keep_of(c) : 0;
       longint take = (left < room) ? left : room;
       levels[c%CORES_PER_CLUSTER] = take;
       left -= take;
@@ -307,7 +313,7 @@ module tb_hrt_thermal_limiter;
   // Flags, budgets and guard levels, with equal excesses now and then
   task automatic random_alloc();
     for (int c = 0; c < NUM_CORES; c++) begin
-      int unsigned guaranteed = $urandom_range(0, 4000);
+      int unsigned guaranteed = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 4000);
       int unsigned excess = ($urandom_range(0, 3) == 0) ? 256 : $urandom_range(0, 3000);
       core_alloc[c].above      = 1'($urandom_range(0, 1));
       core_alloc[c].guaranteed = power_t'(guaranteed);
@@ -438,7 +444,7 @@ module tb_hrt_thermal_limiter;
 
   task automatic case_levels();
     cfg_default();
-    // flagged cores by excess up to their guards, the rest only in escalation
+    // flagged cores by excess up to their keep levels, the rest only in escalation
     for (int k = 0; k < 20; k++) begin
       cfg.thermal_kp = gain_t'($urandom_range(0, 16'h2000));
       cfg.thermal_ki = gain_t'($urandom_range(0, 16'h0800));
@@ -452,8 +458,9 @@ module tb_hrt_thermal_limiter;
 
   // Hotspot 0 runs hot with the loop gains high enough to saturate. Core 1
   // has the largest excess, cores 0 and 3 tie and core 2 is not flagged, so
-  // the first pass fills 1, 0, 3 up to their guards before the escalation
-  // reaches core 2. Written out from the rule, not from the model.
+  // the first pass fills 1, 0, 3 up to their keep levels (15, one under the
+  // guards of 6 and 4) before the escalation reaches core 2. Written out
+  // from the rule, not from the model.
   task automatic case_order();
     int unsigned first_escalation;
     cfg_default();
@@ -482,28 +489,28 @@ module tb_hrt_thermal_limiter;
       int unsigned escalations_before = escalations;
       interval();
       if (thermal_level[0] != 0) check(thermal_level[1] == 15, "core 0 raised before core 1 is full");
-      if (thermal_level[3] != 0) check(thermal_level[0] >= 6, "core 3 raised before core 0 is at its guard");
+      if (thermal_level[3] != 0) check(thermal_level[0] >= 5, "core 3 raised before core 0 is at its keep level");
       if (thermal_level[2] != 0) begin
         check(thermal_level[0] == 15 && thermal_level[3] == 15,
               "core 2 raised before the flagged cores are at 15");
       end
       if (escalations != escalations_before) begin
-        check(thermal_level[0] >= 6 && thermal_level[3] >= 4,
-              "guard event before every flagged core is at its guard");
+        check(thermal_level[0] >= 5 && thermal_level[3] >= 3,
+              "guard event before every flagged core is at its keep level");
         if (first_escalation == 0) first_escalation = k + 1;
       end else if (first_escalation == 0) begin
-        check(thermal_level[0] <= 6 && thermal_level[3] <= 4 && thermal_level[2] == 0,
-              "a level past its guard without a guard event");
+        check(thermal_level[0] <= 5 && thermal_level[3] <= 3 && thermal_level[2] == 0,
+              "a level past its keep level without a guard event");
       end
     end
     check(first_escalation != 0 && thermal_level[2] == 15, "escalation never reached core 2");
     check(thermal_level[0] == 15 && thermal_level[3] == 15, "escalation left a core below 15");
-    // below the limit the escalation stops and the guards hold
+    // below the limit the escalation stops and the keep levels hold
     for (int s = 0; s < 5; s++) send(s, 80 << TEMP_FRAC);
     idle(ScanSettle);
     interval();
-    check(thermal_level[0] == 6 && thermal_level[1] == 15 && thermal_level[2] == 0
-          && thermal_level[3] == 4, "levels past the guards below the limit");
+    check(thermal_level[0] == 5 && thermal_level[1] == 15 && thermal_level[2] == 0
+          && thermal_level[3] == 3, "levels past the keep levels below the limit");
     core_alloc = '0;
     guard_level = '0;
     cfg_default();
