@@ -1683,6 +1683,13 @@ cycles apart, and a sample over the limit in cycle t causes a raise by cycle
 t + 66. Releasing the trip level lowers no core by itself. The actuator keeps
 the raised slow level, and the release goes through grants.
 
+Note that the first stage relies on the model. With RAIL_LOAD_GAIN at its reset
+value of 0 the prediction does not see the raised levels, and the regulator
+current keeps samples over the limit for hundreds of cycles after the load has
+fallen. Each evaluation that sees such a sample raises one more core, so the
+order can be used up and the rail escalate past the keep level of a neighbour
+that did not need to move. Firmware must program the model before it sets a rail limit that binds.
+
 Dropout
 ~~~~~~~
 

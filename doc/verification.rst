@@ -414,10 +414,12 @@ closed_limit_step              PL1 of 110 W steps to 77 W and back under a load 
                                within 20 intervals and overshoot at most 5% after each step.
 closed_rail_limit              A virus on rail 0 under a 50 A limit. No rail over its limit for more
                                than 2 consecutive samples over 30 intervals.
-closed_virus_neighbor          A virus partition and a neighbour with an 18 W minimum on one rail and
-                               one hotspot, with the rail, the package limit and the hotspot binding.
-                               The neighbour's share stays at or above its minimum, and its plant power
-                               at or above 98% of it, which leaves room for calibration error.
+closed_virus_neighbor          A virus partition and a neighbour with an 8 W minimum on rail 0 and
+                               hotspot 0, the rail model programmed, both limits binding together in at
+                               least 20 of 30 windows read (a rail trip or the rail 0 budgets cut below
+                               their demands, and steps from a model of the hotspot loop). The
+                               neighbour's plant power at or above its minimum in every window, its
+                               share at or above its lo and its core budgets within 2 LSB of it.
 closed_wake_all                32 idle cores wake to a virus at once, then one idle window follows full
                                load. Issue-rate invariant in every window.
 closed_partition_delete        A throttled partition is deleted and one of its cores moved in the same
