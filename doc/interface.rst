@@ -381,14 +381,18 @@ Code  Name              Condition
 ====  ================  ============================================================
 
 Rail feasibility
-  Each enabled partition's ``PART_MIN`` is split over the rails by fixed
-  fractions, its cores on the rail over all its cores, so partition p
-  contributes ``PART_MIN[p] x n(p, r) / n(p)`` to rail r, truncated to the
-  power LSB, and nothing when it has no core. Rail r fails when the sum of
-  these contributions exceeds
+  Each enabled partition's ``PART_MIN`` is split equally over its n(p) cores,
+  and each core's part is truncated to the power LSB,
+  ``floor(PART_MIN[p] / n(p))``. Rail r (cores 8r to 8r+7) carries the parts
+  of its own cores, so partition p contributes
+  ``n(p, r) x floor(PART_MIN[p] / n(p))`` to it, and a disabled partition or
+  one without cores contributes nothing. Rail r fails when the sum of these
+  contributions exceeds
   ``(RAIL_CURRENT_LIMIT[r] - RAIL_MARGIN) x RAIL_NOMINAL_VOLTAGE`` in the power
   format (the product shifted right by 9, with the difference saturated at
-  zero). The core-to-partition map of the shadow set is used.
+  zero). The core-to-partition map of the shadow set is used. Because the
+  truncation is per core, a contribution lies less than n(p, r) LSB below
+  ``PART_MIN[p] x n(p, r) / n(p)``.
 
 Lock bits
   ``LOCK`` bits are set by writing 1 and cleared only by reset. A write to a
@@ -840,10 +844,13 @@ Cycle                           Event
 ==============================  ================================================================
 w + 1                           ``COMMIT_STATUS`` pending set. Shadow and ``COMMIT`` writes whose
                                 setup cycle is w + 1 or later are refused.
-w + 1 to w + 4                  The check runs in four registered stages: field compares and pair
-                                sums of the enabled minimums, quad sums, total, then the compare
-                                of the total with both limits less the reserve and the priority
-                                of the reasons.
+w + 1 to w + 4                  The check runs in four registered stages. The first holds the
+                                field compares, the pair sums of the enabled minimums and each
+                                partition's core count, the second the quad sums and each minimum
+                                times the reciprocal of its count, and the third the total and
+                                each partition's core share. The last compares the total with
+                                both limits less the reserve and each rail's sum of core shares
+                                with its room, and picks the reason.
 w + 5, rejected                 ``commit_reject_o`` pulses with ``reject_code_o``. Pending clears,
                                 ``COMMIT_STATUS`` shows the code in [7:4] and sets [8], clears [9].
 w + 5, accepted                 ``COMMIT_STATUS`` [1] set, the commit waits for a boundary.
@@ -862,9 +869,13 @@ codes 3 to 11. RESERVE goes first because the limits less the reserve have
 wrapped when it fails. The sum of the minimums is 23 bits wide, so it cannot
 overflow.
 
-The present design does not check RAIL_MIN yet and never reports code 11, so
-a configuration infeasible on one rail is accepted (see the known issues of
-the README). ``ISSUE_EVENT`` is 4 bits wide and can never exceed 15, so code 10
+The core share ``floor(PART_MIN / n)`` is formed without a divider, as
+``(PART_MIN x R(n)) >> 25`` with the constant ``R(n) = ceil(2^25 / n)`` for
+n from 1 to 32. The error ``R(n) x n - 2^25`` is below 32, so for every
+20-bit minimum the scaled product exceeds ``PART_MIN / n`` by less than 1/n
+and the result is exactly ``floor(PART_MIN / n)``. The later stages read the shadow
+set directly, which is sound because it is frozen while the commit is
+pending. ``ISSUE_EVENT`` is 4 bits wide and can never exceed 15, so code 10
 has no hardware compare for it.
 
 Window set

@@ -33,6 +33,56 @@ module hrt_config_check
       WC_RAMP
   };
 
+  // RAIL FEASIBILITY CONSTANTS
+  // A core's share floor(min / n) is taken as (min x Recip[n]) >> RecipShift
+  // with Recip[n] = ceil(2^RecipShift / n). The quotient is exact when the
+  // largest minimum times Recip[n] x n - 2^RecipShift stays below
+  // 2^RecipShift, which is checked below for every core count.
+  localparam int unsigned CountW = $clog2(NUM_CORES + 1);
+  localparam int unsigned RecipShift = POWER_W + $clog2(NUM_CORES);
+  localparam int unsigned RecipW = RecipShift + 1;
+  localparam int unsigned RecipLowW = RecipW / 2;
+  localparam int unsigned RecipHighW = RecipW - RecipLowW;
+  localparam int unsigned LowW = POWER_W + RecipLowW;
+  localparam int unsigned HighW = POWER_W + RecipHighW;
+  localparam int unsigned ProductW = POWER_W + RecipShift;
+  localparam int unsigned RoomW = CURRENT_W + VOLTAGE_W - RAIL_POWER_SHIFT;
+  localparam int unsigned RailSumW = POWER_W + $clog2(CORES_PER_RAIL);
+
+  typedef logic [RecipW-1:0] recip_t;
+  typedef recip_t [NUM_CORES:0] recip_table_t;
+
+  function automatic recip_t reciprocal(int unsigned count);
+    longint unsigned unit;
+    unit = longint'(1) << RecipShift;
+    return (count == 0) ? '0 : recip_t'((unit + longint'(count) - 1) / longint'(count));
+  endfunction
+
+  function automatic bit reciprocal_exact(int unsigned count);
+    longint unsigned unit;
+    longint unsigned error;
+    unit  = longint'(1) << RecipShift;
+    error = longint'(reciprocal(count)) * longint'(count) - unit;
+    return ((longint'(1) << POWER_W) - 1) * error < unit;
+  endfunction
+
+  function automatic recip_table_t reciprocal_table();
+    recip_table_t entries;
+    for (int unsigned n = 0; n <= NUM_CORES; n++) begin
+      entries[n] = reciprocal(n);
+    end
+    return entries;
+  endfunction
+
+  // Constant table indexed by the core count of a partition
+  localparam recip_table_t RecipTable = reciprocal_table();
+
+  for (genvar n = 1; n <= NUM_CORES; n++) begin : g_reciprocal_check
+    if (!reciprocal_exact(n)) begin : g_inexact
+      $error("hrt_config_check: reciprocal of %0d is not exact for every minimum", n);
+    end
+  end
+
   // STAGE 1: FIELD CHECKS AND PAIR SUMS
   power_t [  NUM_PARTS-1:0] enabled_min;
   logic   [  NUM_PARTS-1:0] min_over_cap;
@@ -156,6 +206,99 @@ module hrt_config_check
     end
   end
 
+  // RAIL STAGE 1: CORE COUNTS AND RECIPROCALS
+  // The shadow set is frozen from the COMMIT write until the result, so the
+  // rail stages read it directly instead of carrying it along.
+  logic   [NUM_PARTS-1:0][   CountW-1:0] part_count;
+  logic   [NUM_RAILS-1:0][CURRENT_W-1:0] current_room;
+  recip_t [NUM_PARTS-1:0]                recip_1;
+  logic   [NUM_RAILS-1:0][CURRENT_W-1:0] current_room_1;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+      part_count[p] = '0;
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        part_count[p] = part_count[p] + CountW'(shadow_i.core_part[c] == PART_IDX_W'(p));
+      end
+    end
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      current_room[r] = (shadow_i.rail_current_limit[r] > shadow_i.rail_margin) ?
+          shadow_i.rail_current_limit[r] - shadow_i.rail_margin : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recip_1        <= '0;
+      current_room_1 <= '0;
+    end else if (start_i) begin
+      for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+        recip_1[p] <= RecipTable[part_count[p]];
+      end
+      current_room_1 <= current_room;
+    end
+  end
+
+  // RAIL STAGE 2: HALF PRODUCTS AND RAIL ROOM
+  logic [NUM_PARTS-1:0][ LowW-1:0] low_2;
+  logic [NUM_PARTS-1:0][HighW-1:0] high_2;
+  logic [NUM_RAILS-1:0][RoomW-1:0] rail_room_2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_2       <= '0;
+      high_2      <= '0;
+      rail_room_2 <= '0;
+    end else if (valid_1) begin
+      for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+        low_2[p]  <= LowW'(enabled_min[p]) * LowW'(recip_1[p][RecipLowW-1:0]);
+        high_2[p] <= HighW'(enabled_min[p]) * HighW'(recip_1[p][RecipW-1:RecipLowW]);
+      end
+      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+        rail_room_2[r] <= RoomW'(((CURRENT_W + VOLTAGE_W)'(current_room_1[r])
+            * (CURRENT_W + VOLTAGE_W)'(shadow_i.rail_nominal_voltage)) >> RAIL_POWER_SHIFT);
+      end
+    end
+  end
+
+  // RAIL STAGE 3: CORE SHARE OF EACH PARTITION
+  logic   [NUM_PARTS-1:0][ProductW-1:0] product;
+  power_t [NUM_PARTS-1:0]               core_share_3;
+  logic   [NUM_RAILS-1:0][   RoomW-1:0] rail_room_3;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+      product[p] = (ProductW'(high_2[p]) << RecipLowW) + ProductW'(low_2[p]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_share_3 <= '0;
+      rail_room_3  <= '0;
+    end else if (valid_2) begin
+      for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+        core_share_3[p] <= power_t'(product[p] >> RecipShift);
+      end
+      rail_room_3 <= rail_room_2;
+    end
+  end
+
+  // RAIL STAGE 4: RAIL TOTALS AGAINST THE ROOM
+  logic [NUM_RAILS-1:0][RailSumW-1:0] rail_sum;
+  logic [NUM_RAILS-1:0]               rail_bad;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
+      rail_sum[r] = '0;
+      for (int unsigned k = 0; k < CORES_PER_RAIL; k++) begin
+        rail_sum[r] = rail_sum[r]
+            + RailSumW'(core_share_3[shadow_i.core_part[r*CORES_PER_RAIL+k]]);
+      end
+      rail_bad[r] = rail_sum[r] > RailSumW'(rail_room_3[r]);
+    end
+  end
+
   // STAGE 4: COMPARE AND PRIORITY
   logic       min_sum_bad;
   logic [3:0] code;
@@ -164,7 +307,7 @@ module hrt_config_check
 
   // RESERVE goes first because the rooms have wrapped when it fails
   always_comb begin
-    code = REJECT_NONE;
+    code = (|rail_bad) ? REJECT_RAIL_MIN : REJECT_NONE;
     for (int i = FieldChecks - 1; i >= 0; i--) begin
       if (field_bad_3[i]) begin
         code = 4'(REJECT_INTERVAL + i);
@@ -198,6 +341,18 @@ module hrt_config_check
 
   a_done_after_four :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> ##4 done_o);
+
+  a_shadow_frozen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (valid_1 || valid_2 || valid_3) |-> $stable(shadow_i));
+
+  // Every core share against a plain division of the minimum by the count
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_share_check
+    a_share_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_3 |-> core_share_3[p] == ((part_count[p] == 0) ? '0
+          : enabled_min[p] / POWER_W'(part_count[p])));
+  end
 `endif
 
 endmodule

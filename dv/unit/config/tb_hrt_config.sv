@@ -416,6 +416,9 @@ module tb_hrt_config;
   endfunction
 
   // COMMIT CHECK MODEL
+  // The result of a commit written in cycle w comes in w + CheckCycles
+  localparam longint CheckCycles = 5;
+
   // Written from the rejection table, first failing rule in table order.
   function automatic int unsigned expected_code();
     longint unsigned min_sum = 0;
@@ -460,6 +463,32 @@ module tb_hrt_config;
             "ISSUE_EVENT"
         ) > 15) begin
       return 10;
+    end
+    if (rail_infeasible()) return 11;
+    return 0;
+  endfunction
+
+  // Rail feasibility: each enabled minimum split equally over its cores and
+  // truncated per core, each rail carrying the shares of its own cores,
+  // against the rail limit less the margin at the nominal voltage
+  function automatic bit rail_infeasible();
+    logic [31:0] enable = value("PART_ENABLE");
+    longint unsigned margin = value("RAIL_MARGIN");
+    longint unsigned core_share[NUM_PARTS];
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      longint unsigned cores = 0;
+      for (int c = 0; c < NUM_CORES; c++) if (value("CORE_PART", c) == p) cores++;
+      core_share[p] = (enable[p] && cores != 0) ? value("PART_MIN", p) / cores : 0;
+    end
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      longint unsigned limit = value("RAIL_CURRENT_LIMIT", r);
+      longint unsigned sum = 0;
+      longint unsigned room;
+      room = (limit > margin) ? ((limit - margin) * value("RAIL_NOMINAL_VOLTAGE")) >> 9 : 0;
+      for (int c = r * CORES_PER_RAIL; c < (r + 1) * CORES_PER_RAIL; c++) begin
+        sum += core_share[value("CORE_PART", c)];
+      end
+      if (sum > room) return 1;
     end
     return 0;
   endfunction
@@ -1113,7 +1142,7 @@ module tb_hrt_config;
     limit_cycle = cycle + 2 * 65536;
     while (cycle < limit_cycle) begin
       @(posedge clk);
-      if (seq.t0 && boundary_found == 0 && cycle >= written + 5) begin
+      if (seq.t0 && boundary_found == 0 && cycle >= written + CheckCycles) begin
         boundary = cycle;
         boundary_found = 1;
         if (compare_cfg(cfg, snapshot_old, "active before apply") != 0) begin
@@ -1122,7 +1151,7 @@ module tb_hrt_config;
       end
       if (commit_reject) begin
         code = reject_code;
-        if (cycle != written + 5) begin
+        if (cycle != written + CheckCycles) begin
           fail($sformatf("%s: reject at %0d, commit written at %0d", what, cycle, written));
         end
         break;
@@ -1148,7 +1177,7 @@ module tb_hrt_config;
     else if (code != expected) fail($sformatf("%s: code %0d, model %0d", what, code, expected));
     if (code == 0) snapshot_new = model;
     for (int i = int'(t0_seen); i < t0_cycles.size(); i++) begin
-      if (t0_cycles[i] > written && t0_cycles[i] < written + 5) late_boundaries++;
+      if (t0_cycles[i] > written && t0_cycles[i] < written + CheckCycles) late_boundaries++;
     end
   endtask
 
@@ -1186,7 +1215,7 @@ module tb_hrt_config;
     // Status while waiting for the boundary
     fork
       begin
-        repeat (6) @(posedge clk);
+        repeat (CheckCycles + 1) @(posedge clk);
         apb_read(offset_of("COMMIT_STATUS"), data, err);
         if (data !== commit_status_expected(1, 1, last_reject_code, 0, 0)) begin
           fail($sformatf("COMMIT_STATUS while waiting %08h", data));
@@ -1256,7 +1285,7 @@ module tb_hrt_config;
     restore_shadows();
   endtask
 
-  localparam int DirectedRejects = 27;
+  localparam int DirectedRejects = 37;
 
   // Directed shadow changes from the reset set, with the code the rules give
   task automatic setup_reject(input int k, output string what, output int unsigned expected);
@@ -1367,6 +1396,74 @@ module tb_hrt_config;
         expected = 0;
         set_reg("FAULT_TIME", 0, 256);
       end
+      // Rail 0 at 2259 current codes and 0x6CD nominal holds 7681 LSB (30 W)
+      26, 27: begin
+        what = (k == 26) ? "rail_min" : "rail_min_moved";
+        expected = (k == 26) ? 11 : 0;
+        set_reg("RAIL_CURRENT_LIMIT", 0, 2259);
+        set_reg("PART_ENABLE", 0, 32'h07);
+        for (int c = 0; c < 4; c++) set_reg("CORE_PART", c, 1);
+        for (int c = 0; c < 4; c++) set_reg("CORE_PART", (k == 26) ? 4 + c : 8 + c, 2);
+        set_reg("PART_MIN", 1, 32'd6400);
+        set_reg("PART_MIN", 2, 32'd3840);
+      end
+      28, 29: begin
+        what = (k == 28) ? "rail_min_equal" : "rail_min_above";
+        expected = (k == 28) ? 0 : 11;
+        set_reg("RAIL_CURRENT_LIMIT", 0, 2259);
+        set_reg("PART_ENABLE", 0, 32'h03);
+        set_reg("CORE_PART", 0, 1);
+        set_reg("PART_MIN", 1, (k == 28) ? 32'd7681 : 32'd7682);
+      end
+      30, 31: begin
+        // Seven of eight cores on rail 0 carry 7 x floor(min / 8): 7679 for
+        // 8783, where 7 x 8783 / 8 would not fit, and 7686 for 8784
+        what = (k == 30) ? "rail_min_per_core" : "rail_min_per_core_above";
+        expected = (k == 30) ? 0 : 11;
+        set_reg("RAIL_CURRENT_LIMIT", 0, 2259);
+        set_reg("PART_ENABLE", 0, 32'h03);
+        for (int c = 0; c < 7; c++) set_reg("CORE_PART", c, 1);
+        set_reg("CORE_PART", 8, 1);
+        set_reg("PART_MIN", 1, (k == 30) ? 32'd8783 : 32'd8784);
+      end
+      32: begin
+        what = "rail_min_margin";
+        expected = 11;
+        set_reg("RAIL_CURRENT_LIMIT", 2, 2259);
+        set_reg("RAIL_MARGIN", 0, 300);
+        set_reg("PART_ENABLE", 0, 32'h03);
+        for (int c = 16; c < 24; c++) set_reg("CORE_PART", c, 1);
+        set_reg("PART_MIN", 1, 32'd6700);
+      end
+      33: begin
+        // 32 over 32 cores is one LSB per core, 8 per rail against no room
+        what = "rail_min_margin_over_limit";
+        expected = 11;
+        set_reg("RAIL_MARGIN", 0, 32'hFFFF);
+        set_reg("PART_MIN", 0, 32'd32);
+      end
+      34: begin
+        what = "rail_min_disabled";
+        expected = 0;
+        set_reg("RAIL_CURRENT_LIMIT", 3, 100);
+        set_reg("PART_ENABLE", 0, 32'h01);
+        for (int c = 24; c < 32; c++) set_reg("CORE_PART", c, 5);
+        set_reg("PART_MIN", 5, 32'h10000);
+      end
+      35: begin
+        what = "min_sum_before_rail_min";
+        expected = 1;
+        set_reg("PL1_LIMIT", 0, 32'd5000);
+        set_reg("RAIL_CURRENT_LIMIT", 1, 100);
+        set_reg("PART_MIN", 0, 32'd6000);
+      end
+      36: begin
+        what = "range_before_rail_min";
+        expected = 10;
+        set_reg("RAIL_CURRENT_LIMIT", 1, 100);
+        set_reg("PART_MIN", 0, 32'd6000);
+        set_reg("CODE_VALID_MIN", 0, 251);
+      end
       default: begin
         what = "all_reasons";
         expected = 2;
@@ -1386,7 +1483,7 @@ module tb_hrt_config;
   endtask
 
   task automatic case_reject_codes();
-    int unsigned seen[11];
+    int unsigned seen[12];
     int unsigned random_runs = 0;
 
     for (int k = 0; k < DirectedRejects; k++) begin
@@ -1402,7 +1499,7 @@ module tb_hrt_config;
       int unsigned changes = $urandom_range(3, 1);
       for (int k = 0; k < changes; k++) begin
         case ($urandom_range(
-            12
+            15
         ))
           0: set_reg("INTERVAL", 0, $urandom_range(520, 500));
           1: set_reg("DROOP_TH2", 0, $urandom_range(100, 90));
@@ -1416,6 +1513,9 @@ module tb_hrt_config;
           9: set_reg("PART_CAP", $urandom_range(7), $urandom_range(20'h10000));
           10: set_reg("RESERVE", 0, $urandom_range(20'hFFFFF, 20'hF0000));
           11: set_reg("PL1_LIMIT", 0, $urandom_range(20'h80000));
+          12: set_reg("CORE_PART", $urandom_range(31), $urandom_range(7));
+          13: set_reg("RAIL_CURRENT_LIMIT", $urandom_range(3), $urandom_range(4000, 200));
+          14: set_reg("RAIL_MARGIN", 0, $urandom_range(400));
           default: set_reg("TEMP_VALID_MAX", 0, $urandom_range(20, 10));
         endcase
       end
@@ -1427,7 +1527,7 @@ module tb_hrt_config;
       random_runs++;
     end
     result("reject_codes", $sformatf(
-           "directed codes 1 to 10 and priority, %0d random commits", random_runs));
+           "directed codes 1 to 11 and priority, %0d random commits", random_runs));
   endtask
 
   task automatic case_shadow_frozen();
