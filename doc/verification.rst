@@ -120,7 +120,10 @@ The commit model (``dv/tb/hrt_ref_commit.svh``, part of ``hrt_ref_pkg``)
 decides every commit from the mirrored shadow set: accept, or the first
 failing rejection code in the order RESERVE, MIN_SUM, then codes 3 to 11.
 For RAIL_MIN it mirrors the rail current limits, ``RAIL_MARGIN``,
-``RAIL_NOMINAL_VOLTAGE`` and the shadow ``CORE_PART`` map.
+``RAIL_NOMINAL_VOLTAGE`` and the shadow ``CORE_PART`` map, and truncates each
+minimum per core as the specification does. The cycle of the result, w + 5,
+is given once as ``REF_COMMIT_RESULT`` in the model, and the testbench, the
+droop scoreboard and the directed tests count from it.
 The monitor hands it every ``COMMIT`` write the port accepts, in every test.
 From the verdict and the cycle w of the write the testbench predicts
 ``COMMIT_STATUS`` for any setup cycle, and the monitor compares every read

@@ -31,6 +31,11 @@
   } ref_commit_set_t;
 
   localparam int unsigned REF_COMMIT_CODES = 11;  // highest rejection code
+
+  // The check result of a COMMIT write whose access cycle is w comes in
+  // w + REF_COMMIT_RESULT, and the commit is pending from w + 1 until then
+  localparam int unsigned REF_COMMIT_RESULT = 5;
+
   localparam int unsigned REF_STAGE_WORST[NUM_STAGES] = '{
       WC_ESTIMATE,
       WC_CALIBRATE,
@@ -186,8 +191,9 @@
     return sum;
   endfunction
 
-  // Guaranteed power of the enabled partitions that falls on one rail, each
-  // minimum split by the partition's cores on the rail over all its cores
+  // Guaranteed power of the enabled partitions that falls on one rail. Each
+  // minimum is split equally over the partition's cores and truncated per
+  // core, and the rail carries the parts of its own cores.
   function automatic longint ref_rail_min(input ref_commit_set_t set, input int unsigned rail);
     longint sum = 0;
     for (int p = 0; p < NUM_PARTS; p++) begin
@@ -199,7 +205,7 @@
         cores++;
         if (c / CORES_PER_RAIL == rail) on_rail++;
       end
-      if (cores > 0) sum += longint'(set.part_min[p]) * on_rail / cores;
+      if (cores > 0) sum += on_rail * (longint'(set.part_min[p]) / cores);
     end
     return sum;
   endfunction

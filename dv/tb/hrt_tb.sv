@@ -235,8 +235,8 @@ module hrt_tb;
 
   // COMMIT TRACKING
   // The check mirror follows every write the port accepted. A commit is
-  // written in cycle commit_write (w), decided in w + 5 and, when accepted,
-  // applied at the first boundary at or after w + 5.
+  // written in cycle commit_write (w), decided in w + REF_COMMIT_RESULT and,
+  // when accepted, applied at the first boundary at or after that cycle.
   ref_commit_set_t check_shadow;
   ref_commit_set_t check_active;
   ref_commit_set_t check_commit;
@@ -394,7 +394,7 @@ module hrt_tb;
     @(negedge clk);
     test_check(commit_seen && commit_write >= cycle - 4, "COMMIT write not seen by the monitor");
     written = commit_write;
-    wait_until_cycle(written + 6);
+    wait_until_cycle(written + REF_COMMIT_RESULT + 1);
     reg_read(REG_COMMIT_STATUS, status);
     accepted = (commit_code == 0);
     if (accepted) begin
@@ -740,7 +740,7 @@ module hrt_tb;
       if (issued_history.size() > 4) void'(issued_history.pop_front());
 
       window_set = active_cfg;
-      if (commit_armed && cycle + 1 >= commit_write + 5) begin
+      if (commit_armed && cycle + 1 >= commit_write + REF_COMMIT_RESULT) begin
         active_cfg   = commit_cfg;
         check_active = check_commit;
         commit_armed = 1'b0;
@@ -771,7 +771,7 @@ module hrt_tb;
     logic [31:0] status;
     status = status_base;
     if (!commit_seen || setup <= commit_write) return status;
-    if (setup <= commit_write + 4) return status | 32'h1;
+    if (setup < commit_write + REF_COMMIT_RESULT) return status | 32'h1;
     if (commit_code != 0) begin
       status = '0;
       status[7:4] = 4'(commit_code);

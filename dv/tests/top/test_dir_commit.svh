@@ -188,7 +188,7 @@ endtask
 // Boundaries at multiples of 512 from cycle 0, INTERVAL_COUNT from T + 1,
 // and the cycles of the commit check. A read holds the port for three
 // cycles, so the reads on either side of a boundary use different
-// boundaries and the cycles w + 4 and w + 5 different commits.
+// boundaries and the last pending cycle and the result different commits.
 task automatic dir_commit_timing();
   longint      count_setup[5] = '{511, 1024, 1537, 2048, 2561};
   logic [31:0] count_expected[5] = '{0, 1, 3, 3, 5};
@@ -205,33 +205,35 @@ task automatic dir_commit_timing();
                ));
   end
 
-  // Rejected: pending from w + 1 to w + 4, the result in w + 5
+  // Rejected: pending from w + 1, the result in w + REF_COMMIT_RESULT
   dir_write(ADDR_DROOP_HOLD, 32'd7);
   dir_commit_at(2700);
   dir_read(ADDR_COMMIT_STATUS, data);
   test_check(data[STATUS_PENDING] == 1'b1, $sformatf("COMMIT_STATUS 0x%08h in w + 1", data));
-  dir_read_at(2704, ADDR_COMMIT_STATUS, data);
-  test_check(data[STATUS_PENDING] == 1'b1, $sformatf("COMMIT_STATUS 0x%08h in w + 4", data));
+  dir_read_at(2700 + REF_COMMIT_RESULT - 1, ADDR_COMMIT_STATUS, data);
+  test_check(data[STATUS_PENDING] == 1'b1, $sformatf(
+             "COMMIT_STATUS 0x%08h in w + %0d", data, REF_COMMIT_RESULT - 1));
   dir_commit_at(2800);
-  dir_read_at(2805, ADDR_COMMIT_STATUS, data);
+  dir_read_at(2800 + REF_COMMIT_RESULT, ADDR_COMMIT_STATUS, data);
   test_check(data[STATUS_PENDING] == 1'b0 && data[STATUS_REJECTED] && data[7:4] == 4'd5, $sformatf(
-             "COMMIT_STATUS 0x%08h in w + 5 after a hold of 7", data));
+             "COMMIT_STATUS 0x%08h in w + %0d after a hold of 7", data, REF_COMMIT_RESULT));
   dir_write(ADDR_DROOP_HOLD, 32'd255);
 
   // Accepted with the check ending in the boundary cycle: applied there
   boundary = 6 * INTERVAL_MIN;
-  dir_commit_at(boundary - 5);
+  dir_commit_at(boundary - REF_COMMIT_RESULT);
   dir_read_at(boundary, ADDR_COMMIT_STATUS, data);
   test_check(data[STATUS_PENDING] && data[STATUS_ACCEPTED] && !data[STATUS_APPLIED], $sformatf(
-             "COMMIT_STATUS 0x%08h in the boundary cycle, commit written at T - 5", data));
+             "COMMIT_STATUS 0x%08h in the boundary cycle, commit written at T - %0d", data,
+             REF_COMMIT_RESULT));
   boundary = 7 * INTERVAL_MIN;
-  dir_commit_at(boundary - 5);
+  dir_commit_at(boundary - REF_COMMIT_RESULT);
   dir_read_at(boundary + 1, ADDR_COMMIT_STATUS, data);
   test_check(!data[STATUS_PENDING] && !data[STATUS_ACCEPTED] && data[STATUS_APPLIED], $sformatf(
-             "COMMIT_STATUS 0x%08h in T + 1, commit written at T - 5", data));
+             "COMMIT_STATUS 0x%08h in T + 1, commit written at T - %0d", data, REF_COMMIT_RESULT));
 
   // A boundary inside the check leaves the commit for the next one
-  for (int late = 1; late <= 4; late++) begin
+  for (int late = 1; late < REF_COMMIT_RESULT; late++) begin
     boundary = (7 + 2 * late) * INTERVAL_MIN;
     dir_commit_at(boundary - late);
     dir_read_at(boundary + 1, ADDR_COMMIT_STATUS, data);

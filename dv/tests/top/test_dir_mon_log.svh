@@ -154,12 +154,12 @@ task automatic test_dir_mon_log();
   wait_cycles(300);
   mon_expect_droops(from);
 
-  // A rejected commit, whose reject pulses in w + 5
+  // A rejected commit, whose reject pulses in w + REF_COMMIT_RESULT
   dir_write(ADDR_DROOP_HOLD, 32'd7);
   dir_write(ADDR_COMMIT, 32'h1);
   @(negedge clk);
   access = mon_last().setup + 1;
-  mon_expect_event(EV_COMMIT_REJECT, 0, 5, access + 5, 0);
+  mon_expect_event(EV_COMMIT_REJECT, 0, 5, access + REF_COMMIT_RESULT, 0);
   mon_next_group();
   wait_cycles(20);
   dir_write(ADDR_DROOP_HOLD, 32'd255);
