@@ -29,6 +29,7 @@ module hrt_droop_scoreboard
   ref_words_t     shadow_words;
   ref_words_t     active_words;
   ref_words_t     commit_words;
+  ref_commit_set_t check_shadow;  // fields the commit check reads
   ref_droop_cfg_t active;
   bit             commit_waiting = 1'b0;
   longint         commit_ready = 0;
@@ -50,6 +51,7 @@ module hrt_droop_scoreboard
   // RESET
   function automatic void reset_mirror();
     shadow_words   = ref_reset_words();
+    check_shadow   = ref_commit_reset();
     active_words   = shadow_words;
     active         = ref_droop_cfg(active_words);
     commit_waiting = 1'b0;
@@ -105,9 +107,10 @@ module hrt_droop_scoreboard
     word = {apb_req_i.paddr[15:2], 2'b00};
     if (word >= 16'h0100 && word < 16'h0800) begin
       ref_words_write(shadow_words, word, apb_req_i.pwdata, apb_req_i.pstrb);
+      ref_commit_write(check_shadow, word, apb_req_i.pwdata, apb_req_i.pstrb);
     end else if (word == REG_COMMIT && apb_req_i.pwdata[0] && apb_req_i.pstrb[0]) begin
       commits_seen++;
-      reason = ref_commit_reason(shadow_words);
+      reason = ref_commit_check(check_shadow);
       $display("DROOP_SB commit requested in cycle %0d, check reason %0d", model.cycle, reason);
       if (reason == 0) begin
         commit_words   = shadow_words;

@@ -33,8 +33,9 @@
   localparam int unsigned REF_COMMIT_CODES = 11;  // highest rejection code
 
   // The check result of a COMMIT write whose access cycle is w comes in
-  // w + REF_COMMIT_RESULT, and the commit is pending from w + 1 until then
-  localparam int unsigned REF_COMMIT_RESULT = 5;
+  // w + REF_COMMIT_RESULT, and the commit is pending from w + 1 until then.
+  // It is signed so that a sum with a negative offset stays signed.
+  localparam int REF_COMMIT_RESULT = 5;
 
   localparam int unsigned REF_STAGE_WORST[NUM_STAGES] = '{
       WC_ESTIMATE,
