@@ -12,8 +12,17 @@ prep -top check_wrap
 flatten
 async2sync
 
-# Internal state stays unmatched, so the proof is sequential from reset
+# Internal state stays unmatched, so the proof is sequential from reset. The
+# rail stage registers are matched first, which keeps their multipliers out
+# of that proof, and are proved equal in their own partitions.
 [match *]
+gold-match u_check.recip_1
+gold-match u_check.current_room_1
+gold-match u_check.low_2
+gold-match u_check.high_2
+gold-match u_check.rail_room_2
+gold-match u_check.core_share_3
+gold-match u_check.rail_room_3
 gold-nomatch u_check.*
 gate-nomatch u_check.*
 gold-nomatch first_q
