@@ -602,7 +602,8 @@ pstate      ``hrt_actuator_       k-induction  4      One core, every input free
 Run alone while the machine was lightly loaded, the commit proof took 148 s
 (at depth 3) and the divider 110 s, the other proofs a few seconds each. Under
 a load average near 27 the commit proof at depth 2 took 451 s, most of it in
-reading and flattening the unit. ``scripts/formal.sh`` stops a
+reading and flattening the unit. With the rail check (code 11) in the unit,
+whose verdict feeds the accepted state, the proof at depth 2 took 99 s. ``scripts/formal.sh`` stops a
 proof after 600 s and counts that as a failure.
 
 Properties
@@ -874,7 +875,9 @@ and every other register is matched by name and proved on its own. The
 induction depth of such a partition must exceed the cycles from the load of
 the register to its read, 14 for the calibration's 12 stages. The bank wrapper
 registers the bank's outputs so that the valid chain is not cut at an output
-port.
+port. The m07 proof leaves every register of the configuration check
+unmatched except the rail stage registers, which are matched so that their
+multipliers stay out of the sequential partition. Run alone, it took 175 s.
 
 Results
 ~~~~~~~
