@@ -603,7 +603,8 @@ Run alone while the machine was lightly loaded, the commit proof took 148 s
 (at depth 3) and the divider 110 s, the other proofs a few seconds each. Under
 a load average near 27 the commit proof at depth 2 took 451 s, most of it in
 reading and flattening the unit. With the rail check (code 11) in the unit,
-whose verdict feeds the accepted state, the proof at depth 2 took 99 s. ``scripts/formal.sh`` stops a
+whose verdict feeds the accepted state, the proof at depth 2 took 99 s alone
+and 192 s within ``make formal`` at a load average near 17. ``scripts/formal.sh`` stops a
 proof after 600 s and counts that as a failure.
 
 Properties
