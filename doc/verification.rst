@@ -120,7 +120,10 @@ The commit model (``dv/tb/hrt_ref_commit.svh``, part of ``hrt_ref_pkg``)
 decides every commit from the mirrored shadow set: accept, or the first
 failing rejection code in the order RESERVE, MIN_SUM, then codes 3 to 11.
 For RAIL_MIN it mirrors the rail current limits, ``RAIL_MARGIN``,
-``RAIL_NOMINAL_VOLTAGE`` and the shadow ``CORE_PART`` map.
+``RAIL_NOMINAL_VOLTAGE`` and the shadow ``CORE_PART`` map, and truncates each
+minimum per core as the specification does. The cycle of the result, w + 5,
+is given once as ``REF_COMMIT_RESULT`` in the model, and the testbench, the
+droop scoreboard and the directed tests count from it.
 The monitor hands it every ``COMMIT`` write the port accepts, in every test.
 From the verdict and the cycle w of the write the testbench predicts
 ``COMMIT_STATUS`` for any setup cycle, and the monitor compares every read
@@ -601,7 +604,9 @@ pstate      ``hrt_actuator_       k-induction  4      One core, every input free
 Run alone while the machine was lightly loaded, the commit proof took 148 s
 (at depth 3) and the divider 110 s, the other proofs a few seconds each. Under
 a load average near 27 the commit proof at depth 2 took 451 s, most of it in
-reading and flattening the unit. ``scripts/formal.sh`` stops a
+reading and flattening the unit. With the rail check (code 11) in the unit,
+whose verdict feeds the accepted state, the proof at depth 2 took 99 s alone
+and 192 s within ``make formal`` at a load average near 17. ``scripts/formal.sh`` stops a
 proof after 600 s and counts that as a failure.
 
 Properties
@@ -892,7 +897,9 @@ and every other register is matched by name and proved on its own. The
 induction depth of such a partition must exceed the cycles from the load of
 the register to its read, 14 for the calibration's 12 stages. The bank wrapper
 registers the bank's outputs so that the valid chain is not cut at an output
-port.
+port. The m07 proof leaves every register of the configuration check
+unmatched except the rail stage registers, which are matched so that their
+multipliers stay out of the sequential partition. Run alone, it took 175 s.
 
 Results
 ~~~~~~~
