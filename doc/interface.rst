@@ -1279,6 +1279,19 @@ least a quarter of the remaining error per window. The residual allows the
 gain and offset to dither by a few steps around the plant values, and a gain
 error to be traded against the offset at the mean load.
 
+The rule holds only for windows whose energy follows the linear law. The
+regulator current lags a load step and rings for about four intervals of 512
+cycles (see Rail trip), so the energy of the first windows after a step is off
+the law by up to the size of the step. In the window after a step down it
+reads high while the load is below its mean, which pushes the gain down. The
+rule limits each such window to one step but cannot tell it from a settled
+one. A load that steps every eight intervals therefore converges much more
+slowly than stated above. In the closed-loop test with blocks of eight
+intervals the gain of rail 0 was still 0.149 below the plant after 62
+intervals. With blocks of sixteen it came within 0.058 of the plant, against
+a bound of 0.0625, and it was still rising, so the bound holds with little
+margin on this plant.
+
 Engineering notes
 ~~~~~~~~~~~~~~~~~
 

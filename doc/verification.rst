@@ -439,7 +439,8 @@ closed_counter_wrap            Cores 0 to 3 drive 3 counts on every event in eve
                                and 9, and a raw estimate that is an exact integer sum over the 16 counts
                                (scale 2^-8 per count, weights of 1 to 7 W, zero leakage), so a count off
                                by one in any event changes it.
-closed_calibration             Every rail alternates between light and heavy work with no leakage table.
+closed_calibration             Every rail alternates between light and heavy work in blocks of sixteen
+                               intervals, with no leakage table.
                                ``CAL_GAIN`` and ``CAL_OFFSET`` of each rail after N0 + 32 intervals
                                against the plant's gain and offset, which follow from the plant's voltage
                                scale and leakage law and the programmed estimator gain of 0.7, within the

@@ -1,7 +1,9 @@
-// Every rail alternates between light and heavy work in blocks of eight
-// windows, so the load departs from its running mean in most windows. A
-// block spans two ring periods of the power delivery network, so the
-// regulator current has settled over most of each block. The estimator runs without its
+// Every rail alternates between light and heavy work in blocks of sixteen
+// windows, so the load departs from its running mean in most windows. The
+// regulator current rings for about four windows after each change of load,
+// and its energy is off the plant's linear law there by up to the size of
+// the step. A block of sixteen leaves three quarters of every block on the
+// law, which the convergence rule assumes. The estimator runs without its
 // leakage table, so a core's raw estimate is 0.25 W plus the programmed gain
 // times its dynamic power at nominal voltage, and the plant's rail power is
 // the voltage scale times that dynamic power plus the leakage.
@@ -11,7 +13,7 @@ localparam int unsigned CalGainStep = 'h100;
 localparam int unsigned CalOffsetStep = 'h40;
 localparam int unsigned CalSettleWindows = 32;
 localparam int unsigned CalAverageWindows = 16;
-localparam int unsigned CalBlockWindows = 8;
+localparam int unsigned CalBlockWindows = 16;
 
 function automatic real cal_abs(input real value);
   return (value < 0.0) ? -value : value;
