@@ -445,8 +445,9 @@ closed_calibration             Every rail alternates between light and heavy wor
                                against the plant's gain and offset, which follow from the plant's voltage
                                scale and leakage law and the programmed estimator gain of 0.7, within the
                                convergence bound of the specification.
-closed_min_scaled              Four partitions with 30 W minimums under low rail current limits, so the
-                               rail sum pulls the package budget below the sum of the minimums. Shares
+closed_min_scaled              Four partitions with 30 W minimums and every rail budget clamped at 15 W
+                               by ``RAIL_BUDGET_MAX``, so the rail sum pulls the package budget below
+                               the sum of the minimums. Shares
                                against the reference model's scaled minimums, core budgets within the
                                package budget less the reserve, the minimums-scaled flag against the
                                model's case, the ``MIN_SCALED`` interrupt and its log entry.

@@ -1,10 +1,16 @@
 // Four partitions, one per rail, each guaranteed 30 W, under PL1 and PL2
-// far above their sum. The rail current limits are low and the nominal
-// voltage for the commit check is set high, so the check passes while the
-// rail loops pull the rail sum, and with it the package budget, below the
-// sum of the minimums.
+// far above their sum. The commit check allows PL1 and PL2 only down to the
+// sum of the minimums plus the reserve, so the package budget is taken below
+// that sum through the rail budgets. Each rail loop is clamped at
+// RAIL_BUDGET_MAX, so the rail sum is half the sum of the minimums. From its
+// reset value of full scale the loop at its reset gains comes down by about
+// 3 W an interval, which would take more than a thousand intervals. The rail
+// current limits are low and the nominal voltage for the commit check is set
+// high, so the check passes.
 localparam real MinScaledMinimum = 30.0;
 localparam real MinScaledReserve = 2.0;
+localparam real MinScaledRailBudget = 15.0;
+localparam real MinScaledMargin = 4.0;  // amps
 localparam int unsigned MinScaledWindows = 24;
 
 task automatic test_closed_min_scaled();
@@ -26,7 +32,9 @@ task automatic test_closed_min_scaled();
   write_limits(200.0, 200.0);
   reg_write(REG_RESERVE, watts(MinScaledReserve));
   for (int r = 0; r < NUM_RAILS; r++) reg_write(REG_RAIL_CURRENT_LIMIT + 16'(4 * r), 24 * 64);
-  reg_write(REG_RAIL_MARGIN, 4 * 64);
+  // A rise as large as the clamp never binds below it
+  write_rail_guard(MinScaledMargin, MinScaledRailBudget);
+  reg_write(REG_RAIL_BUDGET_MAX, watts(MinScaledRailBudget));
   reg_write(REG_RAIL_NOMINAL_VOLTAGE, 12'hFFF);
   reg_write(REG_RAMP_STEP, (1 << STEP_W) - 1);
   wait_boundary();
