@@ -1288,9 +1288,17 @@ rule limits each such window to one step but cannot tell it from a settled
 one. A load that steps every eight intervals therefore converges much more
 slowly than stated above. In the closed-loop test with blocks of eight
 intervals the gain of rail 0 was still 0.149 below the plant after 62
-intervals. With blocks of sixteen it came within 0.058 of the plant, against
-a bound of 0.0625, and it was still rising, so the bound holds with little
-margin on this plant.
+intervals.
+
+With blocks of sixteen the bound is met on seeds 1 to 3 with little margin
+and missed on seed 5. The largest gain error after 62 intervals was 0.058 on
+seeds 1 to 3 and 0.068 on seed 5, against a bound of 0.0625, with the gain
+still rising. The per-window trace shows why. The offset step clears the
+error at the present load within a few windows, and the gain then takes its
+sign from what is left, so it learns mainly in the windows just after a
+change of load and can walk the wrong way for the rest of a block. A rule
+that separates the two, for example with the offset moved on the error
+averaged over several windows, is not built in this revision.
 
 Engineering notes
 ~~~~~~~~~~~~~~~~~
