@@ -352,10 +352,10 @@ These readings of the specification are built into the model:
   ``FAULT_TIME``, ``STUCK_TIME`` and ``FAULT_CLEAR_TIME`` active in that
   cycle, so a commit can fault a sensor whose count already passed the new
   value.
-- ``deep`` and ``shallow`` are forced low only in faulted cycles, so in the
-  first cycle after a fault clears they show the compare of the last faulted
-  cycle. The design keeps them low for that cycle as well, which fails
-  ``dir_droop_model`` by one cycle of sibling stretch.
+- The compare of a faulted cycle sets neither ``deep`` nor ``shallow``, as it
+  raises no own request. After a clear in cycle k the first high ``deep`` is
+  therefore in k+2 together with the own stretch, and the siblings follow in
+  k+3, as for any other droop.
 
 Some of the droop agent is left to directed checks. ``droop_event`` and the
 counts reach the ports only through the event log, the counters and

@@ -353,9 +353,13 @@
       end
       next.fault = fault_next;
 
-      // Compares with hysteresis, forced low while faulted
-      next.deep = !fault_next && (below2 || (agent.deep && code < int'(r2)));
-      next.shallow = !fault_next && (below1 || (agent.shallow && filtered < int'(r1)));
+      // Compares with hysteresis, low while faulted. The compare of a faulted
+      // cycle counts no more than its raise does, so after a clear in k the
+      // first high deep is in k+2 with the own stretch, and siblings follow in
+      // k+3.
+      next.deep = !agent.fault && !fault_next && (below2 || (agent.deep && code < int'(r2)));
+      next.shallow = !agent.fault && !fault_next &&
+          (below1 || (agent.shallow && filtered < int'(r1)));
 
       // Requests
       if (below2 && !agent.fault) begin
