@@ -318,7 +318,8 @@ only the ports:
   ``INTERVAL`` on from each boundary). The prediction sits in one function of
   the scoreboard, ``boundary_after``, so a shared prediction can replace it.
 - Cycle 0 is found from ``rst_ni`` through a copy of the two-stage
-  synchronizer.
+  synchronizer, which clears as soon as ``rst_ni`` falls, so a reset pulse
+  that spans no rising edge also restarts the model.
 
 Every cycle the scoreboard checks:
 

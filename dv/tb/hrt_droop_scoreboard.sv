@@ -135,6 +135,14 @@ module hrt_droop_scoreboard
              next_boundary, active.th1, active.th2, active.hold, active.interval);
   endfunction
 
+  // RESET SYNCHRONIZER COPY
+  // Cleared as soon as rst_ni falls, so a pulse that spans no rising edge
+  // still restarts the count to cycle 0.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (rst_ni !== 1'b1) sync_q <= 2'b00;
+    else sync_q <= {sync_q[0], 1'b1};
+  end
+
   // CYCLE CHECK
   // The edge that ends cycle t sees the outputs and codes of t. The
   // synchronizer copy releases the model on the second edge after rst_ni
@@ -145,7 +153,6 @@ module hrt_droop_scoreboard
     bit any_stretch;
 
     in_reset = (rst_ni !== 1'b1) || !sync_q[1];
-    sync_q <= (rst_ni === 1'b1) ? {sync_q[0], 1'b1} : 2'b00;
 
     // The first edge of the run is not checked. A flop whose random initial
     // value already equals its reset value sees no reset edge, so it takes
