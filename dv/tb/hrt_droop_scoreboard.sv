@@ -96,7 +96,7 @@ module hrt_droop_scoreboard
   // APB SNOOP
   // Completed writes at the port update the shadow words, and a commit
   // request is checked from the specification and applied at the first
-  // boundary at or after w + 5.
+  // boundary at or after the check result.
   function automatic void snoop_apb();
     logic [15:0] word;
     int unsigned reason;
@@ -112,7 +112,7 @@ module hrt_droop_scoreboard
       if (reason == 0) begin
         commit_words   = shadow_words;
         commit_waiting = 1'b1;
-        commit_ready   = model.cycle + 5;
+        commit_ready   = model.cycle + longint'(REF_COMMIT_RESULT);
       end
     end
   endfunction

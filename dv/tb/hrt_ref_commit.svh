@@ -31,6 +31,7 @@
   } ref_commit_set_t;
 
   localparam int unsigned REF_COMMIT_CODES = 11;  // highest rejection code
+  localparam int REF_COMMIT_RESULT = 5;  // COMMIT write w to its result in w + 5
   localparam int unsigned REF_STAGE_WORST[NUM_STAGES] = '{
       WC_ESTIMATE,
       WC_CALIBRATE,

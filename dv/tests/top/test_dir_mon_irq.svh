@@ -298,7 +298,8 @@ task automatic mon_irq_race_check(input irq_e source, input longint set_cycle, i
   endcase
 endtask
 
-// Rejects pulse in w + 5 for a COMMIT write whose access cycle is w
+// The reject pulses with the check result of a COMMIT write whose access
+// cycle is w
 task automatic mon_irq_race_reject();
   logic [31:0] status;
   logic [31:0] mask;
@@ -314,9 +315,9 @@ task automatic mon_irq_race_reject();
     dir_write(ADDR_COMMIT, 32'h1);
     @(negedge clk);
     access = mon_last().setup + 1;
-    mon_write_at(access + 5 + offset - mon_write_land, REG_IRQ_STATUS, mask,
+    mon_write_at(access + REF_COMMIT_RESULT + offset - mon_write_land, REG_IRQ_STATUS, mask,
                  "W1C around a reject");
-    mon_irq_race_check(IRQ_COMMIT_REJECT, access + 5, offset);
+    mon_irq_race_check(IRQ_COMMIT_REJECT, access + REF_COMMIT_RESULT, offset);
   end
   dir_write(ADDR_DROOP_HOLD, 32'd255);
   mon_irq_write(REG_IRQ_ENABLE, '0, "reject race", setup);
