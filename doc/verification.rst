@@ -285,7 +285,8 @@ These stay with directed checks in the tests rather than the model:
 - The exact cycle of each interrupt set, which is given only for some
   sources. ``irq_o`` is checked to the cycle for the enable and W1C writes
   and for the set-and-clear races of ``COMMIT_REJECT`` (set in w + 5) and
-  ``RAIL_TRIP`` (set two cycles after the sample).
+  ``RAIL_TRIP`` (set in phase 0 of the rail guard's frame, every second
+  frame while the rail stays over its limit).
 - The cycle in which a monitor write takes effect, which the specification
   does not give. The first enable write of ``dir_mon_irq`` measures it from
   ``irq_o``. It must fall in A1 or in the cycle of the monitor's answer, and

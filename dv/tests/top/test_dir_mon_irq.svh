@@ -323,27 +323,73 @@ task automatic mon_irq_race_reject();
   mon_irq_write(REG_IRQ_ENABLE, '0, "reject race", setup);
 endtask
 
-// A sample over the limit at the port in t trips in t + 2
+// A rail that stays over its limit trips on every second evaluation. The
+// evaluation is in phase 31 of the 32-cycle frame that starts in cycle 0,
+// and rail_trip pulses in the phase 0 after it. A limit of 1 applied at
+// boundary T is over from the first phase 31 after T, so the pulses fall in
+// that cycle plus 1 and every 64 cycles on.
+localparam int MonTripFrame = 32;
+
+function automatic longint mon_trip_first(input longint applied);
+  longint evaluation;
+  evaluation = applied + 1;
+  while (evaluation % MonTripFrame != MonTripFrame - 1) evaluation++;
+  return evaluation + 1;
+endfunction
+
+// First predicted pulse whose W1C can still be set up from the cycle in progress
+function automatic longint mon_trip_next(input longint first, input longint margin);
+  longint pulse = first;
+  while (pulse - margin <= mon_cycle() + 2) pulse += 2 * MonTripFrame;
+  return pulse;
+endfunction
+
 task automatic mon_irq_race_trip();
   logic [31:0] mask;
   longint setup;
+  longint first;
+  longint seen;
+  longint pulse;
 
   mask = 32'(1) << IRQ_RAIL_TRIP;
+  mon_irq_write(REG_IRQ_STATUS, mask, "trip race", setup);
+  mon_irq_write(REG_IRQ_ENABLE, mask, "trip race", setup);
+  mon_until(setup + 8);
+  test_check(mon_irq_held(setup + 4, setup + 7, 1'b0), $sformatf(
+             "trip race: irq_o %s with RAIL_TRIP cleared before the limit", mon_irq_trace(
+             setup + 4, setup + 7)));
+
+  // First pulse after the limit is applied
   dir_write(REG_RAIL_CURRENT_LIMIT + 16'(4 * MonTripRail), 32'd1);
   dir_commit_applied("rail current limit of 1 for the race");
-  mon_irq_write(REG_IRQ_ENABLE, mask, "trip race", setup);
-  wait_cycles(200);
-  for (int offset = -1; offset <= 1; offset++) begin
-    longint sample;
-    @(negedge clk);
-    sample = mon_vr_last[MonTripRail] + 64;
-    if (sample - 2 <= mon_cycle() + 2) sample += 64;
-    mon_write_at(sample + 2 + offset - mon_write_land, REG_IRQ_STATUS, mask, "W1C around a trip");
-    mon_irq_race_check(IRQ_RAIL_TRIP, sample + 2, offset);
-    test_check(mon_vr_last[MonTripRail] == sample, $sformatf(
-               "rail %0d sampled in cycle %0d, expected %0d", MonTripRail,
-               mon_vr_last[MonTripRail], sample));
+  first = mon_trip_first(commit_apply - cycle0);
+  mon_until(first + 2 * MonTripFrame + 4);
+  seen = -1;
+  for (longint t = commit_apply - cycle0; t <= first + 2 * MonTripFrame + 2; t++) begin
+    if (seen < 0 && mon_irq_ring[t%MonHistory] === 1'b1) seen = t - 2;
   end
+  measure("trip_first_pulse_after_boundary", real'(seen - (commit_apply - cycle0)), "cycles");
+  test_check(seen == first, $sformatf(
+             "trip race: first RAIL_TRIP set in cycle %0d (phase %0d), expected %0d, %0d cycles after boundary %0d",
+             seen, seen % MonTripFrame, first, first - (commit_apply - cycle0),
+             commit_apply - cycle0));
+
+  // W1C one cycle before, in and one cycle after a pulse
+  for (int offset = -1; offset <= 1; offset++) begin
+    @(negedge clk);
+    pulse = mon_trip_next(first, mon_write_land + 1);
+    mon_write_at(pulse + offset - mon_write_land, REG_IRQ_STATUS, mask, "W1C around a trip");
+    mon_irq_race_check(IRQ_RAIL_TRIP, pulse, offset);
+  end
+
+  // The cleared bit stays clear through the frame between two pulses
+  mon_until(pulse + 2 * MonTripFrame + 4);
+  test_check(mon_irq_held(pulse + 3, pulse + 2 * MonTripFrame + 1, 1'b0) &&
+             mon_irq_held(pulse + 2 * MonTripFrame + 2, pulse + 2 * MonTripFrame + 3, 1'b1),
+             $sformatf("trip race: irq_o %s from cycle %0d, expected the next set in %0d only",
+                       mon_irq_trace(pulse + 3, pulse + 2 * MonTripFrame + 3), pulse + 3,
+                       pulse + 2 * MonTripFrame));
+
   dir_write(REG_RAIL_CURRENT_LIMIT + 16'(4 * MonTripRail), 32'hFFFF);
   dir_commit_applied("rail current limit restored after the race");
   mon_irq_write(REG_IRQ_ENABLE, '0, "trip race", setup);
