@@ -485,11 +485,13 @@ dir_emergency_windows  An emergency pulse in every stage window and around the b
                        core at the emergency level, releases only through grants, issue-rate
                        invariant
 dir_watchdog           Every watchdog limit at its worst case under a power virus, no abort
-dir_reset_mid_traffic  Reset during APB traffic and a held droop, an access and a droop in the
-                       first cycle after release
+dir_reset_mid_traffic  Reset during APB traffic and a held droop, once with ``rst_ni`` falling in
+                       the low clock phase and once in the high phase, fail-safe outputs from
+                       1 ps after the fall, an access and a droop in the first cycle after
+                       release, the droop's stretch held for the hold after its last low code
 dir_reset_stages       Reset in the middle of each stage window E to R and in the idle tail,
                        and in the setup and access phases of a read and a write. Fail-safe
-                       outputs sampled 200 ps after ``rst_ni`` falls and off every clock edge
+                       outputs sampled 1 ps and 200 ps after ``rst_ni`` falls and off every clock edge
                        until the internal reset is released, a read held in reset never
                        answered, the cut transfer never completed. An access set up in cycle 0
                        with its data and wait states, and a code below threshold 2 in cycle 0:

@@ -101,11 +101,12 @@ endtask
 bit dir_traffic_on = 1'b0;
 
 // Fail-safe outputs from the fall of rst_ni until the internal reset is
-// released on the second rising edge after rst_ni rises. Samples are taken
-// 200 ps after the fall, at every falling edge and 200 ps after every rising
-// edge, away from the edges where the output flops change. The first bad
-// sample fails the test at once, ahead of the APB master's own assertion on
-// pready at the next rising edge.
+// released on the second rising edge after rst_ni rises. The first sample is
+// 1 ps after the fall, once every zero-delay update of its time step has
+// settled, and the next 200 ps after it. Later samples are taken at every
+// falling edge and 200 ps after every rising edge, away from the edges where
+// the output flops change. The first bad sample fails the test at once,
+// ahead of the APB master's own assertion on pready at the next rising edge.
 task automatic dir_reset_watch(output int samples, output int bad, output string first);
   int rises_after_release = 0;
   realtime fell;
@@ -115,20 +116,24 @@ task automatic dir_reset_watch(output int samples, output int bad, output string
   first = "";
   wait (rst_n === 1'b0);
   fell = $realtime;
-  #200ps;
+  #1ps;
   forever begin
     if (!dir_outputs_fail_safe(detail)) begin
-      first = $sformatf("%s %0.1f ns after rst_ni fell, rst_ni %b, sample %0d", detail,
+      first = $sformatf("%s %0.3f ns after rst_ni fell, rst_ni %b, sample %0d", detail,
                         ($realtime - fell) / 1ns, rst_n, samples);
       bad++;
       test_fail($sformatf("outputs not fail-safe in reset: %s", first));
     end
     samples++;
-    @(clk);
-    if (clk) begin
-      if (rst_n === 1'b1) rises_after_release++;
-      if (rises_after_release == SynchronizerEdges) break;
-      #200ps;
+    if (samples == 1) begin
+      #199ps;
+    end else begin
+      @(clk);
+      if (clk) begin
+        if (rst_n === 1'b1) rises_after_release++;
+        if (rises_after_release == SynchronizerEdges) break;
+        #200ps;
+      end
     end
   end
 endtask
@@ -151,7 +156,48 @@ task automatic dir_apb_traffic();
   u_apb.idle_max = 0;
 endtask
 
-task automatic dir_reset_in_traffic(input int reset_cycles, input string what);
+// Where rst_ni falls against the clock: 300 ps into the low phase or 400 ps
+// into the high phase. A fall in the time step of a clock edge is avoided,
+// because Verilator can miss a fall made by a process that the falling edge
+// resumed, and then no flop of the design or of the testbench sees the
+// reset before the next rising edge.
+typedef enum int {
+  DirResetLowPhase,
+  DirResetHighPhase
+} dir_reset_place_e;
+
+function automatic string dir_reset_place_tag(input dir_reset_place_e place);
+  return (place == DirResetLowPhase) ? "low_phase" : "high_phase";
+endfunction
+
+function automatic int dir_cores_below_max();
+  int count = 0;
+  for (int core = 0; core < NUM_CORES; core++) begin
+    if (u_dut.core_rsp_o[core].throttle !== 4'd15) count++;
+  end
+  return count;
+endfunction
+
+// Reset of a number of cycles, released on a falling edge like reset_dut
+task automatic dir_reset_placed(input dir_reset_place_e place, input int unsigned cycles,
+                                output int below);
+  if (place == DirResetLowPhase) begin
+    @(negedge clk);
+    #300ps;
+  end else begin
+    @(posedge clk);
+    #400ps;
+  end
+  below = dir_cores_below_max();
+  assert_reset();
+  repeat (cycles) @(negedge clk);
+  release_reset();
+  repeat (3) @(posedge clk);
+  dir_cycle0 = cycle;
+endtask
+
+task automatic dir_reset_in_traffic(input dir_reset_place_e place, input int reset_cycles,
+                                  input string what);
   string why;
   string detail;
   int cycles_in_reset = 0;
@@ -159,12 +205,14 @@ task automatic dir_reset_in_traffic(input int reset_cycles, input string what);
   int edge_bad = 0;
   int samples = 0;
   int first_access_wait = -1;
+  int below = 0;
+  string tag;
   logic first_access_err = 1'b1;
   logic [31:0] data;
 
   dir_record_start();
   fork
-    dir_reset(reset_cycles);
+    dir_reset_placed(place, reset_cycles, below);
     dir_reset_watch(samples, bad, why);
     begin
       // The sampling on the rising edge this test first used, kept as a figure
@@ -190,7 +238,9 @@ task automatic dir_reset_in_traffic(input int reset_cycles, input string what);
       first_access_wait = u_apb.last_wait;
     end
   join
-  measure("edge_samples_not_fail_safe", real'(edge_bad), "samples");
+  tag = $sformatf("%s_%0d_cycles", dir_reset_place_tag(place), reset_cycles);
+  measure({tag, "_cores_below_15_at_fall"}, real'(below), "cores");
+  measure({tag, "_edge_samples_not_fail_safe"}, real'(edge_bad), "samples");
   test_check(bad == 0, $sformatf(
              "%s: outputs not fail-safe in %0d of %0d samples (first: %s)",
              what,
@@ -208,15 +258,23 @@ task automatic dir_reset_in_traffic(input int reset_cycles, input string what);
   dir_expect(ADDR_EST_OFFSET, 32'h0, {what, ": EST_OFFSET[0] after reset"});
   dir_expect(ADDR_LOCK, 32'h0, {what, ": LOCK after reset"});
 
-  // The droop keeps its core stretched while its code stays low
+  // The droop keeps its core stretched while its code stays low, and for
+  // the hold of its last raise after that
   wait_cycles(400);
   code_force[13] = DirCodeHigh;
-  wait_cycles(20);
+  wait_cycles(check_active.droop_hold + 20);
   dir_record_stop();
   begin
-    int release_index = dir_rec_index(cycle) - 20;
-    int low = dir_first_below(13, 64, 0);
+    int threshold = int'(check_active.droop_th2);
+    int low = dir_first_below(13, threshold, 0);
+    int last_low = low;
+    int hold = int'(check_active.droop_hold);
     int run;
+
+    test_check(low >= 0, $sformatf("%s: core 13 never saw its low code", what));
+    for (int index = low; index < dir_rec_code.size(); index++) begin
+      if (int'(dir_rec_code[index][13]) < threshold) last_low = index;
+    end
 
     // No grant lowers a level before the first sequence after reset ends
     for (int index = low; index < low + 400 && index < dir_rec_throttle.size(); index++) begin
@@ -231,12 +289,17 @@ task automatic dir_reset_in_traffic(input int reset_cycles, input string what);
       end
     end
 
-    test_check(low >= 0, $sformatf("%s: core 13 never saw its low code", what));
+    // The last low code is registered one cycle later, and that raise
+    // holds the stretch through the hold after it
     run = dir_stretch_run(13, low + 2);
-    test_check(
-        low + 2 + run >= release_index, $sformatf(
-        "%s: core 13 released its stretch %0d cycles after the droop, code still low", what, run));
-    dir_check_release(13, release_index, 16, what);
+    test_check(run == last_low - low + hold, $sformatf(
+               "%s: core 13 stretched %0d cycles from two cycles after its first low code, expected %0d (codes low for %0d cycles, hold %0d)",
+               what,
+               run,
+               last_low - low + hold,
+               last_low - low + 1,
+               hold
+               ));
   end
 endtask
 
@@ -249,21 +312,26 @@ task automatic test_dir_reset_mid_traffic();
   dir_set_workload(2);
   dir_reset(8);
 
-  // Traffic, ramping levels and a held droop on core 2
-  dir_find_boundary(earliest, latest);
-  wait_cycles(3 * 512);
-  code_force[2]  = 30;
-  dir_traffic_on = 1'b1;
-  fork
-    dir_apb_traffic();
-    begin
-      wait_cycles(100 + $urandom_range(300));
-      dir_reset_in_traffic(5, "reset in a sequence");
-    end
-  join
-  code_force[2] = DirCodeHigh;
+  // Traffic, ramping levels and a held droop on core 2, then a reset in a
+  // sequence, once for each placement against the clock
+  for (int place = DirResetLowPhase; place <= DirResetHighPhase; place++) begin
+    dir_reset_place_e where = dir_reset_place_e'(place);
+    dir_find_boundary(earliest, latest);
+    wait_cycles(3 * 512);
+    code_force[2]  = 30;
+    dir_traffic_on = 1'b1;
+    fork
+      dir_apb_traffic();
+      begin
+        wait_cycles(100 + $urandom_range(300));
+        dir_reset_in_traffic(where, 5, $sformatf("reset in a sequence, %s", dir_reset_place_tag(
+                             where)));
+      end
+    join
+    code_force[2] = DirCodeHigh;
+  end
 
-  // A second reset close to a boundary, one cycle long
+  // A reset close to a boundary, one cycle long
   wait_cycles(4 * 512);
   dir_find_boundary(earliest, latest);
   wait_cycles(512 - int'(cycle - earliest) - 3);
@@ -272,7 +340,7 @@ task automatic test_dir_reset_mid_traffic();
     dir_apb_traffic();
     begin
       wait_cycles(2);
-      dir_reset_in_traffic(1, "one-cycle reset at a boundary");
+      dir_reset_in_traffic(DirResetLowPhase, 1, "one-cycle reset at a boundary");
     end
   join
 endtask
