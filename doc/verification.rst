@@ -312,9 +312,9 @@ and the reset hold of 255 cycles from cycle -1.
 only the ports:
 
 - Completed APB writes with ``pslverr`` low are merged into a copy of the
-  shadow words by byte strobe. A write of 1 to ``COMMIT`` is checked against
-  the rejection table of the specification, and an accepted set is applied
-  at the first boundary at or after w + 5, from the following cycle on.
+  shadow words by byte strobe. A write of 1 to ``COMMIT`` takes the verdict
+  of the commit model, and an accepted set is applied at the first boundary
+  at or after w + 5, from the following cycle on.
 - Boundaries are predicted from the sequencer timing (cycle 512, then
   ``INTERVAL`` on from each boundary). The prediction sits in one function of
   the scoreboard, ``boundary_after``, so a shared prediction can replace it.

@@ -38,6 +38,9 @@ module hrt_droop_scoreboard
   bit             powered = 1'b0;
   int             code_ring[NUM_CORES][CodeHistory];
 
+  // Fields the commit check reads, for the commit model's verdict
+  ref_commit_set_t check_shadow;
+
   // BOUNDARY PREDICTION
   // Boundaries follow the sequencer timing of the specification: the first at
   // cycle 512 and each later one INTERVAL cycles on, with INTERVAL as active
@@ -50,6 +53,7 @@ module hrt_droop_scoreboard
   // RESET
   function automatic void reset_mirror();
     shadow_words   = ref_reset_words();
+    check_shadow   = ref_commit_reset();
     active_words   = shadow_words;
     active         = ref_droop_cfg(active_words);
     commit_waiting = 1'b0;
@@ -94,9 +98,9 @@ module hrt_droop_scoreboard
   endfunction
 
   // APB SNOOP
-  // Completed writes at the port update the shadow words, and a commit
-  // request is checked from the specification and applied at the first
-  // boundary at or after the check result.
+  // Completed writes at the port update the shadow words and the commit
+  // model's mirror. A commit request takes the commit model's verdict and is
+  // applied at the first boundary at or after the check result.
   function automatic void snoop_apb();
     logic [15:0] word;
     int unsigned reason;
@@ -105,9 +109,10 @@ module hrt_droop_scoreboard
     word = {apb_req_i.paddr[15:2], 2'b00};
     if (word >= 16'h0100 && word < 16'h0800) begin
       ref_words_write(shadow_words, word, apb_req_i.pwdata, apb_req_i.pstrb);
+      ref_commit_write(check_shadow, word, apb_req_i.pwdata, apb_req_i.pstrb);
     end else if (word == REG_COMMIT && apb_req_i.pwdata[0] && apb_req_i.pstrb[0]) begin
       commits_seen++;
-      reason = ref_commit_reason(shadow_words);
+      reason = ref_commit_check(check_shadow);
       $display("DROOP_SB commit requested in cycle %0d, check reason %0d", model.cycle, reason);
       if (reason == 0) begin
         commit_words   = shadow_words;

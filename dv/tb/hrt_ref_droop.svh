@@ -8,7 +8,6 @@
   localparam int unsigned RefFirstBoundary = 512;
   localparam int unsigned RefChangingWindow = 64;
   localparam int unsigned RefResetHold = 255;
-  localparam int unsigned RefWorstCase[NUM_STAGES] = '{90, 16, 12, 200, 36, 72};
 
   // REGISTER WORDS
   // Shadow and active sets are kept as the words the port holds, so byte
@@ -101,54 +100,6 @@
     cfg.clear_time  = ref_field(words, REG_FAULT_CLEAR_TIME, 16);
     cfg.fault_level = ref_field(words, REG_FAULT_LEVEL, 4);
     return cfg;
-  endfunction
-
-  // Reason code of the commit check for a shadow set, 0 when it passes. The
-  // order is RESERVE, MIN_SUM, then codes 3 to 10.
-  function automatic int unsigned ref_commit_reason(input ref_words_t words);
-    longint pl1;
-    longint pl2;
-    longint reserve;
-    longint min_sum;
-    int unsigned enable;
-    bit min_cap;
-    bit watchdog;
-
-    pl1 = ref_field(words, REG_PL1_LIMIT, 20);
-    pl2 = ref_field(words, REG_PL2_LIMIT, 20);
-    reserve = ref_field(words, REG_RESERVE, 20);
-    enable = ref_field(words, REG_PART_ENABLE, 8);
-    min_sum = 0;
-    min_cap = 1'b0;
-    for (int p = 0; p < NUM_PARTS; p++) begin
-      longint minimum;
-      if (!enable[p]) continue;
-      minimum = ref_field(words, REG_PART_MIN + 16'(4 * p), 20);
-      min_sum += minimum;
-      if (minimum > ref_field(words, REG_PART_CAP + 16'(4 * p), 20)) min_cap = 1'b1;
-    end
-    watchdog = 1'b0;
-    for (int s = 0; s < NUM_STAGES; s++) begin
-      if (ref_field(words, REG_WD_LIMIT + 16'(4 * s), 9) < RefWorstCase[s]) watchdog = 1'b1;
-    end
-
-    if (reserve >= pl1 || reserve >= pl2) return REJECT_RESERVE;
-    if (min_sum > pl1 - reserve || min_sum > pl2 - reserve) return REJECT_MIN_SUM;
-    if (ref_field(words, REG_INTERVAL, 16) < INTERVAL_MIN) return REJECT_INTERVAL;
-    if (ref_field(words, REG_DROOP_TH2, 8) >= ref_field(words, REG_DROOP_TH1, 8))
-      return REJECT_THRESHOLD;
-    if (ref_field(words, REG_DROOP_HOLD, 8) < 8) return REJECT_HOLD;
-    if (min_cap) return REJECT_MIN_CAP;
-    if (ref_field(words, REG_FAULT_TIME, 16) <= ref_field(words, REG_DROOP_HOLD, 8))
-      return REJECT_FAULT_TIME;
-    if (ref_field(words, REG_RAMP_STEP, 10) < 32 * (ref_field(words, REG_RAMP_HEADROOM, 4) + 1))
-      return REJECT_STEP;
-    if (watchdog) return REJECT_WATCHDOG;
-    if (ref_field(words, REG_CODE_VALID_MIN, 8) > ref_field(words, REG_CODE_VALID_MAX, 8) ||
-        ref_field(words, REG_TEMP_VALID_MIN, 12) > ref_field(words, REG_TEMP_VALID_MAX, 12) ||
-        ref_field(words, REG_CAL_GAIN_MIN, 16) > ref_field(words, REG_CAL_GAIN_MAX, 16))
-      return REJECT_RANGE;
-    return REJECT_NONE;
   endfunction
 
   // AGENT STATE
