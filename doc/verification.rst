@@ -288,7 +288,8 @@ These stay with directed checks in the tests rather than the model:
 - The exact cycle of each interrupt set, which is given only for some
   sources. ``irq_o`` is checked to the cycle for the enable and W1C writes
   and for the set-and-clear races of ``COMMIT_REJECT`` (set in w + 5) and
-  ``RAIL_TRIP`` (set two cycles after the sample).
+  ``RAIL_TRIP`` (set in phase 0 of the rail guard's frame, every second
+  frame while the rail stays over its limit).
 - The cycle in which a monitor write takes effect, which the specification
   does not give. The first enable write of ``dir_mon_irq`` measures it from
   ``irq_o``. It must fall in A1 or in the cycle of the monitor's answer, and
@@ -314,14 +315,15 @@ and the reset hold of 255 cycles from cycle -1.
 only the ports:
 
 - Completed APB writes with ``pslverr`` low are merged into a copy of the
-  shadow words by byte strobe. A write of 1 to ``COMMIT`` is checked against
-  the rejection table of the specification, and an accepted set is applied
-  at the first boundary at or after w + 5, from the following cycle on.
+  shadow words by byte strobe. A write of 1 to ``COMMIT`` takes the verdict
+  of the commit model, and an accepted set is applied at the first boundary
+  at or after w + 5, from the following cycle on.
 - Boundaries are predicted from the sequencer timing (cycle 512, then
   ``INTERVAL`` on from each boundary). The prediction sits in one function of
   the scoreboard, ``boundary_after``, so a shared prediction can replace it.
 - Cycle 0 is found from ``rst_ni`` through a copy of the two-stage
-  synchronizer.
+  synchronizer, which clears as soon as ``rst_ni`` falls, so a reset pulse
+  that spans no rising edge also restarts the model.
 
 Every cycle the scoreboard checks:
 
@@ -355,10 +357,10 @@ These readings of the specification are built into the model:
   ``FAULT_TIME``, ``STUCK_TIME`` and ``FAULT_CLEAR_TIME`` active in that
   cycle, so a commit can fault a sensor whose count already passed the new
   value.
-- ``deep`` and ``shallow`` are forced low only in faulted cycles, so in the
-  first cycle after a fault clears they show the compare of the last faulted
-  cycle. The design keeps them low for that cycle as well, which fails
-  ``dir_droop_model`` by one cycle of sibling stretch.
+- The compare of a faulted cycle sets neither ``deep`` nor ``shallow``, as it
+  raises no own request. After a clear in cycle k the first high ``deep`` is
+  therefore in k+2 together with the own stretch, and the siblings follow in
+  k+3, as for any other droop.
 
 Some of the droop agent is left to directed checks. ``droop_event`` and the
 counts reach the ports only through the event log, the counters and
@@ -490,11 +492,13 @@ dir_emergency_windows  An emergency pulse in every stage window and around the b
                        core at the emergency level, releases only through grants, issue-rate
                        invariant
 dir_watchdog           Every watchdog limit at its worst case under a power virus, no abort
-dir_reset_mid_traffic  Reset during APB traffic and a held droop, an access and a droop in the
-                       first cycle after release
+dir_reset_mid_traffic  Reset during APB traffic and a held droop, once with ``rst_ni`` falling in
+                       the low clock phase and once in the high phase, fail-safe outputs from
+                       1 ps after the fall, an access and a droop in the first cycle after
+                       release, the droop's stretch held for the hold after its last low code
 dir_reset_stages       Reset in the middle of each stage window E to R and in the idle tail,
                        and in the setup and access phases of a read and a write. Fail-safe
-                       outputs sampled 200 ps after ``rst_ni`` falls and off every clock edge
+                       outputs sampled 1 ps and 200 ps after ``rst_ni`` falls and off every clock edge
                        until the internal reset is released, a read held in reset never
                        answered, the cut transfer never completed. An access set up in cycle 0
                        with its data and wait states, and a code below threshold 2 in cycle 0:
