@@ -542,7 +542,8 @@ def main():
         if not existing:
             handle.write(BANNER + "\n")
             handle.write("\t".join(COLUMNS) + "\n")
-        handle.write(f"# draw of {len(drawn)} rows, seed {options.seed}\n")
+        units = f", units {options.units}" if options.units else ""
+        handle.write(f"# draw of {len(drawn)} rows, seed {options.seed}{units}\n")
         for offset, row in enumerate(drawn):
             row["id"] = f"m{next_id + offset:02d}"
             handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
