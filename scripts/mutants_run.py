@@ -158,6 +158,8 @@ def mutant_verdict(row, options):
     lines[index] = current[:len(current) - len(current.lstrip())] + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+    if row["equivalent"] and not row["proved"]:
+        return "proof failed (no dv/mutants/" + row["id"] + ".eqy)"
     if row["proved"]:
         proof = run_proof(row, work, options)
         if proof != "pass":
@@ -168,8 +170,6 @@ def mutant_verdict(row, options):
     if kind == "pass":
         if row["proved"]:
             return f"survived ({detail}), proved {row['waiver']}"
-        if row["open"]:
-            return f"survived ({detail}), {row['waiver']}"
         return f"survived ({detail})" + (f", waived: {row['waiver']}" if row["waiver"] else "")
     if kind == "no-build":
         return f"not built ({detail})"
@@ -192,13 +192,16 @@ def main():
     options.build = os.path.abspath(options.build)
     os.environ.setdefault("VERILATOR_JOBS", "2")
 
-    # A row proved equivalent names the proof in dv/mutants and is no waiver
+    # A row proved equivalent names the proof in dv/mutants and is no waiver.
+    # Every other reason in the last column counts as a waiver, an open or
+    # undecided row included, and at most two are allowed.
     rows = read_table(options.table)
     for row in rows:
-        row["proved"] = row["waiver"].startswith("equivalent") and os.path.exists(f"dv/mutants/{row['id']}.eqy")
-        row["open"] = row["waiver"].startswith("open:")
-    if sum(1 for row in rows if row["waiver"] and not row["proved"] and not row["open"]) > 2:
-        sys.exit("mutants: more than two rows waived")
+        row["equivalent"] = row["waiver"].startswith("equivalent")
+        row["proved"] = row["equivalent"] and os.path.exists(f"dv/mutants/{row['id']}.eqy")
+    waived = [row["id"] for row in rows if row["waiver"] and not row["equivalent"]]
+    if len(waived) > 2:
+        sys.exit(f"mutants: {len(waived)} rows waived ({' '.join(waived)}), at most two are allowed")
     selected = [row for row in rows
                 if (not options.unit or row["unit"] in options.unit) and (not options.id or row["id"] in options.id)]
     if not selected:
@@ -221,26 +224,22 @@ def main():
         if verdict.startswith(("killed", "survived")) and bases[row["test"]].result()[0] != "pass":
             verdict = f"not run (test {row['test']} fails unchanged)"
         key = ("waived" if "waived:" in verdict else "proved" if "proved equivalent" in verdict
-               else "open" if verdict.startswith("survived") and row["open"] else verdict.split(" (")[0])
+               else verdict.split(" (")[0])
         counts[key] = counts.get(key, 0) + 1
         if key in ("line gone", "not built", "proof failed"):
             broken.append(f"{row['id']} {key}")
         where = f"{row['file']}:{row.get('found', row['line'])}"
         print(f"{row['id']}\t{row['unit']}\t{where}\t{row['operator']}\t{row['test']}\t{verdict}")
 
-    print(", ".join(f"{counts.get(key, 0)} {key}" for key in ("line gone", "timed out", "not run", "waived", "open")) +
+    print(", ".join(f"{counts.get(key, 0)} {key}" for key in ("line gone", "timed out", "not run", "waived")) +
           f", {counts.get('proved', 0)} proved equivalent, {counts.get('proof failed', 0)} proof failed")
-    survived = counts.get("survived", 0) + counts.get("waived", 0) + counts.get("proved", 0) + counts.get("open", 0)
+    survived = counts.get("survived", 0) + counts.get("waived", 0) + counts.get("proved", 0)
     print(f"{counts.get('killed', 0)} killed, {survived} survived, "
           f"{counts.get('not built', 0)} not built")
 
     # A row whose text is gone or that does not build must leave the table
     for entry in broken:
         print(f"mutants: row {entry}, fix or remove it from {options.table}", file=sys.stderr)
-    # An open survivor is a known issue of the README and is reported on every run
-    for row in selected:
-        if row["open"]:
-            print(f"mutants: row {row['id']} is an open survivor, {row['waiver']}", file=sys.stderr)
     failed = ("survived", "timed out", "not run", "line gone", "not built", "proof failed")
     return 1 if any(counts.get(key) for key in failed) else 0
 
