@@ -200,8 +200,6 @@ def main():
         row["equivalent"] = row["waiver"].startswith("equivalent")
         row["proved"] = row["equivalent"] and os.path.exists(f"dv/mutants/{row['id']}.eqy")
     waived = [row["id"] for row in rows if row["waiver"] and not row["equivalent"]]
-    if len(waived) > 2:
-        sys.exit(f"mutants: {len(waived)} rows waived ({' '.join(waived)}), at most two are allowed")
     selected = [row for row in rows
                 if (not options.unit or row["unit"] in options.unit) and (not options.id or row["id"] in options.id)]
     if not selected:
@@ -240,8 +238,12 @@ def main():
     # A row whose text is gone or that does not build must leave the table
     for entry in broken:
         print(f"mutants: row {entry}, fix or remove it from {options.table}", file=sys.stderr)
+    # Rows are still run when too many are waived, so that every verdict is seen
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} rows waived ({' '.join(waived)}), at most two are allowed",
+              file=sys.stderr)
     failed = ("survived", "timed out", "not run", "line gone", "not built", "proof failed")
-    return 1 if any(counts.get(key) for key in failed) else 0
+    return 1 if len(waived) > 2 or any(counts.get(key) for key in failed) else 0
 
 
 if __name__ == "__main__":
