@@ -594,10 +594,15 @@ sequencer   ``hrt_sequencer``     k-induction  6      Full unit, any legal inter
 commit      ``hrt_config``        k-induction  2      Full unit
 pstate      ``hrt_actuator_       k-induction  4      One core, every input free
             pstate``
+monitor     ``hrt_monitor``       k-induction  4      Full unit with both RAMs, every event,
+                                                      walk trigger and request
 ==========  ====================  ===========  =====  ==========================================
 
 Run alone while the machine was lightly loaded, the commit proof took 148 s
-(at depth 3) and the divider 110 s, the other proofs a few seconds each. Under
+(at depth 3) and the divider 110 s, the other proofs a few seconds each. In
+the ``make formal`` run that added the monitor proof, under a load average
+near 17, the whole target took 6 min 27 s: commit 230 s, divider 90 s,
+monitor 7 s, hold 2 s, sequencer 1 s and P-state under 1 s. Under
 a load average near 27 the commit proof at depth 2 took 451 s, most of it in
 reading and flattening the unit. ``scripts/formal.sh`` stops a
 proof after 600 s and counts that as a failure.
@@ -662,7 +667,29 @@ pstate     ``request_done_a``        ``request_done_a`` (unit)        The acknow
 pstate     ``timeout_keeps_a``       ``timeout_keeps_request_a``      The timeout flag is raised
                                      (unit)                           only with the request
                                                                       still valid
+monitor    ``simple_latency_a``      ``simple_latency_c``             A write, an error and a
+                                                                      read of any register but
+                                                                      LOG_DATA_LO and
+                                                                      COUNTER_LO have ``ready``
+                                                                      in the cycle after the
+                                                                      first cycle of ``valid``
+monitor    ``log_latency_a``         ``log_latency_c``                A LOG_DATA_LO read has
+                                                                      ``ready`` by the second
+                                                                      cycle
+monitor    ``counter_latency_a``     ``counter_latency_c``,           A COUNTER_LO read that
+                                     ``a_read_latency`` (unit)        starts after the clearing
+                                                                      walk has ``ready`` by the
+                                                                      third cycle
+monitor    ``clear_latency_a``       ``clear_latency_c``              A COUNTER_LO read that
+                                                                      starts in the clearing
+                                                                      walk has ``ready`` by
+                                                                      cycle 131 after reset
 =========  ========================  ===============================  ==========================
+
+For the monitor the harness counts the cycles of each request from its first
+cycle with ``valid`` (cycle 0) and the cycles since reset from the first cycle
+with ``rst_ni`` high (cycle 0). A request started in the first 128 cycles
+counts as a request in the clearing walk.
 
 For the hold, the shadow state counts the cycles since the last raise and
 keeps the hold in force at that raise. An own raise is the registered code
@@ -696,6 +723,11 @@ the following:
   any cycle or never.
 - pstate: none. The acknowledge may come in any cycle, with or without a
   request, and the configuration fields may change in any cycle.
+- monitor: the configuration unit's side of the register bus. A request keeps
+  ``valid`` and its fields until the cycle of ``ready``, and ``valid`` is low
+  in the cycle after ``ready``. The events, the throttle and stretch levels,
+  the estimates, the window set and the sequence pulses are free in every
+  cycle, so the update walk may start at any time and runs beside the reads.
 
 What is left out
 ~~~~~~~~~~~~~~~~
@@ -712,16 +744,31 @@ What is left out
 - The P-state timeout pulse (``timeout_pulse_a``) is checked in simulation
   only. With ``PSTATE_TIMEOUT`` free to change every cycle it can pulse twice
   in a row, so the proof would need the field held between boundaries.
-- The allocator budget sum has no proof yet. The unit has no size parameter,
-  one allocation takes about 172 cycles, and the proof on the clamp and split
-  stages with the bisection cut to a free lambda was not built. The sum is
-  checked in simulation by the unit's own assertions and by the top-level
-  share-sum check.
+- The allocator budget sum has no proof. We built a harness with the lambda
+  search replaced by a model that offers any shares between lo and hi that
+  fit the budget, and the divider lanes by a model that offers any quotient
+  whose product with the divisor stays within the dividend. A bounded run of
+  one whole allocation from an idle state is too deep: the cover of the first
+  ``done_o`` reached step 28 of about 90 in 151 s before the solver stopped.
+  The k-induction of the share sum in yices, with lemmas for the stage counts,
+  the divider lanes, the bank jobs, the search answers and the scaled
+  minimums, was undecided after 10 minutes at depth 4 and after 4 minutes at
+  depth 2. Restricted to allocations whose minimums fit the budget, with the
+  bank products left free, it was still undecided after 2 minutes in yices,
+  and the PDR engine had proved 22 of its 35 properties and lemmas after
+  8.5 minutes. The core split needs, per partition, the sum of the rounded
+  core budgets to stay within the share, and that step alone was undecided
+  after 90 s in yices for partition demands of 7 bits (14 s at 6 bits). The
+  sums are checked in simulation by the unit's own assertions
+  (``budget_total`` and ``share_total`` against ``package_q`` at every
+  ``done_o``), which ran without firing in the 32 cases of the allocator
+  bench, and by the top-level share-sum check.
 - The ramp limiter's grant bound has no proof yet. ``a_delivered_in_budget``
   checks in simulation that the grants delivered at a boundary sum to at most
   the step less the charged slack.
-- The monitor register port has no proof yet. Its read latency is checked in
-  simulation by ``a_read_latency`` (4 cycles outside the clearing walk).
+- The monitor proof covers when ``ready`` comes, not the data it returns or
+  the values the update walk writes. Those are left to the monitor bench and
+  to the monitor model of the top-level tests.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -750,6 +797,14 @@ commit     Commit applied without t0                       UNKNOWN,
 pstate     Request dropped by its timeout                  UNKNOWN,
                                                            ``request_held_a``
 =========  ==============================================  ========================
+
+The monitor bounds were checked for slack by tightening each one in a copy of
+the harness. The clearing bound passes at 130 and fails (UNKNOWN,
+``clear_latency_a``) at 129, so the last read of the clearing walk is answered
+in cycle 130. A counter bound of two cycles fails (UNKNOWN,
+``counter_latency_a``) and a log bound of one cycle fails (FAIL,
+``log_latency_a``). With the counter bound at two cycles, the Verilator run of
+``tb_hrt_formal_monitor`` stopped at ``counter_latency_c``.
 
 The first fault of the hold, divider and sequencer proofs was also run against
 the simulation checks, and each stopped the Verilator run (``hold_held_c``, ``result_c`` and the unit's
@@ -858,8 +913,11 @@ each row that must leave the table. A survivor gets a new test case or an
 equivalence proof. A proof is an eqy configuration ``dv/mutants/<id>.eqy``,
 and the row's last column then starts with ``equivalent``. The script runs
 the proof on every copy of the row, with ``@gold@`` set to the repository and
-``@gate@`` to the mutated copy, and still runs the row's test. At most two other rows may be waived, each with its reason in
-the last column. A unit's rows are run alone with ``-u``, as in
+``@gate@`` to the mutated copy, and still runs the row's test. A row marked
+equivalent without its configuration fails as a failed proof. Every other
+reason in the last column counts as a waiver, a row whose proof is still open
+included, and at most two rows may carry one. With a third, every row is still
+run and reported, and the script then exits non-zero. A unit's rows are run alone with ``-u``, as in
 ``scripts/mutants_run.py -j 2 -u droop_agent -u actuator``.
 
 A proof resets both designs in the first cycle, either through a wrapper
@@ -899,7 +957,8 @@ monitor              3     3       0
 No row failed to build and no line was gone in that run. A later change to
 the stage X search moved the lines of m04 and m05, which then left the table,
 and a second draw (seed ``hirta-pmc mutants 2``) added m31 and m32 on the
-actuator. Both are killed.
+actuator. Both are killed. A draw of a few rows is limited to the units that
+lost rows with ``--units``, and the header line of the draw names them.
 
 The survivors of the first run were then handled as follows:
 
@@ -921,13 +980,31 @@ m11         Open. Equivalent by reading, but eqy did not finish partitioning the
 ==========  ==========================================================================
 
 Rows m14 and m19 left the table when the estimator's full-rate stage and the
-hotspot levels were rewritten and their lines were gone, so the table holds 28
-rows. The draw of two rows in their place is not made yet. In the last full
-``make mutants`` of the tree, 21 rows were killed, m07, m12, m15 and m24 were
-proved equivalent, m25 and m26 were waived and m11 stayed open. The runner
-marks a row whose last column starts with ``open:`` as an open survivor, which
-it reports on every run without failing, and the README lists it as a known
-issue.
+hotspot levels were rewritten and their lines were gone. A third draw (seed
+``hirta-pmc mutants 3``, units ``activity_estimator`` and ``thermal_limiter``)
+added m33, a datapath row in the leakage interpolation, and m34, a control row
+in the hotspot pass of the thermal limiter. The rows were committed before
+they were run, and both are killed on seed 1 (m33 by nine estimator cases,
+m34 by seven thermal cases). The table holds 30 rows again.
+
+The state of the 30 rows is: 23 killed (m01 to m03, m06, m08 to m10, m13,
+m16 to m18, m20 to m23, m27 to m34), 4 proved equivalent (m07, m12, m15,
+m24), 2 waived (m25, m26) and m11 open. The verdicts of m01 to m32 are those
+of the last full ``make mutants`` of the tree. After the third draw only m11,
+m33 and m34 were run again.
+
+m11 sets the walk step to all ones on an abort instead of zero. The walk is
+idle until the next start, which clears the step before any valid walk slot,
+and the MAC tags that carry the step while their valid bits are clear are read
+only under those bits, so the row looks equivalent. Two eqy runs did not
+decide it: one over the flattened estimator (no result in 15 minutes), and
+one with the counters, the leakage and the scale units as black boxes, a
+reset wrapper and the walk registers and MAC tags unmatched (the partition
+step had not finished after 5 minutes). The walk step and its valid bit can
+disagree between the two designs for up to 64 cycles in an unreachable start
+state, so an eqy induction over the walk would need a depth above 64. Because
+an open row counts as a third waiver, ``make mutants`` fails until m11 is
+decided.
 
 Not yet covered
 ---------------
