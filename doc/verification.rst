@@ -756,13 +756,13 @@ What is left out
   depth 2. Restricted to allocations whose minimums fit the budget, with the
   bank products left free, it was still undecided after 2 minutes in yices,
   and the PDR engine had proved 22 of its 35 properties and lemmas after
-  8.5 minutes. The core split needs, per partition, the sum of the rounded
-  core budgets to stay within the share, and that step alone was undecided
-  after 90 s in yices for partition demands of 7 bits (14 s at 6 bits). The
-  sums are checked in simulation by the unit's own assertions
-  (``budget_total`` and ``share_total`` against ``package_q`` at every
-  ``done_o``), which ran without firing in the 32 cases of the allocator
-  bench, and by the top-level share-sum check.
+  8.5 minutes and no more after 14 minutes. The core split needs, per
+  partition, the sum of the rounded core budgets to stay within the share,
+  and that step alone was undecided after 90 s in yices for partition demands
+  of 7 bits (14 s at 6 bits). The sums are checked in simulation by the
+  unit's own assertions (``budget_total`` and ``share_total`` against
+  ``package_q`` at every ``done_o``), which ran without firing in the 32 cases
+  of the allocator bench, and by the top-level share-sum check.
 - The ramp limiter's grant bound has no proof yet. ``a_delivered_in_budget``
   checks in simulation that the grants delivered at a boundary sum to at most
   the step less the charged slack.
