@@ -1000,7 +1000,7 @@ only under those bits, so the row looks equivalent. Two eqy runs did not
 decide it: one over the flattened estimator (no result in 15 minutes), and
 one with the counters, the leakage and the scale units as black boxes, a
 reset wrapper and the walk registers and MAC tags unmatched (the partition
-step had not finished after 5 minutes). The walk step and its valid bit can
+step had not finished after 13 minutes, with 24,346 partitions written). The walk step and its valid bit can
 disagree between the two designs for up to 64 cycles in an unreachable start
 state, so an eqy induction over the walk would need a depth above 64. Because
 an open row counts as a third waiver, ``make mutants`` fails until m11 is
