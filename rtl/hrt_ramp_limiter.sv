@@ -379,9 +379,15 @@ module hrt_ramp_limiter
   end
 
   // PASS 2 AND TRIM
-  // Pass 2 hands the pooled leftovers to unpenalized partitions in core order.
-  // The trim keeps the running total within the budget in the same order, so a
-  // cut falls on the highest core indices.
+  // Pass 2 hands the pooled leftovers to unpenalized partitions pair by pair
+  // from a rotating start, and the trim keeps the running total within the
+  // budget in the same order. The start moves to the first pair cut, so the
+  // cores cut come first next time, or one pair on when nothing was cut or the
+  // start pair itself was cut after a grant. When the trim granted nothing the
+  // start stays, because moving on would send the cores just cut to the back.
+  logic   [    PairW-1:0] rotate;
+  logic   [    PairW-1:0] first_cut;
+  logic   [    PairW-1:0] pass_pair;
   pool_t                  pool_left;
   step_t                  budget_left;
   step_t                  granted_sum;
@@ -391,10 +397,12 @@ module hrt_ramp_limiter
   level_t [          1:0] pass2_extra;
   pool_t                  pool_after;
 
+  assign pass_pair = pair_step + rotate;
+
   always_comb begin
     pool_after = pool_left;
     for (int slot = 0; slot < 2; slot++) begin
-      automatic int core = 2 * int'(pair_step) + slot;
+      automatic int core = 2 * int'(pass_pair) + slot;
       automatic part_t part = cfg_i.core_part[core];
       pass2_extra[slot] = '0;
       if (!penalized_o[part] && cfg_i.part_enable[part]) begin
@@ -417,6 +425,8 @@ module hrt_ramp_limiter
       ramp_cut       <= 1'b0;
       pair_busy      <= 1'b0;
       trim_pair      <= '0;
+      rotate         <= '0;
+      first_cut      <= '0;
       pair_request   <= '0;
       prefix         <= '0;
     end else begin
@@ -459,11 +469,11 @@ module hrt_ramp_limiter
 
       // Pass 2 stage
       pair_busy <= (state == RAMP_PASS2);
-      trim_pair <= pair_step;
+      trim_pair <= pass_pair;
       if (state == RAMP_PASS2) begin
         pool_left <= pool_after;
         for (int slot = 0; slot < 2; slot++) begin
-          pair_request[slot] <= grant[2*int'(pair_step)+slot] + pass2_extra[slot];
+          pair_request[slot] <= grant[2*int'(pass_pair)+slot] + pass2_extra[slot];
         end
       end
 
@@ -477,6 +487,9 @@ module hrt_ramp_limiter
           given = (step_t'(pair_request[slot]) > left) ? level_t'(left) : pair_request[slot];
           if (given != pair_request[slot]) begin
             ramp_cut <= 1'b1;
+            if (!ramp_cut) begin
+              first_cut <= trim_pair;
+            end
           end
           grant[core]  <= given;
           prefix[core] <= total;
@@ -489,6 +502,8 @@ module hrt_ramp_limiter
 
       if (ramp_finish && !seq_i.abort) begin
         pointer <= pointer_next;
+        rotate  <= (ramp_cut && (first_cut != rotate || granted_sum == '0)) ? first_cut
+                                                                           : rotate + 1'b1;
       end
     end
   end
@@ -662,8 +677,22 @@ module hrt_ramp_limiter
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state != RAMP_IDLE |-> ramp_timer < TimerW'(WC_RAMP));
 
+  // Budget the trim started from, kept apart from the trim's own books
+  step_t pool_budget;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_budget <= '0;
+    end else if (state == RAMP_POOL) begin
+      pool_budget <= ramp_budget;
+    end
+  end
+
   a_ramp_grants_in_budget :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ramp_finish |-> grant_sum <= ramp_budget);
+
+  a_ramp_grants_in_pool_budget :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ramp_finish |-> grant_sum <= pool_budget);
 
   a_delivered_in_budget :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |-> delivered_sum <= $past(
