@@ -7,6 +7,7 @@ module tb_hrt_ramp_limiter;
   localparam int PreLead = PRE_T0_LEAD;
   localparam int WatchdogCycles = 2_000_000;
   localparam int Sixteenths = CAP_FULL;
+  localparam int Pairs = NUM_CORES / 2;
 
   logic                                            clk;
   // Reset is asynchronous in the design and also gates the testbench checks
@@ -125,14 +126,16 @@ module tb_hrt_ramp_limiter;
   // excess ceil(usage) - usage is charged in 1/16 steps rounded up, and the
   // charge sum is rounded up to whole sixteenths before it is taken from the step.
   int model_pointer[NUM_PARTS];
+  int model_rotate;  // first pair of pass 2 and the trim
 
   typedef struct {
     int level[NUM_CORES];    // slow level after the decreases
     int grant[NUM_CORES];    // grants after the trim
-    int prefix[NUM_CORES];   // grants of lower cores
+    int prefix[NUM_CORES];   // grants of the cores before, in pass 2 order
     int budget;
     bit withheld;
     int pointer[NUM_PARTS];
+    int rotate;              // start of the next stage R
   } ramp_result_t;
 
   function automatic longint product_of(int count, int scale);
@@ -178,6 +181,7 @@ module tb_hrt_ramp_limiter;
     int pool = 0;
     int budget_left;
     int total = 0;
+    int first_cut;
     for (int core = 0; core < NUM_CORES; core++) begin
       int cap = Sixteenths - slow[core];
       int target_cap = Sixteenths - target[core];
@@ -210,10 +214,12 @@ module tb_hrt_ramp_limiter;
       if (c.part_enable[part]) pool += left[part];
     end
 
-    // Pass 2 in core order, then the budget in core order
+    // Pass 2 and the budget, pair by pair from the rotating start
     budget_left = r.budget;
     r.withheld  = 1'b0;
-    for (int core = 0; core < NUM_CORES; core++) begin
+    first_cut   = -1;
+    for (int position = 0; position < NUM_CORES; position++) begin
+      int core = (2 * model_rotate + position) % NUM_CORES;
       int part = c.core_part[core];
       int wanted = r.grant[core];
       if (!pen[part] && c.part_enable[part]) begin
@@ -222,11 +228,16 @@ module tb_hrt_ramp_limiter;
         wanted += extra;
       end
       r.grant[core] = min2(wanted, budget_left);
+      if (r.grant[core] < wanted && !r.withheld) first_cut = core / 2;
       if (r.grant[core] < wanted) r.withheld = 1'b1;
       budget_left -= r.grant[core];
       r.prefix[core] = total;
       total += r.grant[core];
     end
+
+    // Next start: the first pair cut, unless that is the start pair after a grant
+    if (r.withheld && (first_cut != model_rotate || total == 0)) r.rotate = first_cut;
+    else r.rotate = (model_rotate + 1) % Pairs;
     return r;
   endfunction
 
@@ -387,6 +398,7 @@ module tb_hrt_ramp_limiter;
       plan_target[core]   = 0;
     end
     for (int part = 0; part < NUM_PARTS; part++) model_pointer[part] = 0;
+    model_rotate = 0;
     push_levels();
     win            = '0;
     win.interval   = cfg.interval;
@@ -525,6 +537,7 @@ module tb_hrt_ramp_limiter;
         pending_valid   = 1'b1;
         for (int part = 0; part < NUM_PARTS; part++)
         model_pointer[part] = expected_ramp.pointer[part];
+        model_rotate = expected_ramp.rotate;
       end
       if (grant_valid) begin
         seen_grant_count++;
@@ -742,6 +755,55 @@ module tb_hrt_ramp_limiter;
     check_int("grant of core 0", seen_grant[0], 4);
     check_int("grant of core 31", seen_grant[31], 0);
     end_case(64);
+  endtask
+
+  // Every core is held at level 15 with room 4 at full usage, and the step of
+  // 120 less the rounding excess leaves room for about 29 of them. Expected
+  // grants follow the rotation rule: from the start pair, every core gets 4
+  // until the budget runs short. The next start is the pair of the first core
+  // cut, or one pair on when nothing was cut or the start pair was cut after a
+  // grant. Intervals 8 and 9 run with a step of 0, where the start must stay.
+  task automatic case_rotation();
+    int start = 0;
+    bit cut_before[NUM_CORES];
+    start_case("trim_rotation");
+    cfg = default_cfg();
+    reset_dut();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      plan_target[core]  = 0;
+      plan_limited[core] = 1'b1;
+      plan_issued[core]  = 3 * Window;
+      plan_live[core]    = 3 * Window;
+      cut_before[core]   = 1'b0;
+    end
+    run_window(1'b0);
+    for (int interval = 0; interval < 20; interval++) begin
+      bit zero_step = interval == 8 || interval == 9;
+      int left;
+      int granted = 0;
+      int first_cut = -1;
+      cfg.ramp_step = zero_step ? 10'd0 : 10'd120;
+      left = budget_model(cfg.ramp_step, NUM_CORES * excess_model(3 * Window, cfg.rate_scale));
+      for (int core = 0; core < NUM_CORES; core++) slow_model[core] = 15;
+      run_window(1'b1);
+      for (int position = 0; position < NUM_CORES; position++) begin
+        int core = (2 * start + position) % NUM_CORES;
+        int want = min2(cfg.core_rate_limit, left);
+        check_int($sformatf("interval %0d grant of core %0d", interval, core), seen_grant[core],
+                  want);
+        if (want < cfg.core_rate_limit && first_cut < 0) first_cut = core / 2;
+        if (!zero_step && interval != 10 && seen_grant[core] < cfg.core_rate_limit) begin
+          check_int($sformatf("interval %0d core %0d cut twice in a row", interval, core),
+                    int'(cut_before[core]), 0);
+        end
+        cut_before[core] = seen_grant[core] < cfg.core_rate_limit;
+        left -= want;
+        granted += want;
+      end
+      if (first_cut >= 0 && (first_cut != start || granted == 0)) start = first_cut;
+      else start = (start + 1) % Pairs;
+    end
+    end_case(20 * NUM_CORES);
   endtask
 
   task automatic case_abort();
@@ -1129,6 +1191,7 @@ module tb_hrt_ramp_limiter;
     case_second_pass();
     case_rate_limit();
     case_withheld();
+    case_rotation();
     case_abort();
     case_late_ramp();
     case_short_idle();
