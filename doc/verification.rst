@@ -481,7 +481,7 @@ dir_stretch_latency    Stretch in t+2 and siblings in t+3, hold and hysteresis, 
                        at a boundary with codes placed cycle by cycle around it
 dir_emergency_windows  An emergency pulse in every stage window and around the boundary, every
                        core at the emergency level, releases only through grants, issue-rate
-                       invariant
+                       invariant, every core back at its target by the release bound
 dir_watchdog           Every watchdog limit at its worst case under a power virus, no abort
 dir_reset_mid_traffic  Reset during APB traffic and a held droop, an access and a droop in the
                        first cycle after release
@@ -553,7 +553,8 @@ thermal         Hotspot maximum, invalid and stale sensors, critical flag, level
 allocator       Shares against a real-arithmetic weighted max-min, scaled minimums,
                 split, rail cut, worst-case cycles, 250 random allocations
 ramp            Decreases, reclaim, round-robin grants, allowance, withheld flag,
-                boundary clamp after a short idle, blame and penalties
+                rotation of pass 2 and the trim, boundary clamp after a short idle,
+                blame and penalties
 monitor         Set-wins W1C, log push and pop, overflow, counter read latching
 ==============  =====================================================================
 
@@ -594,13 +595,17 @@ sequencer   ``hrt_sequencer``     k-induction  6      Full unit, any legal inter
 commit      ``hrt_config``        k-induction  2      Full unit
 pstate      ``hrt_actuator_       k-induction  4      One core, every input free
             pstate``
+ramp        ``hrt_ramp_limiter``  k-induction  1      Full unit, with the room, allowance,
+                                                      pass 2 requests and stage R slack sum
+                                                      cut to free values
 ==========  ====================  ===========  =====  ==========================================
 
 Run alone while the machine was lightly loaded, the commit proof took 148 s
 (at depth 3) and the divider 110 s, the other proofs a few seconds each. Under
 a load average near 27 the commit proof at depth 2 took 451 s, most of it in
-reading and flattening the unit. ``scripts/formal.sh`` stops a
-proof after 600 s and counts that as a failure.
+reading and flattening the unit. The ramp proof took from 21 s to 83 s,
+depending on the load. ``scripts/formal.sh`` stops a proof after 600 s and
+counts that as a failure.
 
 Properties
 ~~~~~~~~~~
@@ -662,7 +667,24 @@ pstate     ``request_done_a``        ``request_done_a`` (unit)        The acknow
 pstate     ``timeout_keeps_a``       ``timeout_keeps_request_a``      The timeout flag is raised
                                      (unit)                           only with the request
                                                                       still valid
+ramp       ``grants_in_budget_a``,   ``a_ramp_grants_in_pool_``       The grants of stage R sum
+           ``all_trimmed_a``         ``budget`` (unit)                to at most the step less
+                                                                      the slack charged in that
+                                                                      stage R
 =========  ========================  ===============================  ==========================
+
+For the ramp limiter, the trim writes each core's running total before it
+(``prefix``) along with its grant. The lemmas show that every core the trim
+has passed starts where the core before it in trim order ends, that the first
+starts at 0 and that the last ends at the trim's running total, which with the
+budget left makes up the budget taken at the pool step. At the end of stage R
+every core has been passed, so adding the chain's equalities gives the sum of
+all 32 grants as the end of the chain, which ``grants_in_budget_a`` bounds. The
+solver is not asked to redo that addition. Versions with the 32-term sum in
+the property, or with the sum of the cores passed so far as a lemma, were
+stopped unfinished after 5 to 7 minutes. The ramp harness has no simulation
+bench of its own, and the unit's ``a_ramp_grants_in_pool_budget`` checks the
+sum of all grants in every simulation of the ramp limiter.
 
 For the hold, the shadow state counts the cycles since the last raise and
 keeps the hold in force at that raise. An own raise is the registered code
@@ -696,6 +718,9 @@ the following:
   any cycle or never.
 - pstate: none. The acknowledge may come in any cycle, with or without a
   request, and the configuration fields may change in any cycle.
+- ramp: none. The sequencer inputs and the configuration are free in every
+  cycle. The room, the partition allowance left, the pass 2 requests and the
+  stage R slack sum are cut points, so the proof holds for any value of them.
 
 What is left out
 ~~~~~~~~~~~~~~~~
@@ -717,9 +742,10 @@ What is left out
   stages with the bisection cut to a free lambda was not built. The sum is
   checked in simulation by the unit's own assertions and by the top-level
   share-sum check.
-- The ramp limiter's grant bound has no proof yet. ``a_delivered_in_budget``
-  checks in simulation that the grants delivered at a boundary sum to at most
-  the step less the charged slack.
+- The ramp proof covers the stage R trim. The boundary trim of the delivered
+  grants depends on the order of ``pre_t0``, stage R start and ``t0`` kept by
+  the sequencer, which the harness leaves free, so ``a_delivered_in_budget``
+  checks it in simulation only.
 - The monitor register port has no proof yet. Its read latency is checked in
   simulation by ``a_read_latency`` (4 cycles outside the clearing walk).
 
@@ -749,6 +775,9 @@ commit     Commit applied without t0                       UNKNOWN,
                                                            ``active_at_t0_a``
 pstate     Request dropped by its timeout                  UNKNOWN,
                                                            ``request_held_a``
+ramp       Trim does not take a grant from the budget left UNKNOWN, ``books_l``
+ramp       Trim writes pairs from pair 0, not from the     UNKNOWN,
+           rotation pointer                                ``trim_pair_l``
 =========  ==============================================  ========================
 
 The first fault of the hold, divider and sequencer proofs was also run against
