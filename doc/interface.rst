@@ -2177,14 +2177,27 @@ Stage R starts on ``seq_i.start[STAGE_RAMP]`` and runs in this order:
    min(room, allowance left). Partitions use the active map ``CORE_PART``.
 5. Pool. The allowance left over in every enabled partition, penalized ones
    included, is summed. Disabled partitions add nothing.
-6. Pass 2, in core order from core 0. A core of an enabled, unpenalized
-   partition gets min(room left, pool left) on top of its pass 1 grant.
-7. Trim, in core order from core 0. Each core keeps min(grant, budget left).
-   A cut therefore falls on the highest core indices first.
+6. Pass 2, pair by pair from the rotation pointer P: cores 2P and 2P + 1
+   first, then 2P + 2 and 2P + 3, and so on with wrap. A core of an enabled,
+   unpenalized partition gets min(room left, pool left) on top of its pass 1
+   grant.
+7. Trim, in the same order. Each core keeps min(grant, budget left).
 
 The pointer of a partition moves to the position after the last of its cores
-that received a pass 1 grant, and stays put when none did. Pointers are kept
-across intervals and updated only when stage R finishes.
+that received a pass 1 grant, and stays put when none did. The rotation
+pointer is updated at the end of every stage R:
+
+- It moves to the pair of the first core the trim cut.
+- It moves one pair on when the trim cut nothing, or when the first core cut
+  is in pair P and the trim granted something.
+- It stays at P when the trim granted nothing at all.
+
+It resets to pair 0. All pointers are kept across intervals and updated only
+when stage R finishes. A core cut by the trim therefore comes first in the
+next stage R, except that a cut in pair P after a grant moves P on so that a
+budget below one request still serves every pair in turn. An interval with no
+budget keeps the order, so the cores it cut are not sent to the back. Cuts at
+the boundary clamp do not move the rotation pointer.
 
 ``withheld_o`` is set at the end of stage R when the trim cut any grant, and
 cleared when it did not. An allowance or a rate limit never sets it. It is also
@@ -2225,8 +2238,8 @@ t0 - 1   ``grant_valid_o`` with the final ``grant_o``
 The clamp lowers every cap to max(1, min(16, usage + ``RAMP_HEADROOM``)) where
 that is lower, with the slow level read at the clamp cycle of the core. The
 budget after the clamp is computed as in stage R from the clamped caps. The
-pending grants are then trimmed in core order: core c keeps
-min(grant, max(0, budget - sum of the stage R grants of cores 0 to c - 1)).
+pending grants are then trimmed in the order of stage R: core c keeps
+min(grant, max(0, budget - sum of the stage R grants of the cores before c)).
 
 ``grant_valid_o`` is asserted exactly once per boundary, in cycle t0 - 1. Its
 grants are all zero when stage R did not finish before ``pre_t0``, or when the
@@ -2238,6 +2251,43 @@ ending window plus ``RAMP_STEP``, so the total issue of a window is at most the
 previous window's plus the step in issued counts. The commit check keeps
 ``RAMP_STEP`` at or above 32 x (``RAMP_HEADROOM`` + 1) so that the clamp slack
 never takes the whole step.
+
+Release after an emergency
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Take N cores that are all D levels above their target levels, as after an
+emergency, with the targets holding still, every core of the die cap-limited
+at full demand, and partition allowances that cover every request. With S the
+``RAMP_STEP`` and r the ``CORE_RATE_LIMIT``, every core is back at its target
+level once the grants of boundary
+
+   W + 2 + floor((2 x N x D - 1) / (S - 32)) + ceil(D / r)
+
+have been applied, where W is the boundary that opens the window in which the
+emergency ends. With the reset values (S = 128, r = 4), N = 32 and D = 15 this
+is W + 2 + 9 + 4 = W + 15. The bound follows from these points:
+
+- The first grants are applied at W + 3 at the latest. They come from the
+  stage R of window W, or of window W + 1 when the emergency ends after stage
+  R has read the slow levels. A core that was below its cap before the
+  emergency can take one more window to read as cap-limited.
+- A cap-limited core at full demand is charged its rounding excess, under one
+  sixteenth, plus the grant it received at the boundary that opened the
+  window, because stage R compares the raised cap with the usage of the window
+  before. The stage R budget after a boundary that granted G in total is
+  therefore at least S - 32 - G, and the clamp budget at least S - 32.
+- In a grant interval where either trim cuts, the grants sum to the budget of
+  that trim, so this interval and the one before it grant at least
+  B = S - 32 together. Every grant is counted in at most two such pairs and
+  the last one in one, so there are at most floor((2 x N x D - 1) / B) of
+  these intervals.
+- In every other grant interval each core gets min(r, what it still needs),
+  so there are at most ceil(D / r) of them.
+
+At full demand the grants therefore tend to alternate between about S - 32
+and nearly 0, and the release runs at about half the step. The rotation does
+not change the bound. It moves the cut to other cores from one interval to the
+next, so the same cores do not wait every time.
 
 Droop blame
 ~~~~~~~~~~~
@@ -2311,8 +2361,8 @@ Assertions
 ~~~~~~~~~~
 
 - ``done_o`` within ``WC_RAMP`` cycles of the start.
-- The grants of stage R sum to at most the stage R budget, and each is at most
-  ``CORE_RATE_LIMIT``.
+- The grants of stage R sum to at most the budget the trim started from, and
+  each is at most ``CORE_RATE_LIMIT``.
 - The delivered grants sum to at most the budget after the clamp.
 - The clamp raise comes exactly 3 cycles before t0, and ``grant_valid_o`` in
   the cycle before t0.
