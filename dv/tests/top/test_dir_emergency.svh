@@ -2,6 +2,25 @@
 localparam int DirEmergencyLevel = 15;
 localparam int DirRateLimit = 4;  // CORE_RATE_LIMIT reset value
 localparam int DirStep = 128;  // RAMP_STEP reset value
+localparam int DirDepth = DirEmergencyLevel;  // levels above a target of 0
+
+// Release bound of the specification, in boundaries after the one that opens
+// the window in which the emergency ends
+function automatic int dir_release_bound(input int step, input int rate, input int cores,
+                                         input int depth);
+  int floor_budget = step - NUM_CORES;
+  return 2 + (2 * cores * depth - 1) / floor_budget + (depth + rate - 1) / rate;
+endfunction
+
+localparam int DirReleaseBound = dir_release_bound(DirStep, DirRateLimit, NUM_CORES, DirDepth);
+localparam int DirPulseSpacing = DirReleaseBound + 2;  // intervals between pulses
+localparam int DirPulseWidth = 8;  // cycles
+localparam int DirOutputLag = 4;  // synchronizer and output register
+
+// Slow level, target level and P-state of every core at the release bound of each pulse
+int dir_after_slow[16][NUM_CORES];
+int dir_after_target[16][NUM_CORES];
+int dir_after_pstate[16][NUM_CORES];
 
 function automatic void dir_set_workload(input int kind);
   for (int core = 0; core < NUM_CORES; core++) core_workload[core] = kind;
@@ -17,6 +36,11 @@ endfunction
 // Issue rate of a window in sixteenths of one core's peak
 function automatic real dir_issue_rate(input longint issued, input int interval);
   return real'(issued) * real'(CAP_FULL) / (real'(ISSUE_PEAK) * real'(interval));
+endfunction
+
+// Every core demands its full issue rate, so it stays cap-limited up to cap 16
+function automatic void dir_set_full_rate();
+  for (int core = 0; core < NUM_CORES; core++) core_rate[core] = real'(ISSUE_PEAK);
 endfunction
 
 // Checks, over the recording, that every level decrease of core c falls in
@@ -60,10 +84,18 @@ task automatic test_dir_emergency_windows();
   int start;
   int first = 4;
 
-  set_watchdog(400000);
+  set_watchdog(longint'(INTERVAL_MIN) * (DirPulseSpacing * 12 + 24));
   dir_force_codes(DirCodeHigh);
   dir_set_workload(2);
+  dir_set_full_rate();
   dir_reset(8);
+
+  // The release bound holds for cores at their full issue rate. A P-state
+  // step down leaves a core short of its cap, so it is reclaimed and never
+  // asks for its target again. Only 15 windows at level 15 step one down here.
+  dir_write(REG_PSTATE_LEVEL, 32'd15);
+  dir_write(REG_PSTATE_LEVEL + 16'h4, 32'd15);
+  dir_commit_applied("P-state step down held off");
 
   // Stage windows of the sequence after boundary 1
   dir_wait_until(dir_boundary(1) + 500);
@@ -83,34 +115,62 @@ task automatic test_dir_emergency_windows();
   offsets.push_back(0);
   $display("DIR emergency pulse offsets %p from stage cycles %p", offsets, stage_cycles);
 
-  // Pulses five intervals apart, so the levels are well down each time
+  // Pulses far enough apart that every core is back at level 0 before the next
+  measure("release_bound", real'(DirReleaseBound), "intervals");
   dir_wait_until(dir_boundary(first) - 16);
   dir_record_start();
   fork
-    dir_issue_monitor(first, 5 * (offsets.size() + 1), "emergency pulses");
+    dir_issue_monitor(first, DirPulseSpacing * (offsets.size() + 1), "emergency pulses");
     dir_emergency_pulses(first, offsets);
   join
   dir_record_stop();
 
   dir_check_releases("emergency pulses");
 
-  // Progress: each pulse is released again within five intervals
+  // Release figures first, so that every pulse is measured before a check stops the run
   foreach (offsets[index]) begin
-    int before_next = dir_rec_index(dir_boundary(first + 5 * (index + 2)) - 8);
+    int window = dir_end_window(dir_pulse_cycle(first, index, offsets[index]));
+    int last = 0;
+    for (int boundary = window + 1; boundary <= window + DirReleaseBound; boundary++) begin
+      int entry = dir_rec_index(dir_boundary(boundary) + NUM_CORES + 8);
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (int'(dir_rec_throttle[entry][core]) > dir_after_target[index][core]) begin
+          last = boundary - window;
+        end
+      end
+    end
+    measure($sformatf("release_offset_%0d", offsets[index]), real'(last + 1), "intervals");
+  end
+
+  // Every core back at its target level by the bound
+  foreach (offsets[index]) begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      test_check(int'(dir_rec_throttle[before_next][core]) < DirEmergencyLevel, $sformatf(
-                 "pulse at boundary offset %0d: core %0d still at level %0d five intervals later",
+      test_check(dir_after_slow[index][core] == dir_after_target[index][core], $sformatf(
+                 "pulse at boundary offset %0d: core %0d at slow level %0d, target %0d, P-state %0d, %0d intervals later",
                  offsets[index],
                  core,
-                 dir_rec_throttle[before_next][core]
+                 dir_after_slow[index][core],
+                 dir_after_target[index][core],
+                 dir_after_pstate[index][core],
+                 DirReleaseBound
                  ));
     end
   end
 endtask
 
+// Boundary that opens the window in which the emergency is last seen
+function automatic int dir_end_window(input longint at);
+  return int'((at + DirPulseWidth + DirOutputLag - dir_cycle0) / INTERVAL_MIN);
+endfunction
+
+// Cycle in which the pulse of an offset is first seen
+function automatic longint dir_pulse_cycle(input int first, input int index, input int offset);
+  return dir_boundary(first + DirPulseSpacing * (index + 1)) + offset;
+endfunction
+
 task automatic dir_emergency_pulses(input int first, input int offsets[$]);
   foreach (offsets[index]) begin
-    longint at = dir_boundary(first + 5 * (index + 1)) + offsets[index];
+    longint at = dir_pulse_cycle(first, index, offsets[index]);
     int rise;
 
     // Raised just after a falling edge, so the input is first seen in cycle at
@@ -118,7 +178,7 @@ task automatic dir_emergency_pulses(input int first, input int offsets[$]);
     @(negedge clk);
     #0.3;
     emergency = 1'b1;
-    repeat (8) @(negedge clk);
+    repeat (DirPulseWidth) @(negedge clk);
     emergency = 1'b0;
 
     // Every core at the emergency level within 2 + 4 cycles of the pulse
@@ -133,8 +193,18 @@ task automatic dir_emergency_pulses(input int first, input int offsets[$]);
                  dir_rec_throttle[rise+6][core]
                  ));
     end
+
+    // Levels once the grants of the bound's boundary have been applied
+    dir_wait_until(dir_boundary(dir_end_window(at) + DirReleaseBound) + NUM_CORES + 8);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      logic [31:0] level;
+      dir_read(ADDR_CORE_LEVEL + 16'(4 * core), level);
+      dir_after_slow[index][core]   = int'(level[7:4]);
+      dir_after_target[index][core] = int'(level[11:8]);
+      dir_after_pstate[index][core] = int'(level[14:12]);
+    end
   end
-  dir_wait_until(dir_boundary(first + 5 * (offsets.size() + 1)));
+  dir_wait_until(dir_boundary(first + DirPulseSpacing * (offsets.size() + 1)));
 endtask
 
 // Issue-rate invariant on the plant's issued counts at exact boundaries. The
