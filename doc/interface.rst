@@ -2257,7 +2257,8 @@ Release after an emergency
 
 Take N cores that are all D levels above their target levels, as after an
 emergency, with the targets holding still, every core of the die cap-limited
-at full demand, and partition allowances that cover every request. With S the
+at full demand and at P-state 0, and partition allowances that cover every
+request. With S the
 ``RAMP_STEP`` and r the ``CORE_RATE_LIMIT``, every core is back at its target
 level once the grants of boundary
 
@@ -2288,6 +2289,13 @@ At full demand the grants therefore tend to alternate between about S - 32
 and nearly 0, and the release runs at about half the step. The rotation does
 not change the bound. It moves the cut to other cores from one interval to the
 next, so the same cores do not wait every time.
+
+A core whose P-state is stepped down issues below its cap, so it no longer
+reads as cap-limited, its cap is reclaimed to its usage plus headroom, and it
+stops asking for grants before it reaches its target. With the reset P-state
+policy a core that stays at level 12 or above for 4 whole windows is stepped
+down, which a slow release can cause, so the bound holds only while the
+policy leaves the cores at P-state 0.
 
 Droop blame
 ~~~~~~~~~~~
