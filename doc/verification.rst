@@ -603,7 +603,7 @@ ramp        ``hrt_ramp_limiter``  k-induction  1      Full unit, with the room, 
 Run alone while the machine was lightly loaded, the commit proof took 148 s
 (at depth 3) and the divider 110 s, the other proofs a few seconds each. Under
 a load average near 27 the commit proof at depth 2 took 451 s, most of it in
-reading and flattening the unit. The ramp proof took from 21 s to 83 s,
+reading and flattening the unit. The ramp proof took from 13 s to 83 s,
 depending on the load. ``scripts/formal.sh`` stops a proof after 600 s and
 counts that as a failure.
 
