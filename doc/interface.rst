@@ -2258,9 +2258,8 @@ Release after an emergency
 Take N cores that are all D levels above their target levels, as after an
 emergency, with the targets holding still, every core of the die cap-limited
 at full demand and at P-state 0, and partition allowances that cover every
-request. With S the
-``RAMP_STEP`` and r the ``CORE_RATE_LIMIT``, every core is back at its target
-level once the grants of boundary
+request. With S the ``RAMP_STEP`` and r the ``CORE_RATE_LIMIT``, every core is
+back at its target level once the grants of boundary
 
    W + 2 + floor((2 x N x D - 1) / (S - 32)) + ceil(D / r)
 
@@ -2279,9 +2278,9 @@ is W + 2 + 9 + 4 = W + 15. The bound follows from these points:
   therefore at least S - 32 - G, and the clamp budget at least S - 32.
 - In a grant interval where either trim cuts, the grants sum to the budget of
   that trim, so this interval and the one before it grant at least
-  B = S - 32 together. Every grant is counted in at most two such pairs and
-  the last one in one, so there are at most floor((2 x N x D - 1) / B) of
-  these intervals.
+  B = S - 32 together. The grants of an interval count in at most two such
+  pairs, and those of the last interval in one, so there are at most
+  floor((2 x N x D - 1) / B) of these intervals.
 - In every other grant interval each core gets min(r, what it still needs),
   so there are at most ceil(D / r) of them.
 
