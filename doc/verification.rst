@@ -490,7 +490,7 @@ dir_stretch_latency    Stretch in t+2 and siblings in t+3, hold and hysteresis, 
                        at a boundary with codes placed cycle by cycle around it
 dir_emergency_windows  An emergency pulse in every stage window and around the boundary, every
                        core at the emergency level, releases only through grants, issue-rate
-                       invariant
+                       invariant, every core back at its target by the release bound
 dir_watchdog           Every watchdog limit at its worst case under a power virus, no abort
 dir_reset_mid_traffic  Reset during APB traffic and a held droop, once with ``rst_ni`` falling in
                        the low clock phase and once in the high phase, fail-safe outputs from
@@ -564,7 +564,8 @@ thermal         Hotspot maximum, invalid and stale sensors, critical flag, level
 allocator       Shares against a real-arithmetic weighted max-min, scaled minimums,
                 split, rail cut, worst-case cycles, 250 random allocations
 ramp            Decreases, reclaim, round-robin grants, allowance, withheld flag,
-                boundary clamp after a short idle, blame and penalties
+                rotation of pass 2 and the trim, boundary clamp after a short idle,
+                blame and penalties
 monitor         Set-wins W1C, log push and pop, overflow, counter read latching
 ==============  =====================================================================
 
@@ -607,6 +608,9 @@ pstate      ``hrt_actuator_       k-induction  4      One core, every input free
             pstate``
 monitor     ``hrt_monitor``       k-induction  4      Full unit with both RAMs, every event,
                                                       walk trigger and request
+ramp        ``hrt_ramp_limiter``  k-induction  1      Full unit, with the room, allowance,
+                                                      pass 2 requests and stage R slack sum
+                                                      cut to free values
 ==========  ====================  ===========  =====  ==========================================
 
 Run alone while the machine was lightly loaded, the commit proof took 148 s
@@ -617,7 +621,8 @@ monitor 7 s, hold 2 s, sequencer 1 s and P-state under 1 s. Under
 a load average near 27 the commit proof at depth 2 took 451 s, most of it in
 reading and flattening the unit. With the rail check (code 11) in the unit,
 whose verdict feeds the accepted state, the proof at depth 2 took 99 s alone
-and 192 s within ``make formal`` at a load average near 17. ``scripts/formal.sh`` stops a
+and 192 s within ``make formal`` at a load average near 17. The ramp proof
+took from 13 s to 83 s, depending on the load. ``scripts/formal.sh`` stops a
 proof after 600 s and counts that as a failure.
 
 Properties
@@ -697,12 +702,29 @@ monitor    ``clear_latency_a``       ``clear_latency_c``              A COUNTER_
                                                                       starts in the clearing
                                                                       walk has ``ready`` by
                                                                       cycle 131 after reset
+ramp       ``grants_in_budget_a``,   ``a_ramp_grants_in_pool_``       The grants of stage R sum
+           ``all_trimmed_a``         ``budget`` (unit)                to at most the step less
+                                                                      the slack charged in that
+                                                                      stage R
 =========  ========================  ===============================  ==========================
 
 For the monitor the harness counts the cycles of each request from its first
 cycle with ``valid`` (cycle 0) and the cycles since reset from the first cycle
 with ``rst_ni`` high (cycle 0). A request started in the first 128 cycles
 counts as a request in the clearing walk.
+
+For the ramp limiter, the trim writes each core's running total before it
+(``prefix``) along with its grant. The lemmas show that every core the trim
+has passed starts where the core before it in trim order ends, that the first
+starts at 0 and that the last ends at the trim's running total, which with the
+budget left makes up the budget taken at the pool step. At the end of stage R
+every core has been passed, so adding the chain's equalities gives the sum of
+all 32 grants as the end of the chain, which ``grants_in_budget_a`` bounds. The
+solver is not asked to redo that addition. Versions with the 32-term sum in
+the property, or with the sum of the cores passed so far as a lemma, were
+stopped unfinished after 5 to 7 minutes. The ramp harness has no simulation
+bench of its own, and the unit's ``a_ramp_grants_in_pool_budget`` checks the
+sum of all grants in every simulation of the ramp limiter.
 
 For the hold, the shadow state counts the cycles since the last raise and
 keeps the hold in force at that raise. An own raise is the registered code
@@ -741,6 +763,9 @@ the following:
   in the cycle after ``ready``. The events, the throttle and stretch levels,
   the estimates, the window set and the sequence pulses are free in every
   cycle, so the update walk may start at any time and runs beside the reads.
+- ramp: none. The sequencer inputs and the configuration are free in every
+  cycle. The room, the partition allowance left, the pass 2 requests and the
+  stage R slack sum are cut points, so the proof holds for any value of them.
 
 What is left out
 ~~~~~~~~~~~~~~~~
@@ -776,12 +801,13 @@ What is left out
   unit's own assertions (``budget_total`` and ``share_total`` against
   ``package_q`` at every ``done_o``), which ran without firing in the 32 cases
   of the allocator bench, and by the top-level share-sum check.
-- The ramp limiter's grant bound has no proof yet. ``a_delivered_in_budget``
-  checks in simulation that the grants delivered at a boundary sum to at most
-  the step less the charged slack.
 - The monitor proof covers when ``ready`` comes, not the data it returns or
   the values the update walk writes. Those are left to the monitor bench and
   to the monitor model of the top-level tests.
+- The ramp proof covers the stage R trim. The boundary trim of the delivered
+  grants depends on the order of ``pre_t0``, stage R start and ``t0`` kept by
+  the sequencer, which the harness leaves free, so ``a_delivered_in_budget``
+  checks it in simulation only.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -809,6 +835,9 @@ commit     Commit applied without t0                       UNKNOWN,
                                                            ``active_at_t0_a``
 pstate     Request dropped by its timeout                  UNKNOWN,
                                                            ``request_held_a``
+ramp       Trim does not take a grant from the budget left UNKNOWN, ``books_l``
+ramp       Trim writes pairs from pair 0, not from the     UNKNOWN,
+           rotation pointer                                ``trim_pair_l``
 =========  ==============================================  ========================
 
 The monitor bounds were checked for slack by tightening each one in a copy of
