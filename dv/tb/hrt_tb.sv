@@ -968,7 +968,96 @@ module hrt_tb;
   logic [31:0] read_share[NUM_PARTS];
   logic [31:0] read_hotspot[NUM_HOTSPOTS];
   logic [31:0] read_package_budget;
-  logic [31:0] read_rail_budget[NUM_RAILS];
+  logic [31:0] captured_rail_budget[NUM_RAILS];
+
+  // RAIL BUDGET AT THE ALLOCATION START
+  // The allocator captures the rail budgets in its start cycle, and a rail
+  // budget moves RailBudgetLatency cycles after each regulator sample. The
+  // budgets are read over the cycles where stage A can start, and after the
+  // sequence the read that shares the start cycle's value is picked.
+  localparam longint RailBudgetLatency = 10;
+  localparam longint RailSampleSpacing = 64;  // regulator model period
+  localparam longint AllocStartEarliest = 4 + 85 + 13 + 9;  // fixed E, C and L figures
+  localparam longint AllocStartLatest = 4 + longint'(WC_ESTIMATE + WC_CALIBRATE + WC_LIMITS);
+
+  typedef struct {
+    int unsigned rail;
+    longint      setup;
+    logic [31:0] data;
+  } rail_budget_read_t;
+
+  longint            rail_sample_cycles[NUM_RAILS][$];
+  rail_budget_read_t rail_budget_reads[$];
+  bit                rail_budget_sampling = 1'b0;
+
+  always @(posedge clk) begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if (vr[r].valid === 1'b1) begin
+        rail_sample_cycles[r].push_back(cycle);
+        if (rail_sample_cycles[r].size() > 32) void'(rail_sample_cycles[r].pop_front());
+      end
+    end
+  end
+
+  // Reads every rail budget in turn over a span of cycles
+  task automatic sample_rail_budgets(input longint from_cycle, input longint to_cycle);
+    rail_budget_sampling = 1'b1;
+    rail_budget_reads.delete();
+    wait_until_cycle(from_cycle);
+    while (cycle < to_cycle) begin
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        rail_budget_read_t entry;
+        entry.rail = r;
+        reg_read(REG_RAIL_BUDGET + 16'(4 * r), entry.data);
+        entry.setup = apb_setup;
+        rail_budget_reads.push_back(entry);
+      end
+    end
+    rail_budget_sampling = 1'b0;
+  endtask
+
+  // True when no rail budget update lands between two cycles
+  function automatic bit rail_budget_steady(input int unsigned rail, input longint first,
+                                            input longint second);
+    longint low;
+    longint high;
+    low  = (first < second) ? first : second;
+    high = (first < second) ? second : first;
+    foreach (rail_sample_cycles[rail][i]) begin
+      longint update;
+      update = rail_sample_cycles[rail][i] + RailBudgetLatency;
+      if (update > low && update <= high) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Picks the captured budget of every rail for an allocation started in
+  // cycle start, from the reads with no update between them and the start.
+  // Those reads must agree, or the update timing is not the one modelled.
+  function automatic void pick_captured_budgets(input int unsigned index, input longint start);
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      bit     found;
+      longint found_setup;
+      found = 1'b0;
+      foreach (rail_budget_reads[i]) begin
+        if (rail_budget_reads[i].rail != r) continue;
+        if (!rail_budget_steady(r, rail_budget_reads[i].setup, start)) continue;
+        if (found) begin
+          test_check(rail_budget_reads[i].data == captured_rail_budget[r], $sformatf(
+                     "rail %0d RAIL_BUDGET 0x%05h in cycle %0d and 0x%05h in cycle %0d, no sample due between",
+                     r, captured_rail_budget[r], found_setup - cycle0, rail_budget_reads[i].data,
+                     rail_budget_reads[i].setup - cycle0));
+          continue;
+        end
+        captured_rail_budget[r] = rail_budget_reads[i].data;
+        found_setup = rail_budget_reads[i].setup;
+        found = 1'b1;
+      end
+      test_check(found, $sformatf(
+                 "sequence %0d rail %0d: no RAIL_BUDGET read shares the value of cycle %0d where stage A started",
+                 index, r, start - cycle0));
+    end
+  endfunction
 
   // Observes the window that closed at the last boundary. With check_estimate
   // the estimates are compared with the reference model. With check_alloc at
@@ -988,6 +1077,13 @@ module hrt_tb;
     win = window_set;
     act = window_active;
     window = window_counts;
+
+    if (check_alloc >= 2) begin
+      fork
+        sample_rail_budgets(base + AllocStartEarliest - RailSampleSpacing,
+                            base + AllocStartLatest + RailSampleSpacing);
+      join_none
+    end
 
     wait_until_cycle(base + EstimateReadDelay);
     for (int c = 0; c < NUM_CORES; c++) reg_read(REG_CORE_ISSUED + 16'(4 * c), read_issued[c]);
@@ -1051,12 +1147,24 @@ module hrt_tb;
       longint share_code_sum;
 
       for (int c = 0; c < NUM_CORES; c++) reg_read(REG_CORE_DEMAND + 16'(4 * c), read_demand[c]);
+
+      // Stage A start from the E, C and L figures of this sequence
+      if (check_alloc >= 2) begin
+        logic [31:0] stage_cycles;
+        longint start;
+        start = base + 1;
+        for (int s = STAGE_ESTIMATE; s < STAGE_ALLOCATE; s++) begin
+          reg_read(REG_STAGE_CYCLES + 16'(4 * s), stage_cycles);
+          start += longint'(stage_cycles[WD_LIMIT_W-1:0]) + 1;
+        end
+        wait (!rail_budget_sampling);
+        pick_captured_budgets(index, start);
+      end
+
       wait_until_cycle(base + AllocReadDelay);
       reg_read(REG_PACKAGE_BUDGET, read_package_budget);
       for (int p = 0; p < NUM_PARTS; p++) reg_read(REG_PART_SHARE + 16'(4 * p), read_share[p]);
       for (int c = 0; c < NUM_CORES; c++) reg_read(REG_CORE_BUDGET + 16'(4 * c), read_budget[c]);
-      for (int r = 0; r < NUM_RAILS; r++)
-      reg_read(REG_RAIL_BUDGET + 16'(4 * r), read_rail_budget[r]);
 
       for (int p = 0; p < NUM_PARTS; p++) part_demand[p] = 0.0;
       for (int c = 0; c < NUM_CORES; c++) begin
@@ -1095,32 +1203,64 @@ module hrt_tb;
                  read_package_budget[POWER_W-1:0]
                  ));
 
-      // Core budgets, on rails whose budget does not cut them
+      // Core budgets against the rail budget captured at the stage A start.
+      // A rail that does not cut is compared core by core with the model. On
+      // a rail that cuts, the cut only lowers budgets, so each core is held
+      // at or below its uncut model budget, and the rail sum at or below the
+      // captured budget.
       for (int r = 0; r < NUM_RAILS && check_alloc >= 2; r++) begin
-        real rail_sum;
+        real    rail_sum;
+        real    captured;
+        longint seen_sum;
+        bit     cut;
         rail_sum = 0.0;
-        for (int i = 0; i < CORES_PER_RAIL; i++) rail_sum += core_budget[r*CORES_PER_RAIL+i];
-        if (rail_sum < 0.99 * real'(read_rail_budget[r][POWER_W-1:0]) * POWER_LSB) begin
-          for (int i = 0; i < CORES_PER_RAIL; i++) begin
-            int  c;
-            real seen;
-            real error;
-            c = r * CORES_PER_RAIL + i;
-            seen = real'(read_budget[c][POWER_W-1:0]) * POWER_LSB;
-            error = seen - core_budget[c];
-            if (error < 0.0) error = -error;
-            if (core_budget[c] > 0.0 && error / core_budget[c] > budget_error_max) begin
-              budget_error_max = error / core_budget[c];
-            end
-            budget_checks++;
+        seen_sum = 0;
+        captured = real'(captured_rail_budget[r][POWER_W-1:0]) * POWER_LSB;
+        for (int i = 0; i < CORES_PER_RAIL; i++) begin
+          rail_sum += core_budget[r*CORES_PER_RAIL+i];
+          seen_sum += longint'(read_budget[r*CORES_PER_RAIL+i][POWER_W-1:0]);
+        end
+        cut = rail_sum >= 0.99 * captured;
+        test_check(seen_sum <= longint'(captured_rail_budget[r][POWER_W-1:0]), $sformatf(
+                   "sequence %0d rail %0d core budgets sum to %0.4f W, above the captured rail budget %0.4f W",
+                   index,
+                   r,
+                   real'(seen_sum) * POWER_LSB,
+                   captured
+                   ));
+        for (int i = 0; i < CORES_PER_RAIL; i++) begin
+          int  c;
+          real seen;
+          real error;
+          c = r * CORES_PER_RAIL + i;
+          seen = real'(read_budget[c][POWER_W-1:0]) * POWER_LSB;
+          error = seen - core_budget[c];
+          if (cut) begin
             test_check(error <= 0.01 * core_budget[c] + 2.0 * POWER_LSB, $sformatf(
-                       "sequence %0d core %0d budget %0.4f W, model %0.4f W",
+                       "sequence %0d core %0d budget %0.4f W, above the uncut model %0.4f W (rail %0d cut at a captured %0.4f W)",
                        index,
                        c,
                        seen,
-                       core_budget[c]
+                       core_budget[c],
+                       r,
+                       captured
                        ));
+            continue;
           end
+          if (error < 0.0) error = -error;
+          if (core_budget[c] > 0.0 && error / core_budget[c] > budget_error_max) begin
+            budget_error_max = error / core_budget[c];
+          end
+          budget_checks++;
+          test_check(error <= 0.01 * core_budget[c] + 2.0 * POWER_LSB, $sformatf(
+                     "sequence %0d core %0d budget %0.4f W, model %0.4f W (rail %0d captured at %0.4f W)",
+                     index,
+                     c,
+                     seen,
+                     core_budget[c],
+                     r,
+                     captured
+                     ));
         end
       end
     end
