@@ -17,12 +17,21 @@ module hrt_tb;
 
   always #1.1ns clk = ~clk;
 
-  // Reset is driven high and then low before the first clock edge, so the
-  // asynchronous reset sees a falling edge whatever the random initial state.
+  // Power-on reset. rst_ni is driven high and then low before the first
+  // clock edge, so a reset synchronizer that starts at 1 sees a falling edge.
+  // The simulator applies an asynchronous reset only on an edge, where
+  // silicon holds the flop by the level. Behind a synchronizer that starts
+  // at 0 no edge is possible before the first clock, and the logic keeps its
+  // random state until that first rising edge applies the reset. Assertions
+  // are off for that one edge only, as the droop scoreboard's reset check is.
   initial begin
+    $assertoff;
     rst_n = 1'b1;
     #100ps;
     rst_n = 1'b0;
+    @(posedge clk);
+    #100ps;
+    $asserton;
   end
 
   // DUT PORTS
