@@ -286,9 +286,9 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x05B8  PENALTY_SHIFT          1      2     1                        Cut allowance is allowance >> n
 0x05BC  PENALTY_INTERVALS      1      8     16                       Intervals the cut lasts
 0x05C0  PSTATE_TARGET          32     3     0                        Firmware P-state target per core
-0x0640  PSTATE_LEVEL           1      4     12                       Throttle level at or above which the P-state is lowered
-0x0644  PSTATE_DOWN_INTERVALS  1      4     4                        Intervals at or above PSTATE_LEVEL before a step down
-0x0648  PSTATE_UP_INTERVALS    1      4     4                        Intervals at level 0 before a step back toward the target
+0x0640  PSTATE_LEVEL           1      4     12                       Target level at or above which the P-state is lowered
+0x0644  PSTATE_DOWN_INTERVALS  1      4     4                        High windows before a step down
+0x0648  PSTATE_UP_INTERVALS    1      4     4                        Relief windows before a step back toward the target
 0x064C  PSTATE_TIMEOUT         1      16    1024                     Cycles without acknowledge before the timeout flag
 0x0650  RAIL_MARGIN            1      16    0                        Rail loop setpoint below each rail limit, current code
 0x0654  RAIL_NOMINAL_VOLTAGE   1      12    0x6CD                    Nominal rail voltage for the commit check, voltage code
@@ -614,26 +614,46 @@ the following boundary, while the set latched earlier starts at this one.
 Stage X
 ^^^^^^^
 
-For each core, the budget level is the smallest L in 0 to 15 for which
-dyn_full x (16 - L)/16 <= max(budget - leak, 0), and 15 when none fits.
-Leakage cannot be throttled, so a budget below the leakage leaves no room for
-the dynamic part, and a core with no dynamic figure then runs at level 0. The
-compare is exact, done in integers as dyn_full x (16 - L) <= 256 x
-max(budget - leak, 0) with leak and budget in 1/256 W and dyn_full in
-1/4096 W. The guard level is the
-same search against the guaranteed portion. The target level is the larger of
-the budget level and the core's full non-budget level (see below).
+A core at P-state p issues at most (8 - p)/8 of what its level allows, so at
+level L it draws leak + dyn_full x (16 - L)(8 - p)/128. Stage X searches the
+level at the clock the core runs, so the gain from budget to power does not
+change with the P-state.
+
+For core c with present P-state p (``pstate_current_o[c]``), let
+D = dyn_full x (8 - p), and let m = 2 x rev(c mod 16) + 1, where rev reverses the
+order of the four bits. The budget level is the smallest L in 0 to 15 for which
+D x (16 - L) <= R, and 15 when none fits, with
+
+   R = 2^11 x (budget - leak) + floor(D x m / 32) when budget >= leak, else 0
+
+with leak and budget in 1/256 W and dyn_full in 1/4096 W, so the compare is
+exact in integers. Leakage cannot be throttled, so a budget below the leakage
+leaves no room for the dynamic part, and a core with no dynamic figure then
+runs at level 0. The guard level is the same search against the guaranteed
+portion without the m term. The target level is the larger of the budget level
+and the core's full non-budget level (see below).
+
+The m term adds m/32 of one level step to the room before rounding down. Cores
+with equal budgets would otherwise all round down together, and at full load
+the package could only move in steps of one level on every core (about 10 W on
+the testbench plant), far coarser than the 2% band of the package loops. With
+m odd and bit-reversed, the cores of every cluster, rail and aligned group of 16
+spread over the whole step, so 16 cores of equal budget draw within one level
+of one core of their budgets together. One core may draw up to 31/32 of a
+level step above its own budget, and the package loops see that through the
+measured power.
 
 ==========================================  ==============================
 Step after start in cycle S                 Cycle
 ==========================================  ==============================
-``est_i[c]`` and ``core_alloc_i[c]`` read   S + c
-full non-budget level of core c read        S + c + 2
-``target_level_o``, ``guard_level_o``       S + 34, every core together
-``done_o`` (one cycle)                      S + 34
+``est_i[c]``, ``core_alloc_i[c]`` and       S + c
+P-state of core c read
+full non-budget level of core c read        S + c + 3
+``target_level_o``, ``guard_level_o``       S + 35, every core together
+``done_o`` (one cycle)                      S + 35
 ==========================================  ==============================
 
-The stage thus ends 34 cycles after its start, against a worst case of 36,
+The stage thus ends 35 cycles after its start, against a worst case of 36,
 which is asserted. An abort before the results land leaves both outputs
 unchanged and gives no done. An abort in the start cycle cancels the start.
 Both outputs are 15 in reset.
@@ -672,11 +692,21 @@ until the first boundary.
 P-state
 ^^^^^^^
 
-The policy runs at each boundary T with the configuration active in T. A window
-is high when the core's level was at or above ``PSTATE_LEVEL`` in every cycle
-from the previous boundary to T-1, and zero when it was 0 in all of them. The
-part window after reset is neither. Two counts per core go up by one (to at
-most 15) for each high or zero window, and restart at 0 after any other window.
+The policy runs at each boundary T with the configuration active in T. It
+reads the core's target level L (``target_level_o``), the level that its budget
+and its non-budget limits ask for, and not the output level, which the grants
+and the boundary clamp of the ramp limiter move within every window. With p
+the present P-state:
+
+- A window is high when L was at or above ``PSTATE_LEVEL`` in every cycle from
+  the previous boundary to T-1.
+- A window is one of relief when (16 - L)(8 - p) >= (19 - ``PSTATE_LEVEL``)(9 - p)
+  held in every one of those cycles, that is, when the slot rate of the target
+  would still be that of three levels below ``PSTATE_LEVEL`` one P-state faster.
+- The part window after reset is neither.
+
+Two counts per core go up by one (to at most 15) for each high and each relief
+window, and restart at 0 after any other window.
 
 When no request is pending in cycle T:
 
@@ -686,10 +716,18 @@ When no request is pending in cycle T:
   P-state.
 - If either holds, the request is the larger of the present P-state plus one
   (for a step down) and the firmware target (when slower).
-- Otherwise, when the zero count is at least ``PSTATE_UP_INTERVALS`` (0 acts as
-  1) and the present P-state is above the firmware target, the request is the
-  present P-state less one.
+- Otherwise, when the relief count is at least ``PSTATE_UP_INTERVALS`` (0 acts
+  as 1) and the present P-state is above the firmware target, the request is
+  the present P-state less one.
 - Both counts restart at 0 when a request is made.
+
+Because stage X converts budgets at the present P-state, a step leaves the
+core's power where it was once the next stage X has run, and a core under a
+cap goes on finding relief windows once the cap is lifted. The margin of three
+levels covers the rounding of stage X, so a step up cannot by itself bring the
+target back to ``PSTATE_LEVEL`` and the policy does not cycle between two
+P-states under a steady budget. With ``PSTATE_LEVEL`` below 4 no window is one
+of relief, and a lowered P-state stays until reset.
 
 A request raises ``pstate_valid`` in T+1 with ``pstate_target`` stable. Both
 hold until ``pstate_ack`` is high with the request valid. After an acknowledge

@@ -8,7 +8,7 @@ module hrt_actuator_pstate
     input  logic           rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic           t0_i,
-    input  level_t         level_i,            // output level of the core this cycle
+    input  level_t         level_i,            // target level of the core this cycle
     input  level_t         pstate_level_i,
     input  logic    [ 3:0] down_intervals_i,
     input  logic    [ 3:0] up_intervals_i,
@@ -29,24 +29,37 @@ module hrt_actuator_pstate
   // WINDOW FLAGS
   // Each flag covers one window, from its t0 to the cycle before the next t0.
   // Both reset low so the part window after reset never counts.
-  logic high_window_q;
-  logic zero_window_q;
-  logic level_high;
-  logic level_zero;
+  localparam int unsigned ReliefMargin = 3;  // levels below PSTATE_LEVEL one step faster
 
-  assign level_high = level_i >= pstate_level_i;
-  assign level_zero = level_i == '0;
+  typedef logic [7:0] rate_t;  // slots per cycle, (16 - level) x (8 - P-state)
+
+  logic  high_window_q;
+  logic  relief_window_q;
+  logic  level_high;
+  logic  level_relief;
+  rate_t present_rate;
+  rate_t relief_rate;
+  pstate_t current_q;
+
+  // The slot rate of the target level at the present P-state is compared with
+  // the rate of level PSTATE_LEVEL - 3 one P-state faster. A step up then
+  // leaves the core below PSTATE_LEVEL even when stage X rounds by a level.
+  assign present_rate = rate_t'(CAP_FULL - 32'(level_i)) * rate_t'(PSTATE_STEPS - 32'(current_q));
+  assign relief_rate  = rate_t'(CAP_FULL + ReliefMargin - 32'(pstate_level_i))
+                      * rate_t'(PSTATE_STEPS + 1 - 32'(current_q));
+  assign level_high   = level_i >= pstate_level_i;
+  assign level_relief = present_rate >= relief_rate;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      high_window_q <= 1'b0;
-      zero_window_q <= 1'b0;
+      high_window_q   <= 1'b0;
+      relief_window_q <= 1'b0;
     end else if (t0_i) begin
-      high_window_q <= level_high;
-      zero_window_q <= level_zero;
+      high_window_q   <= level_high;
+      relief_window_q <= level_relief;
     end else begin
-      high_window_q <= high_window_q && level_high;
-      zero_window_q <= zero_window_q && level_zero;
+      high_window_q   <= high_window_q && level_high;
+      relief_window_q <= relief_window_q && level_relief;
     end
   end
 
@@ -60,12 +73,11 @@ module hrt_actuator_pstate
   endfunction
 
   run_t    high_run_q;
-  run_t    zero_run_q;
+  run_t    relief_run_q;
   run_t    high_run;
-  run_t    zero_run;
+  run_t    relief_run;
   logic    valid_q;
   pstate_t target_q;
-  pstate_t current_q;
   logic    step_down;
   logic    step_up;
   logic    firmware_slower;
@@ -73,10 +85,10 @@ module hrt_actuator_pstate
   pstate_t request_target;
 
   assign high_run = high_window_q ? count_up(high_run_q) : '0;
-  assign zero_run = zero_window_q ? count_up(zero_run_q) : '0;
+  assign relief_run = relief_window_q ? count_up(relief_run_q) : '0;
 
   assign step_down = (high_run >= at_least_one(down_intervals_i)) && (current_q != Slowest);
-  assign step_up = (zero_run >= at_least_one(up_intervals_i)) && (current_q > firmware_target_i);
+  assign step_up = (relief_run >= at_least_one(up_intervals_i)) && (current_q > firmware_target_i);
   assign firmware_slower = firmware_target_i > current_q;
 
   always_comb begin
@@ -96,15 +108,15 @@ module hrt_actuator_pstate
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      high_run_q <= '0;
-      zero_run_q <= '0;
+      high_run_q   <= '0;
+      relief_run_q <= '0;
     end else if (t0_i) begin
       if (!valid_q && request) begin
-        high_run_q <= '0;
-        zero_run_q <= '0;
+        high_run_q   <= '0;
+        relief_run_q <= '0;
       end else begin
-        high_run_q <= high_run;
-        zero_run_q <= zero_run;
+        high_run_q   <= high_run;
+        relief_run_q <= relief_run;
       end
     end
   end

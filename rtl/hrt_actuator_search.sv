@@ -14,25 +14,42 @@ module hrt_actuator_search
     input  hrt_core_est_t   [NUM_CORES-1:0] est_i,
     input  hrt_core_alloc_t [NUM_CORES-1:0] core_alloc_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  pstate_t         [NUM_CORES-1:0] pstate_i,
     input  level_t          [NUM_CORES-1:0] nonbudget_level_i,
     output level_t          [NUM_CORES-1:0] target_level_o,
     output level_t          [NUM_CORES-1:0] guard_level_o,
     output logic                            done_o
 );
 
-  // Candidate power at level L is leak + dyn_full * k / 16 with k = 16 - L.
-  // Scaled by 2^16 this is (leak << 8) + dyn_full * k, exact in integers, so
-  // the search compares dyn_full * k against max(budget - leak, 0) << 8.
+  // Candidate power at level L and P-state p is leak + dyn_full * k * (8 - p) / 128
+  // with k = 16 - L. With D = dyn_full * (8 - p) and everything scaled by 2^19
+  // this is exact in integers, so the search compares D * k against the room
+  // max(budget - leak, 0) << 11. The budget search adds a dither of m/32 of one
+  // level step, m odd and fixed per core, so that cores with equal budgets do
+  // not all round down together.
   localparam int unsigned Steps = CAP_FULL;
-  localparam int unsigned ProductW = DPOWER_W + 4;
+  localparam int unsigned ScaledW = DPOWER_W + 3;
+  localparam int unsigned ProductW = ScaledW + 4;
+  localparam int unsigned LimitW = POWER_W + 12;
   localparam int unsigned HeadroomW = POWER_W + 1;
+  localparam int unsigned RoomShift = 11;
+  localparam int unsigned DitherW = 5;
 
   typedef logic [CORE_IDX_W-1:0] core_idx_t;
+  typedef logic [ScaledW-1:0] scaled_t;
   typedef logic [ProductW-1:0] product_t;
+  typedef logic [LimitW-1:0] limit_t;
   typedef logic signed [HeadroomW-1:0] headroom_t;
-  typedef logic [Steps:1] fit_t;  // bit k set when dyn_full * k fits
+  typedef logic [DitherW-1:0] dither_t;
+  typedef logic [Steps:1] fit_t;  // bit k set when D * k fits
 
   localparam core_idx_t LastCore = core_idx_t'(NUM_CORES - 1);
+
+  // Odd dither numerators in bit-reversed core order, so that every aligned
+  // group of cores (cluster, rail) spreads over the whole level step.
+  function automatic dither_t dither_of(logic [3:0] low);
+    return {low[0], low[1], low[2], low[3], 1'b1};
+  endfunction
 
   // ISSUE
   logic      issuing_q;
@@ -56,129 +73,134 @@ module hrt_actuator_search
     end
   end
 
-  // STAGE 1: odd multiples and headroom
-  product_t  dyn;
+  // STAGE VALIDS AND CORES
+  // Stage n holds the core issued n cycles before, and an abort empties it.
+  localparam int unsigned Stages = 3;
+
+  logic      [Stages:0] stage_valid;
+  core_idx_t            stage_core   [Stages+1];
+  logic      [Stages:1] stage_valid_q;
+  core_idx_t            stage_core_q [Stages+1];
+
+  always_comb begin
+    stage_valid    = {stage_valid_q, issue_valid};
+    stage_core     = stage_core_q;
+    stage_core[0]  = issue_core;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+      stage_core_q  <= '{default: '0};
+    end else begin
+      for (int n = 1; n <= Stages; n++) begin
+        stage_valid_q[n] <= stage_valid[n-1] && !abort_i;
+        if (stage_valid[n-1]) begin
+          stage_core_q[n] <= stage_core[n-1];
+        end
+      end
+    end
+  end
+
+  // STAGE 1: clock-scaled dynamic figure and headroom
+  scaled_t   scaled;
   headroom_t budget_room;
   headroom_t guard_room;
 
-  assign dyn = product_t'(est_i[issue_core].dyn_full);
+  assign scaled = scaled_t'(est_i[issue_core].dyn_full)
+                * scaled_t'(PSTATE_STEPS - 32'(pstate_i[issue_core]));
   assign budget_room = headroom_t'({1'b0, core_alloc_i[issue_core].budget}) -
                        headroom_t'({1'b0, est_i[issue_core].leak});
   assign guard_room  = headroom_t'({1'b0, core_alloc_i[issue_core].guaranteed}) -
                        headroom_t'({1'b0, est_i[issue_core].leak});
 
-  logic      s1_valid_q;
-  core_idx_t s1_core_q;
+  scaled_t   s1_scaled_q;
   headroom_t s1_budget_room_q;
   headroom_t s1_guard_room_q;
-  product_t  s1_x1_q;
-  product_t  s1_x3_q;
-  product_t  s1_x5_q;
-  product_t  s1_x7_q;
-  product_t  s1_x9_q;
-  product_t  s1_x15_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s1_core_q  <= '0;
-    end else begin
-      s1_valid_q <= issue_valid && !abort_i;
-      if (issue_valid) begin
-        s1_core_q <= issue_core;
-      end
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (issue_valid) begin
+      s1_scaled_q      <= scaled;
       s1_budget_room_q <= budget_room;
       s1_guard_room_q  <= guard_room;
-      s1_x1_q          <= dyn;
-      s1_x3_q          <= (dyn << 1) + dyn;
-      s1_x5_q          <= (dyn << 2) + dyn;
-      s1_x7_q          <= (dyn << 3) - dyn;
-      s1_x9_q          <= (dyn << 3) + dyn;
-      s1_x15_q         <= (dyn << 4) - dyn;
     end
   end
 
-  // STAGE 2: compares of the shifted multiples, and the two that need a second add
+  // STAGE 2: odd multiples and the dither
+  product_t dyn;
+  limit_t   dither;
+
+  assign dyn    = product_t'(s1_scaled_q);
+  assign dither = (limit_t'(s1_scaled_q) * limit_t'(dither_of(stage_core_q[1][3:0]))) >> DitherW;
+
+  headroom_t s2_budget_room_q;
+  headroom_t s2_guard_room_q;
+  limit_t    s2_dither_q;
+  product_t  s2_x1_q;
+  product_t  s2_x3_q;
+  product_t  s2_x5_q;
+  product_t  s2_x7_q;
+  product_t  s2_x9_q;
+  product_t  s2_x15_q;
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q[1]) begin
+      s2_budget_room_q <= s1_budget_room_q;
+      s2_guard_room_q  <= s1_guard_room_q;
+      s2_dither_q      <= dither;
+      s2_x1_q          <= dyn;
+      s2_x3_q          <= (dyn << 1) + dyn;
+      s2_x5_q          <= (dyn << 2) + dyn;
+      s2_x7_q          <= (dyn << 3) - dyn;
+      s2_x9_q          <= (dyn << 3) + dyn;
+      s2_x15_q         <= (dyn << 4) - dyn;
+    end
+  end
+
+  // STAGE 3: limits and the two multiples that need a second add
   // Leakage cannot be throttled, so a budget below it leaves no room for the
-  // dynamic part but still lets a core with no dynamic figure run at level 0.
-  function automatic logic fits(product_t power, headroom_t room);
-    product_t limit;
-    limit = room[HeadroomW-1] ? '0 : {room[POWER_W-1:0], 8'b0};
-    return power <= limit;
+  // dynamic part and no dither, but still lets a core with no dynamic figure
+  // run at level 0.
+  function automatic limit_t room_limit(headroom_t room);
+    return room[HeadroomW-1] ? '0 : limit_t'({room[POWER_W-1:0], {RoomShift{1'b0}}});
   endfunction
 
-  product_t multiple[Steps+1];
+  limit_t    s3_budget_limit_q;
+  limit_t    s3_guard_limit_q;
+  product_t  s3_multiple_q[Steps+1];
+
+  product_t  multiple     [Steps+1];
 
   always_comb begin
     multiple     = '{default: '0};
-    multiple[1]  = s1_x1_q;
-    multiple[2]  = s1_x1_q << 1;
-    multiple[3]  = s1_x3_q;
-    multiple[4]  = s1_x1_q << 2;
-    multiple[5]  = s1_x5_q;
-    multiple[6]  = s1_x3_q << 1;
-    multiple[7]  = s1_x7_q;
-    multiple[8]  = s1_x1_q << 3;
-    multiple[9]  = s1_x9_q;
-    multiple[10] = s1_x5_q << 1;
-    multiple[12] = s1_x3_q << 2;
-    multiple[14] = s1_x7_q << 1;
-    multiple[15] = s1_x15_q;
-    multiple[16] = s1_x1_q << 4;
-  end
-
-  fit_t budget_fit;
-  fit_t guard_fit;
-
-  always_comb begin
-    budget_fit = '0;
-    guard_fit  = '0;
-    for (int k = 1; k <= Steps; k++) begin
-      if (k != 11 && k != 13) begin
-        budget_fit[k] = fits(multiple[k], s1_budget_room_q);
-        guard_fit[k]  = fits(multiple[k], s1_guard_room_q);
-      end
-    end
-  end
-
-  logic      s2_valid_q;
-  core_idx_t s2_core_q;
-  headroom_t s2_budget_room_q;
-  headroom_t s2_guard_room_q;
-  product_t  s2_x11_q;
-  product_t  s2_x13_q;
-  fit_t      s2_budget_fit_q;
-  fit_t      s2_guard_fit_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-      s2_core_q  <= '0;
-    end else begin
-      s2_valid_q <= s1_valid_q && !abort_i;
-      if (s1_valid_q) begin
-        s2_core_q <= s1_core_q;
-      end
-    end
+    multiple[1]  = s2_x1_q;
+    multiple[2]  = s2_x1_q << 1;
+    multiple[3]  = s2_x3_q;
+    multiple[4]  = s2_x1_q << 2;
+    multiple[5]  = s2_x5_q;
+    multiple[6]  = s2_x3_q << 1;
+    multiple[7]  = s2_x7_q;
+    multiple[8]  = s2_x1_q << 3;
+    multiple[9]  = s2_x9_q;
+    multiple[10] = s2_x5_q << 1;
+    multiple[11] = s2_x9_q + (s2_x1_q << 1);
+    multiple[12] = s2_x3_q << 2;
+    multiple[13] = s2_x9_q + (s2_x1_q << 2);
+    multiple[14] = s2_x7_q << 1;
+    multiple[15] = s2_x15_q;
+    multiple[16] = s2_x1_q << 4;
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      s2_budget_room_q <= s1_budget_room_q;
-      s2_guard_room_q  <= s1_guard_room_q;
-      s2_x11_q         <= s1_x9_q + (s1_x1_q << 1);
-      s2_x13_q         <= s1_x9_q + (s1_x1_q << 2);
-      s2_budget_fit_q  <= budget_fit;
-      s2_guard_fit_q   <= guard_fit;
+    if (stage_valid_q[2]) begin
+      s3_budget_limit_q <= s2_budget_room_q[HeadroomW-1] ? '0
+                         : room_limit(s2_budget_room_q) + s2_dither_q;
+      s3_guard_limit_q  <= room_limit(s2_guard_room_q);
+      s3_multiple_q     <= multiple;
     end
   end
 
-  // STAGE 3: last compares, smallest fitting level and the target
+  // STAGE 4: compares, smallest fitting level and the target
   function automatic level_t lowest_level(fit_t fit);
     level_t level;
     level = level_t'(LEVEL_MAX);
@@ -197,17 +219,14 @@ module hrt_actuator_search
   level_t target_level;
 
   always_comb begin
-    budget_fit_all = s2_budget_fit_q;
-    guard_fit_all = s2_guard_fit_q;
-    budget_fit_all[11] = fits(s2_x11_q, s2_budget_room_q);
-    budget_fit_all[13] = fits(s2_x13_q, s2_budget_room_q);
-    guard_fit_all[11] = fits(s2_x11_q, s2_guard_room_q);
-    guard_fit_all[13] = fits(s2_x13_q, s2_guard_room_q);
-
+    for (int k = 1; k <= Steps; k++) begin
+      budget_fit_all[k] = limit_t'(s3_multiple_q[k]) <= s3_budget_limit_q;
+      guard_fit_all[k]  = limit_t'(s3_multiple_q[k]) <= s3_guard_limit_q;
+    end
     budget_level = lowest_level(budget_fit_all);
     guard_level = lowest_level(guard_fit_all);
-    target_level = (nonbudget_level_i[s2_core_q] > budget_level) ?
-                   nonbudget_level_i[s2_core_q] : budget_level;
+    target_level = (nonbudget_level_i[stage_core_q[3]] > budget_level) ?
+                   nonbudget_level_i[stage_core_q[3]] : budget_level;
   end
 
   // RESULTS
@@ -222,11 +241,11 @@ module hrt_actuator_search
   always_comb begin
     target_shadow_d            = target_shadow_q;
     guard_shadow_d             = guard_shadow_q;
-    target_shadow_d[s2_core_q] = target_level;
-    guard_shadow_d[s2_core_q]  = guard_level;
+    target_shadow_d[stage_core_q[3]] = target_level;
+    guard_shadow_d[stage_core_q[3]]  = guard_level;
   end
 
-  assign finish = s2_valid_q && !abort_i && (s2_core_q == LastCore);
+  assign finish = stage_valid_q[3] && !abort_i && (stage_core_q[3] == LastCore);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,7 +256,7 @@ module hrt_actuator_search
       done_o          <= 1'b0;
     end else begin
       done_o <= finish;
-      if (s2_valid_q) begin
+      if (stage_valid_q[3]) begin
         target_shadow_q <= target_shadow_d;
         guard_shadow_q  <= guard_shadow_d;
       end
@@ -251,7 +270,7 @@ module hrt_actuator_search
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic busy;
-  assign busy = issuing_q || s1_valid_q || s2_valid_q;
+  assign busy = issuing_q || (|stage_valid_q);
 
   no_restart_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy)
@@ -263,7 +282,7 @@ module hrt_actuator_search
 
   fits_prefix_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s2_valid_q |-> (budget_run & (budget_run + 1'b1)) == '0)
+    stage_valid_q[3] |-> (budget_run & (budget_run + 1'b1)) == '0)
   else $error("budget fit vector not a prefix");
 `endif
 

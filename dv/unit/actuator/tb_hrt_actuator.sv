@@ -94,7 +94,7 @@ module tb_hrt_actuator;
   int m_next_core;
   int m_next_due;
   // P-state
-  int m_high_flag[N], m_zero_flag[N], m_high_run[N], m_zero_run[N];
+  int m_high_flag[N], m_relief_flag[N], m_high_run[N], m_relief_run[N];
   int m_pvalid[N], m_ptarget[N], m_pcurrent[N], m_wait[N], m_ptimeout[N];
   // Stage X
   int x_busy, x_start;
@@ -104,12 +104,25 @@ module tb_hrt_actuator;
     return a > b ? a : b;
   endfunction
 
-  // Smallest level whose power fits the limit, in exact integers scaled by 2^16
-  function automatic int search_level(longint leak, longint dyn, longint limit);
+  // Smallest level whose power fits, in exact integers scaled by 2^19: the
+  // dynamic figure is scaled by the clock of the P-state, and the budget
+  // search adds m/32 of one level step with m = 2 x bitreverse(core % 16) + 1.
+  function automatic int search_level(longint leak, longint dyn, longint limit, int pstate,
+                                      int dither);
+    longint scaled;
+    longint room;
+    scaled = dyn * longint'(8 - pstate);
+    room = (limit >= leak) ? (limit - leak) * 2048 + (scaled * longint'(dither)) / 32 : 0;
     for (int l = 0; l < 16; l++) begin
-      if (dyn * (16 - l) <= ((limit > leak) ? (limit - leak) : 0) * 256) return l;
+      if (scaled * (16 - l) <= room) return l;
     end
     return 15;
+  endfunction
+
+  function automatic int dither_of(int core);
+    int low;
+    low = core % 16;
+    return 2 * (((low & 1) << 3) | ((low & 2) << 1) | ((low & 4) >> 1) | ((low & 8) >> 3)) + 1;
   endfunction
 
   function automatic void model_reset();
@@ -127,9 +140,9 @@ module tb_hrt_actuator;
       m_pending[c] = 0;
       m_applying[c] = 0;
       m_high_flag[c] = 0;
-      m_zero_flag[c] = 0;
+      m_relief_flag[c] = 0;
       m_high_run[c] = 0;
-      m_zero_run[c] = 0;
+      m_relief_run[c] = 0;
       m_pvalid[c] = 0;
       m_ptarget[c] = 0;
       m_pcurrent[c] = 0;
@@ -237,10 +250,12 @@ module tb_hrt_actuator;
     // P-state
     for (int c = 0; c < N; c++) begin
       int high;
-      int zero;
+      int relief;
       int timeout_next;
-      high = m_level[c] >= int'(cfg.pstate_level);
-      zero = m_level[c] == 0;
+      high = m_target[c] >= int'(cfg.pstate_level);
+      relief = (16 - m_target[c]) * (8 - m_pcurrent[c])
+             >= (19 - int'(cfg.pstate_level)) * (9 - m_pcurrent[c]);
+      pstate_before[c] = m_pcurrent[c];
       timeout_next = m_pvalid[c] && !ack[c] && (m_wait[c] + 1 == int'(cfg.pstate_timeout));
       if (m_pvalid[c]) begin
         if (ack[c]) begin
@@ -258,10 +273,10 @@ module tb_hrt_actuator;
         int want;
         int req;
         hr   = m_high_flag[c] ? (m_high_run[c] < 15 ? m_high_run[c] + 1 : 15) : 0;
-        zr   = m_zero_flag[c] ? (m_zero_run[c] < 15 ? m_zero_run[c] + 1 : 15) : 0;
+        zr   = m_relief_flag[c] ? (m_relief_run[c] < 15 ? m_relief_run[c] + 1 : 15) : 0;
         fw   = int'(cfg.pstate_target[c]);
         // the request decision reads the state before this edge's acknowledge
-        cur  = m_pcurrent[c];
+        cur  = pstate_before[c];
         req  = 0;
         want = cur;
         if ((hr >= imax(int'(cfg.pstate_down_intervals), 1) && cur != 7) || fw > cur) begin
@@ -273,19 +288,19 @@ module tb_hrt_actuator;
           want = cur - 1;
         end
         m_high_run[c]  = hr;
-        m_zero_run[c]  = zr;
+        m_relief_run[c]  = zr;
         m_high_flag[c] = high;
-        m_zero_flag[c] = zero;
+        m_relief_flag[c] = relief;
         if (req && !pending_before[c]) begin
           m_pvalid[c] = 1;
           m_ptarget[c] = want;
           m_wait[c] = 0;
           m_high_run[c] = 0;
-          m_zero_run[c] = 0;
+          m_relief_run[c] = 0;
         end
       end else begin
         m_high_flag[c] = m_high_flag[c] && high;
-        m_zero_flag[c] = m_zero_flag[c] && zero;
+        m_relief_flag[c] = m_relief_flag[c] && relief;
       end
       m_ptimeout[c] = timeout_next;
     end
@@ -306,15 +321,19 @@ module tb_hrt_actuator;
         x_budget_level[c_issue] = search_level(
             longint'(est[c_issue].leak),
             longint'(est[c_issue].dyn_full),
-            longint'(alloc[c_issue].budget)
+            longint'(alloc[c_issue].budget),
+            pstate_before[c_issue],
+            dither_of(c_issue)
         );
         x_guard_level[c_issue] = search_level(
             longint'(est[c_issue].leak),
             longint'(est[c_issue].dyn_full),
-            longint'(alloc[c_issue].guaranteed)
+            longint'(alloc[c_issue].guaranteed),
+            pstate_before[c_issue],
+            0
         );
       end
-      c_finish = k - x_start - 2;
+      c_finish = k - x_start - 3;
       if (c_finish >= 0 && c_finish < N) begin
         x_shadow_target[c_finish] = imax(x_budget_level[c_finish], m_limit[c_finish]);
         x_shadow_guard[c_finish]  = x_guard_level[c_finish];
@@ -340,8 +359,10 @@ module tb_hrt_actuator;
     k++;
   endfunction
 
-  // Whether a request was pending at the start of the cycle, for the t0 rule
+  // Whether a request was pending at the start of the cycle, for the t0 rule,
+  // and the present P-state of the cycle
   int pending_before[N];
+  int pstate_before[N];
 
   /* verilator lint_off BLKSEQ */
   always @(posedge clk or negedge rst_n) begin
@@ -635,8 +656,8 @@ module tb_hrt_actuator;
       end
       if (round == 7) begin
         if (t_done >= 0) fail("done after an abort");
-      end else if (t_done != 34) begin
-        fail($sformatf("done %0d cycles after start, expected 34", t_done));
+      end else if (t_done != 35) begin
+        fail($sformatf("done %0d cycles after start, expected 35", t_done));
       end
     end
     end_case();
@@ -724,6 +745,11 @@ module tb_hrt_actuator;
       ack = pvalid;
       tick();
       ack = '0;
+    end
+    // Relief windows walk every core back to the firmware target
+    for (int core = 0; core < N; core++) begin
+      if (pcurrent[core] !== 3'd0) fail($sformatf("core %0d left at P-state %0d", core,
+                                                  pcurrent[core]));
     end
     end_case();
   endtask
