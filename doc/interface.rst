@@ -1476,14 +1476,15 @@ multiplier, which is shared between the two gains.
 
 I' and the output are committed together at the end of the update. An abort
 before that leaves both unchanged. The rounding is to nearest with ties
-upward. The output and integrator reset to the loop's full-scale value.
+upward. The output and integrator reset to the loop's full-scale value. The
+package loops add a feedforward to this block and are given under stage L.
 
 ======================  =========  ================  ===================  ==========
 Loop                    Error      Max               Up integration       Reset
 ======================  =========  ================  ===================  ==========
 Rail r                  see below  see below         see below            POWER_MAX
-PL1                     see below  PL1_LIMIT         see below            POWER_MAX
-PL2                     see below  PL2_LIMIT         see below            POWER_MAX
+PL1                     see below  ceiling C         see below            POWER_MAX
+PL2                     see below  ceiling C         see below            POWER_MAX
 Hotspot h               see below  240               always               240
 ======================  =========  ================  ===================  ==========
 
@@ -1738,15 +1739,82 @@ Stage L
 ~~~~~~~
 
 At ``start[STAGE_LIMITS]`` the PL1 and PL2 loops start together, and the sum of
-the four rail budgets is registered.
+the four rail budgets is registered. Each package loop feeds a target T forward
+into its budget and adds a bounded PI trim S that works on the short-window
+average P (``pl2_power_o``). The long-window average only picks the PL1 target.
 
-- PL1 error is PL1_LIMIT - ``pl1_power_o``, PL2 error is PL2_LIMIT - ``pl2_power_o``.
-- A package loop may integrate upward only when it was the minimum at the last
-  stage L (``binding_o`` 0 for PL1, 1 for PL2) and ``withheld_i`` is low. It may
-  always integrate downward.
+- The PL1 target is PL1_LIMIT once ``pl1_power_o`` has reached PL1_LIMIT, and
+  PL2_LIMIT while it is below. A PL2_LIMIT under PL1_LIMIT is the target
+  throughout. The PL2 target is PL2_LIMIT.
+- The error is e = T - P. The permitted rise is R = floor(T / 8), and the
+  ceiling is C = min(P + R, ``POWER_MAX``).
+- The trim is held in the PI integrator, resets to zero, and is bounded by
+  plus or minus floor(T / 4). An update may not take T + S above
+  max(C, its old value), so no package integrator rises above measured power
+  plus one permitted rise.
+- The budget is clamp(round(T + S + kp x e), 0, C).
+- A package loop may integrate upward only when its budget was a minimum at
+  the last stage L (ties count for both loops) and ``withheld_i`` is low, or
+  when its budget is below P. It may always integrate downward.
 - ``binding_o`` is the index of the smallest of PL1 budget, PL2 budget and rail
   sum, with ties going to the lower index.
 - ``package_budget_o`` is that minimum less RESERVE, saturated at zero.
+
+In the PI block of the package loops the integrator I is the trim. With
+B = T x 2^12, Tm = floor(T / 4) x 2^12 and U = min(Tm, max(I, C x 2^12 - B)):
+
+#. S = I + ki x e, or S = I when up integration is disabled and e >= 0.
+#. I' = max(min(S, U), -Tm).
+#. out = clamp(floor((B + I' + kp x e + 2^11) / 2^12), 0, C).
+
+When PL2_LIMIT equals PL1_LIMIT both loops have one target and the same
+error, so both budgets are equal and the tie makes PL1 the binding term.
+
+Loop design
+^^^^^^^^^^^
+
+We treat the loop as a sampled system with one sample per interval k.
+
+- Stage L of interval k reads P[k] about 130 cycles after the boundary. With
+  PL2_SHIFT = 5 the short window is 32 package updates, about one interval,
+  which averages the staggered grant application, the droop of the rails and
+  the issue noise, and adds about half an interval of lag.
+- The budget B[k] reaches the cores through allocation, stage X and the ramp
+  limiter. Decreases apply when stage R of interval k ends and increases at
+  the next boundary, so window k + 1 draws G x B[k], where G is the plant gain
+  from budget to measured power. With the stage X dither G is 1 up to the
+  error of the calibrated estimate.
+- The regulator current follows the core current through the power delivery
+  network, which rings at about 2,000 cycles with a damping ratio of 0.3. Stage
+  L of interval k + 1 still sees mostly window k, so the loop has a delay d of
+  two intervals, three in the worst case.
+
+With the feedforward the trim only makes up the gain error,
+e[k] = T (1 - G) - G S[k-d], and the integrator gives
+S[k] = S[k-1] + ki (T (1 - G) - G S[k-d]). The characteristic polynomial is
+z^d - z^(d-1) + ki G. With ki = 1/4 (0x0400) it has a double root at 1/2 for
+d = 2 and G = 1, and its largest root is 0.77 for d = 3. The loop stays stable
+for ki G below 0.62 at d = 3, so a plant gain up to 2.4. A gain error of 5%
+falls inside 2% of the limit within four intervals of the budget reaching the
+limit. We set kp to 0, because on a delay of two intervals a proportional
+term only feeds the ringing of the network back into the budget.
+
+The steady trim is T (1/G - 1). It must fit under the trim bound T / 4 and
+under the ceiling, so R = T / 8 supports a plant gain down to 0.89. The
+ceiling also shapes the approach from below: after a limit step up or a load
+step up the budget rises by at most R per interval, so a rise of 30% of the
+limit takes at least three intervals. A rise spread over more than half a
+ring period excites the network much less than a step: in a model of the four
+rails of the testbench, a staircase of T / 8 per interval that ends at the
+limit overshoots by 4.8% in the short window, a single step of 30% by 11%. A
+plant gain above 1 adds its excess to the overshoot of the feedforward until
+the trim has learnt it, which is why the trim keeps its value while a loop
+does not bind. A limit step down or a load step down lowers the budget at
+once, and the undershoot of the network decays with a time constant of about
+1,100 cycles.
+
+Timing
+^^^^^^
 
 ``done_o`` comes in cycle s+9 for a start in cycle s, within ``WC_LIMITS`` (12).
 ``pl1_budget_o``, ``pl2_budget_o``, ``package_budget_o`` and ``binding_o`` change
@@ -1754,9 +1822,6 @@ in the cycle of ``done_o`` and are held until the next stage L. An abort before
 the done leaves them unchanged. An abort in the last three cycles of the stage
 comes after both loops have committed their integrators, so the next stage L
 starts from the advanced integrators.
-
-We did not build the extra clamp of a package integrator to the measured power
-plus the loop's limit. The loops rely on the conditional integration alone.
 
 Thermal limiter
 ~~~~~~~~~~~~~~~

@@ -270,11 +270,19 @@ module hrt_limit_controller
   assign pl2_power_o = ema_output(pl2_state_q[EmaWidth-1:EmaFrac]);
 
   // STAGE L
+  // Both package loops add a bounded PI trim to a target and work on the
+  // short-window average. The long-window average only picks the PL1 target.
+  localparam int unsigned TrimShift = 2;  // trim within a quarter of the target
+  localparam int unsigned RiseShift = 3;  // permitted rise, an eighth of the target
+
   lim_state_e                   state_q;
   package_t                     rail_sum_q;
   logic                         pl1_le_pl2_q;
+  logic                         pl2_le_pl1_q;
   logic                         pl1_le_rail_q;
   logic                         pl2_le_rail_q;
+  logic                         pl1_min_q;  // PL1 budget was a minimum at the last stage L
+  logic                         pl2_min_q;
   logic                         stage_start;
   logic                         pl1_up_en;
   logic                         pl2_up_en;
@@ -282,6 +290,9 @@ module hrt_limit_controller
   logic                         pl2_busy;
   power_t                       pl1_loop_out;
   power_t                       pl2_loop_out;
+  power_t                       pl1_target;
+  power_t                       pl1_ceiling;
+  power_t                       pl2_ceiling;
   error_t                       pl1_error;
   error_t                       pl2_error;
   package_t                     rail_sum;
@@ -289,13 +300,24 @@ module hrt_limit_controller
   logic        [           1:0] minimum_term;
   logic signed [PackageWidth:0] reserve_left;
 
+  // Measured power plus one permitted rise, saturated
+  function automatic power_t ceiling_of(power_t power, power_t target);
+    logic [POWER_W:0] sum;
+    sum = {1'b0, power} + {1'b0, target >> RiseShift};
+    return sum[POWER_W] ? POWER_MAX : sum[POWER_W-1:0];
+  endfunction
+
   assign stage_start = seq_i.start[STAGE_LIMITS] && !seq_i.abort && (state_q == LimIdle);
-  assign pl1_error   = $signed({1'b0, cfg_i.pl1_limit}) - $signed({1'b0, pl1_power_o});
+  assign pl1_target  = (pl1_power_o >= cfg_i.pl1_limit && cfg_i.pl1_limit <= cfg_i.pl2_limit)
+                     ? cfg_i.pl1_limit : cfg_i.pl2_limit;
+  assign pl1_error   = $signed({1'b0, pl1_target}) - $signed({1'b0, pl2_power_o});
   assign pl2_error   = $signed({1'b0, cfg_i.pl2_limit}) - $signed({1'b0, pl2_power_o});
-  // A withheld increase stops a loop from winding up above the power the die
-  // draws, but a loop held below that power may still climb back to it.
-  assign pl1_up_en   = (binding_q == BindPl1) && (!withheld_i || (pl1_budget_o < pl1_power_o));
-  assign pl2_up_en   = (binding_q == BindPl2) && (!withheld_i || (pl2_budget_o < pl2_power_o));
+  assign pl1_ceiling = ceiling_of(pl2_power_o, pl1_target);
+  assign pl2_ceiling = ceiling_of(pl2_power_o, cfg_i.pl2_limit);
+  // A withheld increase stops a trim from winding up, but a loop held below
+  // the power the die draws may still climb back to it.
+  assign pl1_up_en   = pl1_min_q && (!withheld_i || (pl1_budget_o < pl2_power_o));
+  assign pl2_up_en   = pl2_min_q && (!withheld_i || (pl2_budget_o < pl2_power_o));
 
   always_comb begin
     rail_sum = '0;
@@ -304,42 +326,48 @@ module hrt_limit_controller
     end
   end
 
-  // Each package loop is clamped at its own limit, so after a limit step down
-  // the integrator starts from the new limit and not from full scale.
   hrt_pi_loop #(
-      .ErrorWidth(ErrorWidth),
-      .OutWidth  (POWER_W),
-      .ResetOut  (POWER_MAX)
+      .ErrorWidth (ErrorWidth),
+      .OutWidth   (POWER_W),
+      .ResetOut   (POWER_MAX),
+      .Feedforward(1'b1)
   ) u_pl1_loop (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .start_i  (stage_start),
-      .abort_i  (seq_i.abort),
-      .error_i  (pl1_error),
-      .kp_i     (cfg_i.pl1_kp),
-      .ki_i     (cfg_i.pl1_ki),
-      .up_en_i  (pl1_up_en),
-      .out_max_i(cfg_i.pl1_limit),
-      .out_o    (pl1_loop_out),
-      .busy_o   (pl1_busy)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (stage_start),
+      .abort_i   (seq_i.abort),
+      .error_i   (pl1_error),
+      .kp_i      (cfg_i.pl1_kp),
+      .ki_i      (cfg_i.pl1_ki),
+      .up_en_i   (pl1_up_en),
+      .out_max_i (POWER_MAX),
+      .base_i    (pl1_target),
+      .trim_max_i(pl1_target >> TrimShift),
+      .ceiling_i (pl1_ceiling),
+      .out_o     (pl1_loop_out),
+      .busy_o    (pl1_busy)
   );
 
   hrt_pi_loop #(
-      .ErrorWidth(ErrorWidth),
-      .OutWidth  (POWER_W),
-      .ResetOut  (POWER_MAX)
+      .ErrorWidth (ErrorWidth),
+      .OutWidth   (POWER_W),
+      .ResetOut   (POWER_MAX),
+      .Feedforward(1'b1)
   ) u_pl2_loop (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .start_i  (stage_start),
-      .abort_i  (seq_i.abort),
-      .error_i  (pl2_error),
-      .kp_i     (cfg_i.pl2_kp),
-      .ki_i     (cfg_i.pl2_ki),
-      .up_en_i  (pl2_up_en),
-      .out_max_i(cfg_i.pl2_limit),
-      .out_o    (pl2_loop_out),
-      .busy_o   (pl2_busy)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (stage_start),
+      .abort_i   (seq_i.abort),
+      .error_i   (pl2_error),
+      .kp_i      (cfg_i.pl2_kp),
+      .ki_i      (cfg_i.pl2_ki),
+      .up_en_i   (pl2_up_en),
+      .out_max_i (POWER_MAX),
+      .base_i    (cfg_i.pl2_limit),
+      .trim_max_i(cfg_i.pl2_limit >> TrimShift),
+      .ceiling_i (pl2_ceiling),
+      .out_o     (pl2_loop_out),
+      .busy_o    (pl2_busy)
   );
 
   // Minimum of the three terms, ties to the lower index
@@ -362,9 +390,12 @@ module hrt_limit_controller
       state_q          <= LimIdle;
       rail_sum_q       <= '0;
       pl1_le_pl2_q     <= 1'b0;
+      pl2_le_pl1_q     <= 1'b0;
       pl1_le_rail_q    <= 1'b0;
       pl2_le_rail_q    <= 1'b0;
       binding_q        <= BindPl1;
+      pl1_min_q        <= 1'b1;
+      pl2_min_q        <= 1'b1;
       pl1_budget_o     <= POWER_MAX;
       pl2_budget_o     <= POWER_MAX;
       package_budget_o <= POWER_MAX;
@@ -387,6 +418,7 @@ module hrt_limit_controller
 
         LimCompare: begin
           pl1_le_pl2_q  <= (pl1_loop_out <= pl2_loop_out);
+          pl2_le_pl1_q  <= (pl2_loop_out <= pl1_loop_out);
           pl1_le_rail_q <= (package_t'(pl1_loop_out) <= rail_sum_q);
           pl2_le_rail_q <= (package_t'(pl2_loop_out) <= rail_sum_q);
           state_q       <= LimSelect;
@@ -396,6 +428,8 @@ module hrt_limit_controller
           pl1_budget_o     <= pl1_loop_out;
           pl2_budget_o     <= pl2_loop_out;
           binding_q        <= minimum_term;
+          pl1_min_q        <= pl1_le_pl2_q && pl1_le_rail_q;
+          pl2_min_q        <= pl2_le_pl1_q && pl2_le_rail_q;
           package_budget_o <= reserve_left[PackageWidth] ? '0 : power_t'(reserve_left);
           done_o           <= 1'b1;
           state_q          <= LimIdle;

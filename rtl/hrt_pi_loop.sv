@@ -2,9 +2,10 @@
 module hrt_pi_loop
   import hrt_pkg::*;
 #(
-    parameter int unsigned                ErrorWidth = POWER_W + 1,
-    parameter int unsigned                OutWidth   = POWER_W,
-    parameter logic        [OutWidth-1:0] ResetOut   = '1
+    parameter int unsigned                ErrorWidth  = POWER_W + 1,
+    parameter int unsigned                OutWidth    = POWER_W,
+    parameter logic        [OutWidth-1:0] ResetOut    = '1,
+    parameter bit                         Feedforward = 1'b0  // integrator is a trim on base_i
 ) (
     input  logic                         clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
@@ -18,6 +19,10 @@ module hrt_pi_loop
     input  gain_t                        ki_i,
     input  logic                         up_en_i,    // integrator may rise
     input  logic        [  OutWidth-1:0] out_max_i,
+    // Feedforward only: target, trim bound and ceiling of the integrated output
+    input  logic        [  OutWidth-1:0] base_i      = '0,
+    input  logic        [  OutWidth-1:0] trim_max_i  = '0,
+    input  logic        [  OutWidth-1:0] ceiling_i   = '1,
     output logic        [  OutWidth-1:0] out_o,
     output logic                         busy_o
 );
@@ -46,7 +51,13 @@ module hrt_pi_loop
   logic                         up_en_q;
   logic        [  OutWidth-1:0] out_max_q;
   product_t                     product_q;
-  sum_t                         integral_q;  // OutWidth.PI_GAIN_FRAC, never negative
+  sum_t                         integral_q;  // OutWidth.PI_GAIN_FRAC, a signed trim with Feedforward
+  sum_t                         base_q;
+  sum_t                         trim_max_q;
+  sum_t                         rise_q;  // ceiling less base
+  sum_t                         integral_min_q;
+  sum_t                         integral_max_q;
+  sum_t                         offset_q;  // base plus proportional term
   sum_t                         integral_sum_q;
   sum_t                         integral_next_q;
   sum_t                         out_sum_q;
@@ -66,6 +77,19 @@ module hrt_pi_loop
   assign integral_max  = sum_t'({out_max_q, {PI_GAIN_FRAC{1'b0}}});
   assign out_max_ext   = sum_t'(out_max_q);
 
+  // A trim stays within plus or minus its bound, and integration never takes
+  // base plus trim above the ceiling unless it was already there.
+  function automatic sum_t upper_bound(sum_t integral, sum_t rise, sum_t trim_max);
+    sum_t limit;
+    limit = (rise > integral) ? rise : integral;
+    return (limit < trim_max) ? limit : trim_max;
+  endfunction
+
+  function automatic logic [OutWidth-1:0] out_cap(logic [OutWidth-1:0] out_max,
+                                                 logic [OutWidth-1:0] ceiling);
+    return (Feedforward && ceiling < out_max) ? ceiling : out_max;
+  endfunction
+
   // The integrator step has the sign of the error because the gain is unsigned.
   assign hold_integral = !up_en_q && !error_q[ErrorWidth-1];
 
@@ -81,7 +105,13 @@ module hrt_pi_loop
       up_en_q         <= 1'b0;
       out_max_q       <= '0;
       product_q       <= '0;
-      integral_q      <= sum_t'({ResetOut, {PI_GAIN_FRAC{1'b0}}});
+      base_q          <= '0;
+      trim_max_q      <= '0;
+      rise_q          <= '0;
+      integral_min_q  <= '0;
+      integral_max_q  <= '0;
+      offset_q        <= '0;
+      integral_q      <= Feedforward ? '0 : sum_t'({ResetOut, {PI_GAIN_FRAC{1'b0}}});
       integral_sum_q  <= '0;
       integral_next_q <= '0;
       out_sum_q       <= '0;
@@ -94,14 +124,25 @@ module hrt_pi_loop
             kp_q      <= kp_i;
             ki_q      <= ki_i;
             up_en_q   <= up_en_i;
-            out_max_q <= out_max_i;
-            state_q   <= PiMulIntegral;
+            out_max_q  <= out_cap(out_max_i, ceiling_i);
+            base_q     <= Feedforward ? sum_t'({base_i, {PI_GAIN_FRAC{1'b0}}}) : '0;
+            trim_max_q <= Feedforward ? sum_t'({trim_max_i, {PI_GAIN_FRAC{1'b0}}}) : '0;
+            rise_q     <= Feedforward ? sum_t'({ceiling_i, {PI_GAIN_FRAC{1'b0}}})
+                                        - sum_t'({base_i, {PI_GAIN_FRAC{1'b0}}}) : '0;
+            state_q    <= PiMulIntegral;
           end
         end
 
         PiMulIntegral: begin
           product_q <= product;
-          state_q   <= PiMulProportional;
+          if (Feedforward) begin
+            integral_min_q <= -trim_max_q;
+            integral_max_q <= upper_bound(integral_q, rise_q, trim_max_q);
+          end else begin
+            integral_min_q <= '0;
+            integral_max_q <= integral_max;
+          end
+          state_q <= PiMulProportional;
         end
 
         PiMulProportional: begin
@@ -110,20 +151,23 @@ module hrt_pi_loop
           state_q        <= PiClampIntegral;
         end
 
+        // The upper bound wins when the bounds cross, and the lower one is
+        // applied last, so a trim bound that shrank pulls the trim back in.
         PiClampIntegral: begin
-          if (integral_sum_q < 0) begin
-            integral_next_q <= '0;
-          end else if (integral_sum_q > integral_max) begin
-            integral_next_q <= integral_max;
+          if (integral_sum_q < integral_min_q) begin
+            integral_next_q <= integral_min_q;
+          end else if (integral_sum_q > integral_max_q) begin
+            integral_next_q <= (integral_max_q < integral_min_q) ? integral_min_q : integral_max_q;
           end else begin
             integral_next_q <= integral_sum_q;
           end
-          state_q <= PiSumOutput;
+          offset_q <= base_q + product_ext;
+          state_q  <= PiSumOutput;
         end
 
         // Adding half an LSB here rounds the output to nearest, ties upward.
         PiSumOutput: begin
-          out_sum_q <= integral_next_q + product_ext + sum_t'(1 << (PI_GAIN_FRAC - 1));
+          out_sum_q <= integral_next_q + offset_q + sum_t'(1 << (PI_GAIN_FRAC - 1));
           state_q   <= PiClampOutput;
         end
 
@@ -169,8 +213,13 @@ module hrt_pi_loop
   ) |-> out_o <= out_max_q)
   else $error("hrt_pi_loop: output above its clamp");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) integral_q >= 0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) Feedforward || integral_q >= 0)
   else $error("hrt_pi_loop: negative integrator");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == PiSumOutput |->
+    integral_next_q >= integral_min_q
+      && (integral_next_q <= integral_max_q || integral_next_q == integral_min_q))
+  else $error("hrt_pi_loop: integrator outside its bounds");
 `endif
 
 endmodule

@@ -132,6 +132,32 @@ module tb_hrt_limit_controller;
     if (out > out_max) out = out_max;
   endfunction
 
+  // Package loop: target plus a trim bounded by a quarter of the target,
+  // never integrated above the short-window power plus an eighth of the target.
+  function automatic void trim_step(inout longint trim, output longint out, input longint target,
+                                    input longint power, input longint kp, input longint ki,
+                                    input bit up_en);
+    longint error;
+    longint ceiling;
+    longint bound;
+    longint upper;
+    longint sum;
+    error   = target - power;
+    ceiling = power + (target >>> 3);
+    if (ceiling > PowerMax) ceiling = PowerMax;
+    bound = (target >>> 2) <<< GainFrac;
+    upper = ((ceiling - target) <<< GainFrac > trim) ? (ceiling - target) <<< GainFrac : trim;
+    if (upper > bound) upper = bound;
+    sum = trim;
+    if (up_en || error < 0) sum = trim + error * ki;
+    if (sum > upper) sum = upper;
+    if (sum < -bound) sum = -bound;
+    trim = sum;
+    out = ((target <<< GainFrac) + sum + error * kp + (longint'(1) <<< (GainFrac - 1))) >>> GainFrac;
+    if (out < 0) out = 0;
+    if (out > ceiling) out = ceiling;
+  endfunction
+
   function automatic longint ema_step(longint state, longint power, int shift);
     return state - (state >>> shift) + (power <<< (16 - shift));
   endfunction
@@ -150,6 +176,8 @@ module tb_hrt_limit_controller;
   longint m_pl2_state;
   longint m_pl1_integral;
   longint m_pl2_integral;
+  bit     m_pl1_min;
+  bit     m_pl2_min;
   longint m_energy_acc   [NUM_RAILS];
   longint m_count_acc    [NUM_RAILS];
   bit     m_seen_drop    [NUM_RAILS];
@@ -215,8 +243,10 @@ module tb_hrt_limit_controller;
     end
     m_pl1_state    = 0;
     m_pl2_state    = 0;
-    m_pl1_integral = PowerMax <<< GainFrac;
-    m_pl2_integral = PowerMax <<< GainFrac;
+    m_pl1_integral = 0;
+    m_pl2_integral = 0;
+    m_pl1_min      = 1'b1;
+    m_pl2_min      = 1'b1;
     e_pl1_power    = 0;
     e_pl2_power    = 0;
     e_pl1_budget   = PowerMax;
@@ -431,17 +461,18 @@ module tb_hrt_limit_controller;
     longint pl2_int;
     bit     up1;
     bit     up2;
+    longint target1;
 
     @(posedge clk);
     #1;
-    up1 = (e_binding == 0) && (!withheld || (e_pl1_budget < e_pl1_power));
-    up2 = (e_binding == 1) && (!withheld || (e_pl2_budget < e_pl2_power));
+    up1 = m_pl1_min && (!withheld || (e_pl1_budget < e_pl2_power));
+    up2 = m_pl2_min && (!withheld || (e_pl2_budget < e_pl2_power));
+    target1 = (e_pl1_power >= longint'(cfg.pl1_limit) && cfg.pl1_limit <= cfg.pl2_limit)
+            ? longint'(cfg.pl1_limit) : longint'(cfg.pl2_limit);
     pl1_int = m_pl1_integral;
     pl2_int = m_pl2_integral;
-    pi_step(pl1_int, out1, longint'(cfg.pl1_limit) - e_pl1_power, cfg.pl1_kp, cfg.pl1_ki, up1,
-            longint'(cfg.pl1_limit));
-    pi_step(pl2_int, out2, longint'(cfg.pl2_limit) - e_pl2_power, cfg.pl2_kp, cfg.pl2_ki, up2,
-            longint'(cfg.pl2_limit));
+    trim_step(pl1_int, out1, target1, e_pl2_power, cfg.pl1_kp, cfg.pl1_ki, up1);
+    trim_step(pl2_int, out2, longint'(cfg.pl2_limit), e_pl2_power, cfg.pl2_kp, cfg.pl2_ki, up2);
     rail_sum = 0;
     // The rail budgets come from the rail guards, which have a bench of their own
     for (int r = 0; r < NUM_RAILS; r++) rail_sum += longint'(rail_budget[r]);
@@ -476,6 +507,8 @@ module tb_hrt_limit_controller;
     check(cycles <= WC_LIMITS, $sformatf("stage L took %0d cycles", cycles));
     m_pl1_integral = pl1_int;
     m_pl2_integral = pl2_int;
+    m_pl1_min      = out1 <= out2 && out1 <= rail_sum;
+    m_pl2_min      = out2 <= out1 && out2 <= rail_sum;
     e_pl1_budget   = out1;
     e_pl2_budget   = out2;
     e_binding      = term;
@@ -675,7 +708,8 @@ module tb_hrt_limit_controller;
     int unsigned       cycles;
     power_t            pl1_before;
     power_t            pl2_before;
-    logic        [1:0] binding_before;
+    longint            trim1_before;
+    longint            trim2_before;
     cfg.pl1_kp    = '0;
     cfg.pl1_ki    = gain_t'(16'h0800);
     cfg.pl2_kp    = '0;
@@ -697,27 +731,47 @@ module tb_hrt_limit_controller;
       idle(10);
     end
     rail_limited = '0;
-    // withheld, neither loop may rise above the measured power
+    // withheld, a trim only rises while its budget is under the measured power
     withheld = 1'b1;
     for (int k = 0; k < 4; k++) begin
-      pl1_before = pl1_budget;
-      pl2_before = pl2_budget;
+      pl1_before  = pl1_budget;
+      pl2_before  = pl2_budget;
+      trim1_before = longint'(u_dut.u_pl1_loop.integral_q);
+      trim2_before = longint'(u_dut.u_pl2_loop.integral_q);
       run_stage(cycles);
-      check((pl1_budget <= pl1_before || pl1_before < pl1_power) &&
-            (pl2_budget <= pl2_before || pl2_before < pl2_power),
-            "a package loop rose above the measured power while withheld");
+      check((longint'(u_dut.u_pl1_loop.integral_q) <= trim1_before || pl1_before < pl2_power) &&
+            (longint'(u_dut.u_pl2_loop.integral_q) <= trim2_before || pl2_before < pl2_power),
+            "a package trim rose while withheld");
     end
-    // only the loop that was the minimum may rise
+    // only a loop that was a minimum may integrate upward, and no trim takes
+    // its target above the short-window power plus an eighth of the target
     withheld = 1'b0;
     for (int k = 0; k < 12; k++) begin
-      pl1_before     = pl1_budget;
-      pl2_before     = pl2_budget;
-      binding_before = binding;
+      longint rail_sum = 0;
+      longint power    = longint'(pl2_power);
+      longint target   = longint'(cfg.pl2_limit);
+      bit     min1;
+      bit     min2;
+      for (int r = 0; r < NUM_RAILS; r++) rail_sum += longint'(rail_budget[r]);
+      min1 = pl1_budget <= pl2_budget && longint'(pl1_budget) <= rail_sum;
+      min2 = pl2_budget <= pl1_budget && longint'(pl2_budget) <= rail_sum;
+      trim1_before = longint'(u_dut.u_pl1_loop.integral_q);
+      trim2_before = longint'(u_dut.u_pl2_loop.integral_q);
       run_stage(cycles);
-      check(binding_before == 2'd0 || pl1_budget <= pl1_before, "PL1 rose while not the minimum");
-      check(binding_before == 2'd1 || pl2_budget <= pl2_before, "PL2 rose while not the minimum");
-      check(binding_before != 2'd0 || pl1_budget > pl1_before || pl1_budget == cfg.pl1_limit,
-            "PL1 did not rise while the minimum under its limit");
+      check(min1 || longint'(u_dut.u_pl1_loop.integral_q) <= trim1_before,
+            "PL1 integrated upward while not the minimum");
+      check(min2 || longint'(u_dut.u_pl2_loop.integral_q) <= trim2_before,
+            "PL2 integrated upward while not the minimum");
+      check(longint'(u_dut.u_pl2_loop.integral_q) <= trim2_before ||
+            longint'(u_dut.u_pl2_loop.integral_q) <= (power + (target >>> 3) - target) <<< GainFrac,
+            "PL2 integrated above the power plus one permitted rise");
+      if (k == 5) begin
+        // light load again, the trims may not wind up on the gap
+        for (int j = 0; j < 6; j++) begin
+          send(4'hF, 1000, 1800);
+          idle(10);
+        end
+      end
     end
     cfg_default();
     report("package_anti_windup");
