@@ -1,11 +1,13 @@
-// Cores 28 to 31 sit in a disabled partition, so they stay at level 15 and
-// their P-state steps down. The partition is then enabled, the levels fall
-// to 0 and the P-state steps back toward the firmware target of 0. A model
-// of the policy predicts every request of cores 28 and 29 from their output
-// levels. Core 29 acknowledges late and core 30 never does.
+// Cores 28 to 31 sit in a disabled partition, so their target level is 15
+// and their P-state steps down. The partition is then enabled, the target
+// levels fall and the P-state steps back toward the firmware target of 0. A
+// model of the policy predicts every request of cores 28 and 29 from their
+// target levels (CORE_LEVEL[11:8]). Core 29 acknowledges late and core 30
+// never does.
 localparam int unsigned PstateLevel = 12;
 localparam int unsigned PstateDown = 3;
 localparam int unsigned PstateUp = 2;
+localparam int unsigned PstateReliefMargin = 3;
 localparam int unsigned PstateTimeout = 300;
 localparam int unsigned PstateLateAck = 200;
 localparam int unsigned PstatePhaseWindows = 20;
@@ -13,13 +15,13 @@ localparam int PstateModelCores[2] = '{28, 29};
 
 // Policy model state per modelled core
 int unsigned pstate_high[2];
-int unsigned pstate_zero[2];
+int unsigned pstate_relief[2];
 int unsigned pstate_present[2];
 int unsigned pstate_requests[2];
 int unsigned pstate_down_steps[2];
 int unsigned pstate_up_steps[2];
 bit pstate_window_high[2];
-bit pstate_window_zero[2];
+bit pstate_window_relief[2];
 bit pstate_synced[2];
 bit pstate_run = 1'b0;
 longint pstate_hold_max = 0;
@@ -39,7 +41,7 @@ function automatic int pstate_decide(input int i, input bit pending);
     if (slower && int'(target) > request) request = int'(target);
     return request;
   end
-  if (pstate_zero[i] >= ((PstateUp == 0) ? 1 : PstateUp) && pstate_present[i] > target) begin
+  if (pstate_relief[i] >= ((PstateUp == 0) ? 1 : PstateUp) && pstate_present[i] > target) begin
     return int'(pstate_present[i]) - 1;
   end
   return -1;
@@ -91,7 +93,7 @@ task automatic pstate_monitor();
         if (!pstate_synced[i]) begin
           pstate_synced[i] = 1'b1;
           pstate_high[i] = 0;
-          pstate_zero[i] = 0;
+          pstate_relief[i] = 0;
         end
         pstate_requests[i]++;
         if (int'(held_target[i]) > int'(pstate_present[i])) pstate_down_steps[i]++;
@@ -106,21 +108,30 @@ task automatic pstate_monitor();
       last_boundary = cycle;
       for (int i = 0; i < 2; i++) begin
         pstate_high[i] = pstate_window_high[i] ? ((pstate_high[i] < 15) ? pstate_high[i] + 1 : 15) : 0;
-        pstate_zero[i] = pstate_window_zero[i] ? ((pstate_zero[i] < 15) ? pstate_zero[i] + 1 : 15) : 0;
+        pstate_relief[i] = pstate_window_relief[i] ?
+            ((pstate_relief[i] < 15) ? pstate_relief[i] + 1 : 15) : 0;
         expected[i] = pstate_decide(i, was_valid[i]);
         if (expected[i] >= 0) begin
           pstate_high[i] = 0;
-          pstate_zero[i] = 0;
+          pstate_relief[i] = 0;
         end
         pstate_window_high[i] = 1'b1;
-        pstate_window_zero[i] = 1'b1;
+        pstate_window_relief[i] = 1'b1;
       end
     end
+    // A window is high when the target level stayed at or above the level,
+    // and one of relief when the target's slot rate at the present P-state
+    // reached that of three levels below it one P-state faster
     for (int i = 0; i < 2; i++) begin
       int level;
-      level = int'(core_rsp[PstateModelCores[i]].throttle);
+      int present;
+      level = int'(u_dut.u_actuator.target_level_o[PstateModelCores[i]]);
+      present = int'(pstate_present[i]);
       if (level < int'(PstateLevel)) pstate_window_high[i] = 1'b0;
-      if (level != 0) pstate_window_zero[i] = 1'b0;
+      if ((16 - level) * (8 - present)
+          < (16 + int'(PstateReliefMargin) - int'(PstateLevel)) * (9 - present)) begin
+        pstate_window_relief[i] = 1'b0;
+      end
     end
   end
 endtask

@@ -22,7 +22,11 @@ task automatic test_dir_watchdog();
 
   set_watchdog(200000);
   dir_force_codes(DirCodeHigh);
-  dir_set_workload(3);
+  // A heavy load keeps every core cap-limited, so every core is granted. A
+  // virus load at full rate heats its cluster past the reset THERMAL_LIMIT
+  // within the run, and the hotspot level may then hold cores above their
+  // guaranteed portion (0 here) at 15.
+  dir_set_workload(2);
   dir_reset(8);
 
   for (int stage = 0; stage < NUM_STAGES; stage++) begin
@@ -79,6 +83,11 @@ task automatic test_dir_watchdog();
       end
       $display("DIR partition 0 share 0x%05h, demand sum 0x%05h, core budget sum 0x%05h", share,
                demand_sum, budget_sum);
+      for (int hotspot = 0; hotspot < NUM_HOTSPOTS; hotspot++) begin
+        logic [31:0] temp;
+        dir_read(16'h0B00 + 16'(4 * hotspot), temp);
+        $display("DIR hotspot %0d at %0.1f C", hotspot, real'(temp[11:0]) / 16.0);
+      end
     end
     test_fail($sformatf(
               {
