@@ -1744,10 +1744,14 @@ into its budget and adds a bounded PI trim S that works on the short-window
 average P (``pl2_power_o``). The long-window average only picks the PL1 target.
 
 - The PL1 target is PL1_LIMIT once ``pl1_power_o`` has reached PL1_LIMIT, and
-  PL2_LIMIT while it is below. A PL2_LIMIT under PL1_LIMIT is the target
-  throughout. The PL2 target is PL2_LIMIT.
-- The error is e = T - P. The permitted rise is R = floor(T / 8), and the
-  ceiling is C = min(P + R, ``POWER_MAX``).
+  stays PL1_LIMIT until ``pl1_power_o`` falls below
+  PL1_LIMIT - floor(PL1_LIMIT / 16). Before that, and after it lets go, the
+  target is PL2_LIMIT. The hold is evaluated at every stage L start and is
+  clear after reset. A PL2_LIMIT under PL1_LIMIT is the target throughout. The
+  PL2 target is PL2_LIMIT.
+- The error is e = T - P. The permitted rise is R = floor(T / 4), and the
+  ceiling is C = min(P + R, B' + floor(T / 8), ``POWER_MAX``), where B' is the
+  loop's budget from the last stage L.
 - The trim is held in the PI integrator, resets to zero, and is bounded by
   plus or minus floor(T / 4). An update may not take T + S above
   max(C, its old value), so no package integrator rises above measured power
@@ -1759,6 +1763,12 @@ average P (``pl2_power_o``). The long-window average only picks the PL1 target.
 - ``binding_o`` is the index of the smallest of PL1 budget, PL2 budget and rail
   sum, with ties going to the lower index.
 - ``package_budget_o`` is that minimum less RESERVE, saturated at zero.
+
+Without the hold, a load above PL1 under a higher PL2 swings between the two
+limits: the average reaches PL1, the target drops to PL1, the average dips
+below it and the target returns to PL2. With it, power settles at PL1 and the
+package may run towards PL2 again only after the average has fallen a
+sixteenth below PL1, for example after a quieter period.
 
 In the PI block of the package loops the integrator I is the trim. With
 B = T x 2^12, Tm = floor(T / 4) x 2^12 and U = min(Tm, max(I, C x 2^12 - B)):
@@ -1799,19 +1809,21 @@ falls inside 2% of the limit within four intervals of the budget reaching the
 limit. We set kp to 0, because on a delay of two intervals a proportional
 term only feeds the ringing of the network back into the budget.
 
-The steady trim is T (1/G - 1). It must fit under the trim bound T / 4 and
-under the ceiling, so R = T / 8 supports a plant gain down to 0.89. The
-ceiling also shapes the approach from below: after a limit step up or a load
-step up the budget rises by at most R per interval, so a rise of 30% of the
+The steady trim is T (1/G - 1), and the steady budget sits that far above
+P. It must fit under the trim bound T / 4 and under P + R, so R = T / 4
+supports a plant gain down to 0.8, which covers a calibration that has not yet
+removed an offset of a few tenths of a watt per core. The second term of the
+ceiling shapes the approach from below: after a limit step up or a load step
+up the budget rises by at most T / 8 per interval, so a rise of 30% of the
 limit takes at least three intervals. A rise spread over more than half a
 ring period excites the network much less than a step: in a model of the four
 rails of the testbench, a staircase of T / 8 per interval that ends at the
-limit overshoots by 4.8% in the short window, a single step of 30% by 11%. A
-plant gain above 1 adds its excess to the overshoot of the feedforward until
-the trim has learnt it, which is why the trim keeps its value while a loop
-does not bind. A limit step down or a load step down lowers the budget at
-once, and the undershoot of the network decays with a time constant of about
-1,100 cycles.
+limit overshoots by 4.8% in the short window, a staircase of 15% of T by 8% and a
+single step of 30% by 11%. A plant gain above 1 adds its excess to the
+overshoot of the feedforward until the trim has learnt it, which is why the
+trim keeps its value while a loop does not bind. A limit step down or a load
+step down lowers the budget at once, and the undershoot of the network decays
+with a time constant of about 1,100 cycles.
 
 Timing
 ^^^^^^

@@ -273,7 +273,9 @@ module hrt_limit_controller
   // Both package loops add a bounded PI trim to a target and work on the
   // short-window average. The long-window average only picks the PL1 target.
   localparam int unsigned TrimShift = 2;  // trim within a quarter of the target
-  localparam int unsigned RiseShift = 3;  // permitted rise, an eighth of the target
+  localparam int unsigned RiseShift = 2;  // permitted rise, a quarter of the target
+  localparam int unsigned SlewShift = 3;  // budget step, an eighth of the target
+  localparam int unsigned ReleaseShift = 4;  // PL1 target released a sixteenth below
 
   lim_state_e                   state_q;
   package_t                     rail_sum_q;
@@ -291,6 +293,8 @@ module hrt_limit_controller
   power_t                       pl1_loop_out;
   power_t                       pl2_loop_out;
   power_t                       pl1_target;
+  logic                         pl1_reached;
+  logic                         pl1_reached_q;  // PL1 target held since the average reached it
   power_t                       pl1_ceiling;
   power_t                       pl2_ceiling;
   error_t                       pl1_error;
@@ -301,19 +305,36 @@ module hrt_limit_controller
   logic signed [PackageWidth:0] reserve_left;
 
   // Measured power plus one permitted rise, saturated
-  function automatic power_t ceiling_of(power_t power, power_t target);
+  function automatic power_t add_saturated(power_t value, power_t step);
     logic [POWER_W:0] sum;
-    sum = {1'b0, power} + {1'b0, target >> RiseShift};
+    sum = {1'b0, value} + {1'b0, step};
     return sum[POWER_W] ? POWER_MAX : sum[POWER_W-1:0];
   endfunction
 
+  // Measured power plus the permitted rise, and no more than an eighth of the
+  // target above the last budget. The second term keeps each step of an
+  // approach small against the ring of the power delivery network.
+  function automatic power_t ceiling_of(power_t power, power_t budget, power_t target);
+    power_t rise_limit;
+    power_t slew_limit;
+    rise_limit = add_saturated(power, target >> RiseShift);
+    slew_limit = add_saturated(budget, target >> SlewShift);
+    return (rise_limit < slew_limit) ? rise_limit : slew_limit;
+  endfunction
+
   assign stage_start = seq_i.start[STAGE_LIMITS] && !seq_i.abort && (state_q == LimIdle);
-  assign pl1_target  = (pl1_power_o >= cfg_i.pl1_limit && cfg_i.pl1_limit <= cfg_i.pl2_limit)
+  // The PL1 target holds once the average has reached PL1 and lets go only a
+  // sixteenth below it. Without the hold, power under a steady load swings
+  // between the two limits as the average crosses PL1 back and forth.
+  assign pl1_reached = (pl1_power_o >= cfg_i.pl1_limit)
+                     || (pl1_reached_q
+                         && pl1_power_o >= cfg_i.pl1_limit - (cfg_i.pl1_limit >> ReleaseShift));
+  assign pl1_target  = (pl1_reached && cfg_i.pl1_limit <= cfg_i.pl2_limit)
                      ? cfg_i.pl1_limit : cfg_i.pl2_limit;
   assign pl1_error   = $signed({1'b0, pl1_target}) - $signed({1'b0, pl2_power_o});
   assign pl2_error   = $signed({1'b0, cfg_i.pl2_limit}) - $signed({1'b0, pl2_power_o});
-  assign pl1_ceiling = ceiling_of(pl2_power_o, pl1_target);
-  assign pl2_ceiling = ceiling_of(pl2_power_o, cfg_i.pl2_limit);
+  assign pl1_ceiling = ceiling_of(pl2_power_o, pl1_budget_o, pl1_target);
+  assign pl2_ceiling = ceiling_of(pl2_power_o, pl2_budget_o, cfg_i.pl2_limit);
   // A withheld increase stops a trim from winding up, but a loop held below
   // the power the die draws may still climb back to it.
   assign pl1_up_en   = pl1_min_q && (!withheld_i || (pl1_budget_o < pl2_power_o));
@@ -388,6 +409,7 @@ module hrt_limit_controller
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q          <= LimIdle;
+      pl1_reached_q    <= 1'b0;
       rail_sum_q       <= '0;
       pl1_le_pl2_q     <= 1'b0;
       pl2_le_pl1_q     <= 1'b0;
@@ -405,7 +427,8 @@ module hrt_limit_controller
       unique case (state_q)
         LimIdle: begin
           if (stage_start) begin
-            rail_sum_q <= rail_sum;
+            rail_sum_q    <= rail_sum;
+            pl1_reached_q <= pl1_reached;
             state_q    <= LimLoops;
           end
         end

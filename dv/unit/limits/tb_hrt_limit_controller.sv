@@ -133,18 +133,20 @@ module tb_hrt_limit_controller;
   endfunction
 
   // Package loop: target plus a trim bounded by a quarter of the target,
-  // never integrated above the short-window power plus an eighth of the target.
+  // never integrated above the short-window power plus a quarter of the target
+  // or the last budget plus an eighth of it.
   function automatic void trim_step(inout longint trim, output longint out, input longint target,
-                                    input longint power, input longint kp, input longint ki,
-                                    input bit up_en);
+                                    input longint power, input longint last, input longint kp,
+                                    input longint ki, input bit up_en);
     longint error;
     longint ceiling;
     longint bound;
     longint upper;
     longint sum;
     error   = target - power;
-    ceiling = power + (target >>> 3);
+    ceiling = power + (target >>> 2);
     if (ceiling > PowerMax) ceiling = PowerMax;
+    if (last + (target >>> 3) < ceiling) ceiling = last + (target >>> 3);
     bound = (target >>> 2) <<< GainFrac;
     upper = ((ceiling - target) <<< GainFrac > trim) ? (ceiling - target) <<< GainFrac : trim;
     if (upper > bound) upper = bound;
@@ -177,6 +179,7 @@ module tb_hrt_limit_controller;
   longint m_pl1_integral;
   longint m_pl2_integral;
   bit     m_pl1_min;
+  bit     m_pl1_reached;  // PL1 target held
   bit     m_pl2_min;
   longint m_energy_acc   [NUM_RAILS];
   longint m_count_acc    [NUM_RAILS];
@@ -246,6 +249,7 @@ module tb_hrt_limit_controller;
     m_pl1_integral = 0;
     m_pl2_integral = 0;
     m_pl1_min      = 1'b1;
+    m_pl1_reached  = 1'b0;
     m_pl2_min      = 1'b1;
     e_pl1_power    = 0;
     e_pl2_power    = 0;
@@ -467,12 +471,16 @@ module tb_hrt_limit_controller;
     #1;
     up1 = m_pl1_min && (!withheld || (e_pl1_budget < e_pl2_power));
     up2 = m_pl2_min && (!withheld || (e_pl2_budget < e_pl2_power));
-    target1 = (e_pl1_power >= longint'(cfg.pl1_limit) && cfg.pl1_limit <= cfg.pl2_limit)
+    m_pl1_reached = e_pl1_power >= longint'(cfg.pl1_limit)
+                 || (m_pl1_reached
+                     && e_pl1_power >= longint'(cfg.pl1_limit) - (longint'(cfg.pl1_limit) >>> 4));
+    target1 = (m_pl1_reached && cfg.pl1_limit <= cfg.pl2_limit)
             ? longint'(cfg.pl1_limit) : longint'(cfg.pl2_limit);
     pl1_int = m_pl1_integral;
     pl2_int = m_pl2_integral;
-    trim_step(pl1_int, out1, target1, e_pl2_power, cfg.pl1_kp, cfg.pl1_ki, up1);
-    trim_step(pl2_int, out2, longint'(cfg.pl2_limit), e_pl2_power, cfg.pl2_kp, cfg.pl2_ki, up2);
+    trim_step(pl1_int, out1, target1, e_pl2_power, e_pl1_budget, cfg.pl1_kp, cfg.pl1_ki, up1);
+    trim_step(pl2_int, out2, longint'(cfg.pl2_limit), e_pl2_power, e_pl2_budget, cfg.pl2_kp,
+              cfg.pl2_ki, up2);
     rail_sum = 0;
     // The rail budgets come from the rail guards, which have a bench of their own
     for (int r = 0; r < NUM_RAILS; r++) rail_sum += longint'(rail_budget[r]);
@@ -704,6 +712,27 @@ module tb_hrt_limit_controller;
     report("package_budget");
   endtask
 
+  // PL1 target hold: taken when the average reaches PL1, let go a sixteenth
+  // below it. Each sample sets the average at once with PL1_SHIFT of 0.
+  task automatic case_pl1_hold();
+    localparam int unsigned Voltage = 1740;
+    int unsigned cycles;
+    int unsigned watts[4] = '{120, 96, 92, 98};
+    bit          held [4] = '{1'b1, 1'b1, 1'b0, 1'b0};
+    cfg.pl1_limit = power_t'(100 << POWER_FRAC);
+    cfg.pl2_limit = power_t'(200 << POWER_FRAC);
+    cfg.pl1_shift = 4'd0;
+    for (int k = 0; k < 4; k++) begin
+      send(4'hF, watts[k] * 2048 * 64 / (NUM_RAILS * Voltage), Voltage);
+      idle(10);
+      run_stage(cycles);
+      check(u_dut.pl1_reached_q == held[k], $sformatf(
+            "PL1 target hold %0b after %0d W, expected %0b", u_dut.pl1_reached_q, watts[k],
+            held[k]));
+    end
+    report("pl1_hold");
+  endtask
+
   task automatic case_package_windup();
     int unsigned       cycles;
     power_t            pl1_before;
@@ -744,7 +773,7 @@ module tb_hrt_limit_controller;
             "a package trim rose while withheld");
     end
     // only a loop that was a minimum may integrate upward, and no trim takes
-    // its target above the short-window power plus an eighth of the target
+    // its target above the short-window power plus a quarter of the target
     withheld = 1'b0;
     for (int k = 0; k < 12; k++) begin
       longint rail_sum = 0;
@@ -763,7 +792,7 @@ module tb_hrt_limit_controller;
       check(min2 || longint'(u_dut.u_pl2_loop.integral_q) <= trim2_before,
             "PL2 integrated upward while not the minimum");
       check(longint'(u_dut.u_pl2_loop.integral_q) <= trim2_before ||
-            longint'(u_dut.u_pl2_loop.integral_q) <= (power + (target >>> 3) - target) <<< GainFrac,
+            longint'(u_dut.u_pl2_loop.integral_q) <= (power + (target >>> 2) - target) <<< GainFrac,
             "PL2 integrated above the power plus one permitted rise");
       if (k == 5) begin
         // light load again, the trims may not wind up on the gap
@@ -816,6 +845,7 @@ module tb_hrt_limit_controller;
     case_package();
     case_package_windup();
     case_abort();
+    case_pl1_hold();
 
     if (failed_cases != 0) begin
       $fatal(1, "tb_hrt_limit_controller: %0d case(s) failed", failed_cases);
