@@ -1758,8 +1758,9 @@ average P (``pl2_power_o``). The long-window average only picks the PL1 target.
   plus one permitted rise.
 - The budget is clamp(round(T + S + kp x e), 0, C).
 - A package loop may integrate upward only when its budget was a minimum at
-  the last stage L (ties count for both loops) and ``withheld_i`` is low, or
-  when its budget is below P. It may always integrate downward.
+  the last stage L (ties count for both loops), did not rise at the last stage
+  L, and either ``withheld_i`` is low or its budget is below P. It may always
+  integrate downward.
 - ``binding_o`` is the index of the smallest of PL1 budget, PL2 budget and rail
   sum, with ties going to the lower index.
 - ``package_budget_o`` is that minimum less RESERVE, saturated at zero.
@@ -1785,7 +1786,8 @@ Loop design
 
 We treat the loop as a sampled system with one sample per interval k.
 
-- Stage L of interval k reads P[k] about 130 cycles after the boundary. With
+- Stage L of interval k reads P[k] early in the interval, after stages E and
+  C. With
   PL2_SHIFT = 5 the short window is 32 package updates, about one interval,
   which averages the staggered grant application, the droop of the rails and
   the issue noise, and adds about half an interval of lag.
@@ -1815,7 +1817,13 @@ supports a plant gain down to 0.8, which covers a calibration that has not yet
 removed an offset of a few tenths of a watt per core. The second term of the
 ceiling shapes the approach from below: after a limit step up or a load step
 up the budget rises by at most T / 8 per interval, so a rise of 30% of the
-limit takes at least three intervals. A rise spread over more than half a
+limit takes at least three intervals. Because P lags the budget by two
+intervals, the error read in the stage L right after a rise still belongs to
+the lower budget, and integrating it would wind the trim up by a quarter of
+the last step and overshoot by as much. The trim therefore rises only after
+the budget has held
+for one stage L, which halves its upward rate but leaves the roots above for
+the downward case. A rise spread over more than half a
 ring period excites the network much less than a step: in a model of the four
 rails of the testbench, a staircase of T / 8 per interval that ends at the
 limit overshoots by 4.8% in the short window, a staircase of 15% of T by 8% and a

@@ -284,6 +284,8 @@ module hrt_limit_controller
   logic                         pl1_le_rail_q;
   logic                         pl2_le_rail_q;
   logic                         pl1_min_q;  // PL1 budget was a minimum at the last stage L
+  logic                         pl1_rose_q;  // PL1 budget rose at the last stage L
+  logic                         pl2_rose_q;
   logic                         pl2_min_q;
   logic                         stage_start;
   logic                         pl1_up_en;
@@ -336,9 +338,13 @@ module hrt_limit_controller
   assign pl1_ceiling = ceiling_of(pl2_power_o, pl1_budget_o, pl1_target);
   assign pl2_ceiling = ceiling_of(pl2_power_o, pl2_budget_o, cfg_i.pl2_limit);
   // A withheld increase stops a trim from winding up, but a loop held below
-  // the power the die draws may still climb back to it.
-  assign pl1_up_en   = pl1_min_q && (!withheld_i || (pl1_budget_o < pl2_power_o));
-  assign pl2_up_en   = pl2_min_q && (!withheld_i || (pl2_budget_o < pl2_power_o));
+  // the power the die draws may still climb back to it. Measured power lags
+  // the budget by two intervals, so the error read just after a rise still
+  // belongs to the lower budget and must not raise the trim.
+  assign pl1_up_en   = pl1_min_q && !pl1_rose_q
+                     && (!withheld_i || (pl1_budget_o < pl2_power_o));
+  assign pl2_up_en   = pl2_min_q && !pl2_rose_q
+                     && (!withheld_i || (pl2_budget_o < pl2_power_o));
 
   always_comb begin
     rail_sum = '0;
@@ -417,6 +423,8 @@ module hrt_limit_controller
       pl2_le_rail_q    <= 1'b0;
       binding_q        <= BindPl1;
       pl1_min_q        <= 1'b1;
+      pl1_rose_q       <= 1'b0;
+      pl2_rose_q       <= 1'b0;
       pl2_min_q        <= 1'b1;
       pl1_budget_o     <= POWER_MAX;
       pl2_budget_o     <= POWER_MAX;
@@ -452,6 +460,8 @@ module hrt_limit_controller
           pl2_budget_o     <= pl2_loop_out;
           binding_q        <= minimum_term;
           pl1_min_q        <= pl1_le_pl2_q && pl1_le_rail_q;
+          pl1_rose_q       <= pl1_loop_out > pl1_budget_o;
+          pl2_rose_q       <= pl2_loop_out > pl2_budget_o;
           pl2_min_q        <= pl2_le_pl1_q && pl2_le_rail_q;
           package_budget_o <= reserve_left[PackageWidth] ? '0 : power_t'(reserve_left);
           done_o           <= 1'b1;

@@ -179,6 +179,8 @@ module tb_hrt_limit_controller;
   longint m_pl1_integral;
   longint m_pl2_integral;
   bit     m_pl1_min;
+  bit     m_pl1_rose;
+  bit     m_pl2_rose;
   bit     m_pl1_reached;  // PL1 target held
   bit     m_pl2_min;
   longint m_energy_acc   [NUM_RAILS];
@@ -249,6 +251,8 @@ module tb_hrt_limit_controller;
     m_pl1_integral = 0;
     m_pl2_integral = 0;
     m_pl1_min      = 1'b1;
+    m_pl1_rose     = 1'b0;
+    m_pl2_rose     = 1'b0;
     m_pl1_reached  = 1'b0;
     m_pl2_min      = 1'b1;
     e_pl1_power    = 0;
@@ -469,8 +473,8 @@ module tb_hrt_limit_controller;
 
     @(posedge clk);
     #1;
-    up1 = m_pl1_min && (!withheld || (e_pl1_budget < e_pl2_power));
-    up2 = m_pl2_min && (!withheld || (e_pl2_budget < e_pl2_power));
+    up1 = m_pl1_min && !m_pl1_rose && (!withheld || (e_pl1_budget < e_pl2_power));
+    up2 = m_pl2_min && !m_pl2_rose && (!withheld || (e_pl2_budget < e_pl2_power));
     m_pl1_reached = e_pl1_power >= longint'(cfg.pl1_limit)
                  || (m_pl1_reached
                      && e_pl1_power >= longint'(cfg.pl1_limit) - (longint'(cfg.pl1_limit) >>> 4));
@@ -517,6 +521,8 @@ module tb_hrt_limit_controller;
     m_pl2_integral = pl2_int;
     m_pl1_min      = out1 <= out2 && out1 <= rail_sum;
     m_pl2_min      = out2 <= out1 && out2 <= rail_sum;
+    m_pl1_rose     = out1 > e_pl1_budget;
+    m_pl2_rose     = out2 > e_pl2_budget;
     e_pl1_budget   = out1;
     e_pl2_budget   = out2;
     e_binding      = term;
