@@ -237,3 +237,14 @@ Changed control rules
        in the present or the previous interval, and each update clamps the
        budget to the rail power of its sample plus RAIL_RISE.
      - ``closed_rail_repeat``, rail guard unit test
+   * - PL1 steps from 100 W down to 70 W under a 256-sample average. The
+       average lags the step and stays above 70 W for about 98 intervals, and
+       a trim that integrates the error of the average keeps winding down all
+       that time, so the package sits near 66.5 W, under its limit for tens of
+       intervals.
+     - medium
+     - Each package trim works on the short-window power against its target,
+       and the target is fed forward into the budget. The long-window average
+       only picks the target, PL2 while it is under PL1 and PL1 once it has
+       reached it.
+     - ``closed_limit_step``, ``closed_load_step``, limit controller unit test
