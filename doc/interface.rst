@@ -1757,10 +1757,12 @@ average P (``pl2_power_o``). The long-window average only picks the PL1 target.
   max(C, its old value), so no package integrator rises above measured power
   plus one permitted rise.
 - The budget is clamp(round(T + S + kp x e), 0, C).
-- A package loop may integrate upward only when its budget was a minimum at
-  the last stage L (ties count for both loops), did not rise at the last stage
-  L, and either ``withheld_i`` is low or its budget is below P. It may always
-  integrate downward.
+- A package loop integrates only when its budget did not change at the last
+  stage L and its target is the one of the last stage L. Otherwise its
+  integral gain is taken as 0 for this update. Both records reset as changed.
+- It may integrate upward only when its budget was a minimum at the last stage
+  L (ties count for both loops) and either ``withheld_i`` is low or its budget
+  is below P. Otherwise it may integrate downward only.
 - ``binding_o`` is the index of the smallest of PL1 budget, PL2 budget and rail
   sum, with ties going to the lower index.
 - ``package_budget_o`` is that minimum less RESERVE, saturated at zero.
@@ -1787,10 +1789,9 @@ Loop design
 We treat the loop as a sampled system with one sample per interval k.
 
 - Stage L of interval k reads P[k] early in the interval, after stages E and
-  C. With
-  PL2_SHIFT = 5 the short window is 32 package updates, about one interval,
-  which averages the staggered grant application, the droop of the rails and
-  the issue noise, and adds about half an interval of lag.
+  C. With PL2_SHIFT = 5 the short window is 32 package updates, about one
+  interval, which averages the staggered grant application, the droop of the
+  rails and the issue noise, and adds about half an interval of lag.
 - The budget B[k] reaches the cores through allocation, stage X and the ramp
   limiter. Decreases apply when stage R of interval k ends and increases at
   the next boundary, so window k + 1 draws G x B[k], where G is the plant gain
@@ -1802,36 +1803,37 @@ We treat the loop as a sampled system with one sample per interval k.
   two intervals, three in the worst case.
 
 With the feedforward the trim only makes up the gain error,
-e[k] = T (1 - G) - G S[k-d], and the integrator gives
-S[k] = S[k-1] + ki (T (1 - G) - G S[k-d]). The characteristic polynomial is
-z^d - z^(d-1) + ki G. With ki = 1/4 (0x0400) it has a double root at 1/2 for
-d = 2 and G = 1, and its largest root is 0.77 for d = 3. The loop stays stable
-for ki G below 0.62 at d = 3, so a plant gain up to 2.4. A gain error of 5%
-falls inside 2% of the limit within four intervals of the budget reaching the
-limit. We set kp to 0, because on a delay of two intervals a proportional
-term only feeds the ringing of the network back into the budget.
+e[k] = T (1 - G) - G S[k-d]. An update that moves the budget is followed by a
+stage L without integration, so the trim integrates at most every other
+interval, and with d = 2 each update sees the whole effect of the one before.
+Counted in updates j, S[j+1] = S[j] + ki (T (1 - G) - G S[j]), with the root
+1 - ki G. With d = 3 an update sees the one before it only in part, which
+gives z^2 - z + ki G. With ki = 1/4 (0x0400) and G = 1 the roots are 0.75, and
+a double root at 1/2, per update, so a trim error falls to 40% within about
+six intervals. The loop stays stable for ki G below 1 (below 2 for d = 2). We
+set kp to 0, because on a delay of two intervals a proportional term only
+feeds the ringing of the network back into the budget.
 
-The steady trim is T (1/G - 1), and the steady budget sits that far above
-P. It must fit under the trim bound T / 4 and under P + R, so R = T / 4
-supports a plant gain down to 0.8, which covers a calibration that has not yet
-removed an offset of a few tenths of a watt per core. The second term of the
-ceiling shapes the approach from below: after a limit step up or a load step
-up the budget rises by at most T / 8 per interval, so a rise of 30% of the
-limit takes at least three intervals. Because P lags the budget by two
-intervals, the error read in the stage L right after a rise still belongs to
-the lower budget, and integrating it would wind the trim up by a quarter of
-the last step and overshoot by as much. The trim therefore rises only after
-the budget has held
-for one stage L, which halves its upward rate but leaves the roots above for
-the downward case. A rise spread over more than half a
-ring period excites the network much less than a step: in a model of the four
-rails of the testbench, a staircase of T / 8 per interval that ends at the
-limit overshoots by 4.8% in the short window, a staircase of 15% of T by 8% and a
-single step of 30% by 11%. A plant gain above 1 adds its excess to the
-overshoot of the feedforward until the trim has learnt it, which is why the
-trim keeps its value while a loop does not bind. A limit step down or a load
-step down lowers the budget at once, and the undershoot of the network decays
-with a time constant of about 1,100 cycles.
+Without the pause, the error read just after a move, which still belongs to
+the old budget, is integrated once more. At a limit step from 110 W to 77 W
+this takes the trim to -16 W in two updates and the package to 51 W, and on
+every approach from below it winds the trim up by a quarter of the last step.
+
+The steady trim is T (1/G - 1), and the steady budget sits that far above P.
+It must fit under the trim bound T / 4 and under P + R, so R = T / 4 supports
+a plant gain down to 0.8, which covers a calibration that has not yet removed
+an offset of a few tenths of a watt per core. The second term of the ceiling
+shapes the approach from below: after a limit step up or a load step up the
+budget rises by at most T / 8 per interval, so a rise of 30% of the limit
+takes at least three intervals, during which the trim does not move. A rise
+spread over more than half a ring period excites the network much less than a
+step. In a model of the four rails of the testbench, a staircase of T / 8 per
+interval that ends at the limit overshoots by 4.8% in the short window, a
+staircase of 15% of T by 8% and a single step of 30% by 11%. A plant gain above
+1 adds its excess to the overshoot of the feedforward until the trim has learnt
+it, which is why the trim keeps its value while a loop does not bind. A limit
+step down or a load step down lowers the budget at once, and the undershoot of
+the network decays with a time constant of about 1,100 cycles.
 
 Timing
 ^^^^^^

@@ -284,8 +284,14 @@ module hrt_limit_controller
   logic                         pl1_le_rail_q;
   logic                         pl2_le_rail_q;
   logic                         pl1_min_q;  // PL1 budget was a minimum at the last stage L
-  logic                         pl1_rose_q;  // PL1 budget rose at the last stage L
-  logic                         pl2_rose_q;
+  logic                         pl1_moved_q;  // PL1 budget changed at the last stage L
+  logic                         pl2_moved_q;
+  power_t                       pl1_target_q;  // PL1 target of the last stage L
+  power_t                       pl2_target_q;
+  logic                         pl1_settled;  // error belongs to the present budget
+  logic                         pl2_settled;
+  gain_t                        pl1_ki;
+  gain_t                        pl2_ki;
   logic                         pl2_min_q;
   logic                         stage_start;
   logic                         pl1_up_en;
@@ -338,13 +344,17 @@ module hrt_limit_controller
   assign pl1_ceiling = ceiling_of(pl2_power_o, pl1_budget_o, pl1_target);
   assign pl2_ceiling = ceiling_of(pl2_power_o, pl2_budget_o, cfg_i.pl2_limit);
   // A withheld increase stops a trim from winding up, but a loop held below
-  // the power the die draws may still climb back to it. Measured power lags
-  // the budget by two intervals, so the error read just after a rise still
-  // belongs to the lower budget and must not raise the trim.
-  assign pl1_up_en   = pl1_min_q && !pl1_rose_q
-                     && (!withheld_i || (pl1_budget_o < pl2_power_o));
-  assign pl2_up_en   = pl2_min_q && !pl2_rose_q
-                     && (!withheld_i || (pl2_budget_o < pl2_power_o));
+  // the power the die draws may still climb back to it.
+  assign pl1_up_en   = pl1_min_q && (!withheld_i || (pl1_budget_o < pl2_power_o));
+  assign pl2_up_en   = pl2_min_q && (!withheld_i || (pl2_budget_o < pl2_power_o));
+
+  // Measured power lags the budget by two intervals, so the error read just
+  // after the budget or the target moved still belongs to the old budget. The
+  // trim skips that stage L, which a zero integral gain does.
+  assign pl1_settled = !pl1_moved_q && (pl1_target == pl1_target_q);
+  assign pl2_settled = !pl2_moved_q && (cfg_i.pl2_limit == pl2_target_q);
+  assign pl1_ki      = pl1_settled ? cfg_i.pl1_ki : '0;
+  assign pl2_ki      = pl2_settled ? cfg_i.pl2_ki : '0;
 
   always_comb begin
     rail_sum = '0;
@@ -365,7 +375,7 @@ module hrt_limit_controller
       .abort_i   (seq_i.abort),
       .error_i   (pl1_error),
       .kp_i      (cfg_i.pl1_kp),
-      .ki_i      (cfg_i.pl1_ki),
+      .ki_i      (pl1_ki),
       .up_en_i   (pl1_up_en),
       .out_max_i (POWER_MAX),
       .base_i    (pl1_target),
@@ -387,7 +397,7 @@ module hrt_limit_controller
       .abort_i   (seq_i.abort),
       .error_i   (pl2_error),
       .kp_i      (cfg_i.pl2_kp),
-      .ki_i      (cfg_i.pl2_ki),
+      .ki_i      (pl2_ki),
       .up_en_i   (pl2_up_en),
       .out_max_i (POWER_MAX),
       .base_i    (cfg_i.pl2_limit),
@@ -423,8 +433,10 @@ module hrt_limit_controller
       pl2_le_rail_q    <= 1'b0;
       binding_q        <= BindPl1;
       pl1_min_q        <= 1'b1;
-      pl1_rose_q       <= 1'b0;
-      pl2_rose_q       <= 1'b0;
+      pl1_moved_q      <= 1'b0;
+      pl2_moved_q      <= 1'b0;
+      pl1_target_q     <= POWER_MAX;
+      pl2_target_q     <= POWER_MAX;
       pl2_min_q        <= 1'b1;
       pl1_budget_o     <= POWER_MAX;
       pl2_budget_o     <= POWER_MAX;
@@ -437,6 +449,8 @@ module hrt_limit_controller
           if (stage_start) begin
             rail_sum_q    <= rail_sum;
             pl1_reached_q <= pl1_reached;
+            pl1_target_q  <= pl1_target;
+            pl2_target_q  <= cfg_i.pl2_limit;
             state_q    <= LimLoops;
           end
         end
@@ -460,8 +474,8 @@ module hrt_limit_controller
           pl2_budget_o     <= pl2_loop_out;
           binding_q        <= minimum_term;
           pl1_min_q        <= pl1_le_pl2_q && pl1_le_rail_q;
-          pl1_rose_q       <= pl1_loop_out > pl1_budget_o;
-          pl2_rose_q       <= pl2_loop_out > pl2_budget_o;
+          pl1_moved_q      <= pl1_loop_out != pl1_budget_o;
+          pl2_moved_q      <= pl2_loop_out != pl2_budget_o;
           pl2_min_q        <= pl2_le_pl1_q && pl2_le_rail_q;
           package_budget_o <= reserve_left[PackageWidth] ? '0 : power_t'(reserve_left);
           done_o           <= 1'b1;

@@ -179,8 +179,10 @@ module tb_hrt_limit_controller;
   longint m_pl1_integral;
   longint m_pl2_integral;
   bit     m_pl1_min;
-  bit     m_pl1_rose;
-  bit     m_pl2_rose;
+  bit     m_pl1_moved;
+  bit     m_pl2_moved;
+  longint m_pl1_target;
+  longint m_pl2_target;
   bit     m_pl1_reached;  // PL1 target held
   bit     m_pl2_min;
   longint m_energy_acc   [NUM_RAILS];
@@ -251,8 +253,10 @@ module tb_hrt_limit_controller;
     m_pl1_integral = 0;
     m_pl2_integral = 0;
     m_pl1_min      = 1'b1;
-    m_pl1_rose     = 1'b0;
-    m_pl2_rose     = 1'b0;
+    m_pl1_moved    = 1'b0;
+    m_pl2_moved    = 1'b0;
+    m_pl1_target   = PowerMax;
+    m_pl2_target   = PowerMax;
     m_pl1_reached  = 1'b0;
     m_pl2_min      = 1'b1;
     e_pl1_power    = 0;
@@ -470,11 +474,13 @@ module tb_hrt_limit_controller;
     bit     up1;
     bit     up2;
     longint target1;
+    longint ki1;
+    longint ki2;
 
     @(posedge clk);
     #1;
-    up1 = m_pl1_min && !m_pl1_rose && (!withheld || (e_pl1_budget < e_pl2_power));
-    up2 = m_pl2_min && !m_pl2_rose && (!withheld || (e_pl2_budget < e_pl2_power));
+    up1 = m_pl1_min && (!withheld || (e_pl1_budget < e_pl2_power));
+    up2 = m_pl2_min && (!withheld || (e_pl2_budget < e_pl2_power));
     m_pl1_reached = e_pl1_power >= longint'(cfg.pl1_limit)
                  || (m_pl1_reached
                      && e_pl1_power >= longint'(cfg.pl1_limit) - (longint'(cfg.pl1_limit) >>> 4));
@@ -482,9 +488,14 @@ module tb_hrt_limit_controller;
             ? longint'(cfg.pl1_limit) : longint'(cfg.pl2_limit);
     pl1_int = m_pl1_integral;
     pl2_int = m_pl2_integral;
-    trim_step(pl1_int, out1, target1, e_pl2_power, e_pl1_budget, cfg.pl1_kp, cfg.pl1_ki, up1);
-    trim_step(pl2_int, out2, longint'(cfg.pl2_limit), e_pl2_power, e_pl2_budget, cfg.pl2_kp,
-              cfg.pl2_ki, up2);
+    // The trim skips a stage L that follows a move of its budget or target
+    ki1 = (!m_pl1_moved && target1 == m_pl1_target) ? longint'(cfg.pl1_ki) : 0;
+    ki2 = (!m_pl2_moved && longint'(cfg.pl2_limit) == m_pl2_target) ? longint'(cfg.pl2_ki) : 0;
+    m_pl1_target = target1;
+    m_pl2_target = longint'(cfg.pl2_limit);
+    trim_step(pl1_int, out1, target1, e_pl2_power, e_pl1_budget, cfg.pl1_kp, ki1, up1);
+    trim_step(pl2_int, out2, longint'(cfg.pl2_limit), e_pl2_power, e_pl2_budget, cfg.pl2_kp, ki2,
+              up2);
     rail_sum = 0;
     // The rail budgets come from the rail guards, which have a bench of their own
     for (int r = 0; r < NUM_RAILS; r++) rail_sum += longint'(rail_budget[r]);
@@ -521,8 +532,8 @@ module tb_hrt_limit_controller;
     m_pl2_integral = pl2_int;
     m_pl1_min      = out1 <= out2 && out1 <= rail_sum;
     m_pl2_min      = out2 <= out1 && out2 <= rail_sum;
-    m_pl1_rose     = out1 > e_pl1_budget;
-    m_pl2_rose     = out2 > e_pl2_budget;
+    m_pl1_moved    = out1 != e_pl1_budget;
+    m_pl2_moved    = out2 != e_pl2_budget;
     e_pl1_budget   = out1;
     e_pl2_budget   = out2;
     e_binding      = term;
