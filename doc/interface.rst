@@ -1721,7 +1721,8 @@ DROPOUT_TIMEOUT cycles. If its last valid sample was at the port in cycle t,
 dropped out:
 
 - its loop is not run and its budget is held,
-- the package averages use ``rail_estimate_i[r]``,
+- the package averages use ``rail_estimate_i[r]``, and the package trims do
+  not integrate (see stage L),
 - ``rail_dropped_o[r]`` is set for the captured window, which freezes its
   calibration,
 - its samples still update rail power, energy and the trip.
@@ -1758,8 +1759,9 @@ average P (``pl2_power_o``). The long-window average only picks the PL1 target.
   plus one permitted rise.
 - The budget is clamp(round(T + S + kp x e), 0, C).
 - A package loop integrates only when its budget did not change at the last
-  stage L and its target is the one of the last stage L. Otherwise its
-  integral gain is taken as 0 for this update. Both records reset as changed.
+  stage L, its target is the one of the last stage L and no rail is dropped
+  out (``dropout_o`` all low). Otherwise its integral gain is taken as 0 for
+  this update. Both records reset as changed.
 - It may integrate upward only when its budget was a minimum at the last stage
   L (ties count for both loops) and either ``withheld_i`` is low or its budget
   is below P. Otherwise it may integrate downward only.
@@ -1813,6 +1815,10 @@ a double root at 1/2, per update, so a trim error falls to 40% within about
 six intervals. The loop stays stable for ki G below 1 (below 2 for d = 2). We
 set kp to 0, because on a delay of two intervals a proportional term only
 feeds the ringing of the network back into the budget.
+
+The trims also hold while a rail is dropped out, because the calibrated
+estimate that stands in for its measurement has a frozen calibration, and an
+integrating trim would move the real power by the error of that estimate.
 
 Without the pause, the error read just after a move, which still belongs to
 the old budget, is integrated once more. At a limit step from 110 W to 77 W

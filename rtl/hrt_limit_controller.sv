@@ -350,9 +350,11 @@ module hrt_limit_controller
 
   // Measured power lags the budget by two intervals, so the error read just
   // after the budget or the target moved still belongs to the old budget. The
-  // trim skips that stage L, which a zero integral gain does.
-  assign pl1_settled = !pl1_moved_q && (pl1_target == pl1_target_q);
-  assign pl2_settled = !pl2_moved_q && (cfg_i.pl2_limit == pl2_target_q);
+  // trim skips that stage L, which a zero integral gain does. It also holds
+  // while a rail is dropped out, because the frozen estimate that stands in
+  // for the rail would otherwise steer the real power by its own error.
+  assign pl1_settled = !pl1_moved_q && (pl1_target == pl1_target_q) && !(|dropout_o);
+  assign pl2_settled = !pl2_moved_q && (cfg_i.pl2_limit == pl2_target_q) && !(|dropout_o);
   assign pl1_ki      = pl1_settled ? cfg_i.pl1_ki : '0;
   assign pl2_ki      = pl2_settled ? cfg_i.pl2_ki : '0;
 

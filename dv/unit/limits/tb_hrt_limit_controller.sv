@@ -488,9 +488,11 @@ module tb_hrt_limit_controller;
             ? longint'(cfg.pl1_limit) : longint'(cfg.pl2_limit);
     pl1_int = m_pl1_integral;
     pl2_int = m_pl2_integral;
-    // The trim skips a stage L that follows a move of its budget or target
-    ki1 = (!m_pl1_moved && target1 == m_pl1_target) ? longint'(cfg.pl1_ki) : 0;
-    ki2 = (!m_pl2_moved && longint'(cfg.pl2_limit) == m_pl2_target) ? longint'(cfg.pl2_ki) : 0;
+    // The trim skips a stage L that follows a move of its budget or target,
+    // and every stage L while a rail is dropped out
+    ki1 = (!m_pl1_moved && target1 == m_pl1_target && dropout == '0) ? longint'(cfg.pl1_ki) : 0;
+    ki2 = (!m_pl2_moved && longint'(cfg.pl2_limit) == m_pl2_target && dropout == '0) ?
+          longint'(cfg.pl2_ki) : 0;
     m_pl1_target = target1;
     m_pl2_target = longint'(cfg.pl2_limit);
     trim_step(pl1_int, out1, target1, e_pl2_power, e_pl1_budget, cfg.pl1_kp, ki1, up1);
