@@ -1758,10 +1758,11 @@ average P (``pl2_power_o``). The long-window average only picks the PL1 target.
   max(C, its old value), so no package integrator rises above measured power
   plus one permitted rise.
 - The budget is clamp(round(T + S + kp x e), 0, C).
-- A package loop integrates only when its budget did not change at the last
-  stage L, its target is the one of the last stage L and no rail is dropped
-  out (``dropout_o`` all low). Otherwise its integral gain is taken as 0 for
-  this update. Both records reset as changed.
+- A package loop integrates only when its target is the one of the last stage
+  L, neither of its last two budgets was set by a new target or by the ceiling
+  (a budget at or above its ceiling C counts as set by it), and no rail is
+  dropped out (``dropout_o`` all low). Otherwise its integral gain is taken as
+  0 for this update. After reset the records count as changed.
 - It may integrate upward only when its budget was a minimum at the last stage
   L (ties count for both loops) and either ``withheld_i`` is low or its budget
   is below P. Otherwise it may integrate downward only.
@@ -1805,25 +1806,25 @@ We treat the loop as a sampled system with one sample per interval k.
   two intervals, three in the worst case.
 
 With the feedforward the trim only makes up the gain error,
-e[k] = T (1 - G) - G S[k-d]. An update that moves the budget is followed by a
-stage L without integration, so the trim integrates at most every other
-interval, and with d = 2 each update sees the whole effect of the one before.
-Counted in updates j, S[j+1] = S[j] + ki (T (1 - G) - G S[j]), with the root
-1 - ki G. With d = 3 an update sees the one before it only in part, which
-gives z^2 - z + ki G. With ki = 1/4 (0x0400) and G = 1 the roots are 0.75, and
-a double root at 1/2, per update, so a trim error falls to 40% within about
-six intervals. The loop stays stable for ki G below 1 (below 2 for d = 2). We
-set kp to 0, because on a delay of two intervals a proportional term only
-feeds the ringing of the network back into the budget.
+e[k] = T (1 - G) - G S[k-d], and the integrator gives
+S[k] = S[k-1] + ki (T (1 - G) - G S[k-d]). The characteristic polynomial is
+z^d - z^(d-1) + ki G. With ki = 1/4 (0x0400) it has a double root at 1/2 for
+d = 2 and G = 1, and its largest root is 0.77 for d = 3, so a trim error falls
+inside 2% of the limit within a few intervals. The loop stays stable for ki G
+below 0.62 at d = 3, so a plant gain up to 2.4. We set kp to 0, because on a
+delay of two intervals a proportional term only feeds the ringing of the
+network back into the budget.
 
-The trims also hold while a rail is dropped out, because the calibrated
-estimate that stands in for its measurement has a frozen calibration, and an
-integrating trim would move the real power by the error of that estimate.
-
-Without the pause, the error read just after a move, which still belongs to
-the old budget, is integrated once more. At a limit step from 110 W to 77 W
-this takes the trim to -16 W in two updates and the package to 51 W, and on
-every approach from below it winds the trim up by a quarter of the last step.
+The trim is a slow correction of the gain, and the large moves come from the
+target and the ceiling. The error read in the two stage L after such a move
+still belongs to the budget before it, and integrating it winds the trim the
+wrong way: at a limit step from 110 W to 77 W it took the trim to -16 W in two
+updates and the package to 51 W, and on an approach from below it wound the
+trim up by a quarter of the last step. The trim therefore skips those two
+updates. It also holds while a rail is dropped out, because the calibrated
+estimate that stands in for the rail's measurement has a frozen calibration,
+and an integrating trim would move the real power by the error of that
+estimate.
 
 The steady trim is T (1/G - 1), and the steady budget sits that far above P.
 It must fit under the trim bound T / 4 and under P + R, so R = T / 4 supports

@@ -284,10 +284,14 @@ module hrt_limit_controller
   logic                         pl1_le_rail_q;
   logic                         pl2_le_rail_q;
   logic                         pl1_min_q;  // PL1 budget was a minimum at the last stage L
-  logic                         pl1_moved_q;  // PL1 budget changed at the last stage L
-  logic                         pl2_moved_q;
   power_t                       pl1_target_q;  // PL1 target of the last stage L
   power_t                       pl2_target_q;
+  logic                         pl1_change_q;  // target changed at this stage L
+  logic                         pl2_change_q;
+  power_t                       pl1_ceiling_q;
+  power_t                       pl2_ceiling_q;
+  logic        [           1:0] pl1_forced_q;  // last two budgets not set by the trim
+  logic        [           1:0] pl2_forced_q;
   logic                         pl1_settled;  // error belongs to the present budget
   logic                         pl2_settled;
   gain_t                        pl1_ki;
@@ -348,13 +352,15 @@ module hrt_limit_controller
   assign pl1_up_en   = pl1_min_q && (!withheld_i || (pl1_budget_o < pl2_power_o));
   assign pl2_up_en   = pl2_min_q && (!withheld_i || (pl2_budget_o < pl2_power_o));
 
-  // Measured power lags the budget by two intervals, so the error read just
-  // after the budget or the target moved still belongs to the old budget. The
-  // trim skips that stage L, which a zero integral gain does. It also holds
-  // while a rail is dropped out, because the frozen estimate that stands in
-  // for the rail would otherwise steer the real power by its own error.
-  assign pl1_settled = !pl1_moved_q && (pl1_target == pl1_target_q) && !(|dropout_o);
-  assign pl2_settled = !pl2_moved_q && (cfg_i.pl2_limit == pl2_target_q) && !(|dropout_o);
+  // Measured power lags the budget by two intervals. After a budget set by a
+  // new target or by the ceiling, the error still belongs to the budget before
+  // it for two stage L, and the trim skips them, which a zero integral gain
+  // does. It also holds while a rail is dropped out, because the frozen
+  // estimate that stands in for the rail would otherwise steer the real power
+  // by its own error.
+  assign pl1_settled = (pl1_forced_q == '0) && (pl1_target == pl1_target_q) && !(|dropout_o);
+  assign pl2_settled = (pl2_forced_q == '0) && (cfg_i.pl2_limit == pl2_target_q)
+                     && !(|dropout_o);
   assign pl1_ki      = pl1_settled ? cfg_i.pl1_ki : '0;
   assign pl2_ki      = pl2_settled ? cfg_i.pl2_ki : '0;
 
@@ -435,10 +441,14 @@ module hrt_limit_controller
       pl2_le_rail_q    <= 1'b0;
       binding_q        <= BindPl1;
       pl1_min_q        <= 1'b1;
-      pl1_moved_q      <= 1'b0;
-      pl2_moved_q      <= 1'b0;
       pl1_target_q     <= POWER_MAX;
       pl2_target_q     <= POWER_MAX;
+      pl1_change_q     <= 1'b1;
+      pl2_change_q     <= 1'b1;
+      pl1_ceiling_q    <= POWER_MAX;
+      pl2_ceiling_q    <= POWER_MAX;
+      pl1_forced_q     <= '1;
+      pl2_forced_q     <= '1;
       pl2_min_q        <= 1'b1;
       pl1_budget_o     <= POWER_MAX;
       pl2_budget_o     <= POWER_MAX;
@@ -453,6 +463,10 @@ module hrt_limit_controller
             pl1_reached_q <= pl1_reached;
             pl1_target_q  <= pl1_target;
             pl2_target_q  <= cfg_i.pl2_limit;
+            pl1_change_q  <= pl1_target != pl1_target_q;
+            pl2_change_q  <= cfg_i.pl2_limit != pl2_target_q;
+            pl1_ceiling_q <= pl1_ceiling;
+            pl2_ceiling_q <= pl2_ceiling;
             state_q    <= LimLoops;
           end
         end
@@ -476,8 +490,8 @@ module hrt_limit_controller
           pl2_budget_o     <= pl2_loop_out;
           binding_q        <= minimum_term;
           pl1_min_q        <= pl1_le_pl2_q && pl1_le_rail_q;
-          pl1_moved_q      <= pl1_loop_out != pl1_budget_o;
-          pl2_moved_q      <= pl2_loop_out != pl2_budget_o;
+          pl1_forced_q     <= {pl1_forced_q[0], pl1_change_q || (pl1_loop_out >= pl1_ceiling_q)};
+          pl2_forced_q     <= {pl2_forced_q[0], pl2_change_q || (pl2_loop_out >= pl2_ceiling_q)};
           pl2_min_q        <= pl2_le_pl1_q && pl2_le_rail_q;
           package_budget_o <= reserve_left[PackageWidth] ? '0 : power_t'(reserve_left);
           done_o           <= 1'b1;

@@ -137,9 +137,8 @@ module tb_hrt_limit_controller;
   // or the last budget plus an eighth of it.
   function automatic void trim_step(inout longint trim, output longint out, input longint target,
                                     input longint power, input longint last, input longint kp,
-                                    input longint ki, input bit up_en);
+                                    input longint ki, input bit up_en, output longint ceiling);
     longint error;
-    longint ceiling;
     longint bound;
     longint upper;
     longint sum;
@@ -179,10 +178,10 @@ module tb_hrt_limit_controller;
   longint m_pl1_integral;
   longint m_pl2_integral;
   bit     m_pl1_min;
-  bit     m_pl1_moved;
-  bit     m_pl2_moved;
   longint m_pl1_target;
   longint m_pl2_target;
+  bit     [1:0] m_pl1_forced;  // last two budgets set by a new target or the ceiling
+  bit     [1:0] m_pl2_forced;
   bit     m_pl1_reached;  // PL1 target held
   bit     m_pl2_min;
   longint m_energy_acc   [NUM_RAILS];
@@ -253,10 +252,10 @@ module tb_hrt_limit_controller;
     m_pl1_integral = 0;
     m_pl2_integral = 0;
     m_pl1_min      = 1'b1;
-    m_pl1_moved    = 1'b0;
-    m_pl2_moved    = 1'b0;
     m_pl1_target   = PowerMax;
     m_pl2_target   = PowerMax;
+    m_pl1_forced   = 2'b11;
+    m_pl2_forced   = 2'b11;
     m_pl1_reached  = 1'b0;
     m_pl2_min      = 1'b1;
     e_pl1_power    = 0;
@@ -476,6 +475,10 @@ module tb_hrt_limit_controller;
     longint target1;
     longint ki1;
     longint ki2;
+    longint ceil1;
+    longint ceil2;
+    bit     change1;
+    bit     change2;
 
     @(posedge clk);
     #1;
@@ -488,16 +491,17 @@ module tb_hrt_limit_controller;
             ? longint'(cfg.pl1_limit) : longint'(cfg.pl2_limit);
     pl1_int = m_pl1_integral;
     pl2_int = m_pl2_integral;
-    // The trim skips a stage L that follows a move of its budget or target,
-    // and every stage L while a rail is dropped out
-    ki1 = (!m_pl1_moved && target1 == m_pl1_target && dropout == '0) ? longint'(cfg.pl1_ki) : 0;
-    ki2 = (!m_pl2_moved && longint'(cfg.pl2_limit) == m_pl2_target && dropout == '0) ?
-          longint'(cfg.pl2_ki) : 0;
+    // The trim skips a new target, the two stage L after a budget set by a new
+    // target or the ceiling, and every stage L while a rail is dropped out
+    change1 = target1 != m_pl1_target;
+    change2 = longint'(cfg.pl2_limit) != m_pl2_target;
+    ki1 = (m_pl1_forced == 0 && !change1 && dropout == '0) ? longint'(cfg.pl1_ki) : 0;
+    ki2 = (m_pl2_forced == 0 && !change2 && dropout == '0) ? longint'(cfg.pl2_ki) : 0;
     m_pl1_target = target1;
     m_pl2_target = longint'(cfg.pl2_limit);
-    trim_step(pl1_int, out1, target1, e_pl2_power, e_pl1_budget, cfg.pl1_kp, ki1, up1);
+    trim_step(pl1_int, out1, target1, e_pl2_power, e_pl1_budget, cfg.pl1_kp, ki1, up1, ceil1);
     trim_step(pl2_int, out2, longint'(cfg.pl2_limit), e_pl2_power, e_pl2_budget, cfg.pl2_kp, ki2,
-              up2);
+              up2, ceil2);
     rail_sum = 0;
     // The rail budgets come from the rail guards, which have a bench of their own
     for (int r = 0; r < NUM_RAILS; r++) rail_sum += longint'(rail_budget[r]);
@@ -534,8 +538,8 @@ module tb_hrt_limit_controller;
     m_pl2_integral = pl2_int;
     m_pl1_min      = out1 <= out2 && out1 <= rail_sum;
     m_pl2_min      = out2 <= out1 && out2 <= rail_sum;
-    m_pl1_moved    = out1 != e_pl1_budget;
-    m_pl2_moved    = out2 != e_pl2_budget;
+    m_pl1_forced   = {m_pl1_forced[0], change1 || out1 >= ceil1};
+    m_pl2_forced   = {m_pl2_forced[0], change2 || out2 >= ceil2};
     e_pl1_budget   = out1;
     e_pl2_budget   = out2;
     e_binding      = term;
