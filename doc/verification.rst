@@ -410,8 +410,11 @@ closed_main_path               Four partitions (heavy, virus, light, vector) wit
                                binding PL1 on a 1,024-cycle interval. Estimates of every window, shares
                                and core budgets from the 11th window, the share sum in every sequence,
                                ``CORE_ISSUED`` against the plant, the issue-rate and level invariants.
-closed_limit_step              PL1 of 110 W steps to 77 W and back under a load far above both. Settling
-                               within 20 intervals and overshoot at most 5% after each step.
+closed_limit_step              PL1 of 110 W steps to 77 W and back with all cores heavy, PL2 at 110 W.
+                               Settling within 20 intervals and overshoot at most 5% after each step,
+                               and PL1 binding in every window (no rail, thermal or P-state limit).
+closed_load_step               Light cores under a 90 W PL1 turn heavy, then a quarter turn light
+                               again with the rest above the limit. Same figures and binding checks.
 closed_rail_limit              A virus on rail 0 under a 50 A limit. No rail over its limit for more
                                than 2 consecutive samples over 30 intervals.
 closed_virus_neighbor          A virus partition and a neighbour with an 18 W minimum on one rail and
@@ -456,7 +459,7 @@ closed_thermal                 Cluster 0 heated above a 70 C limit must settle w
                                above ``CRITICAL_LIMIT`` must bring every core to the emergency level
                                within 3 cycles of the reading at ``therm_i``.
 closed_pstate                  A model of the P-state policy predicts every request of two parked cores
-                               from their output levels, through steps down and back up. Requests are
+                               from their target levels, through steps down and back up. Requests are
                                held with a stable target until a late acknowledge, and a request never
                                acknowledged raises ``PSTATE_TIMEOUT`` after the timeout, stays valid and
                                is logged.
@@ -482,7 +485,7 @@ dir_stretch_latency    Stretch in t+2 and siblings in t+3, hold and hysteresis, 
 dir_emergency_windows  An emergency pulse in every stage window and around the boundary, every
                        core at the emergency level, releases only through grants, issue-rate
                        invariant
-dir_watchdog           Every watchdog limit at its worst case under a power virus, no abort
+dir_watchdog           Every watchdog limit at its worst case under a heavy load, no abort
 dir_reset_mid_traffic  Reset during APB traffic and a held droop, an access and a droop in the
                        first cycle after release
 dir_reset_stages       Reset in the middle of each stage window E to R and in the idle tail,

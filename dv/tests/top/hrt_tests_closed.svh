@@ -45,10 +45,11 @@ endfunction
 // makes their features negative on quiet cores, and the bias gives them back.
 localparam real FeaturePerRate = 0.12;
 
-task automatic write_estimator(input int unsigned interval, input real gain);
+task automatic write_estimator(input int unsigned interval, input real gain,
+                               input real per_rate = FeaturePerRate);
   int unsigned scale;
   real         unit;
-  scale = int'(FeaturePerRate * 16777216.0 / real'(interval) + 0.5);
+  scale = int'(per_rate * 16777216.0 / real'(interval) + 0.5);
   unit  = real'(scale) * real'(interval) / 16777216.0;
   reg_write(REG_INTERVAL, interval);
   reg_write(REG_RATE_SCALE, (16 * (1 << 20)) / (3 * interval));
@@ -155,6 +156,7 @@ endtask
 `include "test_closed_thermal.svh"
 `include "test_closed_pstate.svh"
 `include "test_closed_share_clamps.svh"
+`include "test_closed_load_step.svh"
 
 // TEST PROCESSES
 // Each test runs in a process of its own. Called from one task, every test
@@ -288,6 +290,12 @@ initial begin : closed_share_clamps_process
   closed_finished = 1'b1;
 end
 
+initial begin : closed_load_step_process
+  wait (closed_selected == 22);
+  test_closed_load_step();
+  closed_finished = 1'b1;
+end
+
 task automatic run_closed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -312,6 +320,7 @@ task automatic run_closed_test(input string name, output bit found);
     "closed_thermal":            closed_selected = 19;
     "closed_pstate":             closed_selected = 20;
     "closed_share_clamps":       closed_selected = 21;
+    "closed_load_step":          closed_selected = 22;
     default: found = 1'b0;
   endcase
   if (found) wait (closed_finished);

@@ -1,10 +1,109 @@
-// Runs one PL1 phase and measures package power per window against the
-// limit. Settling is the first window from which every later window stays
-// within 2% of the limit. Overshoot is the largest short-window average
-// above the limit, over the whole phase when the limit steps up and from
-// the settling window on when it steps down.
-task automatic limit_phase(input string label, input real limit, input bit step_up,
-                           input int windows, output int settle, output real overshoot);
+// PACKAGE LOOP SETTINGS
+// Gains and short window of the package loop design
+localparam logic [31:0] PkgLoopKp = 32'h0000;
+localparam logic [31:0] PkgLoopKi = 32'h0400;
+localparam int PkgShortShift = 5;
+localparam real PkgSettleBand = 0.02;
+localparam real PkgOvershootMax = 0.05;
+localparam int PkgSettleMax = 20;
+localparam int PkgBindReadDelay = 150;  // cycles after a boundary, after stage L
+localparam logic [TEMP_W-1:0] PkgThermalLimit = 12'h5F0;  // 95 C
+
+// Estimator weights at the plant's own gain need a larger feature scale to
+// stay under 8. With them, and a bias that only gives back the offsets of
+// events 1 and 2, the calibration only trims the voltage and leakage terms
+// and the gain from budget to power is close to 1 at every load.
+localparam real PkgFeaturePerRate = 0.1875;
+
+int pkg_withheld_windows = 0;
+
+// The other limits are set where they cannot bind: rails and the thermal
+// limit at their reset values, and the P-state only lowered after 15
+// windows at a target level of 15.
+task automatic write_package_loops();
+  write_estimator(512, 1.0, PkgFeaturePerRate);
+  reg_write(REG_EST_BIAS, 32'(int'((PlantEventPower[1] + PlantEventPower[2]) / 8.0 * 4096.0 + 0.5)));
+  reg_write(REG_PL1_KP, PkgLoopKp);
+  reg_write(REG_PL1_KI, PkgLoopKi);
+  reg_write(REG_PL2_KP, PkgLoopKp);
+  reg_write(REG_PL2_KI, PkgLoopKi);
+  reg_write(REG_PL2_SHIFT, PkgShortShift);
+  for (int r = 0; r < NUM_RAILS; r++) reg_write(REG_RAIL_CURRENT_LIMIT + 16'(4 * r), 32'hFFFF);
+  reg_write(REG_THERMAL_LIMIT, 32'(PkgThermalLimit));
+  reg_write(REG_PSTATE_LEVEL, 15);
+  reg_write(REG_PSTATE_LEVEL + 16'h4, 15);
+  reg_write(REG_RAMP_STEP, 128);
+endtask
+
+// Reads the stage L results and the other limits of the running window and
+// checks that the term in force is PL1, or a PL2 term at the same limit.
+task automatic check_pl1_binds(input string label, input int window);
+  logic [31:0] value;
+  logic [31:0] flags;
+  longint      pl1_budget;
+  longint      pl2_budget;
+  longint      rail_sum;
+  longint      package_budget;
+  bit          pl1_term;
+  bit          pl2_term;
+
+  wait_until_cycle(boundary_cycle + PkgBindReadDelay);
+  reg_read(REG_PL1_BUDGET, value);
+  pl1_budget = longint'(value[POWER_W-1:0]);
+  reg_read(REG_PL2_BUDGET, value);
+  pl2_budget = longint'(value[POWER_W-1:0]);
+  reg_read(REG_PACKAGE_BUDGET, value);
+  package_budget = longint'(value[POWER_W-1:0]);
+  rail_sum = 0;
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    reg_read(REG_RAIL_BUDGET + 16'(4 * r), value);
+    rail_sum += longint'(value[POWER_W-1:0]);
+  end
+  reg_read(REG_PL2_POWER, value);
+  reg_read(REG_FLAGS, flags);
+  $display("LOOP %s %s window %0d power %0.2f W short %0.2f W PL1 %0.2f W PL2 %0.2f W rail sum %0.2f W withheld %0d",
+           test_name, label, window, window_package_power, real'(value[POWER_W-1:0]) * POWER_LSB,
+           real'(pl1_budget) * POWER_LSB, real'(pl2_budget) * POWER_LSB,
+           real'(rail_sum) * POWER_LSB, flags[20]);
+  pl1_term = pl1_budget <= pl2_budget && pl1_budget <= rail_sum;
+  pl2_term = pl2_budget <= rail_sum && active_cfg.pl2_limit == active_cfg.pl1_limit;
+  test_check(pl1_term || pl2_term, $sformatf(
+             "%s window %0d: PL1 budget %0.2f W, PL2 budget %0.2f W, rail sum %0.2f W",
+             label,
+             window,
+             real'(pl1_budget) * POWER_LSB,
+             real'(pl2_budget) * POWER_LSB,
+             real'(rail_sum) * POWER_LSB
+             ));
+  test_check(package_budget == (pl1_term ? pl1_budget : pl2_budget), $sformatf(
+             "%s window %0d: PACKAGE_BUDGET %0d is not the PL1 term", label, window, package_budget));
+
+  for (int k = 0; k < NUM_HOTSPOTS; k++) begin
+    reg_read(REG_HOTSPOT_TEMP + 16'(4 * k), value);
+    test_check(value[TEMP_W-1:0] < PkgThermalLimit, $sformatf(
+               "%s window %0d: hotspot %0d at %0.1f C, at the thermal limit",
+               label,
+               window,
+               k,
+               real'(value[TEMP_W-1:0]) / 16.0
+               ));
+  end
+  for (int c = 0; c < NUM_CORES; c++) begin
+    reg_read(REG_CORE_LEVEL + 16'(4 * c), value);
+    test_check(value[14:12] == 3'd0, $sformatf(
+               "%s window %0d: core %0d at P-state %0d", label, window, c, value[14:12]));
+  end
+  if (flags[20]) pkg_withheld_windows++;
+endtask
+
+// Runs one phase and measures package power per window against the limit.
+// Settling is the first window from which every later window stays within
+// 2% of the limit. Overshoot is the largest short-window average above the
+// limit, over the whole phase when power approaches from below and from the
+// settling window on when it approaches from above.
+task automatic limit_phase(input string label, input real limit, input bit from_below,
+                           input int windows, input bit check_binding, output int settle,
+                           output real overshoot);
   real power[$];
   real peak [$];
 
@@ -13,6 +112,7 @@ task automatic limit_phase(input string label, input real limit, input bit step_
     wait_boundary();
     power.push_back(window_package_power);
     peak.push_back(short_average_max);
+    if (check_binding) check_pl1_binds(label, window);
   end
 
   settle = windows;
@@ -20,53 +120,62 @@ task automatic limit_phase(input string label, input real limit, input bit step_
     real error;
     error = (power[window] - limit) / limit;
     if (error < 0.0) error = -error;
-    if (error > 0.02) break;
+    if (error > PkgSettleBand) break;
     settle = window;
   end
 
   overshoot = -1.0;
-  for (int window = step_up ? 0 : settle; window < windows; window++) begin
+  for (int window = from_below ? 0 : settle; window < windows; window++) begin
     if ((peak[window] - limit) / limit > overshoot) overshoot = (peak[window] - limit) / limit;
   end
-  measure({label, "_settle"}, real'(settle), "intervals");
+  if (settle < windows) begin
+    measure({label, "_settle"}, real'(settle), "intervals");
+  end else begin
+    $display("MEASURE %s %s_settle not settled, last window %0.4f W", test_name, label,
+             power[windows-1]);
+  end
   measure({label, "_overshoot"}, 100.0 * overshoot, "% of limit");
   measure({label, "_final_power"}, power[windows-1], "W");
 endtask
 
+task automatic check_phase(input string what, input int settle, input real overshoot);
+  test_check(settle <= PkgSettleMax, $sformatf("%s: settled after %0d intervals", what, settle));
+  test_check(overshoot <= PkgOvershootMax, $sformatf(
+             "%s: short-window overshoot %0.2f%%", what, 100.0 * overshoot));
+endtask
+
 // PL1 steps down by 30% and back up under a load well above both limits.
+// PL2 follows PL1, so no phase runs at a PL2 target above PL1.
 task automatic test_closed_limit_step();
   int  settle;
   real overshoot;
   real high_limit;
   real low_limit;
 
-  set_watchdog(100_000);
-  set_workloads(0, 15, WorkHeavy);
-  set_workloads(16, 31, WorkVirus);
+  set_watchdog(150_000);
   high_limit = 110.0;
   low_limit  = 77.0;
 
   // SETUP
+  set_workloads(0, 31, WorkHeavy);
   write_plant_model(512);
-  write_limits(high_limit, 1.3 * high_limit);
+  write_package_loops();
+  write_limits(high_limit, high_limit);
   wait_boundary();
   commit_or_fail();
-  limit_phase("initial", high_limit, 1'b1, 25, settle, overshoot);
+  limit_phase("initial", high_limit, 1'b1, 25, 1'b1, settle, overshoot);
 
   // STEP DOWN
-  write_limits(low_limit, 1.3 * high_limit);
+  write_limits(low_limit, low_limit);
   commit_or_fail();
-  limit_phase("down", low_limit, 1'b0, 25, settle, overshoot);
-  test_check(settle <= 20, $sformatf("PL1 step down settled after %0d intervals", settle));
-  test_check(overshoot <= 0.05, $sformatf(
-             "short-window overshoot %0.2f%% after the step down", 100.0 * overshoot));
+  limit_phase("down", low_limit, 1'b0, 25, 1'b1, settle, overshoot);
+  check_phase("PL1 step down", settle, overshoot);
 
   // STEP UP
-  write_limits(high_limit, 1.3 * high_limit);
+  write_limits(high_limit, high_limit);
   commit_or_fail();
-  limit_phase("up", high_limit, 1'b1, 25, settle, overshoot);
-  test_check(settle <= 20, $sformatf("PL1 step up settled after %0d intervals", settle));
-  test_check(overshoot <= 0.05, $sformatf(
-             "short-window overshoot %0.2f%% after the step up", 100.0 * overshoot));
+  limit_phase("up", high_limit, 1'b1, 25, 1'b1, settle, overshoot);
+  check_phase("PL1 step up", settle, overshoot);
+  measure("withheld_windows", real'(pkg_withheld_windows), "windows");
   report_invariants();
 endtask
