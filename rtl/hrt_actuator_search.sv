@@ -78,14 +78,16 @@ module hrt_actuator_search
   localparam int unsigned Stages = 3;
 
   logic      [Stages:0] stage_valid;
-  core_idx_t            stage_core   [Stages+1];
+  core_idx_t            stage_core   [0:Stages];
   logic      [Stages:1] stage_valid_q;
-  core_idx_t            stage_core_q [Stages+1];
+  core_idx_t            stage_core_q [1:Stages];
 
   always_comb begin
-    stage_valid    = {stage_valid_q, issue_valid};
-    stage_core     = stage_core_q;
-    stage_core[0]  = issue_core;
+    stage_valid   = {stage_valid_q, issue_valid};
+    stage_core[0] = issue_core;
+    for (int n = 1; n <= Stages; n++) begin
+      stage_core[n] = stage_core_q[n];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
