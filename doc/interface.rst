@@ -286,9 +286,9 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x05B8  PENALTY_SHIFT          1      2     1                        Cut allowance is allowance >> n
 0x05BC  PENALTY_INTERVALS      1      8     16                       Intervals the cut lasts
 0x05C0  PSTATE_TARGET          32     3     0                        Firmware P-state target per core
-0x0640  PSTATE_LEVEL           1      4     12                       Throttle level at or above which the P-state is lowered
-0x0644  PSTATE_DOWN_INTERVALS  1      4     4                        Intervals at or above PSTATE_LEVEL before a step down
-0x0648  PSTATE_UP_INTERVALS    1      4     4                        Intervals at level 0 before a step back toward the target
+0x0640  PSTATE_LEVEL           1      4     12                       Target level at or above which the P-state is lowered
+0x0644  PSTATE_DOWN_INTERVALS  1      4     4                        High windows before a step down
+0x0648  PSTATE_UP_INTERVALS    1      4     4                        Relief windows before a step back toward the target
 0x064C  PSTATE_TIMEOUT         1      16    1024                     Cycles without acknowledge before the timeout flag
 0x0650  RAIL_MARGIN            1      16    0                        Rail loop setpoint below each rail limit, current code
 0x0654  RAIL_NOMINAL_VOLTAGE   1      12    0x6CD                    Nominal rail voltage for the commit check, voltage code
@@ -618,26 +618,46 @@ the following boundary, while the set latched earlier starts at this one.
 Stage X
 ^^^^^^^
 
-For each core, the budget level is the smallest L in 0 to 15 for which
-dyn_full x (16 - L)/16 <= max(budget - leak, 0), and 15 when none fits.
-Leakage cannot be throttled, so a budget below the leakage leaves no room for
-the dynamic part, and a core with no dynamic figure then runs at level 0. The
-compare is exact, done in integers as dyn_full x (16 - L) <= 256 x
-max(budget - leak, 0) with leak and budget in 1/256 W and dyn_full in
-1/4096 W. The guard level is the
-same search against the guaranteed portion. The target level is the larger of
-the budget level and the core's full non-budget level (see below).
+A core at P-state p issues at most (8 - p)/8 of what its level allows, so at
+level L it draws leak + dyn_full x (16 - L)(8 - p)/128. Stage X searches the
+level at the clock the core runs, so the gain from budget to power does not
+change with the P-state.
+
+For core c with present P-state p (``pstate_current_o[c]``), let
+D = dyn_full x (8 - p), and let m = 2 x rev(c mod 16) + 1, where rev reverses the
+order of the four bits. The budget level is the smallest L in 0 to 15 for which
+D x (16 - L) <= R, and 15 when none fits, with
+
+   R = 2^11 x (budget - leak) + floor(D x m / 32) when budget >= leak, else 0
+
+with leak and budget in 1/256 W and dyn_full in 1/4096 W, so the compare is
+exact in integers. Leakage cannot be throttled, so a budget below the leakage
+leaves no room for the dynamic part, and a core with no dynamic figure then
+runs at level 0. The guard level is the same search against the guaranteed
+portion without the m term. The target level is the larger of the budget level
+and the core's full non-budget level (see below).
+
+The m term adds m/32 of one level step to the room before rounding down. Cores
+with equal budgets would otherwise all round down together, and at full load
+the package could only move in steps of one level on every core (about 10 W on
+the testbench plant), far coarser than the 2% band of the package loops. With
+m odd and bit-reversed, the cores of every cluster, rail and aligned group of 16
+spread over the whole step, so 16 cores of equal budget draw within one level
+of one core of their budgets together. One core may draw up to 31/32 of a
+level step above its own budget, and the package loops see that through the
+measured power.
 
 ==========================================  ==============================
 Step after start in cycle S                 Cycle
 ==========================================  ==============================
-``est_i[c]`` and ``core_alloc_i[c]`` read   S + c
-full non-budget level of core c read        S + c + 2
-``target_level_o``, ``guard_level_o``       S + 34, every core together
-``done_o`` (one cycle)                      S + 34
+``est_i[c]``, ``core_alloc_i[c]`` and       S + c
+P-state of core c read
+full non-budget level of core c read        S + c + 3
+``target_level_o``, ``guard_level_o``       S + 35, every core together
+``done_o`` (one cycle)                      S + 35
 ==========================================  ==============================
 
-The stage thus ends 34 cycles after its start, against a worst case of 36,
+The stage thus ends 35 cycles after its start, against a worst case of 36,
 which is asserted. An abort before the results land leaves both outputs
 unchanged and gives no done. An abort in the start cycle cancels the start.
 Both outputs are 15 in reset.
@@ -676,11 +696,21 @@ until the first boundary.
 P-state
 ^^^^^^^
 
-The policy runs at each boundary T with the configuration active in T. A window
-is high when the core's level was at or above ``PSTATE_LEVEL`` in every cycle
-from the previous boundary to T-1, and zero when it was 0 in all of them. The
-part window after reset is neither. Two counts per core go up by one (to at
-most 15) for each high or zero window, and restart at 0 after any other window.
+The policy runs at each boundary T with the configuration active in T. It
+reads the core's target level L (``target_level_o``), the level that its budget
+and its non-budget limits ask for, and not the output level, which the grants
+and the boundary clamp of the ramp limiter move within every window. With p
+the present P-state:
+
+- A window is high when L was at or above ``PSTATE_LEVEL`` in every cycle from
+  the previous boundary to T-1.
+- A window is one of relief when (16 - L)(8 - p) >= (19 - ``PSTATE_LEVEL``)(9 - p)
+  held in every one of those cycles, that is, when the slot rate of the target
+  would still be that of three levels below ``PSTATE_LEVEL`` one P-state faster.
+- The part window after reset is neither.
+
+Two counts per core go up by one (to at most 15) for each high and each relief
+window, and restart at 0 after any other window.
 
 When no request is pending in cycle T:
 
@@ -690,10 +720,18 @@ When no request is pending in cycle T:
   P-state.
 - If either holds, the request is the larger of the present P-state plus one
   (for a step down) and the firmware target (when slower).
-- Otherwise, when the zero count is at least ``PSTATE_UP_INTERVALS`` (0 acts as
-  1) and the present P-state is above the firmware target, the request is the
-  present P-state less one.
+- Otherwise, when the relief count is at least ``PSTATE_UP_INTERVALS`` (0 acts
+  as 1) and the present P-state is above the firmware target, the request is
+  the present P-state less one.
 - Both counts restart at 0 when a request is made.
+
+Because stage X converts budgets at the present P-state, a step leaves the
+core's power where it was once the next stage X has run, and a core under a
+cap goes on finding relief windows once the cap is lifted. The margin of three
+levels covers the rounding of stage X, so a step up cannot by itself bring the
+target back to ``PSTATE_LEVEL`` and the policy does not cycle between two
+P-states under a steady budget. With ``PSTATE_LEVEL`` below 4 no window is one
+of relief, and a lowered P-state stays until reset.
 
 A request raises ``pstate_valid`` in T+1 with ``pstate_target`` stable. Both
 hold until ``pstate_ack`` is high with the request valid. After an acknowledge
@@ -1470,14 +1508,15 @@ multiplier, which is shared between the two gains.
 
 I' and the output are committed together at the end of the update. An abort
 before that leaves both unchanged. The rounding is to nearest with ties
-upward. The output and integrator reset to the loop's full-scale value.
+upward. The output and integrator reset to the loop's full-scale value. The
+package loops add a feedforward to this block and are given under stage L.
 
 ======================  =========  ================  ===================  ==========
 Loop                    Error      Max               Up integration       Reset
 ======================  =========  ================  ===================  ==========
 Rail r                  see below  see below         see below            POWER_MAX
-PL1                     see below  PL1_LIMIT         see below            POWER_MAX
-PL2                     see below  PL2_LIMIT         see below            POWER_MAX
+PL1                     see below  ceiling C         see below            POWER_MAX
+PL2                     see below  ceiling C         see below            POWER_MAX
 Hotspot h               see below  240               always               240
 ======================  =========  ================  ===================  ==========
 
@@ -1731,7 +1770,8 @@ DROPOUT_TIMEOUT cycles. If its last valid sample was at the port in cycle t,
 dropped out:
 
 - its loop is not run and its budget is held,
-- the package averages use ``rail_estimate_i[r]``,
+- the package averages use ``rail_estimate_i[r]``, and the package trims do
+  not integrate (see stage L),
 - ``rail_dropped_o[r]`` is set for the captured window, which freezes its
   calibration,
 - its samples still update rail power, energy and the trip.
@@ -1749,15 +1789,110 @@ Stage L
 ~~~~~~~
 
 At ``start[STAGE_LIMITS]`` the PL1 and PL2 loops start together, and the sum of
-the four rail budgets is registered.
+the four rail budgets is registered. Each package loop feeds a target T forward
+into its budget and adds a bounded PI trim S that works on the short-window
+average P (``pl2_power_o``). The long-window average only picks the PL1 target.
 
-- PL1 error is PL1_LIMIT - ``pl1_power_o``, PL2 error is PL2_LIMIT - ``pl2_power_o``.
-- A package loop may integrate upward only when it was the minimum at the last
-  stage L (``binding_o`` 0 for PL1, 1 for PL2) and ``withheld_i`` is low. It may
-  always integrate downward.
+- The PL1 target is PL1_LIMIT once ``pl1_power_o`` has reached PL1_LIMIT, and
+  stays PL1_LIMIT until ``pl1_power_o`` falls below
+  PL1_LIMIT - floor(PL1_LIMIT / 16). Before that, and after it lets go, the
+  target is PL2_LIMIT. The hold is evaluated at every stage L start and is
+  clear after reset. A PL2_LIMIT under PL1_LIMIT is the target throughout. The
+  PL2 target is PL2_LIMIT.
+- The error is e = T - P. The permitted rise is R = floor(T / 4), and the
+  ceiling is C = min(P + R, B' + floor(T / 8), ``POWER_MAX``), where B' is the
+  loop's budget from the last stage L.
+- The trim is held in the PI integrator, resets to zero, and is bounded by
+  plus or minus floor(T / 4). An update may not take T + S above
+  max(C, its old value), so no package integrator rises above measured power
+  plus one permitted rise.
+- The budget is clamp(round(T + S + kp x e), 0, C).
+- A package loop integrates only when its target is the one of the last stage
+  L, neither of its last two budgets was set by a new target or by the ceiling
+  (a budget at or above its ceiling C counts as set by it), and no rail is
+  dropped out (``dropout_o`` all low). Otherwise its integral gain is taken as
+  0 for this update. After reset the records count as changed.
+- It may integrate upward only when its budget was a minimum at the last stage
+  L (ties count for both loops) and either ``withheld_i`` is low or its budget
+  is below P. Otherwise it may integrate downward only.
 - ``binding_o`` is the index of the smallest of PL1 budget, PL2 budget and rail
   sum, with ties going to the lower index.
 - ``package_budget_o`` is that minimum less RESERVE, saturated at zero.
+
+Without the hold, a load above PL1 under a higher PL2 swings between the two
+limits: the average reaches PL1, the target drops to PL1, the average dips
+below it and the target returns to PL2. With it, power settles at PL1 and the
+package may run towards PL2 again only after the average has fallen a
+sixteenth below PL1, for example after a quieter period.
+
+In the PI block of the package loops the integrator I is the trim. With
+B = T x 2^12, Tm = floor(T / 4) x 2^12 and U = min(Tm, max(I, C x 2^12 - B)):
+
+#. S = I + ki x e, or S = I when up integration is disabled and e >= 0.
+#. I' = max(min(S, U), -Tm).
+#. out = clamp(floor((B + I' + kp x e + 2^11) / 2^12), 0, C).
+
+When PL2_LIMIT equals PL1_LIMIT both loops have one target and the same
+error, so both budgets are equal and the tie makes PL1 the binding term.
+
+Loop design
+^^^^^^^^^^^
+
+We treat the loop as a sampled system with one sample per interval k.
+
+- Stage L of interval k reads P[k] early in the interval, after stages E and
+  C. With PL2_SHIFT = 5 the short window is 32 package updates, about one
+  interval, which averages the staggered grant application, the droop of the
+  rails and the issue noise, and adds about half an interval of lag.
+- The budget B[k] reaches the cores through allocation, stage X and the ramp
+  limiter. Decreases apply when stage R of interval k ends and increases at
+  the next boundary, so window k + 1 draws G x B[k], where G is the plant gain
+  from budget to measured power. With the stage X dither G is 1 up to the
+  error of the calibrated estimate.
+- The regulator current follows the core current through the power delivery
+  network, which rings at about 2,000 cycles with a damping ratio of 0.3. Stage
+  L of interval k + 1 still sees mostly window k, so the loop has a delay d of
+  two intervals, three in the worst case.
+
+With the feedforward the trim only makes up the gain error,
+e[k] = T (1 - G) - G S[k-d], and the integrator gives
+S[k] = S[k-1] + ki (T (1 - G) - G S[k-d]). The characteristic polynomial is
+z^d - z^(d-1) + ki G. With ki = 1/4 (0x0400) it has a double root at 1/2 for
+d = 2 and G = 1, and its largest root is 0.77 for d = 3, so a trim error falls
+inside 2% of the limit within a few intervals. The loop stays stable for ki G
+below 0.62 at d = 3, so a plant gain up to 2.4. We set kp to 0, because on a
+delay of two intervals a proportional term only feeds the ringing of the
+network back into the budget.
+
+The trim is a slow correction of the gain, and the large moves come from the
+target and the ceiling. The error read in the two stage L after such a move
+still belongs to the budget before it, and integrating it winds the trim the
+wrong way: at a limit step from 110 W to 77 W it took the trim to -16 W in two
+updates and the package to 51 W, and on an approach from below it wound the
+trim up by a quarter of the last step. The trim therefore skips those two
+updates. It also holds while a rail is dropped out, because the calibrated
+estimate that stands in for the rail's measurement has a frozen calibration,
+and an integrating trim would move the real power by the error of that
+estimate.
+
+The steady trim is T (1/G - 1), and the steady budget sits that far above P.
+It must fit under the trim bound T / 4 and under P + R, so R = T / 4 supports
+a plant gain down to 0.8, which covers a calibration that has not yet removed
+an offset of a few tenths of a watt per core. The second term of the ceiling
+shapes the approach from below: after a limit step up or a load step up the
+budget rises by at most T / 8 per interval, so a rise of 30% of the limit
+takes at least three intervals, during which the trim does not move. A rise
+spread over more than half a ring period excites the network much less than a
+step. In a model of the four rails of the testbench, a staircase of T / 8 per
+interval that ends at the limit overshoots by 4.8% in the short window, a
+staircase of 15% of T by 8% and a single step of 30% by 11%. A plant gain above
+1 adds its excess to the overshoot of the feedforward until the trim has learnt
+it, which is why the trim keeps its value while a loop does not bind. A limit
+step down or a load step down lowers the budget at once, and the undershoot of
+the network decays with a time constant of about 1,100 cycles.
+
+Timing
+^^^^^^
 
 ``done_o`` comes in cycle s+9 for a start in cycle s, within ``WC_LIMITS`` (12).
 ``pl1_budget_o``, ``pl2_budget_o``, ``package_budget_o`` and ``binding_o`` change
@@ -1765,9 +1900,6 @@ in the cycle of ``done_o`` and are held until the next stage L. An abort before
 the done leaves them unchanged. An abort in the last three cycles of the stage
 comes after both loops have committed their integrators, so the next stage L
 starts from the advanced integrators.
-
-We did not build the extra clamp of a package integrator to the measured power
-plus the loop's limit. The loops rely on the conditional integration alone.
 
 Thermal limiter
 ~~~~~~~~~~~~~~~

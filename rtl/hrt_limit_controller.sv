@@ -270,11 +270,33 @@ module hrt_limit_controller
   assign pl2_power_o = ema_output(pl2_state_q[EmaWidth-1:EmaFrac]);
 
   // STAGE L
+  // Both package loops add a bounded PI trim to a target and work on the
+  // short-window average. The long-window average only picks the PL1 target.
+  localparam int unsigned TrimShift = 2;  // trim within a quarter of the target
+  localparam int unsigned RiseShift = 2;  // permitted rise, a quarter of the target
+  localparam int unsigned SlewShift = 3;  // budget step, an eighth of the target
+  localparam int unsigned ReleaseShift = 4;  // PL1 target released a sixteenth below
+
   lim_state_e                   state_q;
   package_t                     rail_sum_q;
   logic                         pl1_le_pl2_q;
+  logic                         pl2_le_pl1_q;
   logic                         pl1_le_rail_q;
   logic                         pl2_le_rail_q;
+  logic                         pl1_min_q;  // PL1 budget was a minimum at the last stage L
+  power_t                       pl1_target_q;  // PL1 target of the last stage L
+  power_t                       pl2_target_q;
+  logic                         pl1_change_q;  // target changed at this stage L
+  logic                         pl2_change_q;
+  power_t                       pl1_ceiling_q;
+  power_t                       pl2_ceiling_q;
+  logic        [           1:0] pl1_forced_q;  // last two budgets not set by the trim
+  logic        [           1:0] pl2_forced_q;
+  logic                         pl1_settled;  // error belongs to the present budget
+  logic                         pl2_settled;
+  gain_t                        pl1_ki;
+  gain_t                        pl2_ki;
+  logic                         pl2_min_q;
   logic                         stage_start;
   logic                         pl1_up_en;
   logic                         pl2_up_en;
@@ -282,6 +304,11 @@ module hrt_limit_controller
   logic                         pl2_busy;
   power_t                       pl1_loop_out;
   power_t                       pl2_loop_out;
+  power_t                       pl1_target;
+  logic                         pl1_reached;
+  logic                         pl1_reached_q;  // PL1 target held since the average reached it
+  power_t                       pl1_ceiling;
+  power_t                       pl2_ceiling;
   error_t                       pl1_error;
   error_t                       pl2_error;
   package_t                     rail_sum;
@@ -289,13 +316,53 @@ module hrt_limit_controller
   logic        [           1:0] minimum_term;
   logic signed [PackageWidth:0] reserve_left;
 
+  // Measured power plus one permitted rise, saturated
+  function automatic power_t add_saturated(power_t value, power_t step);
+    logic [POWER_W:0] sum;
+    sum = {1'b0, value} + {1'b0, step};
+    return sum[POWER_W] ? POWER_MAX : sum[POWER_W-1:0];
+  endfunction
+
+  // Measured power plus the permitted rise, and no more than an eighth of the
+  // target above the last budget. The second term keeps each step of an
+  // approach small against the ring of the power delivery network.
+  function automatic power_t ceiling_of(power_t power, power_t budget, power_t target);
+    power_t rise_limit;
+    power_t slew_limit;
+    rise_limit = add_saturated(power, target >> RiseShift);
+    slew_limit = add_saturated(budget, target >> SlewShift);
+    return (rise_limit < slew_limit) ? rise_limit : slew_limit;
+  endfunction
+
   assign stage_start = seq_i.start[STAGE_LIMITS] && !seq_i.abort && (state_q == LimIdle);
-  assign pl1_error   = $signed({1'b0, cfg_i.pl1_limit}) - $signed({1'b0, pl1_power_o});
+  // The PL1 target holds once the average has reached PL1 and lets go only a
+  // sixteenth below it. Without the hold, power under a steady load swings
+  // between the two limits as the average crosses PL1 back and forth.
+  assign pl1_reached = (pl1_power_o >= cfg_i.pl1_limit)
+                     || (pl1_reached_q
+                         && pl1_power_o >= cfg_i.pl1_limit - (cfg_i.pl1_limit >> ReleaseShift));
+  assign pl1_target  = (pl1_reached && cfg_i.pl1_limit <= cfg_i.pl2_limit)
+                     ? cfg_i.pl1_limit : cfg_i.pl2_limit;
+  assign pl1_error   = $signed({1'b0, pl1_target}) - $signed({1'b0, pl2_power_o});
   assign pl2_error   = $signed({1'b0, cfg_i.pl2_limit}) - $signed({1'b0, pl2_power_o});
-  // A withheld increase stops a loop from winding up above the power the die
-  // draws, but a loop held below that power may still climb back to it.
-  assign pl1_up_en   = (binding_q == BindPl1) && (!withheld_i || (pl1_budget_o < pl1_power_o));
-  assign pl2_up_en   = (binding_q == BindPl2) && (!withheld_i || (pl2_budget_o < pl2_power_o));
+  assign pl1_ceiling = ceiling_of(pl2_power_o, pl1_budget_o, pl1_target);
+  assign pl2_ceiling = ceiling_of(pl2_power_o, pl2_budget_o, cfg_i.pl2_limit);
+  // A withheld increase stops a trim from winding up, but a loop held below
+  // the power the die draws may still climb back to it.
+  assign pl1_up_en   = pl1_min_q && (!withheld_i || (pl1_budget_o < pl2_power_o));
+  assign pl2_up_en   = pl2_min_q && (!withheld_i || (pl2_budget_o < pl2_power_o));
+
+  // Measured power lags the budget by two intervals. After a budget set by a
+  // new target or by the ceiling, the error still belongs to the budget before
+  // it for two stage L, and the trim skips them, which a zero integral gain
+  // does. It also holds while a rail is dropped out, because the frozen
+  // estimate that stands in for the rail would otherwise steer the real power
+  // by its own error.
+  assign pl1_settled = (pl1_forced_q == '0) && (pl1_target == pl1_target_q) && !(|dropout_o);
+  assign pl2_settled = (pl2_forced_q == '0) && (cfg_i.pl2_limit == pl2_target_q)
+                     && !(|dropout_o);
+  assign pl1_ki      = pl1_settled ? cfg_i.pl1_ki : '0;
+  assign pl2_ki      = pl2_settled ? cfg_i.pl2_ki : '0;
 
   always_comb begin
     rail_sum = '0;
@@ -304,42 +371,48 @@ module hrt_limit_controller
     end
   end
 
-  // Each package loop is clamped at its own limit, so after a limit step down
-  // the integrator starts from the new limit and not from full scale.
   hrt_pi_loop #(
-      .ErrorWidth(ErrorWidth),
-      .OutWidth  (POWER_W),
-      .ResetOut  (POWER_MAX)
+      .ErrorWidth (ErrorWidth),
+      .OutWidth   (POWER_W),
+      .ResetOut   (POWER_MAX),
+      .Feedforward(1'b1)
   ) u_pl1_loop (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .start_i  (stage_start),
-      .abort_i  (seq_i.abort),
-      .error_i  (pl1_error),
-      .kp_i     (cfg_i.pl1_kp),
-      .ki_i     (cfg_i.pl1_ki),
-      .up_en_i  (pl1_up_en),
-      .out_max_i(cfg_i.pl1_limit),
-      .out_o    (pl1_loop_out),
-      .busy_o   (pl1_busy)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (stage_start),
+      .abort_i   (seq_i.abort),
+      .error_i   (pl1_error),
+      .kp_i      (cfg_i.pl1_kp),
+      .ki_i      (pl1_ki),
+      .up_en_i   (pl1_up_en),
+      .out_max_i (POWER_MAX),
+      .base_i    (pl1_target),
+      .trim_max_i(pl1_target >> TrimShift),
+      .ceiling_i (pl1_ceiling),
+      .out_o     (pl1_loop_out),
+      .busy_o    (pl1_busy)
   );
 
   hrt_pi_loop #(
-      .ErrorWidth(ErrorWidth),
-      .OutWidth  (POWER_W),
-      .ResetOut  (POWER_MAX)
+      .ErrorWidth (ErrorWidth),
+      .OutWidth   (POWER_W),
+      .ResetOut   (POWER_MAX),
+      .Feedforward(1'b1)
   ) u_pl2_loop (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .start_i  (stage_start),
-      .abort_i  (seq_i.abort),
-      .error_i  (pl2_error),
-      .kp_i     (cfg_i.pl2_kp),
-      .ki_i     (cfg_i.pl2_ki),
-      .up_en_i  (pl2_up_en),
-      .out_max_i(cfg_i.pl2_limit),
-      .out_o    (pl2_loop_out),
-      .busy_o   (pl2_busy)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (stage_start),
+      .abort_i   (seq_i.abort),
+      .error_i   (pl2_error),
+      .kp_i      (cfg_i.pl2_kp),
+      .ki_i      (pl2_ki),
+      .up_en_i   (pl2_up_en),
+      .out_max_i (POWER_MAX),
+      .base_i    (cfg_i.pl2_limit),
+      .trim_max_i(cfg_i.pl2_limit >> TrimShift),
+      .ceiling_i (pl2_ceiling),
+      .out_o     (pl2_loop_out),
+      .busy_o    (pl2_busy)
   );
 
   // Minimum of the three terms, ties to the lower index
@@ -360,11 +433,23 @@ module hrt_limit_controller
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q          <= LimIdle;
+      pl1_reached_q    <= 1'b0;
       rail_sum_q       <= '0;
       pl1_le_pl2_q     <= 1'b0;
+      pl2_le_pl1_q     <= 1'b0;
       pl1_le_rail_q    <= 1'b0;
       pl2_le_rail_q    <= 1'b0;
       binding_q        <= BindPl1;
+      pl1_min_q        <= 1'b1;
+      pl1_target_q     <= POWER_MAX;
+      pl2_target_q     <= POWER_MAX;
+      pl1_change_q     <= 1'b1;
+      pl2_change_q     <= 1'b1;
+      pl1_ceiling_q    <= POWER_MAX;
+      pl2_ceiling_q    <= POWER_MAX;
+      pl1_forced_q     <= '1;
+      pl2_forced_q     <= '1;
+      pl2_min_q        <= 1'b1;
       pl1_budget_o     <= POWER_MAX;
       pl2_budget_o     <= POWER_MAX;
       package_budget_o <= POWER_MAX;
@@ -374,7 +459,14 @@ module hrt_limit_controller
       unique case (state_q)
         LimIdle: begin
           if (stage_start) begin
-            rail_sum_q <= rail_sum;
+            rail_sum_q    <= rail_sum;
+            pl1_reached_q <= pl1_reached;
+            pl1_target_q  <= pl1_target;
+            pl2_target_q  <= cfg_i.pl2_limit;
+            pl1_change_q  <= pl1_target != pl1_target_q;
+            pl2_change_q  <= cfg_i.pl2_limit != pl2_target_q;
+            pl1_ceiling_q <= pl1_ceiling;
+            pl2_ceiling_q <= pl2_ceiling;
             state_q    <= LimLoops;
           end
         end
@@ -387,6 +479,7 @@ module hrt_limit_controller
 
         LimCompare: begin
           pl1_le_pl2_q  <= (pl1_loop_out <= pl2_loop_out);
+          pl2_le_pl1_q  <= (pl2_loop_out <= pl1_loop_out);
           pl1_le_rail_q <= (package_t'(pl1_loop_out) <= rail_sum_q);
           pl2_le_rail_q <= (package_t'(pl2_loop_out) <= rail_sum_q);
           state_q       <= LimSelect;
@@ -396,6 +489,10 @@ module hrt_limit_controller
           pl1_budget_o     <= pl1_loop_out;
           pl2_budget_o     <= pl2_loop_out;
           binding_q        <= minimum_term;
+          pl1_min_q        <= pl1_le_pl2_q && pl1_le_rail_q;
+          pl1_forced_q     <= {pl1_forced_q[0], pl1_change_q || (pl1_loop_out >= pl1_ceiling_q)};
+          pl2_forced_q     <= {pl2_forced_q[0], pl2_change_q || (pl2_loop_out >= pl2_ceiling_q)};
+          pl2_min_q        <= pl2_le_pl1_q && pl2_le_rail_q;
           package_budget_o <= reserve_left[PackageWidth] ? '0 : power_t'(reserve_left);
           done_o           <= 1'b1;
           state_q          <= LimIdle;

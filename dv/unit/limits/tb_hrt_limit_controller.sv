@@ -132,6 +132,33 @@ module tb_hrt_limit_controller;
     if (out > out_max) out = out_max;
   endfunction
 
+  // Package loop: target plus a trim bounded by a quarter of the target,
+  // never integrated above the short-window power plus a quarter of the target
+  // or the last budget plus an eighth of it.
+  function automatic void trim_step(inout longint trim, output longint out, input longint target,
+                                    input longint power, input longint last, input longint kp,
+                                    input longint ki, input bit up_en, output longint ceiling);
+    longint error;
+    longint bound;
+    longint upper;
+    longint sum;
+    error   = target - power;
+    ceiling = power + (target >>> 2);
+    if (ceiling > PowerMax) ceiling = PowerMax;
+    if (last + (target >>> 3) < ceiling) ceiling = last + (target >>> 3);
+    bound = (target >>> 2) <<< GainFrac;
+    upper = ((ceiling - target) <<< GainFrac > trim) ? (ceiling - target) <<< GainFrac : trim;
+    if (upper > bound) upper = bound;
+    sum = trim;
+    if (up_en || error < 0) sum = trim + error * ki;
+    if (sum > upper) sum = upper;
+    if (sum < -bound) sum = -bound;
+    trim = sum;
+    out = ((target <<< GainFrac) + sum + error * kp + (longint'(1) <<< (GainFrac - 1))) >>> GainFrac;
+    if (out < 0) out = 0;
+    if (out > ceiling) out = ceiling;
+  endfunction
+
   function automatic longint ema_step(longint state, longint power, int shift);
     return state - (state >>> shift) + (power <<< (16 - shift));
   endfunction
@@ -150,6 +177,13 @@ module tb_hrt_limit_controller;
   longint m_pl2_state;
   longint m_pl1_integral;
   longint m_pl2_integral;
+  bit     m_pl1_min;
+  longint m_pl1_target;
+  longint m_pl2_target;
+  bit     [1:0] m_pl1_forced;  // last two budgets set by a new target or the ceiling
+  bit     [1:0] m_pl2_forced;
+  bit     m_pl1_reached;  // PL1 target held
+  bit     m_pl2_min;
   longint m_energy_acc   [NUM_RAILS];
   longint m_count_acc    [NUM_RAILS];
   bit     m_seen_drop    [NUM_RAILS];
@@ -215,8 +249,15 @@ module tb_hrt_limit_controller;
     end
     m_pl1_state    = 0;
     m_pl2_state    = 0;
-    m_pl1_integral = PowerMax <<< GainFrac;
-    m_pl2_integral = PowerMax <<< GainFrac;
+    m_pl1_integral = 0;
+    m_pl2_integral = 0;
+    m_pl1_min      = 1'b1;
+    m_pl1_target   = PowerMax;
+    m_pl2_target   = PowerMax;
+    m_pl1_forced   = 2'b11;
+    m_pl2_forced   = 2'b11;
+    m_pl1_reached  = 1'b0;
+    m_pl2_min      = 1'b1;
     e_pl1_power    = 0;
     e_pl2_power    = 0;
     e_pl1_budget   = PowerMax;
@@ -431,17 +472,36 @@ module tb_hrt_limit_controller;
     longint pl2_int;
     bit     up1;
     bit     up2;
+    longint target1;
+    longint ki1;
+    longint ki2;
+    longint ceil1;
+    longint ceil2;
+    bit     change1;
+    bit     change2;
 
     @(posedge clk);
     #1;
-    up1 = (e_binding == 0) && (!withheld || (e_pl1_budget < e_pl1_power));
-    up2 = (e_binding == 1) && (!withheld || (e_pl2_budget < e_pl2_power));
+    up1 = m_pl1_min && (!withheld || (e_pl1_budget < e_pl2_power));
+    up2 = m_pl2_min && (!withheld || (e_pl2_budget < e_pl2_power));
+    m_pl1_reached = e_pl1_power >= longint'(cfg.pl1_limit)
+                 || (m_pl1_reached
+                     && e_pl1_power >= longint'(cfg.pl1_limit) - (longint'(cfg.pl1_limit) >>> 4));
+    target1 = (m_pl1_reached && cfg.pl1_limit <= cfg.pl2_limit)
+            ? longint'(cfg.pl1_limit) : longint'(cfg.pl2_limit);
     pl1_int = m_pl1_integral;
     pl2_int = m_pl2_integral;
-    pi_step(pl1_int, out1, longint'(cfg.pl1_limit) - e_pl1_power, cfg.pl1_kp, cfg.pl1_ki, up1,
-            longint'(cfg.pl1_limit));
-    pi_step(pl2_int, out2, longint'(cfg.pl2_limit) - e_pl2_power, cfg.pl2_kp, cfg.pl2_ki, up2,
-            longint'(cfg.pl2_limit));
+    // The trim skips a new target, the two stage L after a budget set by a new
+    // target or the ceiling, and every stage L while a rail is dropped out
+    change1 = target1 != m_pl1_target;
+    change2 = longint'(cfg.pl2_limit) != m_pl2_target;
+    ki1 = (m_pl1_forced == 0 && !change1 && dropout == '0) ? longint'(cfg.pl1_ki) : 0;
+    ki2 = (m_pl2_forced == 0 && !change2 && dropout == '0) ? longint'(cfg.pl2_ki) : 0;
+    m_pl1_target = target1;
+    m_pl2_target = longint'(cfg.pl2_limit);
+    trim_step(pl1_int, out1, target1, e_pl2_power, e_pl1_budget, cfg.pl1_kp, ki1, up1, ceil1);
+    trim_step(pl2_int, out2, longint'(cfg.pl2_limit), e_pl2_power, e_pl2_budget, cfg.pl2_kp, ki2,
+              up2, ceil2);
     rail_sum = 0;
     // The rail budgets come from the rail guards, which have a bench of their own
     for (int r = 0; r < NUM_RAILS; r++) rail_sum += longint'(rail_budget[r]);
@@ -476,6 +536,10 @@ module tb_hrt_limit_controller;
     check(cycles <= WC_LIMITS, $sformatf("stage L took %0d cycles", cycles));
     m_pl1_integral = pl1_int;
     m_pl2_integral = pl2_int;
+    m_pl1_min      = out1 <= out2 && out1 <= rail_sum;
+    m_pl2_min      = out2 <= out1 && out2 <= rail_sum;
+    m_pl1_forced   = {m_pl1_forced[0], change1 || out1 >= ceil1};
+    m_pl2_forced   = {m_pl2_forced[0], change2 || out2 >= ceil2};
     e_pl1_budget   = out1;
     e_pl2_budget   = out2;
     e_binding      = term;
@@ -671,11 +735,33 @@ module tb_hrt_limit_controller;
     report("package_budget");
   endtask
 
+  // PL1 target hold: taken when the average reaches PL1, let go a sixteenth
+  // below it. Each sample sets the average at once with PL1_SHIFT of 0.
+  task automatic case_pl1_hold();
+    localparam int unsigned Voltage = 1740;
+    int unsigned cycles;
+    int unsigned watts[4] = '{120, 96, 92, 98};
+    bit          held [4] = '{1'b1, 1'b1, 1'b0, 1'b0};
+    cfg.pl1_limit = power_t'(100 << POWER_FRAC);
+    cfg.pl2_limit = power_t'(200 << POWER_FRAC);
+    cfg.pl1_shift = 4'd0;
+    for (int k = 0; k < 4; k++) begin
+      send(4'hF, watts[k] * 2048 * 64 / (NUM_RAILS * Voltage), Voltage);
+      idle(10);
+      run_stage(cycles);
+      check(u_dut.pl1_reached_q == held[k], $sformatf(
+            "PL1 target hold %0b after %0d W, expected %0b", u_dut.pl1_reached_q, watts[k],
+            held[k]));
+    end
+    report("pl1_hold");
+  endtask
+
   task automatic case_package_windup();
     int unsigned       cycles;
     power_t            pl1_before;
     power_t            pl2_before;
-    logic        [1:0] binding_before;
+    longint            trim1_before;
+    longint            trim2_before;
     cfg.pl1_kp    = '0;
     cfg.pl1_ki    = gain_t'(16'h0800);
     cfg.pl2_kp    = '0;
@@ -697,27 +783,47 @@ module tb_hrt_limit_controller;
       idle(10);
     end
     rail_limited = '0;
-    // withheld, neither loop may rise above the measured power
+    // withheld, a trim only rises while its budget is under the measured power
     withheld = 1'b1;
     for (int k = 0; k < 4; k++) begin
-      pl1_before = pl1_budget;
-      pl2_before = pl2_budget;
+      pl1_before  = pl1_budget;
+      pl2_before  = pl2_budget;
+      trim1_before = longint'(u_dut.u_pl1_loop.integral_q);
+      trim2_before = longint'(u_dut.u_pl2_loop.integral_q);
       run_stage(cycles);
-      check((pl1_budget <= pl1_before || pl1_before < pl1_power) &&
-            (pl2_budget <= pl2_before || pl2_before < pl2_power),
-            "a package loop rose above the measured power while withheld");
+      check((longint'(u_dut.u_pl1_loop.integral_q) <= trim1_before || pl1_before < pl2_power) &&
+            (longint'(u_dut.u_pl2_loop.integral_q) <= trim2_before || pl2_before < pl2_power),
+            "a package trim rose while withheld");
     end
-    // only the loop that was the minimum may rise
+    // only a loop that was a minimum may integrate upward, and no trim takes
+    // its target above the short-window power plus a quarter of the target
     withheld = 1'b0;
     for (int k = 0; k < 12; k++) begin
-      pl1_before     = pl1_budget;
-      pl2_before     = pl2_budget;
-      binding_before = binding;
+      longint rail_sum = 0;
+      longint power    = longint'(pl2_power);
+      longint target   = longint'(cfg.pl2_limit);
+      bit     min1;
+      bit     min2;
+      for (int r = 0; r < NUM_RAILS; r++) rail_sum += longint'(rail_budget[r]);
+      min1 = pl1_budget <= pl2_budget && longint'(pl1_budget) <= rail_sum;
+      min2 = pl2_budget <= pl1_budget && longint'(pl2_budget) <= rail_sum;
+      trim1_before = longint'(u_dut.u_pl1_loop.integral_q);
+      trim2_before = longint'(u_dut.u_pl2_loop.integral_q);
       run_stage(cycles);
-      check(binding_before == 2'd0 || pl1_budget <= pl1_before, "PL1 rose while not the minimum");
-      check(binding_before == 2'd1 || pl2_budget <= pl2_before, "PL2 rose while not the minimum");
-      check(binding_before != 2'd0 || pl1_budget > pl1_before || pl1_budget == cfg.pl1_limit,
-            "PL1 did not rise while the minimum under its limit");
+      check(min1 || longint'(u_dut.u_pl1_loop.integral_q) <= trim1_before,
+            "PL1 integrated upward while not the minimum");
+      check(min2 || longint'(u_dut.u_pl2_loop.integral_q) <= trim2_before,
+            "PL2 integrated upward while not the minimum");
+      check(longint'(u_dut.u_pl2_loop.integral_q) <= trim2_before ||
+            longint'(u_dut.u_pl2_loop.integral_q) <= (power + (target >>> 2) - target) <<< GainFrac,
+            "PL2 integrated above the power plus one permitted rise");
+      if (k == 5) begin
+        // light load again, the trims may not wind up on the gap
+        for (int j = 0; j < 6; j++) begin
+          send(4'hF, 1000, 1800);
+          idle(10);
+        end
+      end
     end
     cfg_default();
     report("package_anti_windup");
@@ -762,6 +868,7 @@ module tb_hrt_limit_controller;
     case_package();
     case_package_windup();
     case_abort();
+    case_pl1_hold();
 
     if (failed_cases != 0) begin
       $fatal(1, "tb_hrt_limit_controller: %0d case(s) failed", failed_cases);
