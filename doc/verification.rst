@@ -1011,7 +1011,7 @@ droop_agent          2     2       0
 actuator             3     3       0
 configuration        4     3       1         m07 (proved)
 sequencer            1     1       0
-activity_estimator   4     2       2         m11, m12
+activity_estimator   4     3       1         m12
 calibration          2     1       1         m15
 limit_controller     2     2       0
 thermal_limiter      2     1       1         m20
@@ -1041,8 +1041,8 @@ m24         Proved equivalent (``dv/mutants/m24.eqy``)
 m25, m26    Waived. Equivalent by reading, but the load and the first read are 33
             and about 50 cycles apart, deeper than an induction over the whole ramp
             limiter can go.
-m11         Open. Equivalent by reading, but eqy did not finish partitioning the
-            flattened activity estimator in 15 minutes.
+m11         Killed by the estimator's ``IDLE WALK`` assertion (the walk rests at
+            step 0 whenever it is not running) in the bench case with an abort.
 ==========  ==========================================================================
 
 Rows m14 and m19 left the table when the estimator's full-rate stage and the
@@ -1053,24 +1053,25 @@ in the hotspot pass of the thermal limiter. The rows were committed before
 they were run, and both are killed on seed 1 (m33 by nine estimator cases,
 m34 by seven thermal cases). The table holds 30 rows again.
 
-The state of the 30 rows is: 23 killed (m01 to m03, m06, m08 to m10, m13,
-m16 to m18, m20 to m23, m27 to m34), 4 proved equivalent (m07, m12, m15,
-m24), 2 waived (m25, m26) and m11 open. The verdicts of m01 to m32 are those
-of the last full ``make mutants`` of the tree. After the third draw only m11,
-m33 and m34 were run again.
+Mutant m32 left the table when the stage X search was rewritten for the
+present P-state and its line was gone. A fourth draw (seed
+``hirta-pmc mutants 4``, unit ``actuator``, one row) added m35, a datapath row
+in the actuator's output level, which the actuator bench kills.
+
+The state of the 30 rows is: 25 killed (m01 to m03, m06, m08 to m11, m13,
+m16 to m18, m20 to m23, m27 to m31, m33 to m35), 4 proved equivalent (m07,
+m12, m15, m24) and 2 waived (m25, m26).
 
 m11 sets the walk step to all ones on an abort instead of zero. The walk is
 idle until the next start, which clears the step before any valid walk slot,
 and the MAC tags that carry the step while their valid bits are clear are read
-only under those bits, so the row looks equivalent. Two eqy runs did not
+only under those bits, so the outputs do not change. Two eqy runs did not
 decide it: one over the flattened estimator (no result in 15 minutes), and
-one with the counters, the leakage and the scale units as black boxes, a
-reset wrapper and the walk registers and MAC tags unmatched (the partition
-step had not finished after 13 minutes, with 24,346 partitions written). The walk step and its valid bit can
-disagree between the two designs for up to 64 cycles in an unreachable start
-state, so an eqy induction over the walk would need a depth above 64. Because
-an open row counts as a third waiver, ``make mutants`` fails until m11 is
-decided.
+one with the counters, the leakage and the scale units as black boxes (the
+partition step had not finished after 13 minutes). The estimator now asserts
+that the walk rests at step 0 whenever it is not running, which holds after a
+full walk, a flush and reset, and the mutant breaks it in the first cycle
+after an abort.
 
 Not yet covered
 ---------------

@@ -311,6 +311,11 @@ module hrt_activity_estimator
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) mac_valid != '0 |-> state == EstRun);
 
+  // IDLE WALK
+  // The walk rests at step 0 whenever it is not running, after a full walk
+  // (the step wraps), a flush or reset.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !walk_valid |-> walk_step == '0);
+
   // STABLE WINDOW
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state != EstIdle && seq_i.t0 |-> seq_i.abort);
