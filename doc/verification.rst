@@ -524,6 +524,18 @@ dir_droop_model        Codes that reach every rule of the droop model on the pla
                        committed during a hold with codes around the boundary, and a reset in a
                        droop. It fails when a rule of the model is never reached, and checks the
                        ``CORE_LEVEL`` fault bits and the sticky ``SENSOR_FAULT`` bit
+dir_rail_trip_stages   A rail trip in each stage window E to R and in the idle tail after R. One
+                       rail at a time runs one guard frame of the power-virus mix at a constant
+                       issue rate, and a 517-cycle interval moves the boundary against the
+                       32-cycle frame. Windows come from the sequencer timing and the
+                       ``STAGE_CYCLES`` of the sequence before, and the stage a trip fell in from
+                       those of its own sequence. Checked against the specification: the trip in
+                       phase 0 of the planned frame, the flagged core with the largest budget at
+                       its keep level one cycle later, the ``RAIL_TRIP`` status bit and one
+                       log entry within the arbitration wait, no abort or guard break, stage
+                       figures within their worst cases, and no rail over its limit for more
+                       than 2 consecutive samples. Fails when a window is not reached in 60
+                       intervals
 =====================  ============================================================================
 
 No legal configuration makes the watchdog fire, because every limit is held at

@@ -79,6 +79,7 @@ endfunction
 `include "test_dir_mon_residency.svh"
 `include "test_dir_mon_read_walk.svh"
 `include "test_dir_droop_model.svh"
+`include "test_dir_rail_trip_stages.svh"
 
 // TEST PROCESSES
 // Each test runs in its own process, started by the dispatcher, so Verilator
@@ -183,6 +184,12 @@ initial begin : dir_mon_read_walk_process
   dir_finished = 1'b1;
 end
 
+initial begin : dir_rail_trip_stages_process
+  wait (dir_selected == 14);
+  test_dir_rail_trip_stages();
+  dir_finished = 1'b1;
+end
+
 initial begin : dir_droop_model_process
   wait (dir_selected == 32);
   test_dir_droop_model();
@@ -209,6 +216,7 @@ task automatic run_directed_test(input string name, output bit found);
     "dir_mon_irq":           dir_selected = 12;
     "dir_mon_read_walk":     dir_selected = 13;
     "dir_droop_model":       dir_selected = 32;
+    "dir_rail_trip_stages":  dir_selected = 14;
     default:                 found = 1'b0;
   endcase
   if (found) wait (dir_finished);
