@@ -133,6 +133,13 @@ function automatic int trip_expected_core(input int rail, input logic [31:0] bud
   return (best < 0) ? -1 : rail * CORES_PER_RAIL + best;
 endfunction
 
+function automatic string trip_figures_text(input int unsigned figures[NUM_STAGES]);
+  string text;
+  text = "";
+  for (int s = 0; s < NUM_STAGES; s++) text = {text, $sformatf(" %0d", figures[s])};
+  return text;
+endfunction
+
 function automatic void trip_set_rail(input int rail, input int kind);
   for (int i = 0; i < CORES_PER_RAIL; i++) core_workload[rail*CORES_PER_RAIL+i] = kind;
 endfunction
@@ -267,7 +274,8 @@ task automatic test_dir_rail_trip_stages();
     trip_read_figures(figures);
     plan = trip_sequence(base, figures);
     test_check(plan.done[NUM_STAGES-1] < base + longint'(TripPlanOffset), $sformatf(
-               "stage figures %p end the sequence at offset %0d, after the read", figures,
+               "stage figures%s end the sequence at offset %0d, after the read",
+               trip_figures_text(figures),
                plan.done[NUM_STAGES-1] - base));
     plan = trip_sequence(boundary, figures);
     window = -1;
@@ -390,6 +398,9 @@ task automatic test_dir_rail_trip_stages();
                  rail_over_run_max[r], trip_window_name(window)));
     end
 
+    $display("TRIP %s aimed at %s, fell in %s at offset %0d, stage figures%s", test_name,
+             trip_window_name(window), trip_window_name(landed), seen - boundary,
+             trip_figures_text(figures));
     if (landed == window) begin
       reached[window] = 1'b1;
       left--;
@@ -400,8 +411,6 @@ task automatic test_dir_rail_trip_stages();
       measure($sformatf("%s_trip_stage", trip_window_name(window)), real'(landed),
               trip_window_name(landed));
     end else begin
-      $display("TRIP %s aimed at %s, fell in %s at offset %0d with stage figures %p", test_name,
-               trip_window_name(window), trip_window_name(landed), seen - boundary, figures);
       test_check(tries[window] < TripTriesMax, $sformatf(
                  "%s window not reached in %0d tries", trip_window_name(window), tries[window]));
     end
