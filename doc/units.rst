@@ -55,9 +55,8 @@ Actuator
 
   ``nonbudget_level_o`` is the maximum of the thermal, trip, emergency, fault and
   park levels of each core, where a core of a disabled partition is parked at
-  15. ``guard_level_o`` is the highest level at which the core still draws its
-  guaranteed portion, computed in stage X with the same search as the budget
-  level. ``avail_o`` is the captured available-slot count, where each cycle adds
+  15. ``guard_level_o`` is the lowest level whose draw fits the core's guaranteed
+  portion, computed in stage X with the same search as the budget level. ``avail_o`` is the captured available-slot count, where each cycle adds
   (16 - output level) x (8 - acknowledged P-state).
 
 Interval path
@@ -86,14 +85,15 @@ Limit controller (L)
   per rail, which takes the rail's samples, the cores' ``activity`` and slow
   levels, ``core_alloc`` and ``guard_level_i``, and gives the rail budget,
   ``trip_level_o`` (0 for a core that is not tripped), ``rail_trip_o`` and
-  ``rail_guard_o``. Trip levels stay at or below ``guard_level_i`` except in an
-  escalation, which pulses ``rail_guard_o``.
+  ``rail_guard_o``. Trip levels stay at or below the keep level (``guard_level_i`` less one
+  for a core with a guaranteed portion) except in an escalation, which pulses
+  ``rail_guard_o``.
 
 Thermal limiter (beside E)
   ``thermal_level_o`` is 0 for a core with no thermal request. The hotspot
   loop's steps go to cores whose ``core_alloc_i.above`` is set, largest excess
-  first, up to ``guard_level_i``. Only an escalation above the limit passes a
-  guard level, and it pulses ``hotspot_guard_o``. ``hotspot_temp_o`` is latched
+  first, up to their keep levels. Only an escalation above the limit passes a
+  keep level, and it pulses ``hotspot_guard_o``. ``hotspot_temp_o`` is latched
   at ``t0``.
 
 Allocator (A)
