@@ -41,9 +41,10 @@ of the plan in `doc/design_review.rst`. The C register header is
   out-of-range and stuck sensor faults with a safe level.
 - Actuator: most-restrictive combine of slow level, droop, fault, trip and
   emergency levels, slow level raised with every source and lowered only by
-  staggered grant increments, budget-to-level search in stage X, guard levels
-  for the guaranteed portions, available-slot counting, P-state policy and
-  handshake with a timeout.
+  staggered grant increments, budget-to-level search in stage X at the core's
+  present P-state, guard levels for the guaranteed portions, available-slot
+  counting, a P-state policy that steps down under a high target level and
+  back up after relief windows, and the handshake with a timeout.
 - Activity estimator: 32 x 16 windowed event counters, one MAC pipeline per
   cluster for the standardized linear model, one full-rate stage shared by the
   eight clusters, one bilinear leakage interpolator, full-rate demand capped
@@ -51,26 +52,30 @@ of the plan in `doc/design_review.rst`. The C register header is
 - Calibration of a gain and an offset per rail against regulator energy with
   bounded steps.
 - Limit controller: rail power per sample, PL1 and PL2 averages, dropout
-  handling, PL1 and PL2 PI loops with anti-windup, package budget less the
-  reserve. One rail guard per rail predicts the regulator current with a
-  second-order model driven by the cores' live activity and corrected by every
-  sample, trips on the predicted peak, raises flagged cores by excess up to
-  their guard levels and escalates past them only with GUARD_BREAK, and runs
-  the rail loop below the limit by a margin with a bounded rise.
+  handling, and package loops that feed the target (PL2 until the long-window
+  average reaches PL1, then PL1) forward with a bounded PI trim on
+  short-window power, a ceiling of measured power plus a quarter of the target
+  and a slew of an eighth per interval, package budget less the reserve. One
+  rail guard per rail predicts the regulator current with a second-order model
+  driven by the cores' live activity and corrected by every sample, trips on
+  the predicted peak, raises flagged cores by excess up to their keep levels
+  and escalates past them only with GUARD_BREAK, and runs the rail loop below
+  the limit by a margin with a bounded rise.
 - Thermal limiter: sensor capture with validity and staleness, hotspot maximum,
   a PI loop per hotspot whose steps go to flagged cores by excess up to their
-  guard levels, escalation with GUARD_BREAK, critical limit to the emergency
+  keep levels, escalation with GUARD_BREAK, critical limit to the emergency
   path.
 - Allocator: weighted max-min shares with floors and caps by bisection,
   scaled minimums, proportional split through per-partition reciprocals from a
   radix-4 divider, per-rail cut above the guaranteed portions, 172 cycles worst
   case.
 - Ramp limiter: decreases to target, reclaim, slack charged against the step,
-  round-robin grants per partition, the boundary clamp before each boundary,
+  round-robin grants per partition, a second pass and a trim to the step that
+  start from a rotating pointer, the boundary clamp before each boundary,
   droop blame over the rail by power-weighted activity, allowance penalties.
 - Configuration: APB4 slave, shadow, active and window sets, a registered
-  commit check with rejection codes 1 to 10 (code 11, RAIL_MIN, is specified
-  but not built), lock bits. Sequencer with per-stage
+  commit check with rejection codes 1 to 11 (code 11 rejects guaranteed
+  minimums that do not fit a rail), lock bits. Sequencer with per-stage
   watchdogs.
 - Monitor: timestamped 128-entry event log in RAM, 120 64-bit counters in RAM
   updated once per interval, write-one-to-clear interrupts.
