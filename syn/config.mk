@@ -37,6 +37,9 @@ export CORE_ASPECT_RATIO   = 1
 endif
 export PLACE_DENSITY       = 0.55
 export MACRO_PLACE_HALO    = 2 2
-# Hold is repaired to zero slack, not beyond. A margin buffers every input
-# of a small unit and runs into the flow's limit on inserted buffers.
-export HOLD_SLACK_MARGIN   = 0
+# Hold is repaired to 10 ps above zero. Slack repaired to exactly zero on
+# the global-route parasitics lost up to 5 ps once the detailed routes were
+# extracted (droop agent outputs at BC: +0.4 ps after repair, -4.5 ps
+# routed), so the margin covers that drift. Now that unit ports are timed from
+# a flop clock pin, a 10 ps margin stays far below the flow's buffer limit.
+export HOLD_SLACK_MARGIN   = 10
