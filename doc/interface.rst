@@ -985,7 +985,7 @@ Ports
      - registered sum over events of count times ``cfg.blame_weight``
    * - ``done_o``
      - out
-     - one-cycle pulse, 85 cycles after start
+     - one-cycle pulse, 86 cycles after start
 
 .. list-table:: ``hrt_calibration``
    :header-rows: 1
@@ -1174,7 +1174,7 @@ rounding, at every level.
 Cycle figures
 ~~~~~~~~~~~~~
 
-Stage E has a fixed latency of 85 cycles from the start pulse to ``done_o``,
+Stage E has a fixed latency of 86 cycles from the start pulse to ``done_o``,
 against ``WC_ESTIMATE`` = 90.
 
 .. list-table::
@@ -1194,12 +1194,12 @@ against ``WC_ESTIMATE`` = 90.
    * - 2 to 70
      - MAC pipeline (select and offset, two multiply halves, rounding sum,
        saturation, weight multiply, accumulate)
-   * - 23 to 83
-     - shared output pipeline of 6 cycles, taking the eight clusters' figures
+   * - 23 to 84
+     - shared output pipeline of 7 cycles, taking the eight clusters' figures
        of one core in eight consecutive cycles, starting every 16 cycles
-   * - 84
-     - staging copied to ``est_o`` at the end of the cycle
    * - 85
+     - staging copied to ``est_o`` at the end of the cycle
+   * - 86
      - ``done_o``
 
 Assertions in ``hrt_estimator_post`` check that the leakage and each core's
@@ -1295,6 +1295,12 @@ Engineering notes
 - The 64-to-1 count select and the 16-to-1 coefficient select feed an 19-bit
   subtract in the same cycle. The coefficient select is shared by the eight
   clusters because they walk in lockstep.
+- No multiply in the estimator is fed by a select in the same cycle. The
+  output pipeline registers the selected dynamic figure and factor in its
+  first stage, which follows the MAC valid, and selects the headroom a stage
+  ahead of the headroom multiply. The leakage unit selects the cluster gain a
+  stage ahead of the calibration multiply. The first of these adds the one
+  cycle that takes stage E from 85 to 86 cycles.
 
 Area
 ~~~~
@@ -1315,7 +1321,8 @@ synthesized alone (``make synth UNIT=<module>``).
   of a core in the eight cycles after they arrive, while every MAC holds its
   figure for the 16 cycles of the next core's walk. The MAC went from 1,757 to
   1,015 um2 per cluster and the shared stage adds 1,060 um2, which saves about
-  4,900 um2. Stage E grows from 78 to 85 cycles.
+  4,900 um2. Stage E grows from 78 to 85 cycles, and to 86 with the
+  select register below.
 - The staging copy of the calibrated leakage duplicated the figure that the
   leakage unit holds per cluster, so ``est_o.leak`` is loaded from there.
 - The slot ratios keep one divider per cluster (``hrt_estimator_scale``, 916
@@ -1372,7 +1379,7 @@ measured against a plant with a known gain and offset.
      - 361,912 cycles
    * - ``estimate_cycles``
      - start to done
-     - 85 of 90
+     - 86 of 90
    * - ``calibration_converge``
      - gain errors of +18%, -16% and offsets of +2.5 W and -1.5 W, random load
      - error below 0.22% after 50 windows

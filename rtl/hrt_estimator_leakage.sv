@@ -300,11 +300,13 @@ module hrt_estimator_leakage
   end
 
   // STAGE 7: TEMPERATURE LERP
+  // The cluster gain is selected here, a stage ahead of its multiply.
   localparam int unsigned LeakShift = FracW + RowFrac;
 
   logic                     valid7;
   cluster_t                 pair7;
   power_t                   leak7;
+  gain_t                    gain7;
   logic signed [Lerp2W-1:0] leak_sum;
 
   assign leak_sum = $signed(
@@ -318,11 +320,13 @@ module hrt_estimator_leakage
       valid7 <= 1'b0;
       pair7  <= '0;
       leak7  <= '0;
+      gain7  <= '0;
     end else begin
       valid7 <= valid6 & ~flush_i;
       pair7  <= pair6;
       if (valid6) begin
         leak7 <= POWER_W'(leak_sum >>> LeakShift);
+        gain7 <= gain_i[pair6];
       end
     end
   end
@@ -343,8 +347,8 @@ module hrt_estimator_leakage
       valid8 <= valid7 & ~flush_i;
       pair8  <= pair7;
       if (valid7) begin
-        cal_high8 <= gain_i[pair7] * leak7[POWER_W-1:LeakHalfW];
-        cal_low8  <= gain_i[pair7] * leak7[LeakHalfW-1:0];
+        cal_high8 <= gain7 * leak7[POWER_W-1:LeakHalfW];
+        cal_low8  <= gain7 * leak7[LeakHalfW-1:0];
       end
     end
   end

@@ -71,18 +71,34 @@ module hrt_estimator_post
   assign select.cluster = dynamic_valid_i ? '0 : sweep_cluster;
   assign select.core    = dynamic_valid_i ? dynamic_core_i : sweep_core;
 
+  // STAGE 0: CLUSTER SELECT
+  // The selected figure and factor are registered ahead of the multiply,
+  // because the select follows the MAC valid in the same cycle.
+  tag_t                   tag0;
+  dpower_t                dynamic0;
+  logic    [FACTOR_W-1:0] factor0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag0     <= '0;
+      dynamic0 <= '0;
+      factor0  <= '0;
+    end else begin
+      tag0 <= select;
+      if (select.valid) begin
+        dynamic0 <= dynamic_i[select.cluster];
+        factor0  <= factor_i[{select.cluster, select.core}];
+      end
+    end
+  end
+
   // STAGE 1: FULL-RATE MULTIPLY AND POWER ROUNDING
   localparam int unsigned HalfProductW = DPOWER_W + FactorHalfW;
 
-  tag_t                       tag1;
-  logic    [       POWER_W:0] dyn_power1;
-  logic    [HalfProductW-1:0] full_high1;
-  logic    [HalfProductW-1:0] full_low1;
-  dpower_t                    dynamic_sel;
-  logic    [    FACTOR_W-1:0] factor_sel;
-
-  assign dynamic_sel = dynamic_i[select.cluster];
-  assign factor_sel  = factor_i[{select.cluster, select.core}];
+  tag_t                    tag1;
+  logic [       POWER_W:0] dyn_power1;
+  logic [HalfProductW-1:0] full_high1;
+  logic [HalfProductW-1:0] full_low1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -91,12 +107,13 @@ module hrt_estimator_post
       full_high1 <= '0;
       full_low1  <= '0;
     end else begin
-      tag1 <= select;
-      if (select.valid) begin
-        dyn_power1 <= (POWER_W + 1)'(({1'b0, dynamic_sel} + (DPOWER_W + 1)'(1 << (ToPowerShift - 1)))
+      tag1       <= tag0;
+      tag1.valid <= tag0.valid & ~flush_i;
+      if (tag0.valid) begin
+        dyn_power1 <= (POWER_W + 1)'(({1'b0, dynamic0} + (DPOWER_W + 1)'(1 << (ToPowerShift - 1)))
                                      >> ToPowerShift);
-        full_high1 <= dynamic_sel * factor_sel[FACTOR_W-1:FactorHalfW];
-        full_low1 <= dynamic_sel * factor_sel[FactorHalfW-1:0];
+        full_high1 <= dynamic0 * factor0[FACTOR_W-1:FactorHalfW];
+        full_low1 <= dynamic0 * factor0[FactorHalfW-1:0];
       end
     end
   end
@@ -129,11 +146,13 @@ module hrt_estimator_post
   end
 
   // STAGE 3: FULL-RATE SATURATION
+  // The core's headroom is selected here, a stage ahead of its multiply.
   localparam int unsigned FullIntW = FullW - FullFrac;
 
   tag_t                   tag3;
   power_t                 estimate3;
   dpower_t                dyn_full3;
+  logic    [   CAP_W-1:0] headroom3;
   logic    [FullIntW-1:0] full_int;
 
   assign full_int = full_sum2[FullW-1:FullFrac];
@@ -143,12 +162,14 @@ module hrt_estimator_post
       tag3      <= '0;
       estimate3 <= '0;
       dyn_full3 <= '0;
+      headroom3 <= '0;
     end else begin
       tag3       <= tag2;
       tag3.valid <= tag2.valid & ~flush_i;
       if (tag2.valid) begin
         estimate3 <= estimate2;
         dyn_full3 <= (|full_int[FullIntW-1:DPOWER_W]) ? '1 : DPOWER_W'(full_int);
+        headroom3 <= headroom_i[{tag2.cluster, tag2.core}];
       end
     end
   end
@@ -171,8 +192,7 @@ module hrt_estimator_post
       if (tag3.valid) begin
         estimate4 <= estimate3;
         dyn_full4 <= dyn_full3;
-        headroom4 <= dyn_full3 * headroom_i[{tag3.cluster, tag3.core}]
-                     + HeadW'(1 << (LEVEL_W + ToPowerShift - 1));
+        headroom4 <= dyn_full3 * headroom3 + HeadW'(1 << (LEVEL_W + ToPowerShift - 1));
       end
     end
   end
