@@ -18,12 +18,21 @@ make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
 
 # MODULES
 # Each kept module with its own cells and area, then the whole unit
+# Yosys prints a large local area in E notation, so the area is taken from
+# the chip area line that closes each module.
 awk '
-  /^=== .* ===$/ { module = $2 }
-  /^ +[0-9]+ +[0-9.]+ cells$/ && module != "" { printf "module %s cells %s area %s\n", module, $1, $2; module = "" }
-  /Chip area for module/ { last = $NF }
-  /Chip area for top module/ { top = $NF }
-  END { if (top == "") top = last; if (top != "") printf "total area %s\n", top }
+  /^=== .* ===$/ { module = $2; cells = "" }
+  /^ +[0-9]+ +[^ ]+ +cells$/ { cells = $1 }
+  /Chip area for module/ {
+    last = $NF
+    if (module != "" && module != "design" && cells != "") printf "module %s cells %s area %s\n", module, cells, $NF
+  }
+  /Chip area for top module/ { top = $NF; top_cells = cells }
+  END {
+    if (top == "") top = last
+    if (top_cells != "") printf "total cells %s\n", top_cells
+    if (top != "") printf "total area %s\n", top
+  }
 ' "$stat" | tee "$work/synth_modules.txt"
 grep -q '^total area' "$work/synth_modules.txt" || { echo "synth: no total area in $stat"; exit 1; }
 
