@@ -101,7 +101,7 @@ formal:
 # full design. The gate-level checks read the netlist of the last full synthesis.
 HRT_FLOW_FULL ?= /tmp/hrt_flow_hrt_pmc
 GATE_NETLIST ?= $(HRT_FLOW_FULL)/results/asap7/hrt_pmc/base/1_2_yosys.v
-GATE_TEST ?= dir_stretch_latency
+GATE_TEST ?= dir_gate_smoke
 
 .PHONY: synth pnr gate-sim gate-reset
 synth:

@@ -3,7 +3,7 @@
 set -euo pipefail
 netlist=$1
 build=$2
-test=${3:-dir_stretch_latency}
+test=${3:-dir_gate_smoke}
 jobs=${4:-2}
 seed=${5:-1}
 cells=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell

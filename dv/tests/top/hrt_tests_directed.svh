@@ -79,6 +79,7 @@ endfunction
 `include "test_dir_mon_residency.svh"
 `include "test_dir_mon_read_walk.svh"
 `include "test_dir_droop_model.svh"
+`include "test_dir_gate.svh"
 
 // TEST PROCESSES
 // Each test runs in its own process, started by the dispatcher, so Verilator
@@ -189,6 +190,12 @@ initial begin : dir_droop_model_process
   dir_finished = 1'b1;
 end
 
+initial begin : dir_gate_smoke_process
+  wait (dir_selected == 33);
+  test_dir_gate_smoke();
+  dir_finished = 1'b1;
+end
+
 task automatic run_directed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -209,6 +216,7 @@ task automatic run_directed_test(input string name, output bit found);
     "dir_mon_irq":           dir_selected = 12;
     "dir_mon_read_walk":     dir_selected = 13;
     "dir_droop_model":       dir_selected = 32;
+    "dir_gate_smoke":        dir_selected = 33;
     default:                 found = 1'b0;
   endcase
   if (found) wait (dir_finished);
