@@ -23,8 +23,10 @@ done
 
 # NETLIST
 # The netlist's top is renamed so that dv/gate/hrt_pmc_gate.sv can give the
-# testbench the typed ports it binds to.
-sed 's/^module hrt_pmc(/module hrt_pmc_netlist(/' "$netlist" > "$build/hrt_pmc_netlist.v"
+# testbench the typed ports it binds to. Concatenations of thousands of bits
+# are broken over lines, because Verilator stops at 40,000 tokens on a line.
+sed 's/^module hrt_pmc(/module hrt_pmc_netlist(/' "$netlist" \
+  | awk 'length($0) > 10000 { gsub(/, /, ",\n") } { print }' > "$build/hrt_pmc_netlist.v"
 grep -q '^module hrt_pmc_netlist(' "$build/hrt_pmc_netlist.v" \
   || { echo "gate-sim: no module hrt_pmc in $netlist"; exit 1; }
 
