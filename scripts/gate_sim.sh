@@ -30,13 +30,19 @@ sed 's/^module hrt_pmc(/module hrt_pmc_netlist(/' "$netlist" \
 grep -q '^module hrt_pmc_netlist(' "$build/hrt_pmc_netlist.v" \
   || { echo "gate-sim: no module hrt_pmc in $netlist"; exit 1; }
 
+# TESTBENCH
+# The functional coverage module binds to signals inside the RTL, which the
+# netlist does not keep, so it is left out of the gate-level build.
+grep -v 'hrt_tb_cover.sv$' dv/tb/hrt_tb.f > "$build/hrt_tb_gate.f"
+grep -q 'hrt_tb.sv$' "$build/hrt_tb_gate.f" || { echo "gate-sim: no testbench in dv/tb/hrt_tb.f"; exit 1; }
+
 # BUILD
 start=$(date +%s)
 if ! /usr/bin/time -v verilator --binary -j "$jobs" --assert --timing -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -CFLAGS -O0 --output-split 3000 --output-split-cfuncs 3000 \
   -Mdir "$build/obj" -o hrt_tb +incdir+dv/tests/top rtl/hrt_pkg.sv "$build"/cells/*.v \
   dv/gate/asap7_flops.v dv/gate/fakeram7_128x64.v "$build/hrt_pmc_netlist.v" dv/gate/hrt_pmc_gate.sv \
-  -f dv/tb/hrt_tb.f --top-module hrt_tb > "$build/build.log" 2>&1; then
+  -f "$build/hrt_tb_gate.f" --top-module hrt_tb > "$build/build.log" 2>&1; then
   tail -n 30 "$build/build.log"
   echo "gate-sim: build failed after $(($(date +%s) - start)) s"
   exit 1
