@@ -80,6 +80,7 @@ endfunction
 `include "test_dir_mon_read_walk.svh"
 `include "test_dir_droop_model.svh"
 `include "test_dir_rail_trip_stages.svh"
+`include "test_dir_gate.svh"
 
 // TEST PROCESSES
 // Each test runs in its own process, started by the dispatcher, so Verilator
@@ -196,6 +197,12 @@ initial begin : dir_droop_model_process
   dir_finished = 1'b1;
 end
 
+initial begin : dir_gate_smoke_process
+  wait (dir_selected == 33);
+  test_dir_gate_smoke();
+  dir_finished = 1'b1;
+end
+
 task automatic run_directed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -217,6 +224,7 @@ task automatic run_directed_test(input string name, output bit found);
     "dir_mon_read_walk":     dir_selected = 13;
     "dir_droop_model":       dir_selected = 32;
     "dir_rail_trip_stages":  dir_selected = 14;
+    "dir_gate_smoke":        dir_selected = 33;
     default:                 found = 1'b0;
   endcase
   if (found) wait (dir_finished);
