@@ -1070,7 +1070,7 @@ present P-state and its line was gone. A fourth draw (seed
 ``hirta-pmc mutants 4``, unit ``actuator``, one row) added m35, a datapath row
 in the actuator's output level, which the actuator bench kills.
 
-The state of the 30 rows is: 25 killed (m01 to m03, m06, m08 to m11, m13,
+The state of the 30 rows is: 24 killed (m01 to m03, m06, m08 to m11, m13,
 m16 to m18, m20 to m23, m27 to m31, m33 to m35), 4 proved equivalent (m07,
 m12, m15, m24) and 2 waived (m25, m26).
 

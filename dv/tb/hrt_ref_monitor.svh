@@ -26,8 +26,8 @@
   localparam int unsigned WALK_CYCLES = 242;
 
   // The walk starts two cycles after stage C starts, and stage C starts one
-  // cycle after stage E ends, 78 cycles after its start in T + 1.
-  localparam int unsigned WALK_START = 1 + 78 + 1 + 2;
+  // cycle after stage E ends, 86 cycles after its start in T + 1.
+  localparam int unsigned WALK_START = 1 + 86 + 1 + 2;
 
   function automatic logic [15:0] ref_counter_lo(input int unsigned index);
     return REG_COUNTER + 16'(8 * index);

@@ -102,7 +102,7 @@ test command is `make ci`, which `.ci/run` calls.
 | `make synth` | synthesis of the full design with the ASAP7 flow and timing at both corners (outside CI) |
 | `make synth UNIT=<module>` | the same for one unit, slice or module |
 | `make pnr UNIT=<unit>` | one unit or slice through the whole flow to a routed design, checked by `scripts/pnr_report.sh` (outside CI) |
-| `make gate-sim` | `dir_stretch_latency` on the netlist of `make synth` in Verilator with the ASAP7 cell models (outside CI) |
+| `make gate-sim` | `dir_gate_smoke` on the netlist of `make synth` in Verilator with the ASAP7 cell models (outside CI) |
 | `make gate-reset` | the netlist of `make synth` in Icarus from unknown state through reset, every control output checked (outside CI) |
 
 `JOBS` sets the parallel runs and Verilator threads (4 by default), `SEED`
@@ -120,24 +120,28 @@ unless a seed is given. The requirements' targets are given as they stand.
 | Result | Target | Measured | Make target |
 |---|---|---|---|
 | Stretch latency, own and siblings | 2 and 3 cycles | 2 and 3 cycles, also in the commit cycle | `make test` (`dir_stretch_latency`, `unit-droop_agent`) |
-| Stretch outputs against the droop agent model | equal every cycle | equal in every top-level test except the cases listed under known issues | `make test` (droop scoreboard) |
+| Stretch outputs against the droop agent model | equal every cycle | equal in every top-level test | `make test` (droop scoreboard) |
 | Estimate against the floating-point model | 0.25% of full scale | 0.037% of full scale at the top level | `make test` (`closed_main_path`) |
 | Share against the weighted max-min model | 1% | 0.023% at the top level, and 0% with a floor, a cap and lambda binding in one allocation (`closed_share_clamps`) | `make test` (`closed_main_path`) |
 | Allocator cycles | under 200 | 172 | `make unit-allocator` |
-| Issue-rate invariant, all 32 cores waking and a short idle | rise at most the step | held in every window | `make test` (`closed_wake_all`) |
-| Package power settling after a PL1 step | within 2% in 20 intervals, overshoot at most 5% | not met, see known issues | `make test` (`closed_limit_step`) |
-| Rail over its current limit | at most 2 consecutive samples | 0 samples over on every rail with a virus, a load step, an integer-to-vector mix step and repeated trips | `make test` (`closed_rail_limit`, `closed_rail_step`, `closed_rail_mix`, `closed_rail_repeat`) |
+| Issue-rate invariant, all 32 cores waking and a short idle | rise at most the step | held in every window, 245.8 sixteenths issued in the loaded window | `make test` (`closed_wake_all`) |
+| Package power after a PL1 step down and up | within 2% in 20 intervals, overshoot at most 5% | settled in 5 and 5 intervals, overshoot 2.01% and 2.72% (110 W to 77 W and back) | `make test` (`closed_limit_step`) |
+| Package power after a load step up and down | within 2% in 20 intervals, overshoot at most 5% | settled in 5 and 9 intervals, overshoot 1.89% and 1.70% (90 W limit) | `make test` (`closed_load_step`) |
+| Rail over its current limit | at most 2 consecutive samples | 0 samples over with a load step, an integer-to-vector mix step, repeated trips and a trip in every stage window; with a virus, 6 consecutive samples on seed 1 (0 on seeds 2 and 3), see known issues | `make test` (`closed_rail_step`, `closed_rail_mix`, `closed_rail_repeat`, `dir_rail_trip_stages`, `closed_rail_limit`) |
+| A virus never pushes another partition below its minimum, on a shared rail and hotspot | delivered power at or above the minimum | 8.85 W against an 8 W minimum, with the rail and the hotspot binding in 30 of 30 windows | `make test` (`closed_virus_neighbor`) |
+| Calibration gain and offset of every rail | within 0.0625 of the plant's gain | worst gain error 0.059 after 62 intervals | `make test` (`closed_calibration`) |
+| Every core back at its target after an emergency | the specification's release bound (15 intervals at reset values) | 8 to 11 intervals for a pulse in every stage window | `make test` (`dir_emergency_windows`) |
 | Event counters at their largest count at a boundary | count for count | 196,605 counts in two 65,535-cycle windows, every event checked | `make test` (`closed_counter_wrap`) |
 | Energy counters per core and partition | equal to the model | equal over six windows, a moved core charged to its old partition | `make test` (`dir_mon_energy`) |
-| Monitor read latency | the specification's bound | `COUNTER_LO` 3 to 4 wait states against 4, `LOG_DATA_LO` 3 against 3 | `make test` (`dir_mon_read_walk`) |
+| Monitor read latency | the specification's bound | `COUNTER_LO` 3 to 4 wait states against 4, `LOG_DATA_LO` 3 against 3, and proved | `make test` (`dir_mon_read_walk`), `make formal` |
 | Critical reading to the emergency level | 3 cycles | 3 cycles | `make test` (`closed_thermal`) |
-| Line and branch coverage of the RTL | 90% each | 96.9% of lines and 95.3% of branches over the whole RTL; per unit in `build/coverage-report.txt` | `scripts/coverage.py`, the last step of `make coverage`, on the coverage files of the `.ci/run` below |
-| Cover points | every one hit | 12 of 12 | the same run of `scripts/coverage.py` |
-| Formal proofs | every proof decided | 5 of 5 proved by k-induction (commit at depth 2, divider 8, hold 24, P-state 4, sequencer 6) in 6 min 18 s | `make formal` |
-| Mutants | every row killed, proved or waived (at most two) | 28 rows: 21 killed, 4 proved equivalent (m07, m12, m15, m24), 2 waived (m25, m26), 1 open (m11) | `make mutants` |
+| Line and branch coverage of the RTL | 90% each | @COV@ | `make coverage` |
+| Cover points | every one hit | @COVPTS@ | `make coverage` |
+| Formal proofs | every proof decided | @FORMAL@ | `make formal` |
+| Mutants | every row killed, proved or waived (at most two) | 30 rows: 24 killed, 4 proved equivalent (m07, m12, m15, m24), 2 waived (m25, m26) | `make mutants` |
 | Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt` | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
-| `.ci/run` wall time | about half an hour | 25 min 42 s on 8 cores, from a clean clone with an empty HOME; that run stopped before `make coverage` because `dir_mon_irq` failed, which is now a known failure | `.ci/run` |
+| `.ci/run` wall time | about half an hour | @CI@ | `.ci/run` |
 
 ## Synthesis and layout
 
@@ -160,86 +164,106 @@ The SDC budgets every port with separate maximum and minimum delays:
 A unit's die is sized by `syn/die_area.sh` for its cells at 45 percent and for
 its port count, with pins on M4 to M7, because the shared configuration struct
 alone is 3,881 bits. `make pnr` stops after synthesis above 40,000 cells.
+Hold is repaired with a 10 ps margin (`HOLD_SLACK_MARGIN`), because slack
+repaired to zero on the global-route parasitics moved by up to 11 ps once the
+detailed routes were extracted.
 
 ### Full design
 
-`make synth` has not produced figures for the present RTL. A synthesis of
-the full design was stopped after 1 hour 24 minutes, in the technology
-mapping of the allocator, when the shared machine ran out of memory, and no
-later run fitted.
-The last figures are from the RTL as it stood before the last two changes to
-the limit controller's package loops and before the estimator change below:
+`make synth` on the RTL before the last merges of this revision (the
+estimator select registers, the package loops, the rotating trim and code 11
+came after it) ran for 64 minutes, 3,371 MB at its peak.
 
 | Figure | Value |
 |---|---|
-| Cells | 824,771 |
-| Area | 106,064 um2, of which the activity estimator is 45,800 um2 |
-| Worst setup slack over the slow and fast scenes | +320.3 ps |
-| Worst hold slack over the slow and fast scenes | -48.9 ps, before clock tree and hold repair |
+| Cells | 865,541 |
+| Area | 110,681.9 um2 |
+| WC setup | +264.0 ps, TNS 0 |
+| WC hold | -48.9 ps, TNS -29,932.8 ps, before clock tree and hold repair |
+| BC setup | +1,003.1 ps, TNS 0 |
+| BC hold | -43.5 ps, TNS -166,873.9 ps, before clock tree and hold repair |
+| Endpoints | 81,209 |
+
+Cells and area of each unit with its submodules, from the hierarchical
+statistics of the same run:
+
+| Unit | Instances | Cells | Area (um2) | Main parts |
+|---|---|---|---|---|
+| `hrt_sequencer` | 1 | 889 | 130.3 | |
+| `hrt_droop_agent` | 32 | 34,336 (1,072 to 1,104 each) | 4,712.1 | |
+| `hrt_monitor` | 1 | 21,945 | 3,549.6 | counters 17,535, log 3,503, two RAM macros |
+| `hrt_actuator` | 1 | 43,824 | 5,470.8 | search 11,952 |
+| `hrt_calibration` | 1 | 47,342 | 5,874.4 | |
+| `hrt_thermal_limiter` | 1 | 54,080 | 7,056.5 | 8 hotspot loops of 2,495 |
+| `hrt_ramp_limiter` | 1 | 65,941 | 8,420.8 | blame 18,868 |
+| `hrt_config` | 1 | 87,914 | 10,179.9 | registers 51,437, commit check 3,591 (before code 11) |
+| `hrt_allocator` | 1 | 91,583 | 11,725.2 | bank 20,345, search 13,234, 4 dividers of 1,335 |
+| `hrt_limit_controller` | 1 | 105,092 | 13,049.6 | 4 rail guards of 16,631 to 17,295, 2 package loops of 4,312 |
+| `hrt_activity_estimator` | 1 | 312,590 | 40,511.9 | 8 counter blocks of about 16,100, 8 MACs of 9,021, 8 scale blocks of about 6,200, leakage 19,563, post 9,159 |
+
+The estimator is 37% of the area. Its counters and window copies are
+required, and the staging registers, mux trees and per-core datapaths that the
+cluster pipeline could share were taken out earlier (the estimator section of
+`doc/interface.rst`). The commit check with code 11 is 50,158 cells and
+5,850 um2 synthesized alone in `hrt_config` (133,676 cells, 15,540 um2, WC
+setup +465.7 ps, `make synth UNIT=hrt_config`).
 
 ### Units
 
-Figures from synthesis alone, in um2 and ps. The estimator modules were
-synthesized one by one, before and after the change described in the
-estimator section of `doc/interface.rst`. A module alone has every port
-budgeted as a unit port, so a path from a port of a submodule that is fed by a
-flop inside its unit shows less slack here than it has in the unit.
+Figures from synthesis alone, in um2 and ps. A module alone has every port
+budgeted as a unit port, so a path from a port that is fed by a flop inside
+its unit shows less slack here than it has in the unit.
 
 | Unit, slice or module | Cells | Area | WC setup | WC hold | BC setup | BC hold | Make target |
 |---|---|---|---|---|---|---|---|
-| `hrt_estimator_mac`, before (one per cluster) | 14,848 | 1,756.6 | -140.6 | -48.9 | +609.0 | -40.0 | `make synth UNIT=hrt_estimator_mac` on the RTL before the change |
-| `hrt_estimator_mac`, after | 8,980 | 1,015.4 | +11.0 | -48.9 | +678.2 | -40.0 | `make synth UNIT=hrt_estimator_mac` |
-| `hrt_estimator_post` (one for the die, new) | 9,190 | 1,060.4 | -266.9 | +8.5 | +542.4 | -25.8 | `make synth UNIT=hrt_estimator_post` |
-| `hrt_estimator_counters` (one per cluster, moved out of the estimator) | 16,067 | 2,270.3 | +226.4 | -34.0 | +772.3 | -32.9 | `make synth UNIT=hrt_estimator_counters` |
-| `hrt_estimator_scale` (one per cluster, unchanged) | 7,415 | 916.3 | +56.0 | -24.5 | +697.2 | -29.7 | `make synth UNIT=hrt_estimator_scale` |
-| `hrt_estimator_leakage` (one for the die, unchanged) | 19,359 | 2,277.5 | -36.3 | -39.3 | +661.2 | -35.4 | `make synth UNIT=hrt_estimator_leakage` |
-| `hrt_estimator_cluster_slice` (counters, scale and MAC of one cluster) | 32,636 | 4,220.7 | +60.5 | -48.9 | +695.7 | -40.0 | `make synth UNIT=hrt_estimator_cluster_slice` |
-| `hrt_droop_agent` (one of 32) | 1,104 | 148.9 | +473.5 | -48.9 | +752.7 | -40.0 | `make synth UNIT=hrt_droop_agent` |
+| `hrt_estimator_post`, before the select registers | 9,190 | 1,060.4 | -266.9 | +8.5 | +542.4 | -25.8 | `make synth UNIT=hrt_estimator_post` |
+| `hrt_estimator_post`, after | 8,730 | 1,011.9 | +188.2 | -21.6 | +765.2 | -26.6 | `make synth UNIT=hrt_estimator_post` |
+| `hrt_estimator_leakage`, before | 19,359 | 2,277.5 | -36.3 | -39.3 | +661.2 | -35.4 | `make synth UNIT=hrt_estimator_leakage` |
+| `hrt_estimator_leakage`, after | 19,375 | 2,284.7 | +68.7 | -39.3 | +708.8 | -35.4 | `make synth UNIT=hrt_estimator_leakage` |
+| `hrt_estimator_mac` | 8,980 | 1,015.4 | +11.0 | -48.9 | +678.2 | -40.0 | `make synth UNIT=hrt_estimator_mac` |
+| `hrt_estimator_counters` | 16,067 | 2,270.3 | +226.4 | -34.0 | +772.3 | -32.9 | `make synth UNIT=hrt_estimator_counters` |
+| `hrt_estimator_scale` | 7,415 | 916.3 | +56.0 | -24.5 | +697.2 | -29.7 | `make synth UNIT=hrt_estimator_scale` |
+| `hrt_estimator_cluster_slice` | 32,636 | 4,220.7 | +60.5 | -48.9 | +695.7 | -40.0 | `make synth UNIT=hrt_estimator_cluster_slice` |
+| `hrt_config` (with code 11) | 133,676 | 15,540 | +465.7 | -20.6 | +782.7 | -28.1 | `make synth UNIT=hrt_config` |
 
 Hold slack before the clock tree is built is mostly negative, because the
 20 ps minimum input delay meets 50 ps of uncertainty and ideal clocks. The
--266.9 ps of `hrt_estimator_post` runs from `dynamic_valid_i` through the
-cluster select into the full-rate multiply, and the -36.3 ps of
-`hrt_estimator_leakage` from `gain_i` through the cluster select into the
-calibration multiply. In the estimator both inputs come straight from flops,
-not from ports at 40 percent of the period.
-
-The change saves 8 x 741.2 um2 in the MACs and adds 1,060.4 um2 once, which
-takes about 4,870 um2 off the estimator's 45,800 um2, and the leakage staging
-copy (32 x 20 flops) goes too. The estimator as a whole and the other units
-were not synthesized alone in this work, so their cells and slack are not
-given here. Those of the full design wait for `make synth`.
-
-The units and slices of layout are these. A unit above 40,000 cells is laid
-out as its slice, and the slice wrappers are in `syn/slices`.
-
-| Unit | Instances | Laid out as | Cells of the layout run |
-|---|---|---|---|
-| `hrt_droop_agent` | 32 | one agent | 1,104 |
-| `hrt_activity_estimator` | 1 | `hrt_estimator_cluster_slice` (one of eight), `hrt_estimator_post`, `hrt_estimator_leakage` | 32,636, 9,190, 19,359 |
-| `hrt_sequencer`, `hrt_config`, `hrt_calibration`, `hrt_limit_controller`, `hrt_thermal_limiter`, `hrt_allocator`, `hrt_actuator`, `hrt_ramp_limiter`, `hrt_monitor` | 1 each | not run | not synthesized alone |
+select registers cost stage E one cycle (86 of its 90).
 
 ### Layout
 
 Every run is checked by `scripts/pnr_report.sh`, which fails on a missing
 report or section, an unparsed line, an unrouted net, a router DRC count above
-zero or a negative slack in either scene.
+zero or a negative slack in either scene. Runs used two cores.
 
-| Run | Cells | Area | Setup WNS / TNS, WC and BC | Hold WNS / TNS, WC and BC | DRC | Unrouted nets | Wall time | Peak memory | Result |
+| Run | Cells | Area (um2) | Setup WNS / TNS, WC and BC | Hold WNS / TNS, WC and BC | DRC | Unrouted nets | Wall time | Peak memory | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| `make pnr UNIT=hrt_droop_agent`, first attempt | 1,104 after synthesis | 183 um2 placed, die 69.66 um square (4 percent used, set by 3,907 port bits) | none found by the clock-tree repair | 114 endpoints failing | not reached | not reached | 1,808 s to the stop | 455 MB | stopped in clock tree synthesis: hold repair inserted 426 buffers and hit the flow's buffer limit (RSZ-0060) |
-| `make pnr UNIT=hrt_droop_agent`, second attempt | 1,470 after layout | 178.8 um2 | WC +319.6 / 0, BC +739.4 / 0 | WC +57.5 / 0, BC -4.5 / -20.3 | 0 | 0 | 2,707 s | 2,544 MB | fails: negative hold slack at BC |
+| `make pnr UNIT=hrt_droop_agent`, second attempt (hold repaired to 0) | 1,470 | 178.8 | +319.6 / 0, +739.4 / 0 | +57.5 / 0, -4.5 / -20.3 | 0 | 0 | 2,707 s | 2,544 MB | fail |
+| `make pnr UNIT=hrt_droop_agent`, third attempt (10 ps hold margin) | 1,571 | 186.5 | +291.5 / 0, +718.1 / 0 | +56.1 / 0, -0.2 / -0.2 | 0 | 0 | 1,724 s | 1,948 MB | fail, one endpoint (`primed_q[1]`) |
+| `make pnr UNIT=hrt_sequencer` | 1,494 | 174.7 | +568.0 / 0, +717.8 / 0 | +58.1 / 0, +6.2 / 0 | 0 | 0 | 1,715 s | 1,838 MB | pass |
+| `make pnr UNIT=hrt_estimator_post` | 10,953 | 1,176.3 | +61.5 / 0, +715.9 / 0 | +52.3 / 0, +5.7 / 0 | 0 | 0 | 2,499 s | 3,134 MB | pass |
+| `make pnr UNIT=hrt_estimator_leakage` | 23,249 | 2,572.6 | +31.7 / 0, +704.7 / 0 | +56.1 / 0, +3.8 / 0 | 0 | 0 | 4,107 s | 5,968 MB | pass |
+| `make pnr UNIT=hrt_rail_guard` | 20,512 after synthesis | | WC -435.5 / -19,280.7 at global route | | | | | | not finished, fails setup |
+| `make pnr UNIT=hrt_monitor` | 21,521 after synthesis | | | | | | | | not finished |
 
-The first attempt budgeted the unit ports against the ideal clock, so the
-clock insertion delay of the unit's own tree showed as a hold violation at
-every input. The SDC now takes the unit budgets from the clock pin of one of
-the unit's flops, which stands for the neighbouring unit's flop on the same
-balanced tree, and hold is repaired to zero slack rather than 20 ps. With
-both, the second attempt routed with no DRC violation and no unrouted net,
-but misses hold at BC by 4.5 ps. The failing paths are the registered
-outputs (`stretch_q` to the stretch bit of `rsp_o`, -4.48 ps, and `fault_q` to
-the fault bit, -3.81 ps), where the 20 ps output hold of the budget exceeds
-the flop's clock-to-output time. It is listed as failing after two attempts.
+The units and slices of layout are these:
+
+| Unit | Instances | Laid out as | Result |
+|---|---|---|---|
+| `hrt_droop_agent` | 32 | one agent | fails BC hold by 0.2 ps |
+| `hrt_sequencer` | 1 | whole | pass |
+| `hrt_activity_estimator` | 1 | `hrt_estimator_post`, `hrt_estimator_leakage`, `hrt_estimator_cluster_slice` (one of eight) | post and leakage pass, the cluster slice was not run |
+| `hrt_monitor` | 1 | whole | not finished |
+| `hrt_limit_controller` | 1 | `hrt_rail_guard` (one of four) and the rest | the rail guard fails setup, the rest has no slice |
+| `hrt_actuator`, `hrt_calibration`, `hrt_thermal_limiter`, `hrt_ramp_limiter`, `hrt_config`, `hrt_allocator` | 1 each | above 40,000 cells, no slice wrapper yet | not run |
+
+### Gate-level checks
+
+`make gate-sim` (the directed test `dir_gate_smoke`, with a droop, a commit
+and one full interval sequence) and `make gate-reset` have no result. Icarus
+ran out of a 10 GB memory cap while compiling the 865,541-cell netlist, and
+Verilator was stopped at 8.2 GB, still in its front end, when the machine ran
+short of memory.
 
 ## Known issues
 
@@ -249,104 +273,114 @@ run and are reported but do not fail `make test`.
 
 Control loops and guarantees:
 
-- `closed_limit_step`: package power never reaches a stepped PL1 limit, so
-  the settling and overshoot targets are missed. The limit that binds is not
-  the rails, the hotspots or the ramp. The P-state policy lowers the P-state
-  of cores at level 12 or above, stage X converts budgets to levels as if
-  every core ran at full speed, and a lowered P-state never steps back,
-  because a step up needs level 0 for whole intervals. A redesign of the
-  package loops (the target fed forward with a bounded trim on short-window
-  power) was built but is not in this revision, because it broke
-  `closed_dropout`, `closed_wake_all` and `dir_watchdog` and its own tests
-  had not run to the end.
-- `closed_pstate`: a core lowered to P-state 7 holds level 14 and never
-  steps back toward its firmware target, the same P-state recovery fault.
-- `closed_virus_neighbor`: the rewritten test (virus and neighbour in one
-  cluster on one rail) stops because the hotspot never reaches its limit in
-  its setup, so the neighbour's minimum is not yet measured with both the
-  rail and the hotspot binding.
-- `closed_blame_mix`: a droop after eight cores switch from integer to
-  vector code at an unchanged issue rate is charged to the steady partition,
-  not the switching one. Not yet diagnosed.
-- `closed_calibration`: rail 0 gain reaches 1.2724 (seeds 1 to 3: 1.2724,
-  1.2494, 1.2274) against the plant's 1.4075 after 62 intervals, against a
-  bound of 0.0625, not settled. Not yet known whether the design or the
-  stimulus is at fault.
-- `closed_min_scaled`: no window with scaled minimums in 24 intervals,
-  because the package budget never fell below the sum of the minimums.
-- `dir_emergency_windows`: the ramp limiter trims grants to the step in fixed
-  core order, so after an emergency the high core indices wait. The rotating
-  trim is not in this revision.
-- `dir_watchdog`: only 26 of 32 cores are granted below level 15 in 12
-  intervals. It passed before the merges of this revision, and the change that
-  causes it is not found (taking out the estimator area change or the
-  actuator demand cap did not bring it back).
-- Commit check code 11 (RAIL_MIN) is specified but not built, so
-  `closed_rail_min_commit` and `dir_commit_random` fail on it. A seven-stage
-  check was designed, which delays the result to w + 8, and it is not in this
-  revision because the testbench, the commit model and the commit proof all
-  take the result in w + 5.
-- With a small RAIL_RISE the rail budgets can hold each other down through
+- `closed_rail_limit` fails on seed 1: rail 0 is over its 50 A limit for 6
+  consecutive samples (10 in all) with eight virus cores, against a target
+  of 2. Seeds 2 and 3 show 0 samples over, and so does seed 1 when the test
+  holds the P-state policy off. The test passed before the P-state relief
+  rule was merged, so it is a regression of this revision. The likely cause
+  is that a P-state step up raises a core's issue rate at once, without a
+  grant and without being charged against `RAMP_STEP`. Not yet fixed.
+- The neighbour of a power virus keeps its minimum in delivered plant power
+  (8.85 W against 8 W in `closed_virus_neighbor`, seed 1), but its share
+  falls to 7.83 W in one window of 30, where its estimated demand reads below
+  the minimum (7.68 W estimated against 9.34 W drawn in one window on seed 1
+  of the test's own branch). The allocation rule gives a partition the lower
+  of its minimum and its demand, so the share check follows that rule.
+- `closed_calibration` passes on seeds 1 to 3 with little margin (worst gain
+  error 0.059 on seed 1 against a bound of 0.0625) and fails on seed 5 (rail
+  2, 0.0676), with the gain still moving after 62 intervals. The offset step
+  absorbs the error at the present load, so the gain learns mostly just after
+  load changes, and the regulator's ring makes the windows after a step
+  unusable. A faster rule is not built.
+- Once the long-window average has reached PL1, the package target returns
+  to PL2 only after the average falls a sixteenth below PL1.
+- The reset values of `PL1_KP`, `PL2_KP` (0x0400), `PL1_KI`, `PL2_KI`
+  (0x0200) and `PL2_SHIFT` (2) are not the design values of the package loop
+  analysis (0, 0x0400 and 5), so firmware must program them.
+- Stage X dithers each core's budget by up to 31/32 of a level step, so one
+  core may draw that much above its own budget. The guard-level search has no
+  dither.
+- The ramp limiter's boundary clamp compares usage with the cap as if the
+  core ran at P-state 0, so a slowed core is pulled up at every boundary and
+  released by grants. Its release bound after an emergency holds only while
+  cores stay at P-state 0, and at full demand the grants alternate between
+  nearly the step and nearly nothing, because stage R counts the grants of
+  the last boundary as slack.
+- The ramp limiter's rotation pointer stays in place in an interval whose
+  trim granted nothing, rather than advancing every interval.
+- Droop blame compares the last complete 64-cycle span with the one before
+  it, so a droop in the same span as an activity step (up to 63 cycles after
+  it) can be charged to another core of the rail.
+- With the rail model unprogrammed (`RAIL_LOAD_GAIN` at 0) a virus can hold
+  a rail over its limit (72 samples on rail 0 in an earlier setup of the
+  virus test) and push its neighbour to 4.0 W against an 8 W minimum. The
+  rail guard needs its model programmed from the plant.
+- The `RAIL_MIN` check truncates each partition's minimum per core, so a
+  rail's guaranteed sum can read up to n(p, r) - 1 LSB per partition below
+  the exact fraction. The check adds 50,158 cells and 5,850 um2 to
+  `hrt_config` (synthesis of `hrt_config` alone).
+- With a small `RAIL_RISE` the rail budgets can hold each other down through
   the package sum (seen with 8 W, every rail near 5.5 W). The rail tests use
-  24 W.
+  24 W. From reset the rail loop alone takes more than a thousand intervals
+  to come down from full scale.
 
-Fast path and reset:
+Testbench and simulator:
 
-- `dir_droop_model`: after a sensor fault clears with the code below
-  threshold 2, the siblings stretch one cycle after the model, because the
-  design holds the deep compare low in the first cycle after the fault.
-- `dir_reset_mid_traffic`: a throttle output reads 11 0.2 ns after `rst_ni`
-  falls in mid-traffic, where 15 is required. The reset synchronizer's state
-  was still 11 after `rst_ni` fell, while a two-module bench of the same
-  synchronizer clears at once, so the design and the simulator's scheduling
-  are not yet separated.
-- `dir_reset_stages`: the droop scoreboard sees core 0 stretched in cycle
-  2093 after one of the resets placed in a stage window, where its model has
-  released it. Not yet diagnosed.
-
-Verification:
-
-- Mutant m11 (the flush value of the estimator's walk step) survives. It
-  looks equivalent, but its eqy proof over the flattened estimator did not
-  finish in 15 minutes. The runner reports it as an open survivor on every
-  run and does not fail on it. m25 and m26 are waived. Rows m14 and m19 left
-  the table because their lines are gone, so the table holds 28 rows, and the
-  two rows of a new draw are not drawn yet.
-- No formal proof of the allocator budget sum, of the ramp limiter's grant
-  bound or of the monitor register port's read latency. Each runs as an
-  assertion in simulation only.
-- Coverage meets its target over the whole RTL, but three units are below
-  90% on their own: the sequencer (75.0% of lines, 84.6% of branches), the
-  monitor (85.2% of branches) and the shared leaves (89.3% of branches).
+- Verilator 5.052 can miss a fall of `rst_ni` made by a blocking assignment
+  in a process that a falling clock edge resumed, so no asynchronous reset
+  acts before the next rising edge. The reset tests drop `rst_ni` away from
+  the clock edges. `reset_dut` in the testbench still asserts it right after
+  a falling edge.
+- The first rising clock edge of a top-level run is not checked by any
+  assertion. The simulator applies an asynchronous reset only on an edge, so
+  logic behind a reset synchronizer that starts at 0 holds its random state
+  until that edge, where silicon would already be in reset.
+- On a rail that the captured rail budget cuts, the allocation check bounds
+  each core budget only from above. The rail cut itself is not modelled.
 - The unit benches were written by the designers of their units, so they are
   not independent of the RTL in the way the top-level tests are.
 - The specification does not state when a monitor write takes effect, the
   reset value of a core's blamed partition, whether a critical reading also
-  sets EMERGENCY, the answer time of an error in the monitor range, or which
-  voltage sample the estimator takes for leakage. The tests use the readings
-  described in the verification plan.
+  sets EMERGENCY, the answer time of an error in the monitor range, which
+  voltage sample the estimator takes for leakage, or whether the compare of
+  the last faulted cycle shows in the first cycle after a sensor fault
+  clears. The tests use the readings described in the verification plan.
+
+Verification:
+
+- No formal proof of the allocator budget sum. A harness with the search and
+  the divider cut to free models was undecided in every form tried (details
+  in `doc/verification.rst`), so the sum is checked by assertions in
+  simulation only. The ramp proof covers the stage R trim, and the trim of the
+  delivered grants at the boundary is checked in simulation only.
+- m25 and m26 are waived (equivalent by reading, deeper than eqy's induction
+  reaches over the ramp limiter).
+- Coverage meets its target over the whole RTL, but some units are below 90%
+  on their own (see the coverage report of `make coverage`).
 
 Synthesis and layout:
 
-- `make synth` has no figures for the present RTL. The synthesis of the full
-  design was stopped after 1 hour 24 minutes in the technology mapping of the
-  allocator when the machine ran out of memory, so the full design's cells,
-  area and slack per unit, and its netlist, are missing. Only the estimator
-  modules, the estimator cluster slice and the droop agent were synthesized
-  alone.
-- `make pnr UNIT=hrt_droop_agent` fails after two attempts. The second routed
-  with 0 DRC violations and 0 unrouted nets but has BC hold slack of -4.5 ps
-  (TNS -20.3 ps) on the registered outputs. No other unit or slice was laid
-  out.
-- `make gate-sim` and `make gate-reset` were not run, because no netlist of
-  the full design was produced.
+- `make synth` figures are from the RTL before the last merges of this
+  revision, so they do not include the estimator select registers, the
+  package loop and P-state changes, the rotating trim or the code 11 check.
+- `make pnr UNIT=hrt_droop_agent` fails after three attempts. The third
+  (10 ps hold margin) routed with 0 DRC violations and 0 unrouted nets but
+  has BC hold slack of -0.2 ps on `primed_q[1]`, which had +10.9 ps on the
+  global-route parasitics.
+- `make pnr UNIT=hrt_rail_guard` misses WC setup by 435.5 ps (TNS
+  -19,280.7 ps) at global route, from the coefficient select of the
+  configuration through the multiply into `product_b_q`. The select must be
+  registered ahead of the multiply. The run did not finish.
+- Six units are above 40,000 cells and have no slice wrapper, so they are
+  not laid out (actuator, calibration, thermal limiter, ramp limiter,
+  configuration, allocator), nor is the rest of the limit controller. The
+  estimator cluster slice and the monitor have no layout result.
+- `make gate-sim` and `make gate-reset` have no result, because neither the
+  Verilator nor the Icarus build of the 865,541-cell netlist fitted in the
+  memory the shared machine could spare.
 - Every unit takes the whole configuration struct, so unit dies are set by
-  their port count (3,907 port bits and a 69.66 um die at 4 percent use for
-  the droop agent).
-- Synthesized alone under the unit budget, `hrt_estimator_post` misses setup
-  at WC by 266.9 ps and `hrt_estimator_leakage` by 36.3 ps, on paths from
-  ports that are flops inside the estimator. Stage E now takes 85 cycles
-  against its worst case of 90.
+  their port count (3,907 port bits for the droop agent, 8,924 for the
+  monitor).
 
 ## Mutants
 
@@ -354,39 +388,40 @@ Synthesis and layout:
 half in datapath lines, and wrote them with the test that must catch each to
 `dv/mutants/mutants.tsv`. These are deliberate test bugs, applied only to a
 copy of the tree by `scripts/mutants_run.py`, never to the product. A build
-error or a wall-clock time-out is never counted as a kill. Two actuator rows
-(m04, m05) left the table when a later change moved their lines, and a second
-draw added m31 and m32. Rows m14 (estimator) and m19 (thermal limiter) left it
-when the estimator's full-rate stage and the hotspot levels were rewritten.
+error or a wall-clock time-out is never counted as a kill. Rows leave the
+table only when their line is gone: m04 and m05 (actuator), m14 (estimator),
+m19 (thermal limiter) and m32 (stage X search). Later draws added m31 and
+m32, then m33 and m34, then m35, each limited to the units that had lost rows.
 
 The runner finds each row's line by its old text, so lines moved by other
 changes are still found, and a row whose text is gone or that does not build
 fails the run until it leaves the table. A row marked equivalent has its eqy
-proof run on every copy, and its test still runs. `make ci` runs every row.
+proof run on every copy, and its test still runs. The run fails when more
+than two rows are waived or a row is neither killed, proved nor waived.
+`make ci` runs every row.
 
-| Unit | Rows | Killed | Proved equivalent with eqy | Waived | Open |
-|---|---|---|---|---|---|
-| droop agent | 2 | 2 | 0 | 0 | 0 |
-| actuator | 3 | 3 | 0 | 0 | 0 |
-| configuration | 4 | 3 | 1 (m07) | 0 | 0 |
-| sequencer | 1 | 1 | 0 | 0 | 0 |
-| activity estimator | 3 | 1 | 1 (m12) | 0 | 1 (m11) |
-| calibration | 2 | 1 | 1 (m15) | 0 | 0 |
-| limit controller | 2 | 2 | 0 | 0 | 0 |
-| thermal limiter | 1 | 1 | 0 | 0 | 0 |
-| allocator | 4 | 3 | 1 (m24) | 0 | 0 |
-| ramp limiter | 3 | 1 | 0 | 2 (m25, m26) | 0 |
-| monitor | 3 | 3 | 0 | 0 | 0 |
-| all | 28 | 21 | 4 | 2 | 1 |
+| Unit | Rows | Killed | Proved equivalent with eqy | Waived |
+|---|---|---|---|---|
+| droop agent | 2 | 2 | 0 | 0 |
+| actuator | 3 | 3 | 0 | 0 |
+| configuration | 4 | 3 | 1 (m07) | 0 |
+| sequencer | 1 | 1 | 0 | 0 |
+| activity estimator | 4 | 3 | 1 (m12) | 0 |
+| calibration | 2 | 1 | 1 (m15) | 0 |
+| limit controller | 2 | 2 | 0 | 0 |
+| thermal limiter | 2 | 2 | 0 | 0 |
+| allocator | 4 | 3 | 1 (m24) | 0 |
+| ramp limiter | 3 | 1 | 0 | 2 (m25, m26) |
+| monitor | 3 | 3 | 0 | 0 |
+| all | 30 | 24 | 4 | 2 |
 
-The figures come from `make mutants` in one `.ci/run` of this revision (28 rows, 8 jobs, about 13 minutes with the four equivalence proofs). Every named test passed on the unchanged copy, no row failed to build and no line was gone.
-
-m20 leaves the thermal limiter in an unused state for one cycle after an
-abort, and the thermal bench kills it by starting stage E right after an abort
-and in the cycle of a done. m07, m12, m15 and m24 change the reset value of a
-register that is loaded before any qualified read, and eqy proves each
-equivalent from reset. m25 and m26 are of the same kind in the ramp limiter,
-where load and first read are 33 and about 50 cycles apart, deeper than eqy's
-induction reaches over the whole limiter, so both are waived with that reason
-in the table. m11 is of the same kind in the activity estimator and stays
-open (see the known issues).
+m07, m12, m15 and m24 change the reset value of a register that is loaded
+before any qualified read, and eqy proves each equivalent from reset. m25 and
+m26 are of the same kind in the ramp limiter, where load and first read are
+33 and about 50 cycles apart, deeper than eqy's induction reaches over the
+whole limiter, so both are waived with that reason in the table. m11 sets the
+estimator's walk step to all ones on an abort. It does not change the
+outputs, and two eqy runs could not decide it, so the estimator now asserts
+that the idle walk rests at step 0, which the estimator bench's abort case
+trips. m20 is killed by the thermal bench starting stage E right after an
+abort and in the cycle of a done.
