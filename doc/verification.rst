@@ -536,6 +536,11 @@ dir_droop_model        Codes that reach every rule of the droop model on the pla
                        committed during a hold with codes around the boundary, and a reset in a
                        droop. It fails when a rule of the model is never reached, and checks the
                        ``CORE_LEVEL`` fault bits and the sticky ``SENSOR_FAULT`` bit
+dir_gate_smoke         The test that ``make gate-sim`` runs on the netlist, short enough for it: a
+                       droop released after the reset hold of 255, a commit of a hold of 8, one
+                       boundary with ``INTERVAL_COUNT`` moving and every ``STAGE_CYCLES`` figure
+                       above 0 and within its worst case, and a droop released after the
+                       committed hold
 dir_rail_trip_stages   A rail trip in each stage window E to R and in the idle tail after R. One
                        rail at a time runs one guard frame of the power-virus mix at a constant
                        issue rate, and a 517-cycle interval moves the boundary against the

@@ -127,7 +127,7 @@ unless a seed is given. The requirements' targets are given as they stand.
 | Issue-rate invariant, all 32 cores waking and a short idle | rise at most the step | held in every window, 245.8 sixteenths issued in the loaded window | `make test` (`closed_wake_all`) |
 | Package power after a PL1 step down and up | within 2% in 20 intervals, overshoot at most 5% | settled in 5 and 5 intervals, overshoot 2.01% and 2.72% (110 W to 77 W and back) | `make test` (`closed_limit_step`) |
 | Package power after a load step up and down | within 2% in 20 intervals, overshoot at most 5% | settled in 5 and 9 intervals, overshoot 1.89% and 1.70% (90 W limit) | `make test` (`closed_load_step`) |
-| Rail over its current limit | at most 2 consecutive samples | 0 samples over with a load step, an integer-to-vector mix step, repeated trips and a trip in every stage window; with a virus, 6 consecutive samples on seed 1 (0 on seeds 2 and 3), see known issues | `make test` (`closed_rail_step`, `closed_rail_mix`, `closed_rail_repeat`, `dir_rail_trip_stages`, `closed_rail_limit`) |
+| Rail over its current limit | at most 2 consecutive samples | 0 samples over with a load step, an integer-to-vector mix step, repeated trips and a trip in every stage window; with a virus, 4 consecutive samples on seed 1, see known issues | `make test` (`closed_rail_step`, `closed_rail_mix`, `closed_rail_repeat`, `dir_rail_trip_stages`, `closed_rail_limit`) |
 | A virus never pushes another partition below its minimum, on a shared rail and hotspot | delivered power at or above the minimum | 8.85 W against an 8 W minimum, with the rail and the hotspot binding in 30 of 30 windows | `make test` (`closed_virus_neighbor`) |
 | Calibration gain and offset of every rail | within 0.0625 of the plant's gain | worst gain error 0.059 after 62 intervals | `make test` (`closed_calibration`) |
 | Every core back at its target after an emergency | the specification's release bound (15 intervals at reset values) | 8 to 11 intervals for a pulse in every stage window | `make test` (`dir_emergency_windows`) |
@@ -273,10 +273,11 @@ run and are reported but do not fail `make test`.
 
 Control loops and guarantees:
 
-- `closed_rail_limit` fails on seed 1: rail 0 is over its 50 A limit for 6
-  consecutive samples (10 in all) with eight virus cores, against a target
-  of 2. Seeds 2 and 3 show 0 samples over, and so does seed 1 when the test
-  holds the P-state policy off. The test passed before the P-state relief
+- `closed_rail_limit` fails on seed 1: rail 0 is over its 50 A limit for 4
+  consecutive samples with eight virus cores in `.ci/run` (6 consecutive, 10
+  in all, on the build before the estimator select registers), against a
+  target of 2. On that earlier build seeds 2 and 3 showed 0 samples over, and
+  so did seed 1 with the test holding the P-state policy off. The test passed before the P-state relief
   rule was merged, so it is a regression of this revision. The likely cause
   is that a P-state step up raises a core's issue rate at once, without a
   grant and without being charged against `RAMP_STEP`. Not yet fixed.
