@@ -135,9 +135,9 @@ unless a seed is given. The requirements' targets are given as they stand.
 | Energy counters per core and partition | equal to the model | equal over six windows, a moved core charged to its old partition | `make test` (`dir_mon_energy`) |
 | Monitor read latency | the specification's bound | `COUNTER_LO` 3 to 4 wait states against 4, `LOG_DATA_LO` 3 against 3, and proved | `make test` (`dir_mon_read_walk`), `make formal` |
 | Critical reading to the emergency level | 3 cycles | 3 cycles | `make test` (`closed_thermal`) |
-| Line and branch coverage of the RTL | 90% each | @COV@ | `make coverage` |
-| Cover points | every one hit | @COVPTS@ | `make coverage` |
-| Formal proofs | every proof decided | @FORMAL@ | `make formal` |
+| Line and branch coverage of the RTL | 90% each | 96.3% of lines and 93.1% of branches over the whole RTL; per unit in `build/coverage-report.txt`, where the sequencer, the monitor's branches and the shared leaves' branches are below 90% alone | `make coverage` |
+| Cover points | every one hit | 19 of 19 | `make coverage` |
+| Formal proofs | every proof decided | 7 of 7 proved by k-induction (commit at depth 2, divider 8, hold 24, monitor 4, P-state 4, ramp 1, sequencer 6); no proof of the allocator budget sum | `make formal` |
 | Mutants | every row killed, proved or waived (at most two) | 30 rows: 24 killed, 4 proved equivalent (m07, m12, m15, m24), 2 waived (m25, m26) | `make mutants` |
 | Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt` | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
@@ -356,8 +356,11 @@ Verification:
   delivered grants at the boundary is checked in simulation only.
 - m25 and m26 are waived (equivalent by reading, deeper than eqy's induction
   reaches over the ramp limiter).
-- Coverage meets its target over the whole RTL, but some units are below 90%
-  on their own (see the coverage report of `make coverage`).
+- Coverage meets its target over the whole RTL, but three units are below
+  90% on their own: the sequencer (75.0% of lines, 84.6% of branches), the
+  monitor (85.2% of branches) and the shared leaves (65.0% of branches,
+  mostly branches of the PI block on its `Feedforward` parameter, which is
+  fixed per instance, so each instance leaves the other arm unhit).
 
 Synthesis and layout:
 
