@@ -141,7 +141,7 @@ unless a seed is given. The requirements' targets are given as they stand.
 | Mutants | every row killed, proved or waived (at most two) | 30 rows: 24 killed, 4 proved equivalent (m07, m12, m15, m24), 2 waived (m25, m26) | `make mutants` |
 | Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt` | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
-| `.ci/run` wall time | about half an hour | @CI@ | `.ci/run` |
+| `.ci/run` wall time | about half an hour | 28 min 51 s on 8 cores, from a clean clone with an empty HOME (only the README and the test plan changed after that run) | `.ci/run` |
 
 ## Synthesis and layout
 
