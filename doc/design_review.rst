@@ -171,8 +171,8 @@ Second reading
      - medium
      - Blame ranks the rail's cores by the rise of a power-weighted activity
        sum with programmable per-event weights.
-     - Ramp limiter unit test (rail-wide rise). A change of instruction mix at
-       a constant issue count is not tested yet.
+     - Ramp limiter unit test (rail-wide rise), ``closed_blame_mix`` (a change
+       of instruction mix at a constant issue count)
    * - Nothing defined how the P-state target is chosen, and a slowed core was
        never seen as cap-limited, so its demand stayed low.
      - medium
@@ -181,7 +181,7 @@ Second reading
        (16 - level) x (8 - P-state), so the full-rate demand of a slowed core
        is scaled to full speed.
      - Estimator unit test (full-rate demand at every level and P-state),
-       actuator unit test (P-state handshake). No top-level P-state test yet.
+       actuator unit test (P-state handshake), ``closed_pstate``
 
 Changed control rules
 ---------------------
