@@ -247,11 +247,11 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x0384  PL2_LIMIT              1      20    0xFFFFF                  PL2 package limit, power format (lock bit 1)
 0x0388  RESERVE                1      20    0                        Budget reserve, power format (lock bit 2)
 0x038C  PL1_SHIFT              1      4     8                        PL1 EMA alpha 2^-k per sample
-0x0390  PL2_SHIFT              1      4     2                        PL2 short-window alpha 2^-k per sample
-0x0394  PL1_KP                 1      16    0x0400                   PL1 proportional gain, UQ4.12
-0x0398  PL1_KI                 1      16    0x0200                   PL1 integral gain, UQ4.12
-0x039C  PL2_KP                 1      16    0x0400                   PL2 proportional gain
-0x03A0  PL2_KI                 1      16    0x0200                   PL2 integral gain
+0x0390  PL2_SHIFT              1      4     5                        PL2 short-window alpha 2^-k per sample
+0x0394  PL1_KP                 1      16    0                        PL1 proportional gain, UQ4.12
+0x0398  PL1_KI                 1      16    0x0400                   PL1 integral gain, UQ4.12
+0x039C  PL2_KP                 1      16    0                        PL2 proportional gain
+0x03A0  PL2_KI                 1      16    0x0400                   PL2 integral gain
 0x03A4  RAIL_CURRENT_LIMIT     4      16    0xFFFF                   Peak current limit per rail, current code (lock bit 3)
 0x03B4  RAIL_KP                1      16    0x0400                   Rail loop proportional gain
 0x03B8  RAIL_KI                1      16    0x0200                   Rail loop integral gain
@@ -1870,6 +1870,10 @@ inside 2% of the limit within a few intervals. The loop stays stable for ki G
 below 0.62 at d = 3, so a plant gain up to 2.4. We set kp to 0, because on a
 delay of two intervals a proportional term only feeds the ringing of the
 network back into the budget.
+
+PL1_KI and PL2_KI reset to 0x0400, PL1_KP and PL2_KP to 0 and PL2_SHIFT to 5,
+which are the values of this design, so the package loops need no tuning by
+firmware after reset.
 
 The trim is a slow correction of the gain, and the large moves come from the
 target and the ceiling. The error read in the two stage L after such a move

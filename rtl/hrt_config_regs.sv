@@ -167,11 +167,11 @@ module hrt_config_regs
     settings.pl1_limit          = POWER_MAX;
     settings.pl2_limit          = POWER_MAX;
     settings.pl1_shift          = 4'd8;
-    settings.pl2_shift          = 4'd2;
-    settings.pl1_kp             = 16'h0400;
-    settings.pl1_ki             = 16'h0200;
-    settings.pl2_kp             = 16'h0400;
-    settings.pl2_ki             = 16'h0200;
+    settings.pl2_shift          = 4'd5;
+    settings.pl1_kp             = 16'h0000;
+    settings.pl1_ki             = 16'h0400;
+    settings.pl2_kp             = 16'h0000;
+    settings.pl2_ki             = 16'h0400;
     settings.rail_current_limit = '1;
     settings.rail_kp            = 16'h0400;
     settings.rail_ki            = 16'h0200;
