@@ -587,6 +587,13 @@ ramp            Decreases, reclaim, round-robin grants, allowance, withheld flag
                 rotation of pass 2 and the trim, boundary clamp after a short idle,
                 blame and penalties
 monitor         Set-wins W1C, log push and pop, overflow, counter read latching
+sequencer       Every output compared each cycle with a cycle model: boundaries and
+                ``pre_t0`` under changing intervals, stage E ends in either order,
+                stray dones, a timeout in each stage, the 511 saturation, boundary
+                aborts with the hand-off blame, random windows with resets
+pi_loop         A rail, a hotspot and a package (``Feedforward``) instance: clamps,
+                held integration, trim bounds that cross, an abort in each cycle of
+                an update, 3,000 random updates per instance
 ==============  =====================================================================
 
 Formal proofs
@@ -880,6 +887,38 @@ then builds and runs every ``tb_hrt_formal_*.sv`` in Verilator. It prints one
 line per proof with its status, kind and depth, and one line per simulation,
 and exits non-zero on any status other than PASS, including a missing one.
 Work folders go under ``$(BUILD)/formal``.
+
+Code coverage
+-------------
+
+Every test build carries Verilator line and branch coverage, and
+``make coverage`` merges it over the unit benches and the top-level tests.
+Points are keyed by source position (file, line, column and arm), so the hits
+of every instance, parameter value and run add up. A branch on a parameter,
+such as ``Feedforward`` in ``hrt_pi_loop``, counts as taken when any instance
+takes it, and the ``pi_loop`` bench runs the block with both values. The report
+in ``build/coverage-report.txt`` gives the figures per unit and for the whole
+RTL, and lists every point never hit.
+
+The target is 90% of lines and 90% of branches for every unit and for the
+whole RTL. ``make coverage`` fails when a unit or the whole RTL misses either
+figure, when an exclusion matches no point and when a cover point is never hit.
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one range a line with
+its reason. A range may name one arm (``218:else``), which leaves the other arm
+of the same line counted. We exclude only points that no stimulus can reach:
+
+- assertion and cover blocks under ```ifndef SYNTHESIS``,
+- the default arms of state machines whose states are all decoded,
+- the wait arm of the monitor's ``BUS_LOG`` state, because the log answers
+  every read in the next cycle,
+- the taken arms of ``if`` statements whose body is a function ``return`` in
+  ``hrt_monitor_log``. Verilator 5.052 emits no counter for such an arm, so it
+  reads zero however often it runs.
+
+The same gap shows in the limit controller, the thermal limiter and the ramp
+limiter. Those points are left in the report, because these units meet the
+target without an exclusion.
 
 Cover points
 ------------

@@ -49,8 +49,17 @@ def parse_key(key):
     return fields
 
 
+# Benches built by their own Makefile record absolute paths
+def source_path(path):
+    if os.path.isabs(path):
+        relative = os.path.relpath(path)
+        if not relative.startswith(".."):
+            return relative
+    return path
+
+
 def read_points(files):
-    """Coverage points merged over instances and runs, keyed by source position."""
+    """Points merged over instances, parameter values and runs, keyed by source position."""
     points = {}
     for path in files:
         with open(path, encoding="latin-1") as handle:
@@ -71,8 +80,10 @@ def read_points(files):
                 for name in ("f", "l", "t"):
                     if name not in fields:
                         sys.exit(f"coverage: line {number} of {path} has no '{name}' field")
-                position = (fields["f"], int(fields["l"]), fields.get("n", ""), fields["t"],
-                            fields.get("o", ""), fields.get("page", ""))
+                # The page names the module variant, which changes with the parameters
+                # and between builds, so only its kind is kept
+                position = (source_path(fields["f"]), int(fields["l"]), fields.get("n", ""),
+                            fields["t"], fields.get("o", ""), fields.get("page", "").split("/")[0])
                 points[position] = points.get(position, 0) + int(match.group(2))
     return points
 
@@ -92,13 +103,14 @@ def read_exclusions(path):
                 rules.append({"file": pattern, "kind": "assertions", "reason": reason,
                               "line": number, "used": 0})
                 continue
-            match = re.fullmatch(r"(\d+)(?:-(\d+))?", span)
+            match = re.fullmatch(r"(\d+)(?:-(\d+))?(?::([a-z_]+))?", span)
             if not match:
                 sys.exit(f"coverage: exclusion on line {number} has no line range")
             first = int(match.group(1))
             last = int(match.group(2) or first)
             rules.append({"file": pattern, "kind": "lines", "first": first, "last": last,
-                          "reason": reason, "line": number, "used": 0})
+                          "arm": match.group(3), "reason": reason, "line": number, "used": 0,
+                          "hit": 0})
     return rules
 
 
@@ -126,20 +138,21 @@ def assertion_lines(path):
     return lines
 
 
-def excluded(rules, path, line, cache):
+def excluded(rules, path, line, comment, cache):
     for rule in rules:
         if not fnmatch.fnmatch(path, rule["file"]):
             continue
-        if rule["kind"] == "lines" and rule["first"] <= line <= rule["last"]:
+        if (rule["kind"] == "lines" and rule["first"] <= line <= rule["last"]
+                and rule["arm"] in (None, comment)):
             rule["used"] += 1
-            return True
+            return rule
         if rule["kind"] == "assertions":
             if path not in cache:
                 cache[path] = assertion_lines(path)
             if line in cache[path]:
                 rule["used"] += 1
-                return True
-    return False
+                return rule
+    return None
 
 
 def percent(hit, total):
@@ -168,11 +181,14 @@ def main():
     # LINES AND BRANCHES
     units = {}
     skipped = 0
-    for (path, line, _col, kind, _comment, _page), count in points.items():
+    for (path, line, _col, kind, comment, _page), count in points.items():
         if not path.startswith("rtl/") or kind not in ("line", "branch"):
             continue
-        if excluded(rules, path, line, cache):
+        rule = excluded(rules, path, line, comment, cache)
+        if rule:
             skipped += 1
+            if count > 0 and rule["kind"] == "lines":
+                rule["hit"] += 1
             continue
         figures = units.setdefault(unit_of(path), {"line": [0, 0], "branch": [0, 0]})
         figures[kind][1] += 1
@@ -199,13 +215,18 @@ def main():
     out.append(f"{skipped} points excluded by {args.exclusions}")
 
     # MISSED POINTS
-    missed = sorted((path, line, kind) for (path, line, _c, kind, _o, _p), count in points.items()
+    missed = sorted((path, line, kind, comment)
+                    for (path, line, _c, kind, comment, _p), count in points.items()
                     if path.startswith("rtl/") and kind in ("line", "branch") and count == 0
-                    and not excluded(rules, path, line, cache))
+                    and excluded(rules, path, line, comment, cache) is None)
     failures = []
     for rule in rules:
         if rule["used"] == 0:
             failures.append(f"exclusion on line {rule['line']} matches no coverage point")
+        # A line range claims its points cannot be reached, which a hit disproves
+        if rule.get("hit"):
+            failures.append(f"exclusion on line {rule['line']} covers {rule['hit']} points "
+                            "that were hit")
 
     # COVER POINTS
     covers = {}
@@ -226,11 +247,17 @@ def main():
         failures.append(f"line coverage {line_pct:.1f}% below {TARGET:.0f}%")
     if branch_pct < TARGET:
         failures.append(f"branch coverage {branch_pct:.1f}% below {TARGET:.0f}%")
+    for unit in sorted(units):
+        for kind in ("line", "branch"):
+            unit_pct = percent(*units[unit][kind])
+            if unit_pct < TARGET:
+                failures.append(f"{unit} {kind} coverage {unit_pct:.1f}% below {TARGET:.0f}%")
 
     out.append("")
     out.append(f"{len(missed)} RTL points never hit")
     report = "\n".join(out)
-    missed_text = "\n".join(f"  {path}:{line} {kind}" for path, line, kind in missed)
+    missed_text = "\n".join(f"  {path}:{line} {kind} {comment}"
+                            for path, line, kind, comment in missed)
     if args.report:
         with open(args.report, "w", encoding="utf-8") as handle:
             handle.write(report + "\n" + missed_text + "\n")
