@@ -902,14 +902,18 @@ RTL, and lists every point never hit.
 
 The target is 90% of lines and 90% of branches for every unit and for the
 whole RTL. ``make coverage`` fails when a unit or the whole RTL misses either
-figure, when an exclusion matches no point and when a cover point is never hit.
+figure, when an exclusion matches no point, when a line exclusion matches a
+point that was hit and when a cover point is never hit.
 
 Exclusions are kept in ``dv/coverage/exclusions.txt``, one range a line with
 its reason. A range may name one arm (``218:else``), which leaves the other arm
-of the same line counted. We exclude only points that no stimulus can reach:
+of the same line counted. We exclude only points that no stimulus can reach
+or that the tool cannot count:
 
 - assertion and cover blocks under ```ifndef SYNTHESIS``,
-- the default arms of state machines whose states are all decoded,
+- the default arms of the PI block and the counter walk, whose states are all
+  decoded, and of the monitor bus, whose one undecoded state (``BUS_RESPOND``)
+  is overridden in the cycle it is assigned,
 - the wait arm of the monitor's ``BUS_LOG`` state, because the log answers
   every read in the next cycle,
 - the taken arms of ``if`` statements whose body is a function ``return`` in

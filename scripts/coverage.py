@@ -225,8 +225,8 @@ def main():
             failures.append(f"exclusion on line {rule['line']} matches no coverage point")
         # A line range claims its points cannot be reached, which a hit disproves
         if rule.get("hit"):
-            failures.append(f"exclusion on line {rule['line']} covers {rule['hit']} points "
-                            "that were hit")
+            failures.append(f"exclusion on line {rule['line']} matches points that were hit "
+                            f"({rule['hit']})")
 
     # COVER POINTS
     covers = {}
