@@ -862,7 +862,7 @@ commit     Commit applied without t0                       UNKNOWN,
                                                            ``active_at_t0_a``
 pstate     Request dropped by its timeout                  UNKNOWN,
                                                            ``request_held_a``
-ramp       Trim does not take a grant from the budget left UNKNOWN, ``books_l``
+ramp       Trim does not charge a grant to the budget      UNKNOWN, ``books_l``
 ramp       Trim writes pairs from pair 0, not from the     UNKNOWN,
            rotation pointer                                ``trim_pair_l``
 =========  ==============================================  ========================
