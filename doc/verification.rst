@@ -911,9 +911,8 @@ of the same line counted. We exclude only points that no stimulus can reach
 or that the tool cannot count:
 
 - assertion and cover blocks under ```ifndef SYNTHESIS``,
-- the default arms of the PI block and the counter walk, whose states are all
-  decoded, and of the monitor bus, whose one undecoded state (``BUS_RESPOND``)
-  is overridden in the cycle it is assigned,
+- the default arms of the PI block, the counter walk and the monitor bus,
+  whose states are all decoded,
 - the wait arm of the monitor's ``BUS_LOG`` state, because the log answers
   every read in the next cycle,
 - the taken arms of ``if`` statements whose body is a function ``return`` in

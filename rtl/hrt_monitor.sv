@@ -43,8 +43,7 @@ module hrt_monitor
   typedef enum logic [1:0] {
     BUS_IDLE,
     BUS_LOG,
-    BUS_COUNTER,
-    BUS_RESPOND
+    BUS_COUNTER
   } bus_state_e;
 
   // TIMESTAMP
@@ -183,7 +182,6 @@ module hrt_monitor
           if (accept) begin
             reg_rsp_o.rdata <= '0;
             reg_rsp_o.error <= !mapped || (reg_req_i.write && !writable);
-            bus_state       <= BUS_RESPOND;
             if (!mapped || (reg_req_i.write && !writable)) begin
               reg_rsp_o.ready <= 1'b1;
               bus_state       <= BUS_IDLE;
