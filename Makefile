@@ -78,6 +78,12 @@ test-top:
 	  done; \
 	fi
 
+# Every top-level test on each seed of SEEDS from one build (outside CI)
+.PHONY: test-seeds
+SEEDS ?= 2 3
+test-seeds: top-build
+	scripts/run_seeds.sh $(BUILD) $(JOBS) $(SEEDS)
+
 top: top-build
 	@mkdir -p $(BUILD)/results
 	scripts/run_top.sh $(TEST) $(BUILD) $(SEED)
