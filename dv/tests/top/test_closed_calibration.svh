@@ -14,9 +14,24 @@ localparam int unsigned CalOffsetStep = 'h40;
 localparam int unsigned CalSettleWindows = 32;
 localparam int unsigned CalAverageWindows = 16;
 localparam int unsigned CalBlockWindows = 16;
+localparam int unsigned CalRingWindows = 4;  // left out of the line fit after each step
 
 function automatic real cal_abs(input real value);
   return (value < 0.0) ? -value : value;
+endfunction
+
+// Sum of the raw estimates of one rail in the window just closed, from the
+// plant's event counts and the programmed estimator gain
+function automatic real cal_raw_sum(input int rail);
+  real total;
+  total = 0.0;
+  for (int c = rail * CORES_PER_RAIL; c < (rail + 1) * CORES_PER_RAIL; c++) begin
+    real dynamic;
+    dynamic = 0.0;
+    for (int e = 0; e < NUM_EVENTS; e++) dynamic += PlantEventPower[e] * real'(window_counts[c][e]);
+    total += CalCoreBias + CalEstimatorGain * dynamic / real'(window_interval);
+  end
+  return total;
 endfunction
 
 // Plant gain and offset of one rail at the plant's present voltage and the
@@ -42,6 +57,13 @@ task automatic test_closed_calibration();
   real gain_truth[NUM_RAILS];
   real offset_truth[NUM_RAILS];
   real raw_mean[NUM_RAILS];
+  real gain_final[NUM_RAILS];
+  real offset_final[NUM_RAILS];
+  real fit_count[NUM_RAILS];
+  real fit_raw[NUM_RAILS];
+  real fit_power[NUM_RAILS];
+  real fit_raw_square[NUM_RAILS];
+  real fit_product[NUM_RAILS];
   int unsigned windows;
   int unsigned travel;
   real gain_step;
@@ -85,10 +107,30 @@ task automatic test_closed_calibration();
     gain_truth[r] = 0.0;
     offset_truth[r] = 0.0;
     raw_mean[r] = 0.0;
+    fit_count[r] = 0.0;
+    fit_raw[r] = 0.0;
+    fit_power[r] = 0.0;
+    fit_raw_square[r] = 0.0;
+    fit_product[r] = 0.0;
   end
   for (int window = 0; window < windows; window++) begin
     set_workloads(0, NUM_CORES - 1, ((window / CalBlockWindows) % 2 == 0) ? WorkHeavy : WorkLight);
     wait_boundary();
+
+    // Least-squares line of rail power on the raw sum over the last two
+    // blocks, without the windows that ring after a step
+    if (window + 2 * CalBlockWindows >= windows && window % CalBlockWindows >= CalRingWindows) begin
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        real raw;
+        raw = cal_raw_sum(r);
+        fit_count[r] += 1.0;
+        fit_raw[r] += raw;
+        fit_power[r] += window_rail_power[r];
+        fit_raw_square[r] += raw * raw;
+        fit_product[r] += raw * window_rail_power[r];
+      end
+    end
+
     if (window + CalAverageWindows < windows) continue;
     for (int r = 0; r < NUM_RAILS; r++) begin
       real gain;
@@ -101,30 +143,39 @@ task automatic test_closed_calibration();
   end
 
   // CHECK
+  // Every rail is measured before the first check can stop the run
   wait_cycles(EstimateReadDelay);
   for (int r = 0; r < NUM_RAILS; r++) begin
-    real gain;
-    real offset;
+    reg_read(REG_CAL_GAIN + 16'(4 * r), data);
+    gain_final[r] = real'(data[15:0]) / 16384.0;
+    reg_read(REG_CAL_OFFSET + 16'(4 * r), data);
+    offset_final[r] = real'(int'(data)) * POWER_LSB;
+    measure($sformatf("rail%0d_gain", r), gain_final[r], "");
+    measure($sformatf("rail%0d_gain_plant", r), gain_truth[r], "");
+    measure($sformatf("rail%0d_offset", r), offset_final[r], "W");
+    measure($sformatf("rail%0d_offset_plant", r), offset_truth[r], "W");
+    measure($sformatf("rail%0d_gain_error", r), gain_final[r] - gain_truth[r], "");
+    measure($sformatf("rail%0d_offset_error", r), offset_final[r] - offset_truth[r], "W");
+    begin
+      real slope;
+      slope = (fit_count[r] * fit_product[r] - fit_raw[r] * fit_power[r])
+            / (fit_count[r] * fit_raw_square[r] - fit_raw[r] * fit_raw[r]);
+      measure($sformatf("rail%0d_gain_fit", r), slope, "");
+      measure($sformatf("rail%0d_offset_fit", r), (fit_power[r] - slope * fit_raw[r]) / fit_count[r],
+              "W");
+    end
+  end
+  for (int r = 0; r < NUM_RAILS; r++) begin
     real gain_bound;
     real offset_bound;
-    reg_read(REG_CAL_GAIN + 16'(4 * r), data);
-    gain = real'(data[15:0]) / 16384.0;
-    reg_read(REG_CAL_OFFSET + 16'(4 * r), data);
-    offset = real'(int'(data)) * POWER_LSB;
     gain_bound = 4.0 * gain_step;
     offset_bound = 4.0 * offset_step + 4.0 * gain_step * raw_mean[r];
-    measure($sformatf("rail%0d_gain", r), gain, "");
-    measure($sformatf("rail%0d_gain_plant", r), gain_truth[r], "");
-    measure($sformatf("rail%0d_offset", r), offset, "W");
-    measure($sformatf("rail%0d_offset_plant", r), offset_truth[r], "W");
-    measure($sformatf("rail%0d_gain_error", r), gain - gain_truth[r], "");
-    measure($sformatf("rail%0d_offset_error", r), offset - offset_truth[r], "W");
-    test_check(cal_abs(gain - gain_truth[r]) <= gain_bound, $sformatf(
-               "rail %0d gain %0.4f after %0d intervals, plant %0.4f, bound %0.4f", r, gain,
-               windows, gain_truth[r], gain_bound));
-    test_check(cal_abs(offset - offset_truth[r]) <= offset_bound, $sformatf(
+    test_check(cal_abs(gain_final[r] - gain_truth[r]) <= gain_bound, $sformatf(
+               "rail %0d gain %0.4f after %0d intervals, plant %0.4f, bound %0.4f", r,
+               gain_final[r], windows, gain_truth[r], gain_bound));
+    test_check(cal_abs(offset_final[r] - offset_truth[r]) <= offset_bound, $sformatf(
                "rail %0d offset %0.3f W after %0d intervals, plant %0.3f W, bound %0.3f W", r,
-               offset, windows, offset_truth[r], offset_bound));
+               offset_final[r], windows, offset_truth[r], offset_bound));
   end
   measure("windows", real'(windows), "intervals");
 endtask
