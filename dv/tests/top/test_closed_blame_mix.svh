@@ -14,6 +14,7 @@ localparam int BlameWeights[NUM_EVENTS] = '{9, 2, 4, 4, 7, 7, 7, 7, 2, 6, 10, 6,
 // span against one whole integer span.
 localparam int unsigned BlameSpan = 64;
 localparam int unsigned BlameDroopOffset = 80;  // span start to forced code, 66 to 120
+localparam real BlameIssueTolerance = 0.05;  // issue count change allowed across the switch
 
 task automatic test_closed_blame_mix();
   longint unsigned charged_before[3];
@@ -21,6 +22,9 @@ task automatic test_closed_blame_mix();
   logic [31:0] issued_before;
   logic [31:0] issued_after;
   longint span_start;
+  longint plant_before;
+  longint plant_after;
+  real issue_change;
 
   set_watchdog(80_000);
   set_workloads(0, 31, WorkIdle);
@@ -40,6 +44,7 @@ task automatic test_closed_blame_mix();
   wait_boundary();
   commit_or_fail();
   for (int window = 0; window < 8; window++) wait_boundary();
+  plant_before = issued_history[$].issued[0];
   reg_read(REG_CORE_ISSUED, issued_before);
   wait_until_cycle(boundary_cycle + AllocReadDelay);
   for (int p = 0; p < 3; p++) read_counter(104 + p, charged_before[p]);
@@ -58,14 +63,22 @@ task automatic test_closed_blame_mix();
   code_force[4] = -1;
   wait_boundary();
   wait_boundary();
+  plant_after = issued_history[$].issued[0];
   reg_read(REG_CORE_ISSUED, issued_after);
   wait_until_cycle(boundary_cycle + AllocReadDelay);
   for (int p = 0; p < 3; p++) read_counter(104 + p, charged_after[p]);
 
   measure("issued_before", real'(issued_before), "instructions");
   measure("issued_after", real'(issued_after), "instructions");
+  issue_change = real'(plant_after - plant_before) / real'(plant_before);
+  measure("plant_issued_before", real'(plant_before), "instructions");
+  measure("plant_issued_after", real'(plant_after), "instructions");
   measure("charged_switching", real'(charged_after[1] - charged_before[1]), "droops");
   measure("charged_steady", real'(charged_after[2] - charged_before[2]), "droops");
+  test_check(plant_before > 0 && issue_change <= BlameIssueTolerance
+             && issue_change >= -BlameIssueTolerance, $sformatf(
+             "core 0 issued %0d in a full integer window and %0d in a full vector window",
+             plant_before, plant_after));
   test_check(charged_after[1] - charged_before[1] == 1, $sformatf(
              "%0d droops charged to the switching partition, expected 1",
              charged_after[1] - charged_before[1]));

@@ -18,6 +18,7 @@ task automatic test_closed_min_scaled();
   int unsigned scaled_windows;
   int unsigned found;
   real lo_sum_min;
+  real core_sum_max;
 
   set_watchdog(60_000);
   set_workloads(0, NUM_CORES - 1, WorkHeavy);
@@ -47,6 +48,7 @@ task automatic test_closed_min_scaled();
   // RUN
   scaled_windows = 0;
   lo_sum_min = 1.0e9;
+  core_sum_max = 0.0;
   for (int window = 0; window < MinScaledWindows; window++) begin
     real part_demand[NUM_PARTS];
     real share[NUM_PARTS];
@@ -54,6 +56,9 @@ task automatic test_closed_min_scaled();
     real lo_sum;
     real core_sum;
     bit scaled;
+    logic [31:0] pl_budget;
+    logic [31:0] reserve_code;
+    logic [31:0] ceiling_code;
 
     wait_boundary();
     observe_interval(1'b0, 2);
@@ -79,6 +84,24 @@ task automatic test_closed_min_scaled();
                "window %0d core budgets sum to %0.3f W, above PACKAGE_BUDGET %0.3f W", window,
                core_sum, budget));
 
+    // The same bound without the read budget. Every rail budget is clamped at
+    // RAIL_BUDGET_MAX and the package budget is the smallest term less RESERVE.
+    reg_read(REG_PL1_BUDGET, data);
+    pl_budget = data[POWER_W-1:0];
+    reg_read(REG_PL2_BUDGET, data);
+    if (data[POWER_W-1:0] < pl_budget) pl_budget = data[POWER_W-1:0];
+    reserve_code = watts(MinScaledReserve);
+    ceiling_code = NUM_RAILS * watts(MinScaledRailBudget) - reserve_code;
+    if (pl_budget <= reserve_code) ceiling_code = 0;
+    else if (pl_budget - reserve_code < ceiling_code) ceiling_code = pl_budget - reserve_code;
+    test_check(read_package_budget[POWER_W-1:0] <= ceiling_code, $sformatf(
+               "window %0d PACKAGE_BUDGET %0.3f W above the smallest term less the reserve %0.3f W",
+               window, budget, real'(ceiling_code) * POWER_LSB));
+    test_check(core_sum <= real'(ceiling_code) * POWER_LSB + POWER_LSB * NUM_CORES, $sformatf(
+               "window %0d core budgets sum to %0.3f W, above %0.3f W", window, core_sum,
+               real'(ceiling_code) * POWER_LSB));
+    if (core_sum > core_sum_max) core_sum_max = core_sum;
+
     // The flag follows the model's case at every allocation
     reg_read(REG_FLAGS, data);
     test_check(data[21] == scaled, $sformatf(
@@ -93,6 +116,7 @@ task automatic test_closed_min_scaled();
   measure("scaled_windows", real'(scaled_windows), "intervals");
   measure("budget_over_lo_sum_min", lo_sum_min, "");
   measure("share_error_max", share_error_max, "fraction");
+  measure("core_budget_sum_max", core_sum_max, "W");
   test_check(scaled_windows > 0, "the package budget never fell below the sum of the minimums");
   test_check(share_checks > 0, "no share compared with the model");
   reg_read(REG_IRQ_STATUS, data);

@@ -55,6 +55,7 @@ task automatic pstate_monitor();
   int expected[2] = '{-1, -1};
   logic [2:0] held_target[2];
   bit was_valid[2] = '{1'b0, 1'b0};
+  bit was_acked[2] = '{1'b0, 1'b0};
 
   while (pstate_run) begin
     @(negedge clk);
@@ -70,8 +71,12 @@ task automatic pstate_monitor();
                    "core %0d target moved from %0d to %0d while the request was held", c,
                    held_target[i], core_rsp[c].pstate_target));
       end
+      if (was_valid[i] && valid) begin
+        test_check(!was_acked[i], $sformatf("core %0d request still valid after its acknowledge", c));
+      end
       if (was_valid[i] && !valid) begin
         test_check(valid_since[i] >= 0, "request fell with no start seen");
+        test_check(was_acked[i], $sformatf("core %0d request fell with no acknowledge", c));
         if (cycle - valid_since[i] > pstate_hold_max) pstate_hold_max = cycle - valid_since[i];
       end
 
@@ -101,6 +106,7 @@ task automatic pstate_monitor();
       end
       if (valid && core_req[c].pstate_ack) pstate_present[i] = held_target[i];
       was_valid[i] = valid;
+      was_acked[i] = valid && core_req[c].pstate_ack;
     end
 
     // Boundary T: close the window, decide, then open the next window

@@ -34,7 +34,7 @@ task automatic test_closed_rail_mix();
 
   worst = report_rail_runs();
   measure("rail0_power_before_mix", start_power, "W");
-  test_check(start_power > 30.0, "rail 0 did not reach its issue rate start_power the switch");
+  test_check(start_power > 30.0, "rail 0 below 30 W before the switch");
   test_check(window_rail_power[0] > 1.5 * start_power, "the instruction mix did not raise the load");
   test_check(worst <= 2, $sformatf("a rail stayed over its current limit for %0d samples", worst));
   report_invariants();

@@ -117,6 +117,8 @@ task automatic test_closed_thermal();
     end
   end
   measure("critical_latency", real'(level_cycle - reading_cycle), "cycles");
+  test_check(reading_cycle >= 0, "no reading above CRITICAL_LIMIT from cluster 7");
+  test_check(level_cycle >= 0, "the critical reading never brought every core to the emergency level");
   test_check(any_low, "every core was at the emergency level before the critical reading");
   test_check(level_cycle - reading_cycle <= CriticalLatency, $sformatf(
              "emergency level on every core %0d cycles after the critical reading, stated %0d",

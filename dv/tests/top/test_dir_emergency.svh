@@ -20,6 +20,7 @@ localparam int DirOutputLag = 4;  // synchronizer and output register
 // Slow level, target level and P-state of every core at the release bound of each pulse
 int dir_after_slow[16][NUM_CORES];
 int dir_after_target[16][NUM_CORES];
+int dir_before_target[NUM_CORES];  // read before the first pulse
 int dir_after_pstate[16][NUM_CORES];
 
 function automatic void dir_set_workload(input int kind);
@@ -117,6 +118,14 @@ task automatic test_dir_emergency_windows();
 
   // Pulses far enough apart that every core is back at level 0 before the next
   measure("release_bound", real'(DirReleaseBound), "intervals");
+
+  // The bound assumes targets that hold still, so they are read once here
+  dir_wait_until(dir_boundary(first - 1) + NUM_CORES + 8);
+  for (int core = 0; core < NUM_CORES; core++) begin
+    logic [31:0] level;
+    dir_read(ADDR_CORE_LEVEL + 16'(4 * core), level);
+    dir_before_target[core] = int'(level[11:8]);
+  end
   dir_wait_until(dir_boundary(first) - 16);
   dir_record_start();
   fork
@@ -145,6 +154,15 @@ task automatic test_dir_emergency_windows();
   // Every core back at its target level by the bound
   foreach (offsets[index]) begin
     for (int core = 0; core < NUM_CORES; core++) begin
+      test_check(dir_after_target[index][core] == dir_before_target[core]
+                 && dir_after_pstate[index][core] == 0, $sformatf(
+                 "pulse at boundary offset %0d: core %0d target %0d and P-state %0d, %0d and 0 before the pulses",
+                 offsets[index],
+                 core,
+                 dir_after_target[index][core],
+                 dir_after_pstate[index][core],
+                 dir_before_target[core]
+                 ));
       test_check(dir_after_slow[index][core] == dir_after_target[index][core], $sformatf(
                  "pulse at boundary offset %0d: core %0d at slow level %0d, target %0d, P-state %0d, %0d intervals later",
                  offsets[index],
