@@ -2,46 +2,62 @@
 module hrt_allocator
   import hrt_pkg::*;
 #(
-    parameter type cfg_t = hrt_cfg_t
+    parameter type         cfg_t    = hrt_cfg_t,
+    parameter type         est_t    = hrt_core_est_t,
+    parameter type         alloc_t  = hrt_core_alloc_t,
+    parameter int unsigned NumCores = NUM_CORES,
+    parameter int unsigned NumParts = NUM_PARTS,
+    parameter int unsigned NumRails = NUM_RAILS,
+    parameter int unsigned PowerW   = POWER_W
 ) (
-    input  logic                            clk_i,
+    input  logic                                clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                            rst_ni,
+    input  logic                                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Only the partition fields of the configuration and the demand of the estimate are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                            cfg_i,
-    input  hrt_seq_t                        seq_i,
-    input  hrt_core_est_t   [NUM_CORES-1:0] est_i,
+    input  cfg_t                                cfg_i,
+    input  hrt_seq_t                            seq_i,
+    input  est_t     [NumCores-1:0]             est_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  power_t                          package_budget_i,
-    input  power_t          [NUM_RAILS-1:0] rail_budget_i,
-    output hrt_core_alloc_t [NUM_CORES-1:0] core_alloc_o,
-    output power_t          [NUM_PARTS-1:0] share_o,
-    output logic            [NUM_RAILS-1:0] rail_limited_o,
-    output logic                            min_scaled_o,
-    output logic                            min_scaled_flag_o,
-    output logic                            done_o
+    input  logic     [  PowerW-1:0]             package_budget_i,
+    input  logic     [NumRails-1:0][PowerW-1:0] rail_budget_i,
+    output alloc_t   [NumCores-1:0]             core_alloc_o,
+    output logic     [NumParts-1:0][PowerW-1:0] share_o,
+    output logic     [NumRails-1:0]             rail_limited_o,
+    output logic                                min_scaled_o,
+    output logic                                min_scaled_flag_o,
+    output logic                                done_o
 );
 
-  // WIDTHS AND FORMATS
-  localparam int unsigned DemandW = POWER_W + $clog2(NUM_CORES);  // partition demand
-  localparam int unsigned TotalW = POWER_W + $clog2(NUM_PARTS);
-  localparam int unsigned RailSumW = POWER_W + $clog2(CORES_PER_RAIL);
-  localparam int unsigned ShiftW = $clog2(DemandW + 1);
-  localparam int unsigned FactorFrac = 18;  // core split factors
-  localparam int unsigned FactorW = FactorFrac + 1;
-  localparam int unsigned RatioFrac = 20;  // minimum scale and rail cut ratios
-  localparam int unsigned QuotientW = 20;
-  localparam int unsigned DividendW = DemandW + QuotientW;
-  localparam int unsigned OperandW = POWER_W;
-  localparam int unsigned ProductW = 2 * OperandW;
-  localparam int unsigned Lanes = CORES_PER_RAIL;  // multiplier lanes
-  localparam int unsigned CountW = 3;
-  localparam int unsigned TagW = 3 + RAIL_IDX_W;  // job and rail
+  // SIZES
+  localparam int unsigned CoresPerRail = NumCores / NumRails;
+  localparam int unsigned PartIdxW = $clog2(NumParts);
+  localparam int unsigned RailIdxW = $clog2(NumRails);
+  localparam int unsigned SumLanes = 4;  // inputs of the lane combine, unused ones stay at zero
 
-  // Reciprocal of a normalized demand, 2^43 - 1 over a value in [2^24, 2^25)
+  typedef logic [PowerW-1:0] power_t;
+
+  // WIDTHS AND FORMATS
+  localparam int unsigned DemandW = PowerW + $clog2(NumCores);  // partition demand
+  localparam int unsigned TotalW = PowerW + $clog2(NumParts);
+  localparam int unsigned RailSumW = PowerW + $clog2(CoresPerRail);
+  localparam int unsigned ShiftW = $clog2(DemandW + 1);
+  // Quotients go through the bank as operands, so they are as wide as a power
+  localparam int unsigned QuotientW = PowerW;
+  localparam int unsigned FactorFrac = QuotientW - 2;  // core split factors
+  localparam int unsigned FactorW = FactorFrac + 1;
+  localparam int unsigned RatioFrac = QuotientW;  // minimum scale and rail cut ratios
+  localparam int unsigned DividendW = DemandW + QuotientW;
+  localparam int unsigned OperandW = PowerW;
+  localparam int unsigned ProductW = 2 * OperandW;
+  localparam int unsigned Lanes = CoresPerRail;  // multiplier lanes
+  localparam int unsigned CountW = 3;
+  localparam int unsigned TagW = 3 + RailIdxW;  // job and rail
+
+  // Reciprocal of a normalized demand, 2^43 - 1 over a value in [2^24, 2^25) at
+  // the default size
   localparam logic [DividendW-1:0] RecipDividend = (DividendW'(1) << (DemandW + FactorFrac)) - 1'b1;
 
   typedef logic [DemandW-1:0] demand_t;
@@ -51,7 +67,7 @@ module hrt_allocator
   typedef logic [OperandW-1:0] operand_t;
   typedef logic [ProductW-1:0] product_t;
   typedef logic [CountW-1:0] count_t;
-  typedef logic [RAIL_IDX_W-1:0] rail_idx_t;
+  typedef logic [RailIdxW-1:0] rail_idx_t;
 
   typedef enum logic [4:0] {
     AllocIdle,
@@ -95,8 +111,8 @@ module hrt_allocator
   // INPUT CAPTURE
   // Rail budgets move with every regulator sample, so both budgets are held
   // for the whole stage.
-  power_t                 package_q;
-  power_t [NUM_RAILS-1:0] rail_budget_q;
+  power_t                package_q;
+  power_t [NumRails-1:0] rail_budget_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,8 +127,8 @@ module hrt_allocator
   // PARTITION DEMAND
   // One accumulator set per rail takes one core of that rail each cycle, and
   // the four sets are added in two further cycles.
-  demand_t [NUM_RAILS-1:0][NUM_PARTS-1:0] lane_sum_q;
-  demand_t [NUM_PARTS-1:0]                demand_q;
+  demand_t [SumLanes-1:0][NumParts-1:0] lane_sum_q;
+  demand_t [NumParts-1:0]               demand_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,15 +137,15 @@ module hrt_allocator
     end else if (start) begin
       lane_sum_q <= '0;
     end else if (state_q == AllocAccum) begin
-      for (int r = 0; r < NUM_RAILS; r++) begin
-        automatic int unsigned core = r * CORES_PER_RAIL + int'(count_q);
-        automatic logic [PART_IDX_W-1:0] part = cfg_i.core_part[core];
+      for (int r = 0; r < NumRails; r++) begin
+        automatic int unsigned core = r * CoresPerRail + int'(count_q);
+        automatic logic [PartIdxW-1:0] part = cfg_i.core_part[core];
         if (cfg_i.part_enable[part]) begin
           lane_sum_q[r][part] <= lane_sum_q[r][part] + demand_t'(est_i[core].demand);
         end
       end
     end else if (state_q == AllocCombine) begin
-      for (int p = 0; p < NUM_PARTS; p++) begin
+      for (int p = 0; p < NumParts; p++) begin
         if (count_q == '0) begin
           lane_sum_q[0][p] <= lane_sum_q[0][p] + lane_sum_q[1][p];
           lane_sum_q[2][p] <= lane_sum_q[2][p] + lane_sum_q[3][p];
@@ -141,10 +157,10 @@ module hrt_allocator
   end
 
   // BOUNDS AND NORMALIZED DEMAND
-  power_t  [NUM_PARTS-1:0]             lo_q;
-  power_t  [NUM_PARTS-1:0]             hi_q;
-  demand_t [NUM_PARTS-1:0]             norm_q;
-  logic    [NUM_PARTS-1:0][ShiftW-1:0] zeros_q;  // leading zeros of the demand
+  power_t  [NumParts-1:0]             lo_q;
+  power_t  [NumParts-1:0]             hi_q;
+  demand_t [NumParts-1:0]             norm_q;
+  logic    [NumParts-1:0][ShiftW-1:0] zeros_q;  // leading zeros of the demand
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,7 +169,7 @@ module hrt_allocator
       norm_q  <= '0;
       zeros_q <= '0;
     end else if (state_q == AllocBounds) begin
-      for (int p = 0; p < NUM_PARTS; p++) begin
+      for (int p = 0; p < NumParts; p++) begin
         automatic demand_t minimum = demand_t'(cfg_i.part_min[p]);
         automatic demand_t cap = demand_t'(cfg_i.part_cap[p]);
         automatic demand_t demand = demand_q[p];
@@ -181,18 +197,21 @@ module hrt_allocator
   end
 
   // LAMBDA SEARCH
-  logic                   search_start;
-  logic                   search_mode_valid;
-  logic                   search_scaled;
-  logic                   search_saturated;
-  logic   [   TotalW-1:0] search_sum_lo;
-  power_t [NUM_PARTS-1:0] search_share;
-  logic                   search_done;
-  logic                   search_done_q;
+  logic                  search_start;
+  logic                  search_mode_valid;
+  logic                  search_scaled;
+  logic                  search_saturated;
+  logic   [  TotalW-1:0] search_sum_lo;
+  power_t [NumParts-1:0] search_share;
+  logic                  search_done;
+  logic                  search_done_q;
 
   assign search_start = state_q == AllocRecip && count_q == '0;
 
-  hrt_allocator_search u_search (
+  hrt_allocator_search #(
+      .NumParts(NumParts),
+      .PowerW  (PowerW)
+  ) u_search (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (search_start),
@@ -220,20 +239,20 @@ module hrt_allocator
   end
 
   // DIVIDER LANES
-  // Lane l takes the reciprocals of partitions l and l + 4, lane 0 also the
-  // minimum scale, and lane r the cut ratio of rail r.
-  logic      [NUM_RAILS-1:0]                div_start;
-  logic      [NUM_RAILS-1:0][DividendW-1:0] div_dividend;
-  logic      [NUM_RAILS-1:0][  DemandW-1:0] div_divisor;
-  // Lanes 1 to 3 finish with lane 0, so only the assertions read their done and busy
+  // Lane l takes the reciprocals of partitions l and l + NumRails, lane 0 also
+  // the minimum scale, and lane r the cut ratio of rail r.
+  logic      [NumRails-1:0]                div_start;
+  logic      [NumRails-1:0][DividendW-1:0] div_dividend;
+  logic      [NumRails-1:0][  DemandW-1:0] div_divisor;
+  // The other lanes finish with lane 0, so only the assertions read their done and busy
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [NUM_RAILS-1:0]                div_busy;
-  logic      [NUM_RAILS-1:0]                div_done;
+  logic      [NumRails-1:0]                div_busy;
+  logic      [NumRails-1:0]                div_done;
   /* verilator lint_on UNUSEDSIGNAL */
-  quotient_t [NUM_RAILS-1:0]                div_quotient;
+  quotient_t [NumRails-1:0]                div_quotient;
 
-  logic      [NUM_RAILS-1:0][DividendW-1:0] rail_dividend_q;
-  logic      [NUM_RAILS-1:0][  DemandW-1:0] rail_divisor_q;
+  logic      [NumRails-1:0][DividendW-1:0] rail_dividend_q;
+  logic      [NumRails-1:0][  DemandW-1:0] rail_divisor_q;
 
   always_comb begin
     div_start    = '0;
@@ -241,9 +260,9 @@ module hrt_allocator
     div_divisor  = '0;
     unique case (state_q)
       AllocRecip: begin
-        for (int l = 0; l < NUM_RAILS; l++) begin
+        for (int l = 0; l < NumRails; l++) begin
           div_dividend[l] = RecipDividend;
-          div_divisor[l]  = (count_q == '0) ? norm_q[l] : norm_q[l+NUM_RAILS];
+          div_divisor[l]  = (count_q == '0) ? norm_q[l] : norm_q[l+NumRails];
           div_start[l]    = (count_q == '0) || (count_q == count_t'(1) && div_done[0]);
         end
       end
@@ -255,13 +274,13 @@ module hrt_allocator
       AllocRailDiv: begin
         div_dividend = rail_dividend_q;
         div_divisor  = rail_divisor_q;
-        div_start    = {NUM_RAILS{count_q == '0}};
+        div_start    = {NumRails{count_q == '0}};
       end
       default: ;
     endcase
   end
 
-  for (genvar l = 0; l < NUM_RAILS; l++) begin : g_divider
+  for (genvar l = 0; l < NumRails; l++) begin : g_divider
     // The remainder is not needed because every quotient rounds down
     /* verilator lint_off PINCONNECTEMPTY */
     hrt_divider #(
@@ -283,9 +302,9 @@ module hrt_allocator
   end
 
   // Reciprocals and ratios
-  quotient_t [NUM_PARTS-1:0] recip_q;
-  quotient_t                 scale_q;
-  quotient_t [NUM_RAILS-1:0] rail_ratio_q;
+  quotient_t [NumParts-1:0] recip_q;
+  quotient_t                scale_q;
+  quotient_t [NumRails-1:0] rail_ratio_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -295,8 +314,8 @@ module hrt_allocator
     end else if (div_done[0]) begin
       unique case (state_q)
         AllocRecip: begin
-          for (int l = 0; l < NUM_RAILS; l++) begin
-            automatic int unsigned part = (count_q == count_t'(1)) ? l : l + NUM_RAILS;
+          for (int l = 0; l < NumRails; l++) begin
+            automatic int unsigned part = (count_q == count_t'(1)) ? l : l + NumRails;
             recip_q[part] <= (demand_q[part] == '0) ? '0 : div_quotient[l];
           end
         end
@@ -308,34 +327,34 @@ module hrt_allocator
   end
 
   // MULTIPLIER BANK
-  logic                      issue_valid;
-  job_e                      issue_job;
-  operand_t  [    Lanes-1:0] issue_a;
-  operand_t  [    Lanes-1:0] issue_b;
-  count_t                    issue_count;
+  logic                     issue_valid;
+  job_e                     issue_job;
+  operand_t  [   Lanes-1:0] issue_a;
+  operand_t  [   Lanes-1:0] issue_b;
+  count_t                   issue_count;
 
-  logic                      product_valid;
-  logic      [     TagW-1:0] product_tag;
-  job_e                      product_job;
-  rail_idx_t                 product_index;
-  product_t  [    Lanes-1:0] product;
-  logic                      sum_valid;
-  logic      [     TagW-1:0] sum_tag;
-  rail_sum_t                 sum;
-  logic                      bank_busy;
+  logic                     product_valid;
+  logic      [    TagW-1:0] product_tag;
+  job_e                     product_job;
+  rail_idx_t                product_index;
+  product_t  [   Lanes-1:0] product;
+  logic                     sum_valid;
+  logic      [    TagW-1:0] sum_tag;
+  rail_sum_t                sum;
+  logic                     bank_busy;
 
   // Working values
-  power_t    [NUM_PARTS-1:0] lo_eff_q;  // lo, or lo scaled to the budget
-  factor_t   [NUM_PARTS-1:0] guard_factor_q;
-  factor_t   [NUM_PARTS-1:0] share_factor_q;
-  power_t    [NUM_PARTS-1:0] share_q;
-  logic      [NUM_PARTS-1:0] above_part_q;
-  power_t    [NUM_CORES-1:0] budget_q;
-  power_t    [NUM_CORES-1:0] guard_q;
-  logic      [NUM_CORES-1:0] cut_q;
-  logic      [NUM_RAILS-1:0] over_q;
-  logic      [NUM_RAILS-1:0] deep_q;  // rail budget below the guaranteed sum
-  logic                      scaled_q;
+  power_t    [NumParts-1:0] lo_eff_q;  // lo, or lo scaled to the budget
+  factor_t   [NumParts-1:0] guard_factor_q;
+  factor_t   [NumParts-1:0] share_factor_q;
+  power_t    [NumParts-1:0] share_q;
+  logic      [NumParts-1:0] above_part_q;
+  power_t    [NumCores-1:0] budget_q;
+  power_t    [NumCores-1:0] guard_q;
+  logic      [NumCores-1:0] cut_q;
+  logic      [NumRails-1:0] over_q;
+  logic      [NumRails-1:0] deep_q;  // rail budget below the guaranteed sum
+  logic                     scaled_q;
 
   always_comb begin
     issue_valid = 1'b0;
@@ -348,7 +367,7 @@ module hrt_allocator
         issue_valid = count_q == '0;
         issue_job   = JobScale;
         issue_count = count_t'(1);
-        for (int p = 0; p < NUM_PARTS; p++) begin
+        for (int p = 0; p < NumParts; p++) begin
           issue_a[p] = lo_q[p];
           issue_b[p] = scale_q;
         end
@@ -357,7 +376,7 @@ module hrt_allocator
         issue_valid = count_q == '0;
         issue_job   = JobGuardFactor;
         issue_count = count_t'(1);
-        for (int p = 0; p < NUM_PARTS; p++) begin
+        for (int p = 0; p < NumParts; p++) begin
           issue_a[p] = lo_eff_q[p];
           issue_b[p] = recip_q[p];
         end
@@ -366,30 +385,30 @@ module hrt_allocator
         issue_valid = count_q == '0;
         issue_job   = JobShareFactor;
         issue_count = count_t'(1);
-        for (int p = 0; p < NUM_PARTS; p++) begin
+        for (int p = 0; p < NumParts; p++) begin
           issue_a[p] = share_q[p];
           issue_b[p] = recip_q[p];
         end
       end
       AllocGuardCore, AllocBudgetCore: begin
-        issue_valid = count_q < count_t'(NUM_RAILS);
+        issue_valid = count_q < count_t'(NumRails);
         issue_job   = (state_q == AllocGuardCore) ? JobGuardCore : JobBudgetCore;
-        issue_count = count_t'(NUM_RAILS);
+        issue_count = count_t'(NumRails);
         for (int k = 0; k < Lanes; k++) begin
-          automatic int unsigned core = int'(count_q[RAIL_IDX_W-1:0]) * CORES_PER_RAIL + k;
-          automatic logic [PART_IDX_W-1:0] part = cfg_i.core_part[core];
+          automatic int unsigned core = int'(count_q[RailIdxW-1:0]) * CoresPerRail + k;
+          automatic logic [PartIdxW-1:0] part = cfg_i.core_part[core];
           issue_a[k] = est_i[core].demand;
           issue_b[k] = (state_q == AllocGuardCore) ? operand_t'(guard_factor_q[part])
                                                    : operand_t'(share_factor_q[part]);
         end
       end
       AllocRailCut: begin
-        issue_valid = count_q < count_t'(NUM_RAILS);
+        issue_valid = count_q < count_t'(NumRails);
         issue_job   = JobRailCut;
-        issue_count = count_t'(NUM_RAILS);
+        issue_count = count_t'(NumRails);
         for (int k = 0; k < Lanes; k++) begin
-          automatic int unsigned rail = int'(count_q[RAIL_IDX_W-1:0]);
-          automatic int unsigned core = rail * CORES_PER_RAIL + k;
+          automatic int unsigned rail = int'(count_q[RailIdxW-1:0]);
+          automatic int unsigned core = rail * CoresPerRail + k;
           issue_a[k] = deep_q[rail] ? guard_q[core] : budget_q[core] - guard_q[core];
           issue_b[k] = rail_ratio_q[rail];
         end
@@ -408,7 +427,7 @@ module hrt_allocator
       .rst_ni         (rst_ni),
       .abort_i        (abort),
       .issue_valid_i  (issue_valid),
-      .issue_tag_i    ({issue_job, count_q[RAIL_IDX_W-1:0]}),
+      .issue_tag_i    ({issue_job, count_q[RailIdxW-1:0]}),
       .issue_sum_i    (issue_job == JobGuardCore || issue_job == JobBudgetCore),
       .issue_a_i      (issue_a),
       .issue_b_i      (issue_b),
@@ -421,8 +440,8 @@ module hrt_allocator
       .busy_o         (bank_busy)
   );
 
-  assign product_job   = job_e'(product_tag[TagW-1:RAIL_IDX_W]);
-  assign product_index = product_tag[RAIL_IDX_W-1:0];
+  assign product_job   = job_e'(product_tag[TagW-1:RailIdxW]);
+  assign product_index = product_tag[RailIdxW-1:0];
 
   // Rounded-down products
   power_t  [Lanes-1:0] product_ratio;  // RatioFrac fraction bits dropped
@@ -438,27 +457,27 @@ module hrt_allocator
   end
 
   // Rail sums of the guaranteed portions and the budgets
-  rail_sum_t [NUM_RAILS-1:0] rail_guard_sum_q;
-  rail_sum_t [NUM_RAILS-1:0] rail_budget_sum_q;
+  rail_sum_t [NumRails-1:0] rail_guard_sum_q;
+  rail_sum_t [NumRails-1:0] rail_budget_sum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rail_guard_sum_q  <= '0;
       rail_budget_sum_q <= '0;
     end else if (sum_valid) begin
-      if (job_e'(sum_tag[TagW-1:RAIL_IDX_W]) == JobGuardCore) begin
-        rail_guard_sum_q[sum_tag[RAIL_IDX_W-1:0]] <= sum;
+      if (job_e'(sum_tag[TagW-1:RailIdxW]) == JobGuardCore) begin
+        rail_guard_sum_q[sum_tag[RailIdxW-1:0]] <= sum;
       end else begin
-        rail_budget_sum_q[sum_tag[RAIL_IDX_W-1:0]] <= sum;
+        rail_budget_sum_q[sum_tag[RailIdxW-1:0]] <= sum;
       end
     end
   end
 
   // RESULT COLLECTION
-  power_t [NUM_PARTS-1:0] share_select;
+  power_t [NumParts-1:0] share_select;
 
   always_comb begin
-    for (int p = 0; p < NUM_PARTS; p++) begin
+    for (int p = 0; p < NumParts; p++) begin
       if (scaled_q) begin
         share_select[p] = lo_eff_q[p];
       end else if (search_saturated) begin
@@ -494,14 +513,14 @@ module hrt_allocator
       // Shares and the above-lo flag
       if (state_q == AllocWaitSearch && search_done_q) begin
         share_q <= share_select;
-        for (int p = 0; p < NUM_PARTS; p++) begin
+        for (int p = 0; p < NumParts; p++) begin
           above_part_q[p] <= share_select[p] > lo_q[p];
         end
       end
 
       // Rail cases
       if (state_q == AllocRailPrep) begin
-        for (int r = 0; r < NUM_RAILS; r++) begin
+        for (int r = 0; r < NumRails; r++) begin
           over_q[r] <= rail_budget_sum_q[r] > rail_sum_t'(rail_budget_q[r]);
           deep_q[r] <= rail_guard_sum_q[r] > rail_sum_t'(rail_budget_q[r]);
         end
@@ -514,18 +533,18 @@ module hrt_allocator
           JobShareFactor: share_factor_q <= product_factor;
           JobGuardCore: begin
             for (int k = 0; k < Lanes; k++) begin
-              guard_q[int'(product_index)*CORES_PER_RAIL+k] <= product_core[k];
+              guard_q[int'(product_index)*CoresPerRail+k] <= product_core[k];
             end
           end
           JobBudgetCore: begin
             for (int k = 0; k < Lanes; k++) begin
-              budget_q[int'(product_index)*CORES_PER_RAIL+k] <= product_core[k];
+              budget_q[int'(product_index)*CoresPerRail+k] <= product_core[k];
             end
           end
           JobRailCut: begin
             for (int k = 0; k < Lanes; k++) begin
               automatic int unsigned rail = int'(product_index);
-              automatic int unsigned core = rail * CORES_PER_RAIL + k;
+              automatic int unsigned core = rail * CoresPerRail + k;
               // Every nonzero part shrinks because the ratio stays below one
               if (!over_q[rail]) begin
                 cut_q[core] <= 1'b0;
@@ -551,7 +570,7 @@ module hrt_allocator
       rail_dividend_q <= '0;
       rail_divisor_q  <= '0;
     end else if (state_q == AllocRailPrep) begin
-      for (int r = 0; r < NUM_RAILS; r++) begin
+      for (int r = 0; r < NumRails; r++) begin
         automatic rail_sum_t rail = rail_sum_t'(rail_budget_q[r]);
         // A rail within its budget gets a zero dividend to keep the divider in range
         if (rail_budget_sum_q[r] <= rail) begin
@@ -577,7 +596,7 @@ module hrt_allocator
     state_d = state_q;
     unique case (state_q)
       AllocIdle:       if (start) state_d = AllocAccum;
-      AllocAccum:      if (count_q == count_t'(CORES_PER_RAIL - 1)) state_d = AllocCombine;
+      AllocAccum:      if (count_q == count_t'(CoresPerRail - 1)) state_d = AllocCombine;
       AllocCombine:    if (count_q == count_t'(1)) state_d = AllocBounds;
       AllocBounds:     state_d = AllocRecip;
       AllocRecip:      if (count_q == count_t'(2) && div_done[0]) state_d = AllocMode;
@@ -628,12 +647,12 @@ module hrt_allocator
   end
 
   // OUTPUTS
-  hrt_core_alloc_t [NUM_CORES-1:0] core_alloc_q;
-  power_t          [NUM_PARTS-1:0] share_out_q;
-  logic            [NUM_RAILS-1:0] rail_limited_q;
-  logic                            min_scaled_q;
-  logic                            min_scaled_flag_q;
-  logic                            done_q;
+  alloc_t [NumCores-1:0] core_alloc_q;
+  power_t [NumParts-1:0] share_out_q;
+  logic   [NumRails-1:0] rail_limited_q;
+  logic                  min_scaled_q;
+  logic                  min_scaled_flag_q;
+  logic                  done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -647,7 +666,7 @@ module hrt_allocator
       min_scaled_q <= 1'b0;
       done_q       <= 1'b0;
       if (state_q == AllocCommit && !abort) begin
-        for (int c = 0; c < NUM_CORES; c++) begin
+        for (int c = 0; c < NumCores; c++) begin
           core_alloc_q[c].budget     <= budget_q[c];
           core_alloc_q[c].guaranteed <= guard_q[c];
           core_alloc_q[c].above      <= above_part_q[cfg_i.core_part[c]] || cut_q[c];
@@ -669,6 +688,15 @@ module hrt_allocator
   assign done_o            = done_q;
 
 `ifndef SYNTHESIS
+  // SIZE CHECK
+  // Rails, partitions and cores share the divider and multiplier lanes
+  initial begin
+    assert (NumRails inside {2, 4} && NumParts == 2 * NumRails && CoresPerRail == NumParts &&
+            NumCores == NumRails * CoresPerRail)
+    else
+      $fatal(1, "hrt_allocator: NumParts and the cores per rail must be twice NumRails (2 or 4)");
+  end
+
   // CYCLE BOUND
   logic [$clog2(WC_ALLOCATE+2)-1:0] elapsed_q;
   logic                             running_q;
@@ -714,22 +742,22 @@ module hrt_allocator
   ));
 
   // INVARIANTS AT DONE
-  logic      [  DemandW-1:0]              budget_total;
-  logic      [   TotalW-1:0]              share_total;
-  rail_sum_t [NUM_RAILS-1:0]              rail_total;
-  logic      [NUM_PARTS-1:0][DemandW-1:0] part_total;
+  logic      [ DemandW-1:0]              budget_total;
+  logic      [  TotalW-1:0]              share_total;
+  rail_sum_t [NumRails-1:0]              rail_total;
+  logic      [NumParts-1:0][DemandW-1:0] part_total;
 
   always_comb begin
     budget_total = '0;
     share_total  = '0;
     rail_total   = '0;
     part_total   = '0;
-    for (int c = 0; c < NUM_CORES; c++) begin
+    for (int c = 0; c < NumCores; c++) begin
       budget_total = budget_total + DemandW'(core_alloc_o[c].budget);
-      rail_total[c/CORES_PER_RAIL] = rail_total[c/CORES_PER_RAIL] + rail_sum_t'(core_alloc_o[c].budget);
+      rail_total[c/CoresPerRail] = rail_total[c/CoresPerRail] + rail_sum_t'(core_alloc_o[c].budget);
       part_total[cfg_i.core_part[c]] = part_total[cfg_i.core_part[c]] + DemandW'(core_alloc_o[c].budget);
     end
-    for (int p = 0; p < NUM_PARTS; p++) begin
+    for (int p = 0; p < NumParts; p++) begin
       share_total = share_total + TotalW'(share_o[p]);
     end
   end
@@ -740,17 +768,17 @@ module hrt_allocator
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_o |-> share_total <= TotalW'(package_q));
 
-  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail_invariant
+  for (genvar r = 0; r < NumRails; r++) begin : g_rail_invariant
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       done_o |-> rail_total[r] <= rail_sum_t'(rail_budget_q[r]));
   end
 
-  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_share_invariant
+  for (genvar p = 0; p < NumParts; p++) begin : g_share_invariant
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       done_o |-> part_total[p] <= DemandW'(share_o[p]));
   end
 
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_invariant
+  for (genvar c = 0; c < NumCores; c++) begin : g_core_invariant
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       done_o |-> core_alloc_o[c].guaranteed <= core_alloc_o[c].budget);
   end

@@ -1,4 +1,4 @@
-// Eight-lane multiplier bank of the allocator with a lane adder tree.
+// Multiplier bank of the allocator with an eight-input lane adder tree.
 module hrt_allocator_bank
   import hrt_pkg::*;
 #(
@@ -29,6 +29,7 @@ module hrt_allocator_bank
 
   localparam int unsigned ProductW = 2 * OperandW;
   localparam int unsigned SumW = OperandW + $clog2(Lanes);
+  localparam int unsigned TreeLanes = 8;  // adder tree inputs, unused ones held at zero
 
   typedef logic [OperandW-1:0] operand_t;
   typedef logic [ProductW-1:0] product_t;
@@ -75,18 +76,19 @@ module hrt_allocator_bank
   end
 
   // LANE ADDER TREE
-  operand_t [  Lanes-1:0] rounded;
-  logic                   pair_valid_q;
-  logic     [   TagW-1:0] pair_tag_q;
-  pair_t    [Lanes/2-1:0] pair_q;
-  logic                   quad_valid_q;
-  logic     [   TagW-1:0] quad_tag_q;
-  quad_t    [Lanes/4-1:0] quad_q;
-  logic                   sum_valid_q;
-  logic     [   TagW-1:0] sum_tag_q;
-  sum_t                   sum_q;
+  operand_t [  TreeLanes-1:0] rounded;
+  logic                       pair_valid_q;
+  logic     [       TagW-1:0] pair_tag_q;
+  pair_t    [TreeLanes/2-1:0] pair_q;
+  logic                       quad_valid_q;
+  logic     [       TagW-1:0] quad_tag_q;
+  quad_t    [TreeLanes/4-1:0] quad_q;
+  logic                       sum_valid_q;
+  logic     [       TagW-1:0] sum_tag_q;
+  sum_t                       sum_q;
 
   always_comb begin
+    rounded = '0;
     for (int k = 0; k < Lanes; k++) begin
       rounded[k] = operand_t'(product_q[k] >> SumShift);
     end
@@ -106,13 +108,13 @@ module hrt_allocator_bank
     end else begin
       pair_valid_q <= product_valid_q && product_sum_q && !abort_i;
       pair_tag_q   <= product_tag_q;
-      for (int i = 0; i < Lanes / 2; i++) begin
+      for (int i = 0; i < TreeLanes / 2; i++) begin
         pair_q[i] <= pair_t'(rounded[2*i]) + pair_t'(rounded[2*i+1]);
       end
 
       quad_valid_q <= pair_valid_q && !abort_i;
       quad_tag_q   <= pair_tag_q;
-      for (int i = 0; i < Lanes / 4; i++) begin
+      for (int i = 0; i < TreeLanes / 4; i++) begin
         quad_q[i] <= quad_t'(pair_q[2*i]) + quad_t'(pair_q[2*i+1]);
       end
 
@@ -131,10 +133,10 @@ module hrt_allocator_bank
   assign busy_o          = mul_valid_q || product_valid_q || pair_valid_q || quad_valid_q;
 
 `ifndef SYNTHESIS
-  // The tree is written for eight lanes
+  // The tree takes at most eight lanes
   initial begin
-    assert (Lanes == 8)
-    else $fatal(1, "hrt_allocator_bank: Lanes must be 8");
+    assert (Lanes >= 2 && Lanes <= TreeLanes)
+    else $fatal(1, "hrt_allocator_bank: Lanes must be from 2 to 8");
   end
 
   // A sum follows its issue by exactly five cycles

@@ -2,40 +2,44 @@
 module hrt_allocator_search
   import hrt_pkg::*;
 #(
+    parameter int unsigned NumParts   = NUM_PARTS,
+    parameter int unsigned PowerW     = POWER_W,
     parameter int unsigned LambdaFrac = 8
 ) (
-    input  logic                                                      clk_i,
+    input  logic                                                  clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                      rst_ni,
+    input  logic                                                  rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                                      start_i,
-    input  logic                                                      abort_i,
-    input  logic   [                NUM_PARTS-1:0][PART_WEIGHT_W-1:0] weight_i,
-    input  power_t [                NUM_PARTS-1:0]                    lo_i,
-    input  power_t [                NUM_PARTS-1:0]                    hi_i,
-    input  power_t                                                    budget_i,
-    output logic                                                      mode_valid_o,
-    output logic                                                      scaled_o,
-    output logic                                                      saturated_o,
-    output logic   [POWER_W+$clog2(NUM_PARTS)-1:0]                    sum_lo_o,
-    output power_t [                NUM_PARTS-1:0]                    share_o,
-    output logic                                                      done_o
+    input  logic                                                  start_i,
+    input  logic                                                  abort_i,
+    input  logic [               NumParts-1:0][PART_WEIGHT_W-1:0] weight_i,
+    input  logic [               NumParts-1:0][       PowerW-1:0] lo_i,
+    input  logic [               NumParts-1:0][       PowerW-1:0] hi_i,
+    input  logic [                 PowerW-1:0]                    budget_i,
+    output logic                                                  mode_valid_o,
+    output logic                                                  scaled_o,
+    output logic                                                  saturated_o,
+    output logic [PowerW+$clog2(NumParts)-1:0]                    sum_lo_o,
+    output logic [               NumParts-1:0][       PowerW-1:0] share_o,
+    output logic                                                  done_o
 );
 
   // WIDTHS
-  localparam int unsigned LambdaW = POWER_W + LambdaFrac;
+  localparam int unsigned LambdaW = PowerW + LambdaFrac;
   localparam int unsigned Digits = LambdaW / 2;
   localparam int unsigned DigitIdxW = $clog2(Digits);
   localparam int unsigned ProductW = PART_WEIGHT_W + LambdaW;
-  localparam int unsigned PairW = POWER_W + 1;
-  localparam int unsigned QuadW = POWER_W + 2;
-  localparam int unsigned TotalW = POWER_W + $clog2(NUM_PARTS);
+  localparam int unsigned PairW = PowerW + 1;
+  localparam int unsigned QuadW = PowerW + 2;
+  localparam int unsigned TotalW = PowerW + $clog2(NumParts);
   localparam int unsigned CompareW = TotalW + 1;
+  localparam int unsigned TreeParts = 8;  // adder tree inputs, unused ones held at zero
 
   // Latency from a trial register to its registered fit bit
   localparam int unsigned Depth = 5;
 
+  typedef logic [PowerW-1:0] power_t;
   typedef logic [LambdaW-1:0] lambda_t;
   typedef logic [2:0] phase_t;
   typedef logic [DigitIdxW-1:0] digit_idx_t;
@@ -52,11 +56,12 @@ module hrt_allocator_search
   logic                                   trial_force_hi_q;  // clamp every partition to hi
 
   // PIPELINE
-  logic    [  NUM_PARTS-1:0][LambdaW-1:0] product_q;
+  logic    [   NumParts-1:0][LambdaW-1:0] product_q;
   logic                                   product_force_hi_q;
-  power_t  [  NUM_PARTS-1:0]              clamp_q;
-  logic    [NUM_PARTS/2-1:0][  PairW-1:0] pair_q;
-  logic    [NUM_PARTS/4-1:0][  QuadW-1:0] quad_q;
+  power_t  [   NumParts-1:0]              clamp_q;
+  power_t  [  TreeParts-1:0]              tree_in;
+  logic    [TreeParts/2-1:0][  PairW-1:0] pair_q;
+  logic    [TreeParts/4-1:0][  QuadW-1:0] quad_q;
   logic                                   fit_q;
   logic    [     TotalW-1:0]              total_q;
 
@@ -66,7 +71,7 @@ module hrt_allocator_search
       product_q          <= '0;
       product_force_hi_q <= 1'b0;
     end else begin
-      for (int p = 0; p < NUM_PARTS; p++) begin
+      for (int p = 0; p < NumParts; p++) begin
         product_q[p] <= LambdaW'((ProductW'(weight_i[p]) * ProductW'(trial_q)) >> LambdaFrac);
       end
       product_force_hi_q <= trial_force_hi_q;
@@ -78,28 +83,33 @@ module hrt_allocator_search
     if (!rst_ni) begin
       clamp_q <= '0;
     end else begin
-      for (int p = 0; p < NUM_PARTS; p++) begin
+      for (int p = 0; p < NumParts; p++) begin
         if (product_force_hi_q || product_q[p] > LambdaW'(hi_i[p])) begin
           clamp_q[p] <= hi_i[p];
         end else if (product_q[p] < LambdaW'(lo_i[p])) begin
           clamp_q[p] <= lo_i[p];
         end else begin
-          clamp_q[p] <= product_q[p][POWER_W-1:0];
+          clamp_q[p] <= product_q[p][PowerW-1:0];
         end
       end
     end
   end
 
   // Adder tree
+  always_comb begin
+    tree_in = '0;
+    tree_in[NumParts-1:0] = clamp_q;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_q <= '0;
       quad_q <= '0;
     end else begin
-      for (int i = 0; i < NUM_PARTS / 2; i++) begin
-        pair_q[i] <= PairW'(clamp_q[2*i]) + PairW'(clamp_q[2*i+1]);
+      for (int i = 0; i < TreeParts / 2; i++) begin
+        pair_q[i] <= PairW'(tree_in[2*i]) + PairW'(tree_in[2*i+1]);
       end
-      for (int i = 0; i < NUM_PARTS / 4; i++) begin
+      for (int i = 0; i < TreeParts / 4; i++) begin
         quad_q[i] <= QuadW'(pair_q[2*i]) + QuadW'(pair_q[2*i+1]);
       end
     end
@@ -134,24 +144,24 @@ module hrt_allocator_search
   end
 
   // CONTROL
-  search_state_e                 state_q;
-  phase_t                        phase_q;
-  digit_idx_t                    digit_q;
-  lambda_t                       base_q;
-  logic          [          1:0] fits_q;  // first two trials of a step
-  logic                          fit_lo_q;
-  logic                          mode_valid_q;
-  logic                          scaled_q;
-  logic                          saturated_q;
-  logic          [   TotalW-1:0] sum_lo_q;
-  power_t        [NUM_PARTS-1:0] share_q;
-  logic                          done_q;
+  search_state_e                state_q;
+  phase_t                       phase_q;
+  digit_idx_t                   digit_q;
+  lambda_t                      base_q;
+  logic          [         1:0] fits_q;  // first two trials of a step
+  logic                         fit_lo_q;
+  logic                         mode_valid_q;
+  logic                         scaled_q;
+  logic                         saturated_q;
+  logic          [  TotalW-1:0] sum_lo_q;
+  power_t        [NumParts-1:0] share_q;
+  logic                         done_q;
 
   // Step decision, taken when the third fit arrives
-  logic          [          1:0] step_digit;
-  lambda_t                       step_base;
-  lambda_t                       digit_unit;
-  lambda_t                       next_unit;
+  logic          [         1:0] step_digit;
+  lambda_t                      step_base;
+  lambda_t                      digit_unit;
+  lambda_t                      next_unit;
 
   always_comb begin
     if (fit_q) begin
@@ -278,17 +288,23 @@ module hrt_allocator_search
   assign done_o       = done_q;
 
 `ifndef SYNTHESIS
+  // The tree takes at most eight partitions
+  initial begin
+    assert (NumParts >= 2 && NumParts <= TreeParts)
+    else $fatal(1, "hrt_allocator_search: NumParts must be from 2 to 8");
+  end
+
   logic [TotalW-1:0] share_sum;
 
   always_comb begin
     share_sum = '0;
-    for (int p = 0; p < NUM_PARTS; p++) begin
+    for (int p = 0; p < NumParts; p++) begin
       share_sum = share_sum + TotalW'(share_q[p]);
     end
   end
 
   // Every share of the chosen lambda lies between lo and hi
-  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_share_bounds
+  for (genvar p = 0; p < NumParts; p++) begin : g_share_bounds
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       done_o && !scaled_o && !saturated_o |-> share_o[p] >= lo_i[p] && share_o[p] <= hi_i[p]);
   end
