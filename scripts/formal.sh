@@ -37,7 +37,10 @@ for sby in "${proofs[@]}"; do
   depth=$(awk '$1 == "depth" { print $2 }' "$sby")
   log=$build/$name.log
 
-  (cd "$dir" && timeout 600 sby -f -d "$build/$name" "$name.sby") > "$log" 2>&1 < /dev/null
+  # A proof may ask for more than 600 s with the timeout option of its .sby file
+  limit=$(awk '$1 == "timeout" { print $2 + 60 }' "$sby")
+
+  (cd "$dir" && timeout "${limit:-600}" sby -f -d "$build/$name" "$name.sby") > "$log" 2>&1 < /dev/null
   rc=$?
   result=$(sed -n 's/.*DONE (\([A-Z]*\),.*/\1/p' "$log" | tail -n 1)
   [[ -n $result ]] || result=MISSING
