@@ -631,6 +631,9 @@ monitor     ``hrt_monitor``       k-induction  4      Full unit with both RAMs, 
 ramp        ``hrt_ramp_limiter``  k-induction  1      Full unit, with the room, allowance,
                                                       pass 2 requests and stage R slack sum
                                                       cut to free values
+allocator   ``hrt_allocator``     k-induction  4      8 cores, 4 partitions, 2 rails, 4-bit
+                                                      power, with the search and the divider
+                                                      lanes cut to their contracts
 ==========  ====================  ===========  =====  ==========================================
 
 Run alone while the machine was lightly loaded, the commit proof took 148 s
@@ -642,8 +645,11 @@ a load average near 27 the commit proof at depth 2 took 451 s, most of it in
 reading and flattening the unit. With the rail check (code 11) in the unit,
 whose verdict feeds the accepted state, the proof at depth 2 took 99 s alone
 and 192 s within ``make formal`` at a load average near 17. The ramp proof
-took from 13 s to 83 s, depending on the load. ``scripts/formal.sh`` stops a
-proof after 600 s and counts that as a failure.
+took from 13 s to 83 s, depending on the load. The allocator proof took
+840 s (659 s of processor time) run alone under a load average near 24.
+``scripts/formal.sh`` stops a proof after 600 s, or after the ``timeout`` of
+its ``.sby`` file plus 60 s, and counts that as a failure. The allocator asks
+for 1800 s.
 
 Properties
 ~~~~~~~~~~
@@ -726,6 +732,10 @@ ramp       ``grants_in_budget_a``,   ``a_ramp_grants_in_pool_``       The grants
            ``all_trimmed_a``         ``budget`` (unit)                to at most the step less
                                                                       the slack charged in that
                                                                       stage R
+allocator  ``budget_sum_a``          unit assertion on                The core budgets of a
+                                     ``budget_total`` at              completed allocation sum
+                                     ``done_o``                       to at most the package
+                                                                      budget taken at start
 =========  ========================  ===============================  ==========================
 
 For the monitor the harness counts the cycles of each request from its first
@@ -786,6 +796,15 @@ the following:
 - ramp: none. The sequencer inputs and the configuration are free in every
   cycle. The room, the partition allowance left, the pass 2 requests and the
   stage R slack sum are cut points, so the proof holds for any value of them.
+- allocator: a start comes only while the unit is idle and never with an
+  abort, and the partition fields and the demands hold while the stage runs,
+  which the sequencer guarantees because the next boundary aborts the stage.
+  Aborts, budgets and the other fields are free. Each divider lane returns,
+  with the lane's own latency, any quotient whose product with the divisor
+  stays within the dividend, which is what the divider proof shows. The
+  search returns the exact sum of lo with its mode and, after any delay,
+  any shares between lo and hi that fit the budget, which is what its own
+  assertions check in simulation.
 
 What is left out
 ~~~~~~~~~~~~~~~~
@@ -802,25 +821,47 @@ What is left out
 - The P-state timeout pulse (``timeout_pulse_a``) is checked in simulation
   only. With ``PSTATE_TIMEOUT`` free to change every cycle it can pulse twice
   in a row, so the proof would need the field held between boundaries.
-- The allocator budget sum has no proof. We built a harness with the lambda
-  search replaced by a model that offers any shares between lo and hi that
-  fit the budget, and the divider lanes by a model that offers any quotient
-  whose product with the divisor stays within the dividend. A bounded run of
-  one whole allocation from an idle state is too deep: the cover of the first
-  ``done_o`` reached step 28 of about 90 in 151 s before the solver stopped.
-  The k-induction of the share sum in yices, with lemmas for the stage counts,
-  the divider lanes, the bank jobs, the search answers and the scaled
-  minimums, was undecided after 10 minutes at depth 4 and after 4 minutes at
-  depth 2. Restricted to allocations whose minimums fit the budget, with the
-  bank products left free, it was still undecided after 2 minutes in yices,
-  and the PDR engine had proved 22 of its 35 properties and lemmas after
-  8.5 minutes and no more after 14 minutes. The core split needs, per
-  partition, the sum of the rounded core budgets to stay within the share,
-  and that step alone was undecided after 90 s in yices for partition demands
-  of 7 bits (14 s at 6 bits). The sums are checked in simulation by the
-  unit's own assertions (``budget_total`` and ``share_total`` against
-  ``package_q`` at every ``done_o``), which ran without firing in the 32 cases
-  of the allocator bench, and by the top-level share-sum check.
+- The allocator budget sum is proved at a reduced size only. The allocator,
+  its search and its bank take their sizes as parameters (``NumCores``,
+  ``NumParts``, ``NumRails`` and ``PowerW``), which default to the package
+  values. The quotients are as wide as a power, the split factors carry two
+  fraction bits fewer and the ratios as many. At the default sizes the
+  parameterized allocator is the same logic as before, which Yosys's
+  equivalence passes (``equiv_make``, ``equiv_simple`` and ``equiv_induct``)
+  showed for all 9,458 equivalence points in 28 minutes. The datapath shares
+  its lanes between rails, partitions and cores, so the partitions and the
+  cores of a rail must each be twice the rails, and the smallest size is
+  8 cores, 4 partitions and 2 rails. The proof runs there with a 4-bit power
+  format, so the quotients have 4 bits and the split factors 2 fraction bits.
+
+  The split, the sum of the rounded core budgets of a partition against its
+  share for any mapping of the cores, is the step the solver finds hard. It
+  is checked in the rail division state, one state after the budgets are
+  written. Checked in the state where they are written, the induction was
+  stopped undecided after 8 minutes, and at depth 10 without the bank lemmas
+  after 33 minutes. On its own the step took 14 s in bitwuzla at 4 bits and
+  was undecided after 300 s at 6 bits and after 300 s in yices at 4 bits.
+
+  The proof does not cover the full widths or 32 cores, and the 32-core case
+  is argued, not proved. At the reduced size the proof checks that the RTL
+  applies each step of the budget chain: the reciprocal bound
+  ``N(p) r(p) <= 2^(D+F) - 1`` gives ``D(p) f(p) <= s(p) 2^F``, every product
+  rounds down, the minimum scale keeps ``k sum(lo) <= B 2^R`` and a cut ratio
+  stays below one. Each of these holds at any width, and the counts enter
+  only as loop bounds and lane indices of the same code. The split step is
+  already undecided at 6 bits, so the full widths cannot be run. The search
+  and the divider lanes are covered by their contracts only. The divider
+  proof runs at 12/6/8 bits, and the share bounds of the search are checked
+  in simulation. The sums are also checked in simulation by the unit's own
+  assertions (``budget_total`` and ``share_total`` against ``package_q`` at
+  every ``done_o``), which ran without firing in the 32 cases of the
+  allocator bench, and by the top-level share-sum check.
+
+  Earlier attempts at the full size, with the same two models, reached step
+  28 of about 90 of a bounded run in 151 s. The k-induction of the share sum
+  in yices was undecided after 10 minutes at depth 4, and the PDR engine had
+  proved 22 of 35 properties and lemmas after 8.5 minutes and no more after
+  14 minutes.
 - The monitor proof covers when ``ready`` comes, not the data it returns or
   the values the update walk writes. Those are left to the monitor bench and
   to the monitor model of the top-level tests.
@@ -858,6 +899,9 @@ pstate     Request dropped by its timeout                  UNKNOWN,
 ramp       Trim does not take a grant from the budget left UNKNOWN, ``books_l``
 ramp       Trim writes pairs from pair 0, not from the     UNKNOWN,
            rotation pointer                                ``trim_pair_l``
+allocator  Core budget product shifted by one bit less     UNKNOWN, core budget
+           (budgets doubled)                               lemma of the budget
+                                                           state
 =========  ==============================================  ========================
 
 The monitor bounds were checked for slack by tightening each one in a copy of
