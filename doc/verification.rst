@@ -896,7 +896,8 @@ commit     Commit applied without t0                       UNKNOWN,
                                                            ``active_at_t0_a``
 pstate     Request dropped by its timeout                  UNKNOWN,
                                                            ``request_held_a``
-ramp       Trim does not take a grant from the budget left UNKNOWN, ``books_l``
+ramp       Trim does not take a grant from the budget      UNKNOWN, ``books_l``
+           left
 ramp       Trim writes pairs from pair 0, not from the     UNKNOWN,
            rotation pointer                                ``trim_pair_l``
 allocator  Core budget product shifted by one bit less     UNKNOWN, core budget
