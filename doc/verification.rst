@@ -903,8 +903,8 @@ ramp       Trim writes pairs from pair 0, not from the     UNKNOWN,
 allocator  Core budget product shifted by one bit less     UNKNOWN, core budget
            (budgets doubled)                               lemma of the budget
                                                            state
-allocator  Rail cut adds the cut part to the budget, not    UNKNOWN,
-           to the guaranteed portion                       ``budget_total_l``
+allocator  Rail cut adds the cut part to the budget        UNKNOWN,
+           instead of to the guaranteed portion            ``budget_total_l``
 =========  ==============================================  ========================
 
 The monitor bounds were checked for slack by tightening each one in a copy of
