@@ -8,17 +8,17 @@ module hrt_formal_allocator
     localparam int unsigned NumCores = NumRails * NumParts,
     localparam int unsigned PartIdxW = $clog2(NumParts)
 ) (
-    input logic                                    clk_i,
-    input logic                                    rst_ni,
-    input hrt_seq_t                                seq_i,
-    input logic     [NumCores-1:0][  PartIdxW-1:0] core_part_i,
-    input logic     [NumParts-1:0]                 part_enable_i,
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input hrt_seq_t                                   seq_i,
+    input logic     [NumCores-1:0][     PartIdxW-1:0] core_part_i,
+    input logic     [NumParts-1:0]                    part_enable_i,
     input logic     [NumParts-1:0][PART_WEIGHT_W-1:0] part_weight_i,
-    input logic     [NumParts-1:0][    PowerW-1:0] part_min_i,
-    input logic     [NumParts-1:0][    PowerW-1:0] part_cap_i,
-    input logic     [NumCores-1:0][    PowerW-1:0] demand_i,
-    input logic     [  PowerW-1:0]                 package_budget_i,
-    input logic     [NumRails-1:0][    PowerW-1:0] rail_budget_i
+    input logic     [NumParts-1:0][       PowerW-1:0] part_min_i,
+    input logic     [NumParts-1:0][       PowerW-1:0] part_cap_i,
+    input logic     [NumCores-1:0][       PowerW-1:0] demand_i,
+    input logic     [  PowerW-1:0]                    package_budget_i,
+    input logic     [NumRails-1:0][       PowerW-1:0] rail_budget_i
 );
 
   // SIZES AND FORMATS OF THE UNIT
@@ -79,14 +79,14 @@ module hrt_formal_allocator
     logic   above;
   } alloc_t;
 
-  cfg_t                              cfg;
-  est_t   [NumCores-1:0]             est;
-  alloc_t [NumCores-1:0]             core_alloc;
-  power_t [NumParts-1:0]             share;
-  logic   [NumRails-1:0]             rail_limited;
-  logic                              min_scaled;
-  logic                              min_scaled_flag;
-  logic                              done;
+  cfg_t                  cfg;
+  est_t   [NumCores-1:0] est;
+  alloc_t [NumCores-1:0] core_alloc;
+  power_t [NumParts-1:0] share;
+  logic   [NumRails-1:0] rail_limited;
+  logic                  min_scaled;
+  logic                  min_scaled_flag;
+  logic                  done;
 
   always_comb begin
     cfg.core_part   = core_part_i;
@@ -204,7 +204,7 @@ module hrt_formal_allocator
   logic after_search;
   logic before_search;
 
-  assign after_search  = state > StRecip || (state == StRecip && count != '0);
+  assign after_search = state > StRecip || (state == StRecip && count != '0);
   assign before_search = (state >= StAccum && state <= StBounds) || (state == StRecip && count == '0);
 
 `ifdef FORMAL
@@ -215,8 +215,8 @@ module hrt_formal_allocator
 
   // Partition fields and demands hold while the stage runs, as the sequencer
   // keeps them until the next boundary, which aborts the stage
-  cfg_t                              cfg_q;
-  logic   [NumCores-1:0][PowerW-1:0] demand_q;
+  cfg_t                            cfg_q;
+  logic [NumCores-1:0][PowerW-1:0] demand_q;
 
   always_ff @(posedge clk_i) begin
     cfg_q    <= cfg;
@@ -310,13 +310,14 @@ module hrt_formal_allocator
   for (genvar l = 0; l < NumRails; l++) begin : g_lane
     always_comb begin
       if (rst_ni && state == StRecip && count != '0) begin
-        lane_sync_l : assert (u_alloc.g_divider[l].u_divider.steps_q ==
+        lane_sync_l :
+        assert (u_alloc.g_divider[l].u_divider.steps_q ==
                               u_alloc.g_divider[0].u_divider.steps_q &&
                               u_alloc.g_divider[l].u_divider.done_q ==
                               u_alloc.g_divider[0].u_divider.done_q);
         lane_dividend_l : assert (u_alloc.g_divider[l].u_divider.dividend_q == RecipDividend);
-        lane_busy_l : assert (u_alloc.g_divider[l].u_divider.busy_q ||
-                              u_alloc.g_divider[l].u_divider.done_q);
+        lane_busy_l :
+        assert (u_alloc.g_divider[l].u_divider.busy_q || u_alloc.g_divider[l].u_divider.done_q);
         if (count == 3'd1) begin
           lane_first_l : assert (u_alloc.g_divider[l].u_divider.divisor_q == u_alloc.norm_q[l]);
         end else begin
@@ -329,7 +330,8 @@ module hrt_formal_allocator
 
   always_comb begin
     if (rst_ni && state == StScaleDiv && count != '0) begin
-      scale_lane_l : assert ((u_alloc.g_divider[0].u_divider.busy_q ||
+      scale_lane_l :
+      assert ((u_alloc.g_divider[0].u_divider.busy_q ||
                               u_alloc.g_divider[0].u_divider.done_q) &&
                              u_alloc.g_divider[0].u_divider.divisor_q ==
                              DemandW'(u_alloc.u_search.sum_lo_q) &&
@@ -342,29 +344,34 @@ module hrt_formal_allocator
   always_comb begin
     if (rst_ni) begin
       if (state == StIdle || before_search || state >= StShareMul) begin
-        search_idle_l : assert (!u_alloc.u_search.bounds_q && !u_alloc.u_search.running_q &&
+        search_idle_l :
+        assert (!u_alloc.u_search.bounds_q && !u_alloc.u_search.running_q &&
                                 !u_alloc.u_search.done_q);
       end
       if (before_search) begin
         search_clear_l : assert (!u_alloc.search_done_q);
       end
       if (after_search && u_alloc.u_search.mode_valid_q) begin
-        search_mode_l : assert (u_alloc.u_search.sum_lo_q == lo_total &&
+        search_mode_l :
+        assert (u_alloc.u_search.sum_lo_q == lo_total &&
                                 !u_alloc.u_search.bounds_q &&
                                 u_alloc.u_search.scaled_q == (lo_total > total_t'(package_q)) &&
                                 (!u_alloc.u_search.saturated_q || !u_alloc.u_search.scaled_q));
       end
       if (after_search && u_alloc.u_search.bounds_q) begin
-        search_fresh_l : assert (!u_alloc.u_search.mode_valid_q && !u_alloc.u_search.running_q &&
+        search_fresh_l :
+        assert (!u_alloc.u_search.mode_valid_q && !u_alloc.u_search.running_q &&
                                  !u_alloc.u_search.shares_q && !u_alloc.u_search.done_q &&
                                  !u_alloc.search_done_q);
       end
       if (after_search && (u_alloc.u_search.running_q || u_alloc.u_search.shares_q)) begin
-        search_run_l : assert (u_alloc.u_search.mode_valid_q && !u_alloc.u_search.scaled_q &&
+        search_run_l :
+        assert (u_alloc.u_search.mode_valid_q && !u_alloc.u_search.scaled_q &&
                                !u_alloc.u_search.saturated_q);
       end
       if (after_search && (u_alloc.u_search.done_q || u_alloc.search_done_q)) begin
-        search_done_l : assert (u_alloc.u_search.mode_valid_q && !u_alloc.u_search.running_q &&
+        search_done_l :
+        assert (u_alloc.u_search.mode_valid_q && !u_alloc.u_search.running_q &&
                                 (u_alloc.u_search.scaled_q || u_alloc.u_search.saturated_q ||
                                  u_alloc.u_search.shares_q));
       end
@@ -372,15 +379,15 @@ module hrt_formal_allocator
         search_saturated_l : assert (lo_total <= total_t'(package_q));
       end
       if (state > StMode) begin
-        search_scaled_l : assert (u_alloc.u_search.mode_valid_q &&
-                                  u_alloc.scaled_q == u_alloc.u_search.scaled_q);
+        search_scaled_l :
+        assert (u_alloc.u_search.mode_valid_q && u_alloc.scaled_q == u_alloc.u_search.scaled_q);
       end
     end
   end
 
-  logic [NumParts-1:0] pick_in_bounds;
-  total_t              hi_total;
-  total_t              search_total;
+  logic   [NumParts-1:0] pick_in_bounds;
+  total_t                hi_total;
+  total_t                search_total;
 
   always_comb begin
     hi_total     = '0;
@@ -406,8 +413,8 @@ module hrt_formal_allocator
         scaled_path_l : assert (u_alloc.scaled_q);
       end
       if (state >= StScaleMul && u_alloc.scaled_q) begin
-        scale_l : assert (wide_t'(u_alloc.scale_q) * wide_t'(lo_total) <=
-                          wide_t'(package_q) << RatioFrac);
+        scale_l :
+        assert (wide_t'(u_alloc.scale_q) * wide_t'(lo_total) <= wide_t'(package_q) << RatioFrac);
       end
       for (int p = 0; p < NumParts; p++) begin
         if (state >= StGuardMul && u_alloc.scaled_q) begin
@@ -511,22 +518,24 @@ module hrt_formal_allocator
         3'd3: operands[k] = {demand_i[core], PowerW'(u_alloc.guard_factor_q[part])};
         3'd4: operands[k] = {demand_i[core], PowerW'(u_alloc.share_factor_q[part])};
         default:
-        operands[k] = {u_alloc.deep_q[rail] ? u_alloc.guard_q[core]
+        operands[k] = {
+          u_alloc.deep_q[rail] ? u_alloc.guard_q[core]
                                             : u_alloc.budget_q[core] - u_alloc.guard_q[core],
-                       u_alloc.rail_ratio_q[rail]};
+          u_alloc.rail_ratio_q[rail]
+        };
       endcase
     end
   endfunction
 
-  logic                 mul_valid;
-  logic                 product_valid;
-  logic [RailIdxW-1:0]  mul_rail;
-  logic [RailIdxW-1:0]  product_rail;
+  logic                                     mul_valid;
+  logic                                     product_valid;
+  logic [    RailIdxW-1:0]                  mul_rail;
+  logic [    RailIdxW-1:0]                  product_rail;
   logic [CoresPerRail-1:0][1:0][PowerW-1:0] mul_expected;
   logic [CoresPerRail-1:0][1:0][PowerW-1:0] product_expected;
   logic [CoresPerRail-1:0]                  mul_match;
   logic [CoresPerRail-1:0]                  product_match;
-  logic [NumRails-1:0]                      rail_pending;
+  logic [    NumRails-1:0]                  rail_pending;
 
   assign mul_valid     = u_alloc.u_bank.mul_valid_q;
   assign product_valid = u_alloc.u_bank.product_valid_q;
@@ -551,15 +560,18 @@ module hrt_formal_allocator
   always_comb begin
     if (rst_ni) begin
       if (!state_issues) begin
-        bank_idle_l : assert (!mul_valid && !product_valid && !u_alloc.u_bank.pair_valid_q &&
+        bank_idle_l :
+        assert (!mul_valid && !product_valid && !u_alloc.u_bank.pair_valid_q &&
                               !u_alloc.u_bank.quad_valid_q && !u_alloc.u_bank.sum_valid_q);
       end
       if (state_issues && mul_valid) begin
-        mul_job_l : assert (u_alloc.u_bank.mul_tag_q[TagW-1:RailIdxW] == state_job &&
+        mul_job_l :
+        assert (u_alloc.u_bank.mul_tag_q[TagW-1:RailIdxW] == state_job &&
                             3'(mul_rail) < count && &mul_match);
       end
       if (state_issues && product_valid) begin
-        product_job_l : assert (u_alloc.u_bank.product_tag_q[TagW-1:RailIdxW] == state_job &&
+        product_job_l :
+        assert (u_alloc.u_bank.product_tag_q[TagW-1:RailIdxW] == state_job &&
                                 3'(product_rail) < count && &product_match &&
                                 (!mul_valid || product_rail < mul_rail));
       end

@@ -6,20 +6,20 @@ module hrt_allocator_search
     parameter int unsigned PowerW     = POWER_W,
     parameter int unsigned LambdaFrac = 8
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  logic                                            start_i,
-    input  logic                                            abort_i,
-    input  logic [NumParts-1:0][PART_WEIGHT_W-1:0]          weight_i,
-    input  logic [NumParts-1:0][       PowerW-1:0]          lo_i,
-    input  logic [NumParts-1:0][       PowerW-1:0]          hi_i,
-    input  logic [      PowerW-1:0]                         budget_i,
-    output logic                                            mode_valid_o,
-    output logic                                            scaled_o,
-    output logic                                            saturated_o,
-    output logic [PowerW+$clog2(NumParts)-1:0]              sum_lo_o,
-    output logic [NumParts-1:0][       PowerW-1:0]          share_o,
-    output logic                                            done_o
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  logic                                                  start_i,
+    input  logic                                                  abort_i,
+    input  logic [               NumParts-1:0][PART_WEIGHT_W-1:0] weight_i,
+    input  logic [               NumParts-1:0][       PowerW-1:0] lo_i,
+    input  logic [               NumParts-1:0][       PowerW-1:0] hi_i,
+    input  logic [                 PowerW-1:0]                    budget_i,
+    output logic                                                  mode_valid_o,
+    output logic                                                  scaled_o,
+    output logic                                                  saturated_o,
+    output logic [PowerW+$clog2(NumParts)-1:0]                    sum_lo_o,
+    output logic [               NumParts-1:0][       PowerW-1:0] share_o,
+    output logic                                                  done_o
 );
 
   localparam int unsigned TotalW = PowerW + $clog2(NumParts);
@@ -27,15 +27,15 @@ module hrt_allocator_search
   typedef logic [PowerW-1:0] power_t;
   typedef logic [TotalW-1:0] total_t;
 
-  logic                   bounds_q;  // sums of lo and hi taken in this cycle
-  logic                   running_q;  // waiting to hand over the shares
-  logic                   mode_valid_q;
-  logic                   scaled_q;
-  logic                   saturated_q;
-  logic                   shares_q;  // shares handed over for this start
-  logic                   done_q;
-  total_t                 sum_lo_q;
-  power_t [NumParts-1:0]  share_q;
+  logic                  bounds_q;  // sums of lo and hi taken in this cycle
+  logic                  running_q;  // waiting to hand over the shares
+  logic                  mode_valid_q;
+  logic                  scaled_q;
+  logic                  saturated_q;
+  logic                  shares_q;  // shares handed over for this start
+  logic                  done_q;
+  total_t                sum_lo_q;
+  power_t [NumParts-1:0] share_q;
 
   // The proof script cuts these to free values
   power_t [NumParts-1:0] pick;
