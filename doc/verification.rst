@@ -646,7 +646,8 @@ reading and flattening the unit. With the rail check (code 11) in the unit,
 whose verdict feeds the accepted state, the proof at depth 2 took 99 s alone
 and 192 s within ``make formal`` at a load average near 17. The ramp proof
 took from 13 s to 83 s, depending on the load. The allocator proof took
-840 s (659 s of processor time) run alone under a load average near 24.
+840 s (659 s of processor time) run alone under a load average near 24, and
+716 s (648 s) within ``make formal`` at a load average near 17.
 ``scripts/formal.sh`` stops a proof after 600 s, or after the ``timeout`` of
 its ``.sby`` file plus 60 s, and counts that as a failure. The allocator asks
 for 1800 s.
