@@ -54,6 +54,22 @@ module hrt_actuator
     return (a > b) ? a : b;
   endfunction
 
+  function automatic slots_t slots_of(level_t level, pstate_t pstate);
+    return (slots_t'(CAP_FULL) - slots_t'(level)) * (slots_t'(PSTATE_STEPS) - slots_t'(pstate));
+  endfunction
+
+  // Lowest level whose slots at the faster P-state are at most the present slots
+  function automatic level_t neutral_level(level_t level, pstate_t slower, pstate_t faster);
+    level_t result;
+    result = LevelMax;
+    for (int candidate = LEVEL_MAX; candidate >= 0; candidate--) begin
+      if (slots_of(level_t'(candidate), faster) <= slots_of(level, slower)) begin
+        result = level_t'(candidate);
+      end
+    end
+    return result;
+  endfunction
+
   // EMERGENCY
   logic emergency_sync;
   logic emergency_active;
@@ -185,15 +201,22 @@ module hrt_actuator
 
   // SLOW AND OUTPUT LEVEL
   // Any source above the slow level lifts the slow level with it, so the two
-  // are one register and only a grant brings it down.
+  // are one register and only a grant brings it down. An acknowledged P-state
+  // step up raises the level too, so the core gains slots only by grants.
   level_t [NUM_CORES-1:0] level_q;
   level_t [NUM_CORES-1:0] level_d;
   logic   [NUM_CORES-1:0] granted;
+  logic   [NUM_CORES-1:0] step_up_done;
 
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       level_t after_grant;
       level_t after_raise;
+      level_t step_level;
+      step_up_done[c] = pstate_valid_o[c] && pstate_ack_i[c]
+                     && (pstate_target_o[c] < pstate_current_o[c]);
+      step_level = step_up_done[c]
+                 ? neutral_level(level_q[c], pstate_current_o[c], pstate_target_o[c]) : '0;
       after_grant = level_q[c];
       granted[c]  = apply_now && (apply_core == core_idx_t'(c)) && (level_q[c] > target_level_o[c]);
       if (granted[c]) begin
@@ -201,7 +224,7 @@ module hrt_actuator
         after_grant = max_level(after_grant, target_level_o[c]);
       end
       after_raise = raise_valid_i ? max_level(after_grant, raise_level_i[c]) : after_grant;
-      level_d[c]  = max_level(after_raise, source_level[c]);
+      level_d[c]  = max_level(max_level(after_raise, source_level[c]), step_level);
     end
   end
 
@@ -239,8 +262,7 @@ module hrt_actuator
     end else begin
       t0_q <= seq_i.t0;
       for (int c = 0; c < NUM_CORES; c++) begin
-        slots_q[c] <= (slots_t'(CAP_FULL) - slots_t'(level_q[c])) *
-                      (slots_t'(PSTATE_STEPS) - slots_t'(pstate_current_o[c]));
+        slots_q[c] <= slots_of(level_q[c], pstate_current_o[c]);
         if (t0_q) begin
           window_q[c] <= avail_t'(slots_q[c]);
         end else begin
@@ -300,6 +322,8 @@ module hrt_actuator
   logic                   emergency_active_q;
   logic   [NUM_CORES-1:0] own_before_q;  // emergency, fault or park level set
   level_t [NUM_CORES-1:0] guard_before_q;
+  logic   [NUM_CORES-1:0] step_up_before_q;
+  slots_t [NUM_CORES-1:0] slots_before_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -310,6 +334,8 @@ module hrt_actuator
       emergency_active_q <= 1'b0;
       own_before_q       <= '1;
       guard_before_q     <= '0;
+      step_up_before_q   <= '0;
+      slots_before_q     <= '0;
     end else begin
       level_before_q     <= level_q;
       granted_before_q   <= granted;
@@ -321,6 +347,10 @@ module hrt_actuator
                         || !cfg_i.part_enable[cfg_i.core_part[c]];
       end
       guard_before_q <= guard_level_o;
+      step_up_before_q <= step_up_done;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        slots_before_q[c] <= slots_of(level_q[c], pstate_current_o[c]);
+      end
     end
   end
 
@@ -335,6 +365,12 @@ module hrt_actuator
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !own_before_q[c] && guard_before_q[c] != '0 |-> nonbudget_level_o[c] < guard_before_q[c])
     else $error("shared-resource demand cap of core %0d at or past its guard level", c);
+
+    step_up_keeps_slots_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_up_before_q[c] && level_q[c] != LevelMax |->
+        slots_of(level_q[c], pstate_current_o[c]) <= slots_before_q[c])
+    else $error("P-state step up of core %0d raised its slots", c);
 
     level_falls_by_grant_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -107,6 +107,14 @@ module tb_hrt_actuator;
   // Smallest level whose power fits, in exact integers scaled by 2^19: the
   // dynamic figure is scaled by the clock of the P-state, and the budget
   // search adds m/32 of one level step with m = 2 x bitreverse(core % 16) + 1.
+  // Level after a step up from P-state slower to faster: the slots of the
+  // core may not grow, and level 15 stands when no level fits
+  function automatic int step_up_level(int level, int slower, int faster);
+    int fit;
+    fit = ((16 - level) * (8 - slower)) / (8 - faster);
+    return (fit == 0) ? 15 : 16 - fit;
+  endfunction
+
   function automatic int search_level(longint leak, longint dyn, longint limit, int pstate,
                                       int dither);
     longint scaled;
@@ -206,6 +214,9 @@ module tb_hrt_actuator;
       if (apply_core == c && lv > m_target[c]) lv = imax(imax(lv - apply_amount, 0), m_target[c]);
       if (raise_valid) lv = imax(lv, int'(raise_level[c]));
       next_level[c] = imax(lv, source);
+      if (m_pvalid[c] && ack[c] && m_ptarget[c] < m_pcurrent[c]) begin
+        next_level[c] = imax(next_level[c], step_up_level(m_level[c], m_pcurrent[c], m_ptarget[c]));
+      end
       park = cfg.part_enable[cfg.core_part[c]] ? 0 : 15;
       // Rail and hotspot levels cap the demand at most one level below the guard level
       begin
