@@ -586,9 +586,14 @@ the same cycle, so the two are always equal. One register per core drives both
    largest of ``DROOP_LEVEL`` when the agent's ``throttle`` is high,
    ``FAULT_LEVEL`` when its ``fault`` is high, ``trip_level_i``, and
    ``EMERGENCY_LEVEL`` while the emergency is active.
+4. When a step up is acknowledged in cycle k (``pstate_ack`` high with a
+   request valid whose target q is below the present P-state p), the result
+   is raised to at least the lowest level L' for which
+   (16 - L')(8 - q) <= (16 - L)(8 - p), with L the level in cycle k, or to 15
+   when no level fits.
 
 Nothing else lowers the level, and the actuator asserts that every fall comes
-from a grant. Stretch comes from the droop agent alone and does not pass
+from a grant and that an acknowledged step up never adds slots below level 15. Stretch comes from the droop agent alone and does not pass
 through the actuator. The register is 15 in reset.
 
 Emergency
@@ -725,6 +730,25 @@ When no request is pending in cycle T:
   the present P-state less one.
 - Both counts restart at 0 when a request is made.
 
+A step up never raises the issue capacity of the core by itself. The level
+is raised with the acknowledge (rule 4 of the output and slow level), so the
+slots per cycle do not grow, and the core comes back down to its target only
+through grants of the ramp limiter. The rise is then charged against
+``RAMP_STEP`` and bounded by the target level that the next stage X computes
+at the new P-state. We chose this over the other rules considered:
+
+- Holding step ups off while a core carries a trip, hotspot or rail-guard
+  level, or while its rail budget binds, protects the rail but leaves every
+  other step up outside the ramp step. At level 0, 32 cores stepping up
+  together add 64 sixteenths on top of the grants.
+- Charging the rise against the budget left at the boundary still lets the
+  core run above its budget until the next stage X, because its target
+  level was computed at the old P-state. It also needs the ramp budget in
+  the policy at T.
+
+Without the rule, a step up from P-state p raises the issue rate of a core by
+1/(8 - p) at once, with no grant and unseen by the rail guard's prediction.
+
 Because stage X converts budgets at the present P-state, a step leaves the
 core's power where it was once the next stage X has run, and a core under a
 cap goes on finding relief windows once the cap is lifted. The margin of three
@@ -754,6 +778,8 @@ Fault and a droop raise                       The raise counts and its hold is f
 Grant application and ``raise_valid_i``       The grant is applied first, then the raise, then the fast
                                               sources, so the largest of the three stands
 Grant application and a fast source           The source wins, and the slow level keeps the raised value
+Grant application and a step-up acknowledge   The step-up level is taken from the level before the
+                                              grant, so that grant is lost
 ``grant_valid_i`` and a boundary              The new set waits for the following boundary
 Stage X start and abort                       The abort wins and the stage does not run
 P-state acknowledge and a boundary            The acknowledge completes, and no new request is made at
@@ -2313,7 +2339,10 @@ partition penalties. The unit is ``hrt_ramp_limiter`` with the blame logic in
 ``hrt_ramp_blame``.
 
 Caps are counted in sixteenths of a core's peak issue rate. A core at slow level
-L has a cap of 16 - L, so caps run from 1 to 16.
+L has a cap of 16 - L, so caps run from 1 to 16. A core at P-state p can issue
+only (16 - L)(8 - p) slots a cycle, in eighths of a sixteenth, and every
+comparison of a cap with a usage is made on these slots at the present P-state
+(``pstate_i``). Grants and room stay in levels.
 
 Usage
 ~~~~~
@@ -2335,8 +2364,9 @@ that the invariant holds on issued counts:
 - The excess of a core is ceil(usage) - usage, rounded up to 1/16 of a
   sixteenth. It is 0 when the product has no fraction or the usage saturates
   at 16.
-- The charge of a core is 16 x max(0, cap - usage) + excess, in 1/16 of a
-  sixteenth. The slack of the specification is the integer part of this.
+- The charge of a core is 2 x max(0, (16 - L)(8 - p) - 8 x usage) + excess,
+  in 1/16 of a sixteenth, with L its new level and p its P-state. At P-state
+  0 this is 16 x max(0, cap - usage) + excess.
 - The budget is ``RAMP_STEP`` less the charge sum rounded up to whole
   sixteenths, saturated at 0.
 
@@ -2352,8 +2382,10 @@ Stage R starts on ``seq_i.start[STAGE_RAMP]`` and runs in this order:
 1. Usage of all 32 cores, 8 cores a cycle on one multiplier per cluster.
 2. New caps, all cores in one cycle. Every cap above its target cap
    (16 - ``target_level_i``) drops to the target cap. A core with
-   ``cap_limited`` low then drops to max(1, min(16, usage + ``RAMP_HEADROOM``))
-   if that is lower. A cap is never raised. The new levels go out with one
+   ``cap_limited`` low then drops, if that is lower, to the cap of the lowest
+   level whose slots fit in the reclaim limit, that is
+   (16 - L)(8 - p) <= 8 x max(1, min(16, usage + ``RAMP_HEADROOM``)).
+   A cap is never raised. The new levels go out with one
    ``raise_valid_o`` pulse, and ``raise_level_o`` is 16 - new cap for every
    core, never below the slow level that was read.
 3. Room per core: min(``CORE_RATE_LIMIT``, target cap - new cap) for a
@@ -2375,17 +2407,17 @@ The pointer of a partition moves to the position after the last of its cores
 that received a pass 1 grant, and stays put when none did. The rotation
 pointer is updated at the end of every stage R:
 
-- It moves to the pair of the first core the trim cut.
-- It moves one pair on when the trim cut nothing, or when the first core cut
-  is in pair P and the trim granted something.
-- It stays at P when the trim granted nothing at all.
+- It moves to the pair of the first core the trim cut, when that pair is
+  not P.
+- It moves one pair on otherwise, that is when the trim cut nothing or the
+  first core cut is in pair P.
 
 It resets to pair 0. All pointers are kept across intervals and updated only
-when stage R finishes. A core cut by the trim therefore comes first in the
-next stage R, except that a cut in pair P after a grant moves P on so that a
-budget below one request still serves every pair in turn. An interval with no
-budget keeps the order, so the cores it cut are not sent to the back. Cuts at
-the boundary clamp do not move the rotation pointer.
+when stage R finishes, so the rotation pointer moves at every stage R that
+finishes. A core cut by the trim comes first in the next stage R, except in
+pair P, which moves on so that a budget below one request, or no budget at
+all, still serves every pair in turn. Cuts at the boundary clamp do not move
+the rotation pointer.
 
 ``withheld_o`` is set at the end of stage R when the trim cut any grant, and
 cleared when it did not. An allowance or a rate limit never sets it. It is also
@@ -2423,20 +2455,31 @@ t0 - 3   ``raise_valid_o`` with the clamped levels
 t0 - 1   ``grant_valid_o`` with the final ``grant_o``
 =======  =====================================================================
 
-The clamp lowers every cap to max(1, min(16, usage + ``RAMP_HEADROOM``)) where
-that is lower, with the slow level read at the clamp cycle of the core. The
+The clamp lowers every cap, where that is lower, to the cap of the lowest level
+whose slots at the present P-state fit in max(1, min(16, usage +
+``RAMP_HEADROOM``)) sixteenths, with the slow level and the P-state read at
+the clamp cycle of the core. A core that uses every slot at a slow P-state is
+therefore left alone. The
 budget after the clamp is computed as in stage R from the clamped caps. The
 pending grants are then trimmed in the order of stage R: core c keeps
 min(grant, max(0, budget - sum of the stage R grants of the cores before c)).
+A core whose ``trip_level_i`` was above 0 in any cycle from the last boundary
+to t0 - 3 gets a zero grant instead, and the cores after it keep theirs. The
+regulator current goes on rising for up to a quarter of the rail's ring
+period after the load that tripped the rail, and a release at the next
+boundary would add to that rise while the guard trips one core per
+evaluation. This hold does not set ``withheld_o``.
 
 ``grant_valid_o`` is asserted exactly once per boundary, in cycle t0 - 1. Its
 grants are all zero when stage R did not finish before ``pre_t0``, or when the
 sequence was aborted. ``grant_o`` holds its value until the next
 ``grant_valid_o``.
 
-With these rules the caps of the next window sum to at most the usage of the
+With these rules the slots of the next window sum to at most the usage of the
 ending window plus ``RAMP_STEP``, so the total issue of a window is at most the
-previous window's plus the step in issued counts. The commit check keeps
+previous window's plus the step in issued counts. A P-state step down only
+removes slots, and a step up keeps them (see the actuator), so this holds
+across P-state changes. The commit check keeps
 ``RAMP_STEP`` at or above 32 x (``RAMP_HEADROOM`` + 1) so that the clamp slack
 never takes the whole step.
 
@@ -2444,9 +2487,9 @@ Release after an emergency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Take N cores that are all D levels above their target levels, as after an
-emergency, with the targets holding still, every core of the die cap-limited
-at full demand and at P-state 0, and partition allowances that cover every
-request. With S the ``RAMP_STEP`` and r the ``CORE_RATE_LIMIT``, every core is
+emergency, with the targets and P-states holding still, every core of the die
+cap-limited at full demand at whatever P-state it runs, and partition
+allowances that cover every request. With S the ``RAMP_STEP`` and r the ``CORE_RATE_LIMIT``, every core is
 back at its target level once the grants of boundary
 
    W + 2 + floor((2 x N x D - 1) / (S - 32)) + ceil(D / r)
@@ -2459,10 +2502,11 @@ is W + 2 + 9 + 4 = W + 15. The bound follows from these points:
   stage R of window W, or of window W + 1 when the emergency ends after stage
   R has read the slow levels. A core that was below its cap before the
   emergency can take one more window to read as cap-limited.
-- A cap-limited core at full demand is charged its rounding excess, under one
-  sixteenth, plus the grant it received at the boundary that opened the
-  window, because stage R compares the raised cap with the usage of the window
-  before. The stage R budget after a boundary that granted G in total is
+- A cap-limited core at full demand uses every slot, so it is charged its
+  rounding excess, under one sixteenth, plus at most the grant it received at
+  the boundary that opened the window, because stage R compares the raised
+  level with the usage of the window before. A level granted at P-state p
+  adds (8 - p)/8 of a sixteenth and is counted as a whole one. The stage R budget after a boundary that granted G in total is
   therefore at least S - 32 - G, and the clamp budget at least S - 32.
 - In a grant interval where either trim cuts, the grants sum to the budget of
   that trim, so this interval and the one before it grant at least
@@ -2477,12 +2521,13 @@ and nearly 0, and the release runs at about half the step. The rotation does
 not change the bound. It moves the cut to other cores from one interval to the
 next, so the same cores do not wait every time.
 
-A core whose P-state is stepped down issues below its cap, so it no longer
-reads as cap-limited, its cap is reclaimed to its usage plus headroom, and it
-stops asking for grants before it reaches its target. With the reset P-state
-policy a core that stays at level 12 or above for 4 whole windows is stepped
-down, which a slow release can cause, so the bound holds only while the
-policy leaves the cores at P-state 0.
+The bound holds at any P-state because stage R and the clamp compare usage
+with the slots at the present P-state, so a slowed core at full demand is
+neither reclaimed nor clamped. A P-state step moves the target, because stage
+X converts budgets at the new clock, and a step up also raises the level
+(rule 4 of the actuator). D is then counted from the levels and targets after
+the last step. With the reset policy a core held at level 12 or above for 4
+whole windows is stepped down, which a slow release can cause.
 
 Droop blame
 ~~~~~~~~~~~
@@ -2547,6 +2592,8 @@ Port                 Direction  Use
 ``droop_i``          in         ``droop_event``
 ``slow_level_i``     in         Present slow levels
 ``target_level_i``   in         Target levels of stage X
+``pstate_i``         in         Present P-state of each core
+``trip_level_i``     in         Rail trip levels, for the trip hold
 ``raise_valid_o``    out        One-cycle pulse with ``raise_level_o``
 ``raise_level_o``    out        Level to raise each slow level to
 ``grant_valid_o``    out        One pulse per boundary, in cycle t0 - 1

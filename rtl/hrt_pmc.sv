@@ -368,6 +368,8 @@ module hrt_pmc
     .droop_i       (droop),
     .slow_level_i  (slow_level),
     .target_level_i(target_level),
+    .pstate_i      (pstate_current),
+    .trip_level_i  (trip_level),
     .raise_valid_o (raise_valid),
     .raise_level_o (raise_level),
     .grant_valid_o (grant_valid),

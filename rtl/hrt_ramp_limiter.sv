@@ -22,6 +22,8 @@ module hrt_ramp_limiter
     input  hrt_droop_rsp_t [ NUM_CORES-1:0]                 droop_i,
     input  level_t         [ NUM_CORES-1:0]                 slow_level_i,
     input  level_t         [ NUM_CORES-1:0]                 target_level_i,
+    input  pstate_t        [ NUM_CORES-1:0]                 pstate_i,
+    input  level_t         [ NUM_CORES-1:0]                 trip_level_i,
     output logic                                            raise_valid_o,
     output level_t         [ NUM_CORES-1:0]                 raise_level_o,
     output logic                                            grant_valid_o,
@@ -48,6 +50,8 @@ module hrt_ramp_limiter
   localparam int unsigned PairW = $clog2(PairCount);
   localparam int unsigned ClampSteps = 8;
   localparam int unsigned TimerW = $clog2(WC_RAMP) + 2;
+  localparam int unsigned SlotFrac = $clog2(PSTATE_STEPS);
+  localparam int unsigned SlotsW = $clog2(AVAIL_UNIT + 1);
 
   typedef logic [ALLOWANCE_W-1:0] allowance_t;
   typedef logic [STEP_W-1:0] step_t;
@@ -56,6 +60,7 @@ module hrt_ramp_limiter
   typedef logic [PoolW-1:0] pool_t;
   typedef logic [PART_IDX_W-1:0] part_t;
   typedef logic [CORE_IDX_W-1:0] core_idx_t;
+  typedef logic [SlotsW-1:0] slots_t;
 
   typedef enum logic [2:0] {
     RAMP_IDLE,
@@ -81,13 +86,21 @@ module hrt_ramp_limiter
     return (ExcessFrac + 1)'(1 << ExcessFrac) - (ExcessFrac + 1)'(fraction);
   endfunction
 
-  // Charge of a core against the step, in 1/16 of a sixteenth
-  function automatic charge_t charge_of(input cap_t cap, input cap_t usage,
-                                        input logic [ExcessFrac:0] excess);
-    cap_t    gap;
+  // Slots per cycle of a level at a P-state, eight to a sixteenth
+  function automatic slots_t slots_of(input level_t level, input pstate_t pstate);
+    return slots_t'(CAP_FULL - 32'(level)) * slots_t'(PSTATE_STEPS - 32'(pstate));
+  endfunction
+
+  // Charge of a core against the step, in 1/16 of a sixteenth. The slots
+  // are in eighths of a sixteenth, so their gap to the usage counts twice.
+  function automatic charge_t charge_of(input level_t level, input pstate_t pstate,
+                                        input cap_t usage, input logic [ExcessFrac:0] excess);
+    slots_t  slots;
+    slots_t  used;
     charge_t slack;
-    gap   = (cap > usage) ? cap - usage : '0;
-    slack = charge_t'(gap) << ExcessFrac;
+    slots = slots_of(level, pstate);
+    used  = slots_t'(usage) << SlotFrac;
+    slack = (slots > used) ? charge_t'(slots - used) << (ExcessFrac - SlotFrac) : '0;
     return slack + charge_t'(excess);
   endfunction
 
@@ -96,10 +109,6 @@ module hrt_ramp_limiter
     slack_t whole;
     whole = (charges + slack_t'((1 << ExcessFrac) - 1)) >> ExcessFrac;
     return (slack_t'(step) > whole) ? step_t'(slack_t'(step) - whole) : '0;
-  endfunction
-
-  function automatic cap_t cap_min(input cap_t a, input cap_t b);
-    return (a < b) ? a : b;
   endfunction
 
   // Reclaim limit: usage plus headroom, at least one sixteenth, at most a full core
@@ -115,8 +124,23 @@ module hrt_ramp_limiter
     return cap_t'(CAP_FULL) - cap_t'(level);
   endfunction
 
-  function automatic level_t level_of(input cap_t cap);
-    return level_t'(cap_t'(CAP_FULL) - cap);
+  // Lowest level whose slots at the P-state fit in the reclaim limit
+  function automatic level_t reclaim_level(input cap_t usage, input logic [3:0] headroom,
+                                           input pstate_t pstate);
+    slots_t limit;
+    level_t result;
+    limit  = slots_t'(reclaim_of(usage, headroom)) << SlotFrac;
+    result = level_t'(LEVEL_MAX);
+    for (int candidate = LEVEL_MAX; candidate >= 0; candidate--) begin
+      if (slots_of(level_t'(candidate), pstate) <= limit) begin
+        result = level_t'(candidate);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic level_t level_max(input level_t a, input level_t b);
+    return (a > b) ? a : b;
   endfunction
 
   // STATE
@@ -302,14 +326,16 @@ module hrt_ramp_limiter
 
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      automatic cap_t cap = cap_of(slow_level_i[core]);
+      automatic level_t new_level = level_max(slow_level_i[core], target_level_i[core]);
       automatic cap_t target_cap = cap_of(target_level_i[core]);
-      automatic cap_t new_cap = cap_min(cap, target_cap);
+      automatic cap_t new_cap;
       if (!est_i[core].cap_limited) begin
-        new_cap = cap_min(new_cap, reclaim_of(usage[core], cfg_i.ramp_headroom));
+        new_level = level_max(new_level,
+                              reclaim_level(usage[core], cfg_i.ramp_headroom, pstate_i[core]));
       end
-      ramp_level[core] = level_of(new_cap);
-      ramp_slack[core] = charge_of(new_cap, usage[core], excess[core]);
+      new_cap = cap_of(new_level);
+      ramp_level[core] = new_level;
+      ramp_slack[core] = charge_of(new_level, pstate_i[core], usage[core], excess[core]);
       if (est_i[core].cap_limited && new_cap < target_cap) begin
         automatic cap_t gap = target_cap - new_cap;
         room_start[core] = (gap > cap_t'(cfg_i.core_rate_limit)) ? cfg_i.core_rate_limit
@@ -383,8 +409,7 @@ module hrt_ramp_limiter
   // from a rotating start, and the trim keeps the running total within the
   // budget in the same order. The start moves to the first pair cut, so the
   // cores cut come first next time, or one pair on when nothing was cut or the
-  // start pair itself was cut after a grant. When the trim granted nothing the
-  // start stays, because moving on would send the cores just cut to the back.
+  // start pair itself was cut. It therefore moves at every stage R.
   logic   [    PairW-1:0] rotate;
   logic   [    PairW-1:0] first_cut;
   logic   [    PairW-1:0] pass_pair;
@@ -502,8 +527,7 @@ module hrt_ramp_limiter
 
       if (ramp_finish && !seq_i.abort) begin
         pointer <= pointer_next;
-        rotate  <= (ramp_cut && (first_cut != rotate || granted_sum == '0)) ? first_cut
-                                                                           : rotate + 1'b1;
+        rotate  <= (ramp_cut && first_cut != rotate) ? first_cut : rotate + 1'b1;
       end
     end
   end
@@ -533,15 +557,16 @@ module hrt_ramp_limiter
       for (int lane = 0; lane < Lanes; lane++) begin
         automatic int core = lane * Groups + int'(compute_group);
         automatic cap_t used = usage_of(product_whole[lane], product_sticky[lane]);
-        automatic
-        cap_t
-        cap = cap_min(
-            cap_of(slow_level_i[core]), reclaim_of(used, cfg_i.ramp_headroom)
+        automatic level_t level = level_max(
+            slow_level_i[core], reclaim_level(used, cfg_i.ramp_headroom, pstate_i[core])
         );
-        clamp_level_next[core] = level_of(cap);
-        clamp_slack_next[core] =
-            charge_of(cap, used,
-                      excess_of(product_whole[lane], product_fraction[lane], product_sticky[lane]));
+        clamp_level_next[core] = level;
+        clamp_slack_next[core] = charge_of(
+            level,
+            pstate_i[core],
+            used,
+            excess_of(product_whole[lane], product_fraction[lane], product_sticky[lane])
+        );
       end
     end
   end
@@ -574,6 +599,22 @@ module hrt_ramp_limiter
   end
 
   assign clamp_budget = budget_of(cfg_i.ramp_step, clamp_slack_sum);
+
+  // TRIP HOLD
+  // A core that carried a rail trip level in the window gets no grant at the
+  // boundary that closes it. The regulator current still rises for a while
+  // after the load that tripped the rail, and a release at once adds to it.
+  logic [NUM_CORES-1:0] tripped;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tripped <= '0;
+    end else begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        tripped[core] <= (tripped[core] && !seq_i.t0) || trip_level_i[core] != '0;
+      end
+    end
+  end
 
   // DELIVERY
   // Grants are usable only when R ended before pre_t0, and an abort or a
@@ -622,7 +663,7 @@ module hrt_ramp_limiter
         for (int core = 0; core < NUM_CORES; core++) begin
           automatic step_t room_left;
           room_left = (clamp_budget > prefix[core]) ? clamp_budget - prefix[core] : '0;
-          if (!use_grants) begin
+          if (!use_grants || tripped[core]) begin
             grant_o[core] <= '0;
           end else if (step_t'(grant[core]) > room_left) begin
             grant_o[core] <= level_t'(room_left);

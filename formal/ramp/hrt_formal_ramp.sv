@@ -12,7 +12,9 @@ module hrt_formal_ramp
     input logic           [ NUM_CORES-1:0][ACTIVITY_W-1:0] activity_i,
     input hrt_droop_rsp_t [ NUM_CORES-1:0]                 droop_i,
     input level_t         [ NUM_CORES-1:0]                 slow_level_i,
-    input level_t         [ NUM_CORES-1:0]                 target_level_i
+    input level_t         [ NUM_CORES-1:0]                 target_level_i,
+    input pstate_t        [ NUM_CORES-1:0]                 pstate_i,
+    input level_t         [ NUM_CORES-1:0]                 trip_level_i
 );
 
   localparam int unsigned Pairs = NUM_CORES / 2;
@@ -56,6 +58,8 @@ module hrt_formal_ramp
       .droop_i       (droop_i),
       .slow_level_i  (slow_level_i),
       .target_level_i(target_level_i),
+      .pstate_i      (pstate_i),
+      .trip_level_i  (trip_level_i),
       .raise_valid_o (raise_valid),
       .raise_level_o (raise_level),
       .grant_valid_o (grant_valid),

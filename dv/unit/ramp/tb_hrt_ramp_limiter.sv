@@ -24,6 +24,8 @@ module tb_hrt_ramp_limiter;
   hrt_droop_rsp_t [ NUM_CORES-1:0]                 droop;
   level_t         [ NUM_CORES-1:0]                 slow_level;
   level_t         [ NUM_CORES-1:0]                 target_level;
+  pstate_t        [ NUM_CORES-1:0]                 pstate;
+  level_t         [ NUM_CORES-1:0]                 trip_level;
   logic                                            raise_valid;
   level_t         [ NUM_CORES-1:0]                 raise_level;
   logic                                            grant_valid;
@@ -54,6 +56,8 @@ module tb_hrt_ramp_limiter;
       .droop_i       (droop),
       .slow_level_i  (slow_level),
       .target_level_i(target_level),
+      .pstate_i      (pstate),
+      .trip_level_i  (trip_level),
       .raise_valid_o (raise_valid),
       .raise_level_o (raise_level),
       .grant_valid_o (grant_valid),
@@ -171,9 +175,22 @@ module tb_hrt_ramp_limiter;
     return (a > b) ? a : b;
   endfunction
 
+  // Reclaim at a P-state: the lowest level whose slots, (16 - level) x (8 - P-state)
+  // in eighths of a sixteenth, fit in usage plus headroom
+  function automatic int reclaim_model(int used, int headroom, int pstate);
+    int limit = max2(1, min2(Sixteenths, used + headroom));
+    return max2(0, Sixteenths - (8 * limit) / (8 - pstate));
+  endfunction
+
+  // Charge in 1/16 of a sixteenth: slots above usage count twice, plus the excess
+  function automatic int charge_model(int level, int pstate, int used, int excess);
+    return 2 * max2(0, (Sixteenths - level) * (8 - pstate) - 8 * used) + excess;
+  endfunction
+
   function automatic ramp_result_t ramp_model(int slow[NUM_CORES], int target[NUM_CORES],
                                               int issued[NUM_CORES], bit limited[NUM_CORES],
-                                              hrt_cfg_t c, int scale, bit pen[NUM_PARTS]);
+                                              int pstate_of[NUM_CORES], hrt_cfg_t c, int scale,
+                                              bit pen[NUM_PARTS]);
     ramp_result_t r;
     int room[NUM_CORES];
     int left[NUM_PARTS];
@@ -188,9 +205,11 @@ module tb_hrt_ramp_limiter;
       int used = usage_model(issued[core], scale);
       int new_cap = min2(cap, target_cap);
       if (!limited[core])
-        new_cap = min2(new_cap, max2(1, min2(Sixteenths, used + c.ramp_headroom)));
+        new_cap = min2(new_cap,
+                       Sixteenths - reclaim_model(used, c.ramp_headroom, pstate_of[core]));
       r.level[core] = Sixteenths - new_cap;
-      charges += 16 * max2(0, new_cap - used) + excess_model(issued[core], scale);
+      charges += charge_model(r.level[core], pstate_of[core], used,
+                              excess_model(issued[core], scale));
       room[core] = (limited[core] && new_cap < target_cap) ?
           min2(c.core_rate_limit, target_cap - new_cap) : 0;
       r.grant[core] = 0;
@@ -235,8 +254,8 @@ module tb_hrt_ramp_limiter;
       total += r.grant[core];
     end
 
-    // Next start: the first pair cut, unless that is the start pair after a grant
-    if (r.withheld && (first_cut != model_rotate || total == 0)) r.rotate = first_cut;
+    // Next start: the first pair cut, unless that is the start pair
+    if (r.withheld && first_cut != model_rotate) r.rotate = first_cut;
     else r.rotate = (model_rotate + 1) % Pairs;
     return r;
   endfunction
@@ -250,19 +269,21 @@ module tb_hrt_ramp_limiter;
   } clamp_result_t;
 
   function automatic clamp_result_t clamp_model(int slow[NUM_CORES], int live[NUM_CORES],
-                                                hrt_cfg_t c, bit use_grants, ramp_result_t pending);
+                                                int pstate_of[NUM_CORES], bit tripped[NUM_CORES],
+                                                hrt_cfg_t c, bit use_grants,
+                                                ramp_result_t pending);
     clamp_result_t r;
     int charges = 0;
     for (int core = 0; core < NUM_CORES; core++) begin
       int used = usage_model(live[core], c.rate_scale);
-      int cap = min2(Sixteenths - slow[core], max2(1, min2(Sixteenths, used + c.ramp_headroom)));
-      r.level[core] = Sixteenths - cap;
-      charges += 16 * max2(0, cap - used) + excess_model(live[core], c.rate_scale);
+      r.level[core] = max2(slow[core], reclaim_model(used, c.ramp_headroom, pstate_of[core]));
+      charges += charge_model(r.level[core], pstate_of[core], used,
+                              excess_model(live[core], c.rate_scale));
     end
     r.budget = budget_model(c.ramp_step, charges);
     r.cut = 1'b0;
     for (int core = 0; core < NUM_CORES; core++) begin
-      if (!use_grants) begin
+      if (!use_grants || tripped[core]) begin
         r.grant[core] = 0;
       end else begin
         r.grant[core] = min2(pending.grant[core], max2(0, r.budget - pending.prefix[core]));
@@ -295,6 +316,8 @@ module tb_hrt_ramp_limiter;
   bit plan_limited[NUM_CORES];
   int plan_live[NUM_CORES];
   int plan_target[NUM_CORES];
+  int plan_pstate[NUM_CORES];
+  int plan_trip[NUM_CORES];  // trip level held through the window
 
   // Window results seen at the ports
   int seen_ramp_raise[NUM_CORES];
@@ -320,6 +343,8 @@ module tb_hrt_ramp_limiter;
     for (int core = 0; core < NUM_CORES; core++) begin
       slow_level[core]   = level_t'(slow_model[core]);
       target_level[core] = level_t'(target_model[core]);
+      pstate[core]       = pstate_t'(plan_pstate[core]);
+      trip_level[core]   = level_t'(plan_trip[core]);
     end
   endtask
 
@@ -396,6 +421,8 @@ module tb_hrt_ramp_limiter;
       plan_limited[core]  = 1'b0;
       plan_live[core]     = 0;
       plan_target[core]   = 0;
+      plan_pstate[core]   = 0;
+      plan_trip[core]     = 0;
     end
     for (int part = 0; part < NUM_PARTS; part++) model_pointer[part] = 0;
     model_rotate = 0;
@@ -420,6 +447,7 @@ module tb_hrt_ramp_limiter;
     int                  issued_now           [NUM_CORES];
     bit                  limited_ended        [NUM_CORES];
     int                  live_at_pre          [NUM_CORES];
+    bit                  tripped              [NUM_CORES];
     bit                  pen                  [NUM_PARTS];
     ramp_result_t        expected_ramp;
     clamp_result_t       expected_clamp;
@@ -494,8 +522,8 @@ module tb_hrt_ramp_limiter;
         seq.start[STAGE_RAMP] = 1'b1;
         for (int core = 0; core < NUM_CORES; core++) slow_at_ramp[core] = slow_model[core];
         for (int part = 0; part < NUM_PARTS; part++) pen[part] = use_penalty && penalized[part];
-        expected_ramp = ramp_model(slow_at_ramp, target_model, issued_now, limited_ended, cfg,
-                                   int'(win.rate_scale), pen);
+        expected_ramp = ramp_model(slow_at_ramp, target_model, issued_now, limited_ended,
+                                   plan_pstate, cfg, int'(win.rate_scale), pen);
       end
       if (do_ramp && abort_after >= 0 && cycle == ramp_at + abort_after) begin
         seq.abort = 1'b1;
@@ -566,7 +594,9 @@ module tb_hrt_ramp_limiter;
     end
 
     // Checks of the clamp and the delivery
-    expected_clamp = clamp_model(slow_at_clamp, live_at_pre, cfg, use_grants, pending_ramp);
+    for (int core = 0; core < NUM_CORES; core++) tripped[core] = plan_trip[core] != 0;
+    expected_clamp = clamp_model(slow_at_clamp, live_at_pre, plan_pstate, tripped, cfg,
+                                 use_grants, pending_ramp);
     check_int("clamp raise cycle", seen_clamp_cycle, Window - 3);
     for (int core = 0; core < NUM_CORES; core++) begin
       check_int($sformatf("clamp level of core %0d", core), seen_clamp_raise[core],
@@ -643,6 +673,62 @@ module tb_hrt_ramp_limiter;
       check_int($sformatf("idle level of core %0d", core), seen_ramp_raise[core], 15);
     end
     end_case(100);
+  endtask
+
+  // Core c runs at P-state c mod 8 and level 4. Even cores use every slot and
+  // read as cap-limited, so neither stage R nor the clamp may raise them. Odd
+  // cores are idle and are reclaimed to the level whose slots fit in one
+  // sixteenth of headroom at their own P-state.
+  task automatic case_clamp_pstate();
+    start_case("clamp_at_pstate");
+    cfg = default_cfg();
+    reset_dut();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int slots = 12 * (8 - core % 8);
+      slow_model[core]   = 4;
+      plan_pstate[core]  = core % 8;
+      plan_target[core]  = 4;
+      plan_limited[core] = core % 2 == 0;
+      plan_issued[core]  = plan_limited[core] ? (3 * Window * slots) / 128 : 0;
+      plan_live[core]    = plan_limited[core] ? (3 * (Window - PreLead) * slots) / 128 : 0;
+    end
+    run_window(1'b0);
+    run_window(1'b1);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int idle_level = 16 - 8 / (8 - core % 8);
+      int want = (core % 2 == 0) ? 4 : idle_level;
+      check_int($sformatf("R level of core %0d", core), seen_ramp_raise[core], want);
+      check_int($sformatf("clamp level of core %0d", core), seen_clamp_raise[core], want);
+    end
+    end_case(64);
+  endtask
+
+  // Every core cap-limited at one level, its target and usage in sixteenths
+  task automatic plan_every_core(int level, int target, int used);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      slow_model[core]   = level;
+      plan_target[core]  = target;
+      plan_limited[core] = 1'b1;
+      plan_issued[core]  = (used * 3 * Window) / 16;
+      plan_live[core]    = (used * 3 * (Window - PreLead)) / 16;
+    end
+  endtask
+
+  // Cores 0 to 7 carry a rail trip level through the window, so they get no
+  // grant at its end, and the cores after them keep the grants of stage R.
+  task automatic case_trip_hold();
+    start_case("trip_hold");
+    cfg = default_cfg();
+    cfg.ramp_step = 10'd200;
+    reset_dut();
+    plan_every_core(8, 0, 8);
+    for (int core = 0; core < 8; core++) plan_trip[core] = 15;
+    run_window(1'b0);
+    run_window(1'b1);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      check_int($sformatf("grant of core %0d", core), seen_grant[core], (core < 8) ? 0 : 4);
+    end
+    end_case(32);
   endtask
 
   // Partition 1 holds cores 8 to 11, all cap-limited with room, allowance 4
@@ -761,8 +847,8 @@ module tb_hrt_ramp_limiter;
   // 120 less the rounding excess leaves room for about 29 of them. Expected
   // grants follow the rotation rule: from the start pair, every core gets 4
   // until the budget runs short. The next start is the pair of the first core
-  // cut, or one pair on when nothing was cut or the start pair was cut after a
-  // grant. Intervals 8 and 9 run with a step of 0, where the start must stay.
+  // cut, or one pair on when nothing was cut or the start pair was cut.
+  // Intervals 8 and 9 run with a step of 0, where the start still moves on.
   task automatic case_rotation();
     int start = 0;
     bit cut_before[NUM_CORES];
@@ -800,7 +886,7 @@ module tb_hrt_ramp_limiter;
         left -= want;
         granted += want;
       end
-      if (first_cut >= 0 && (first_cut != start || granted == 0)) start = first_cut;
+      if (first_cut >= 0 && first_cut != start) start = first_cut;
       else start = (start + 1) % Pairs;
     end
     end_case(20 * NUM_CORES);
@@ -878,6 +964,7 @@ module tb_hrt_ramp_limiter;
       for (int core = 0; core < NUM_CORES; core++) begin
         plan_target[core]  = (rand_range(0, 3) == 0) ? rand_range(0, 15) : rand_range(0, 3);
         plan_limited[core] = rand_range(0, 1);
+        plan_pstate[core]  = (rand_range(0, 3) == 0) ? rand_range(0, 7) : 0;
         plan_issued[core]  = rand_range(0, 3 * Window);
         plan_live[core]    = rand_range(0, 3 * (Window - PreLead));
         if (rand_range(0, 7) == 0) slow_model[core] = rand_range(0, 15);
@@ -1192,6 +1279,8 @@ module tb_hrt_ramp_limiter;
     case_rate_limit();
     case_withheld();
     case_rotation();
+    case_clamp_pstate();
+    case_trip_hold();
     case_abort();
     case_late_ramp();
     case_short_idle();
