@@ -593,8 +593,9 @@ the same cycle, so the two are always equal. One register per core drives both
    when no level fits.
 
 Nothing else lowers the level, and the actuator asserts that every fall comes
-from a grant and that an acknowledged step up never adds slots below level 15. Stretch comes from the droop agent alone and does not pass
-through the actuator. The register is 15 in reset.
+from a grant and that an acknowledged step up never adds slots below level 15.
+Stretch comes from the droop agent alone and does not pass through the
+actuator. The register is 15 in reset.
 
 Emergency
 ^^^^^^^^^
@@ -2457,18 +2458,19 @@ t0 - 1   ``grant_valid_o`` with the final ``grant_o``
 
 The clamp lowers every cap, where that is lower, to the cap of the lowest level
 whose slots at the present P-state fit in max(1, min(16, usage +
-``RAMP_HEADROOM``)) sixteenths, with the slow level and the P-state read at
-the clamp cycle of the core. A core that uses every slot at a slow P-state is
-therefore left alone. The
-budget after the clamp is computed as in stage R from the clamped caps. The
-pending grants are then trimmed in the order of stage R: core c keeps
-min(grant, max(0, budget - sum of the stage R grants of the cores before c)).
+``RAMP_HEADROOM``)) sixteenths, with the slow level and the P-state read at the
+clamp cycle of the core. A core that uses every slot at a slow P-state is
+therefore left alone. The budget after the clamp is computed as in stage R from
+the clamped caps. The pending grants are then trimmed in the order of stage R:
+core c keeps min(grant, max(0, budget - sum of the stage R grants of the cores
+before c)).
+
 A core whose ``trip_level_i`` was above 0 in any cycle from the last boundary
 to t0 - 3 gets a zero grant instead, and the cores after it keep theirs. The
-regulator current goes on rising for up to a quarter of the rail's ring
-period after the load that tripped the rail, and a release at the next
-boundary would add to that rise while the guard trips one core per
-evaluation. This hold does not set ``withheld_o``.
+regulator current goes on rising for up to a quarter of the rail's ring period
+after the load that tripped the rail, and a release at the next boundary would
+add to that rise while the guard trips one core per evaluation. This hold does
+not set ``withheld_o``.
 
 ``grant_valid_o`` is asserted exactly once per boundary, in cycle t0 - 1. Its
 grants are all zero when stage R did not finish before ``pre_t0``, or when the
@@ -2489,8 +2491,9 @@ Release after an emergency
 Take N cores that are all D levels above their target levels, as after an
 emergency, with the targets and P-states holding still, every core of the die
 cap-limited at full demand at whatever P-state it runs, and partition
-allowances that cover every request. With S the ``RAMP_STEP`` and r the ``CORE_RATE_LIMIT``, every core is
-back at its target level once the grants of boundary
+allowances that cover every request. With S the ``RAMP_STEP`` and r the
+``CORE_RATE_LIMIT``, every core is back at its target level once the grants of
+boundary
 
    W + 2 + floor((2 x N x D - 1) / (S - 32)) + ceil(D / r)
 
@@ -2505,9 +2508,10 @@ is W + 2 + 9 + 4 = W + 15. The bound follows from these points:
 - A cap-limited core at full demand uses every slot, so it is charged its
   rounding excess, under one sixteenth, plus at most the grant it received at
   the boundary that opened the window, because stage R compares the raised
-  level with the usage of the window before. A level granted at P-state p
-  adds (8 - p)/8 of a sixteenth and is counted as a whole one. The stage R budget after a boundary that granted G in total is
-  therefore at least S - 32 - G, and the clamp budget at least S - 32.
+  level with the usage of the window before. A level granted at P-state p adds
+  (8 - p)/8 of a sixteenth and is counted as a whole one. The stage R budget
+  after a boundary that granted G in total is therefore at least S - 32 - G,
+  and the clamp budget at least S - 32.
 - In a grant interval where either trim cuts, the grants sum to the budget of
   that trim, so this interval and the one before it grant at least
   B = S - 32 together. The grants of an interval count in at most two such
