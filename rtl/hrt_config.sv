@@ -46,7 +46,7 @@ module hrt_config
   localparam int unsigned WordLock = 'h0010 >> 2;
 
   localparam int unsigned ShadowFirst = 'h0100 >> 2;
-  localparam int unsigned ShadowWords = ('h0680 - 'h0100) >> 2;
+  localparam int unsigned ShadowWords = ('h0684 - 'h0100) >> 2;
   localparam int unsigned ShadowIndexW = $clog2(ShadowWords);
 
   localparam int unsigned WordPl1Limit = 'h0380 >> 2;

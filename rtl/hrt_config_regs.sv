@@ -119,8 +119,9 @@ module hrt_config_regs
   localparam int unsigned RailCorrectShift = word_of('h0674);
   localparam int unsigned RailBiasShift = word_of('h0678);
   localparam int unsigned RailRise = word_of('h067C);
+  localparam int unsigned CalSettle = word_of('h0680);
 
-  if (RailRise != ShadowWords - 1) begin : g_map_size_check
+  if (CalSettle != ShadowWords - 1) begin : g_map_size_check
     $error("hrt_config_regs: ShadowWords does not match the register map");
   end
 
@@ -163,6 +164,7 @@ module hrt_config_regs
     settings.cal_gain_step      = 16'h0040;
     settings.cal_offset_max     = 20'h01000;
     settings.cal_offset_step    = 20'h00010;
+    settings.cal_settle         = 4'd5;
 
     settings.pl1_limit          = POWER_MAX;
     settings.pl2_limit          = POWER_MAX;
@@ -326,6 +328,7 @@ module hrt_config_regs
       if (hit(CalOffsetMax)) shadow.cal_offset_max <= power_t'(merge(32'(shadow.cal_offset_max)));
       if (hit(CalOffsetStep))
         shadow.cal_offset_step <= power_t'(merge(32'(shadow.cal_offset_step)));
+      if (hit(CalSettle)) shadow.cal_settle <= CAL_SETTLE_W'(merge(32'(shadow.cal_settle)));
 
       // Limits
       if (hit(Pl1Limit)) shadow.pl1_limit <= power_t'(merge(32'(shadow.pl1_limit)));
@@ -488,6 +491,7 @@ module hrt_config_regs
     words_o[CalGainStep]   = 32'(shadow.cal_gain_step);
     words_o[CalOffsetMax]  = 32'(shadow.cal_offset_max);
     words_o[CalOffsetStep] = 32'(shadow.cal_offset_step);
+    words_o[CalSettle]     = 32'(shadow.cal_settle);
 
     words_o[Pl1Limit] = 32'(shadow.pl1_limit);
     words_o[Pl2Limit] = 32'(shadow.pl2_limit);

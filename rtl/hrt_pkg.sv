@@ -84,6 +84,7 @@ package hrt_pkg;
   localparam int unsigned GAIN_W = 16;
   localparam int unsigned PI_GAIN_FRAC = 12;
   localparam int unsigned CAL_GAIN_FRAC = 14;
+  localparam int unsigned CAL_SETTLE_W = 4;
   typedef logic [GAIN_W-1:0] gain_t;
 
   // WINDOW COUNTS
@@ -268,6 +269,7 @@ package hrt_pkg;
     gain_t                                     cal_gain_step;
     power_t                                    cal_offset_max;  // symmetric range
     power_t                                    cal_offset_step;
+    logic [CAL_SETTLE_W-1:0]                   cal_settle;  // windows skipped from a load change
 
     // Limits
     power_t                                    pl1_limit;

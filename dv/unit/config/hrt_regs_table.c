@@ -95,6 +95,7 @@ int main(int argc, char **argv)
   RW(CAL_GAIN_STEP);
   RW(CAL_OFFSET_MAX);
   RW(CAL_OFFSET_STEP);
+  RW(CAL_SETTLE);
   RW(PL1_LIMIT);
   RW(PL2_LIMIT);
   RW(RESERVE);

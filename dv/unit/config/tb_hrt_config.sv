@@ -293,6 +293,7 @@ module tb_hrt_config;
       "CAL_GAIN_STEP": return 32'(c.cal_gain_step);
       "CAL_OFFSET_MAX": return 32'(c.cal_offset_max);
       "CAL_OFFSET_STEP": return 32'(c.cal_offset_step);
+      "CAL_SETTLE": return 32'(c.cal_settle);
       "PL1_LIMIT": return 32'(c.pl1_limit);
       "PL2_LIMIT": return 32'(c.pl2_limit);
       "RESERVE": return 32'(c.reserve);

@@ -622,23 +622,88 @@ module tb_hrt_activity_estimator;
     longint estimate;
   } cal_result_t;
 
-  longint load_mean  [NUM_RAILS];
-  bit     mean_valid;
+  // Load history of each rail, advanced at every completed stage C
+  bit     prev_valid;
+  longint load_prev  [NUM_RAILS];
+  longint settle     [NUM_RAILS];
+  longint level_load [NUM_RAILS];
+  longint level_power[NUM_RAILS];
+  int     level_count[NUM_RAILS];
+  longint ref_load   [NUM_RAILS];
+  longint ref_power  [NUM_RAILS];
+  bit     ref_valid  [NUM_RAILS];
+
+  function automatic void clear_history();
+    prev_valid = 1'b0;
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      settle[rail]      = 0;
+      level_load[rail]  = 0;
+      level_power[rail] = 0;
+      level_count[rail] = 0;
+      ref_load[rail]    = 0;
+      ref_power[rail]   = 0;
+      ref_valid[rail]   = 1'b0;
+    end
+  endfunction
+
+  function automatic longint magnitude_of(input longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  function automatic bit load_changed(input int rail, input longint sum);
+    return prev_valid && sum != load_prev[rail]
+           && (magnitude_of(sum - load_prev[rail]) >= (load_prev[rail] >>> 3));
+  endfunction
+
+  function automatic bit window_quiet(input int rail, input longint sum);
+    return load_changed(rail, sum) ? (cfg.cal_settle == 0) : (settle[rail] == 0);
+  endfunction
+
+  function automatic void advance_history(input int rail, input longint sum, input longint energy,
+                                          input longint samples, input bit dropped);
+    bit changed;
+    bit keep;
+    changed = load_changed(rail, sum);
+    keep = window_quiet(rail, sum) && !dropped && samples != 0 && (energy >> POWER_W) < samples;
+    if (changed) settle[rail] = (cfg.cal_settle == 0) ? 0 : longint'(cfg.cal_settle) - 1;
+    else if (settle[rail] != 0) settle[rail]--;
+    if (changed && level_count[rail] != 0) begin
+      ref_load[rail]  = level_load[rail];
+      ref_power[rail] = level_power[rail];
+      ref_valid[rail] = 1'b1;
+    end
+    if (keep && (changed || level_count[rail] == 0)) begin
+      level_load[rail]  = sum;
+      level_power[rail] = energy / samples;
+      level_count[rail] = 1;
+    end else if (keep) begin
+      level_load[rail]  += (sum - level_load[rail]) >>> level_count[rail];
+      level_power[rail] += (energy / samples - level_power[rail]) >>> level_count[rail];
+      level_count[rail] = 2;
+    end else if (changed) begin
+      level_count[rail] = 0;
+    end
+    load_prev[rail] = sum;
+  endfunction
+
+  function automatic longint mean_gap(input longint gain, input longint offset, input longint load,
+                                      input longint power);
+    return power - (((gain * load + 8192) >>> 14) + offset);
+  endfunction
 
   function automatic cal_result_t model_calibration(
       input int rail, input longint gain, input longint offset, input longint sum,
       input longint energy, input longint samples, input bit dropped);
     cal_result_t result;
     longint      departure;
-    bit          attribute;
+    bit          paired;
     bit          gain_down;
     longint      compensation;
     longint      predicted;
     longint      err;
-    longint      magnitude;
+    longint      difference;
     longint      gain_step;
     longint      offset_step;
-    int          shift;
     longint      gain_step_max;
     longint      offset_step_max;
     longint      gain_min;
@@ -653,19 +718,26 @@ module tb_hrt_activity_estimator;
     result.estimate = (predicted < 0) ? 0 : (predicted > longint'(POWER_MAX)) ? longint'(POWER_MAX) : predicted;
     result.gain = gain;
     result.offset = offset;
-    departure = mean_valid ? sum - load_mean[rail] : 0;
-    attribute = mean_valid && ((departure < 0 ? -departure : departure) >= (load_mean[rail] >>> 3));
-    if (dropped || samples == 0) return result;
+    if (dropped || samples == 0 || !window_quiet(rail, sum)) return result;
+
+    // Level against reference
+    difference = mean_gap(gain, offset, level_load[rail], level_power[rail])
+                 - mean_gap(gain, offset, ref_load[rail], ref_power[rail]);
+    departure = level_load[rail] - ref_load[rail];
+    paired = ref_valid[rail] && level_count[rail] != 0 && departure != 0
+             && (magnitude_of(departure) >= (ref_load[rail] >>> 3));
+
+    // Steps
     err = energy - predicted * samples;
-    magnitude = (err < 0) ? -err : err;
-    shift = ceil_log2(samples) + ceil_log2(sum);
-    gain_step = (sum == 0) ? 0 : ((shift >= 13) ? (magnitude >> (shift - 13)) : (magnitude << (13 - shift)));
+    gain_step = paired ? ((magnitude_of(difference) << 14) >> ceil_log2(magnitude_of(departure))) : 0;
     if (gain_step > gain_step_max) gain_step = gain_step_max;
-    offset_step = ((magnitude >> ceil_log2(samples)) + 3) >> 2;
+    offset_step = ((magnitude_of(err) >> ceil_log2(samples)) + 3) >> 2;
     if (offset_step > offset_step_max) offset_step = offset_step_max;
-    gain_down = attribute ? ((err < 0) != (departure < 0)) : (err < 0);
-    compensation = attribute ? (gain_step * load_mean[rail] + 8192) >>> 14 : 0;
+    gain_down = (difference < 0) != (departure < 0);
+    compensation = (gain_step * level_load[rail] + 8192) >>> 14;
     if (compensation > 2097151) compensation = 2097151;
+
+    // Clamped update
     result.gain = gain_down ? gain - gain_step : gain + gain_step;
     if (result.gain > gain_max) result.gain = gain_max;
     if (result.gain < gain_min) result.gain = gain_min;
@@ -701,7 +773,7 @@ module tb_hrt_activity_estimator;
       gain_before[rail] = cal_gain[rail];
       offset_before[rail] = cal_offset[rail];
       offset_bound[rail] = longint'(cfg.cal_offset_step)
-                           + (mean_valid ? (longint'(cfg.cal_gain_step) * load_mean[rail] + 8192) >>> 14 : 0);
+                           + ((longint'(cfg.cal_gain_step) * level_load[rail] + 8192) >>> 14);
       expect_result[rail] = model_calibration(
           rail,
           cal_gain[rail],
@@ -713,12 +785,11 @@ module tb_hrt_activity_estimator;
       );
     end
 
-    // Running load mean, advanced whatever the rail's state
+    // Load history, advanced whatever the rail's state
     for (int rail = 0; rail < NUM_RAILS; rail++) begin
-      load_mean[rail] = mean_valid ? load_mean[rail] + ((sums[rail] - load_mean[rail]) >>> 3)
-                                   : sums[rail];
+      advance_history(rail, sums[rail], energy[rail], samples[rail], dropped[rail]);
     end
-    mean_valid = 1'b1;
+    prev_valid = 1'b1;
 
     seq.start = '0;
     seq.start[STAGE_CALIBRATE] = 1'b1;
@@ -784,7 +855,7 @@ module tb_hrt_activity_estimator;
   endtask
 
   task automatic apply_reset();
-    mean_valid = 1'b0;
+    clear_history();
     issue_model = '{default: '{default: 0}};
     rst_n = 1'b0;
     seq = '0;
@@ -972,7 +1043,7 @@ module tb_hrt_activity_estimator;
       if (cal_gain != {NUM_RAILS{16'h4000}} || cal_offset != '0) error("calibration not reset");
       @(posedge clk);
       #5;
-      mean_valid = 1'b0;
+      clear_history();
       issue_model = '{default: '{default: 0}};
       events = '0;
       seq = '0;
@@ -1120,13 +1191,15 @@ module tb_hrt_activity_estimator;
              ));
     end
 
-    // Calibration frozen on dropout and on an empty window, clamped at its limits
+    // Calibration frozen on dropout and on an empty window, clamped at its limits,
+    // with load steps skipped for three windows
     begin
       longint sums   [NUM_RAILS];
       longint energy [NUM_RAILS];
       longint samples[NUM_RAILS];
       bit     dropped[NUM_RAILS];
 
+      cfg.cal_settle = 4'd3;
       for (int interval = 0; interval < 20; interval++) begin
         for (int rail = 0; rail < NUM_RAILS; rail++) begin
           sums[rail]    = rnd_range(0, 200 * 256);
@@ -1169,7 +1242,7 @@ module tb_hrt_activity_estimator;
       end
       @(posedge clk);
       #5;
-      mean_valid = 1'b0;
+      clear_history();
       seq = '0;
       rst_n = 1'b1;
       for (int interval = 0; interval < 3; interval++) begin
