@@ -302,6 +302,7 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x0674  RAIL_CORRECT_SHIFT     1      3     0                        A sample corrects the model current by 2^-n of its error
 0x0678  RAIL_BIAS_SHIFT        1      3     2                        A sample moves the model bias by 2^-n of its error
 0x067C  RAIL_RISE              1      20    0xFFFFF                  Rail budget ceiling above the rail power, power format
+0x0680  CAL_SETTLE             1      4     5                        Windows skipped from a load change, 0 for none
 ======  =====================  =====  ====  =======================  ================================================================
 
 Status registers
@@ -844,7 +845,7 @@ Errors
 ``pslverr`` is returned in exactly these cases, with no effect on any
 register:
 
-- an address that is not in the register map (0x0014 to 0x00FF, 0x0680 to
+- an address that is not in the register map (0x0014 to 0x00FF, 0x0684 to
   0x07FF, the gaps of the status range, 0x0C00 to 0x0FFF and 0x2000 up)
 - a write to ``ID``, ``VERSION``, ``COMMIT_STATUS`` or a status register
 - a write to a shadow register or to ``COMMIT`` while a commit is pending
@@ -1274,48 +1275,86 @@ start. With the present gain g and offset o:
 ``rail_estimate_o`` uses the gain and offset in force during the window, which
 are also those of every per-core calibrated figure of that window.
 
-We use no division. The mean error per sample, e / n, and the gain correction,
-(e / n) / S, are taken by shifts with kn = ceil(log2 n) and kS = ceil(log2 S),
-which never overstate either quotient by more than a factor of two.
+Gain and offset cannot be separated at one load, so the gain is learned from
+two loads. For each rail the unit keeps a level (A, P_A), which is the running
+mean of the load and of the mean power per sample over the windows kept since
+the load last changed, and a reference (R, P_R), which is the level that the
+load left at its last change. The mean power of a window is floor(E / n), from
+an ``hrt_divider`` per rail that starts in the first cycle of the stage and is
+read at the commit. Under the present gain and offset, each point is off by a
+gap, and the gain is moved on the difference of the two gaps:
 
 .. code-block:: none
 
-   gain_step   = 0 if S = 0, else min( cal_gain_step, floor( |e| * 2^13 / 2^(kn + kS) ) )
+   x_A = P_A - ( round( g * A * 2^-14 ) + o )
+   x_R = P_R - ( round( g * R * 2^-14 ) + o )
+   d   = x_A - x_R
+
+A rail whose power obeys g* x S + o* gives d = (g* - g) x (A - R). The offset
+drops out, so the gain can be learned while the offset is still wrong.
+
+Load steps
+^^^^^^^^^^
+
+The regulator current rings for about four intervals of 512 cycles after a
+load step (see Rail trip), and the energy of those windows is off the linear
+law by up to the size of the step. The load has changed when S differs from
+the load S' of the window before and \|S - S'\| >= floor(S' / 8). The window
+in which the load changes and the ``CAL_SETTLE`` - 1 windows after it are
+skipped, which means that gain and offset are held. A further change restarts
+the count, and ``CAL_SETTLE`` = 0 skips nothing.
+
+A window is kept when it is not skipped, its sample is valid and E / n is
+below 2^20. The first window kept after a change sets the level to (S, E / n),
+the second moves it by half the distance to the new window, and every later
+one by a quarter. When the load changes and the level holds at least one kept
+window, the level becomes the reference and the level is emptied.
+
+Update rule
+^^^^^^^^^^^
+
+We use no division in the update. With kn = ceil(log2 n) and kD = ceil(log2
+\|A - R\|), a window that is not skipped takes the steps
+
+.. code-block:: none
+
+   gain_step   = min( cal_gain_step, floor( |d| * 2^14 / 2^kD ) )   if paired, else 0
    offset_step = min( cal_offset_step, floor( (floor(|e| / 2^kn) + 3) / 4 ) )
 
-The gain step is at most half of the correction that would clear the error by
-gain alone, and the offset step about a quarter of the mean error.
+where the window is paired when a reference exists, the level holds at least
+one kept window, A differs from R and \|A - R\| >= floor(R / 8). The level
+and reference used are those before the window is added.
 
-Gain and offset cannot be separated while the load stays put. The unit keeps a
-running mean M of S (set to S at the first stage C after reset, then
-M += floor((S - M) / 8) at every completed stage C) and calls the window
-attributable when \|S - M\| >= floor(M / 8).
-
-- In an attributable window the gain moves by ``gain_step`` in the sign of
-  e x (S - M), and the offset also moves by
-  -sign x min(2^21 - 1, round(gain_step x M x 2^-14)), so that the prediction
-  at the mean load does not change.
-- Otherwise the gain moves by ``gain_step`` in the sign of e.
-- In both cases the offset moves by ``offset_step`` in the sign of e.
+- The gain moves by ``gain_step`` in the sign of d x (A - R).
+- The offset moves by -sign x min(2^21 - 1, round(``gain_step`` x A x
+  2^-14)), so that the prediction at the level does not change.
+- The offset also moves by ``offset_step`` in the sign of e.
 
 The gain is then clamped to [``cal_gain_min``, ``cal_gain_max``] and the
 offset to [-``cal_offset_max``, ``cal_offset_max``]. A rail with
-``rail_dropped_i`` set or with n = 0 keeps its gain and offset, but its mean
-still advances.
+``rail_dropped_i`` set or with n = 0 keeps its gain and offset, but its load
+history advances.
 
-At a steady load the two steps together remove between a quarter and three
-quarters of the error each window, so the error goes to zero with no overshoot
-while neither step is clamped. Under a varying load the gain moves on the
-correlation between the error and the load departure, which vanishes only at
-the true gain, and the offset follows the remaining mean error. The step of
-the offset is bounded by ``cal_offset_step`` plus the compensation, which is at
-most ``cal_gain_step`` x M x 2^-14.
+Convergence
+^^^^^^^^^^^
 
-The block must meet the following convergence rule, which follows from the
-bounded steps. Take a rail whose power obeys P = g* x S + o* with g* and o*
-inside the ranges, under a load that departs from its running mean by at
-least M / 8 in every window. Starting from gain g0 and offset o0, the gain and
-offset can travel to g* and o* at their step limits in
+The shift overstates \|A - R\| by less than a factor of two, so the gain step
+is between half and all of the gain error (g* - g) and has its sign. In every
+paired window the gain moves toward g* by ``cal_gain_step`` or by at least half
+of its error, and it never passes g*. Neither step changes d except through
+the gain, because the offset step moves x_A and x_R alike. The gain therefore
+converges whatever the offset does. The compensation holds the prediction at
+the present level, so the offset only has to follow the error at that level,
+and it removes between an eighth and a quarter of it per window, or
+``cal_offset_step``. The offset step is bounded by ``cal_offset_step`` plus the
+compensation, which is at most ``cal_gain_step`` x A x 2^-14.
+
+The block must meet the following convergence rule. Take a rail whose power
+obeys P = g* x S + o* with g* and o* inside the ranges, outside the skipped
+windows. The load moves between two levels at least an eighth apart, stays at
+each level for 16 windows, and reaches a new level within three windows.
+Starting from gain g0 and offset o0, the gain and offset can travel to g* and
+o* at their step limits in
 
 .. code-block:: none
 
@@ -1323,31 +1362,57 @@ offset can travel to g* and o* at their step limits in
 
 windows. After N0 + 32 windows the gain must be within 4 x ``cal_gain_step``
 of g* and the offset within 4 x ``cal_offset_step`` + 4 x ``cal_gain_step`` x
-M x 2^-14 of o*. The 32 windows allow for the unclamped steps, which remove at
-least a quarter of the remaining error per window. The residual allows the
-gain and offset to dither by a few steps around the plant values, and a gain
-error to be traded against the offset at the mean load.
+A x 2^-14 of o*. With ``CAL_SETTLE`` = 5 a change of level loses at most
+eight windows (three changing windows, four more skipped windows and the first
+kept window of the new level), so the 32 windows cover four changes. The
+residual allows the gain and offset to dither by a few steps around the plant
+values, and a gain error to be traded against the offset at the level.
 
-The rule holds only for windows whose energy follows the linear law. The
-regulator current lags a load step and rings for about four intervals of 512
-cycles (see Rail trip), so the energy of the first windows after a step is off
-the law by up to the size of the step. In the window after a step down it
-reads high while the load is below its mean, which pushes the gain down. The
-rule limits each such window to one step but cannot tell it from a settled
-one. A load that steps every eight intervals therefore converges much more
-slowly than stated above. In the closed-loop test with blocks of eight
-intervals the gain of rail 0 was still 0.149 below the plant after 62
-intervals.
+A load that changes by an eighth or more in every window leaves nothing to
+learn from while ``CAL_SETTLE`` is above 0, and the gain and offset then hold.
 
-With blocks of sixteen the bound is met on seeds 1 to 3 with little margin
-and missed on seed 5. The largest gain error after 62 intervals was 0.058 on
-seeds 1 to 3 and 0.068 on seed 5, against a bound of 0.0625, with the gain
-still rising. The per-window trace shows why. The offset step clears the
-error at the present load within a few windows, and the gain then takes its
-sign from what is left, so it learns mainly in the windows just after a
-change of load and can walk the wrong way for the rest of a block. A rule
-that separates the two, for example with the offset moved on the error
-averaged over several windows, is not built in this revision.
+Closed-loop results
+^^^^^^^^^^^^^^^^^^^
+
+The closed-loop test (``closed_calibration``) alternates every rail between
+light and heavy work in blocks of 16 windows and checks the gain and offset
+after N0 + 32 = 62 windows against the plant values averaged over the last 16
+windows. We ran it on seeds 1 to 6 with the reset value of ``CAL_SETTLE``.
+
+.. list-table:: ``closed_calibration``, worst rail of each seed
+   :header-rows: 1
+
+   * - seed
+     - gain error (bound 0.0625)
+     - offset error (bound about 1.65 W)
+   * - 1
+     - +0.0246 (rail 3)
+     - -0.503 W (rail 1)
+   * - 2
+     - +0.0240 (rail 2)
+     - -0.593 W (rail 3)
+   * - 3
+     - +0.0363 (rail 3)
+     - -0.731 W (rail 3)
+   * - 4
+     - +0.0181 (rail 3)
+     - -0.537 W (rail 3)
+   * - 5
+     - +0.0244 (rail 1)
+     - -0.541 W (rail 1)
+   * - 6
+     - +0.0176 (rail 2)
+     - -0.541 W (rail 2)
+
+The plant of that test does not follow one linear law across the two loads.
+The rail voltage sags by about 10 mV under heavy work, which lowers the plant
+gain by about 0.03, and the leakage follows the temperature, which rises by
+up to 0.8 W over a heavy block. The gain learned from two levels is therefore
+a chord, and it can differ from the gain at the final load by a few hundredths
+even without noise. A single window against a single reference was tried
+first, and the window-to-window scatter of the regulator energy under heavy
+work (about 1.5 W) moved the gain by up to 0.08. The running mean of each
+level removes most of it.
 
 Engineering notes
 ~~~~~~~~~~~~~~~~~
@@ -1371,6 +1436,10 @@ Engineering notes
   ahead of the headroom multiply. The leakage unit selects the cluster gain a
   stage ahead of the calibration multiply. The first of these adds the one
   cycle that takes stage E from 85 to 86 cycles.
+- The divider of each rail starts in the first cycle of stage C and takes its
+  10 radix-4 steps, so its quotient is ready in the commit cycle and the level
+  takes the mean of the window being committed. An assertion checks this
+  alignment, which a longer divider or a shorter stage C would break.
 
 Area
 ~~~~
@@ -1451,10 +1520,11 @@ measured against a plant with a known gain and offset.
      - start to done
      - 86 of 90
    * - ``calibration_converge``
-     - gain errors of +18%, -16% and offsets of +2.5 W and -1.5 W, random load
-     - error below 0.22% after 50 windows
+     - gain errors of +18%, -16% and offsets of +2.5 W and -1.5 W, random load,
+       ``CAL_SETTLE`` = 0
+     - error below 0.15% after 50 windows
    * - ``calibration_dropout_bounds``
-     - frozen rails on dropout and on n = 0, steps and clamps
+     - frozen rails on dropout and on n = 0, steps and clamps, ``CAL_SETTLE`` = 3
      - pass
    * - ``calibration_reset``
      - reset in stage C, then stage C in the first cycle after reset
@@ -1463,8 +1533,9 @@ measured against a plant with a known gain and offset.
      - start to done
      - 13 of 16
 
-Seeds 1 to 8 pass every case, with a calibration error after 50 windows of
-at most 0.27%. Every check of stage E compares against the model, and every
+Seeds 1 to 8 passed every case with the earlier calibration rule, with a
+calibration error after 50 windows of at most 0.27%. With the present rule
+only seed 1 has been run (late error 0.148%). Every check of stage E compares against the model, and every
 stage C result is compared exactly with the integer model. The bench runs with
 random initial register state. The timing of the pipelines at 450 MHz has been
 reasoned from the stated operator delays and has not been checked by
