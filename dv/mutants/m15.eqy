@@ -12,11 +12,16 @@ prep -top hrt_calibration
 async2sync
 sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -w hrt_calibration
 
-# The energy sample and the stage chain that qualifies its use stay
-# unmatched, so their partition is proved from reset over the 12 stages
+# The energy sample, the divider port that it drives, the valid flag and the
+# stage chain that qualify its use stay unmatched, so their partition is
+# proved from reset over the 12 stages
 [match *]
 gold-nomatch g_rail*energy
 gate-nomatch g_rail*energy
+gold-nomatch g_rail*u_divider.dividend_i
+gate-nomatch g_rail*u_divider.dividend_i
+gold-nomatch g_rail*enable
+gate-nomatch g_rail*enable
 gold-nomatch stage
 gate-nomatch stage
 
