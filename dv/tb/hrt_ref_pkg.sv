@@ -70,6 +70,7 @@ package hrt_ref_pkg;
   localparam logic [15:0] REG_RAIL_CORRECT_SHIFT = 16'h0674;
   localparam logic [15:0] REG_RAIL_BIAS_SHIFT = 16'h0678;
   localparam logic [15:0] REG_RAIL_RISE = 16'h067C;
+  localparam logic [15:0] REG_CAL_SETTLE = 16'h0680;
   localparam logic [15:0] REG_SENSOR_HOTSPOT = 16'h03CC;
   localparam logic [15:0] REG_SENSOR_ENABLE = 16'h046C;
   localparam logic [15:0] REG_TEMP_VALID_MIN = 16'h0474;

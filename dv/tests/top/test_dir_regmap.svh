@@ -180,6 +180,7 @@ function automatic void dir_build_regmap();
   dir_add("RAIL_CORRECT_SHIFT", REG_RAIL_CORRECT_SHIFT, 1, 3, 0);
   dir_add("RAIL_BIAS_SHIFT", REG_RAIL_BIAS_SHIFT, 1, 3, 2);
   dir_add("RAIL_RISE", REG_RAIL_RISE, 1, 20, 32'hFFFFF);
+  dir_add("CAL_SETTLE", REG_CAL_SETTLE, 1, 4, 5);
 endfunction
 
 // Status registers, which refuse writes
