@@ -184,8 +184,12 @@ module hrt_rail_guard
   logic                             ahead_multiply;
   operand_t                         operand_a;
   operand_t                         operand_b;
-  logic          [ RAIL_COEF_W-1:0] coef_a;
-  logic          [ RAIL_COEF_W-1:0] coef_b;
+  logic          [ RAIL_COEF_W-1:0] load_gain_q;
+  logic          [   CURRENT_W-1:0] load_offset_q;
+  logic          [ RAIL_COEF_W-1:0] coef_a_q;
+  logic          [ RAIL_COEF_W-1:0] coef_b_q;
+  logic          [             2:0] correct_shift_q;
+  logic          [             2:0] bias_shift_q;
   state_t                           load_current;
   state_t                           offset_current;
   state_t                           measured;
@@ -202,23 +206,40 @@ module hrt_rail_guard
 
   assign operand_a      = model_multiply ? narrow(diff_q) : narrow(ahead_diff_q);
   assign operand_b      = model_multiply ? narrow(rate_q) : narrow(ahead_rate_q);
-  assign coef_a         = model_multiply ? cfg_i.rail_model_a : cfg_i.rail_ahead_a;
-  assign coef_b         = model_multiply ? cfg_i.rail_model_b : cfg_i.rail_ahead_b;
 
   assign load_current   = saturate(wide_t'({1'b0, load_product_q >> LoadShift}));
-  assign offset_current = state_t'({cfg_i.rail_load_offset, {StateFrac{1'b0}}});
+  assign offset_current = state_t'({load_offset_q, {StateFrac{1'b0}}});
   assign measured       = state_t'({sample_current_i, {StateFrac{1'b0}}});
-  assign correction     = innovation_valid_q ? (innovation_q >>> cfg_i.rail_correct_shift) : state_t'(0);
-  assign bias_step      = innovation_valid_q ? (innovation_q >>> cfg_i.rail_bias_shift) : state_t'(0);
+  assign correction     = innovation_valid_q ? (innovation_q >>> correct_shift_q) : state_t'(0);
+  assign bias_step      = innovation_valid_q ? (innovation_q >>> bias_shift_q) : state_t'(0);
   assign ahead_start_rate = saturate(wide_t'(rate_q) <<< cfg_i.rail_ahead_shift);
   assign peak_final     = (ahead_level_q > peak_q) ? ahead_level_q : peak_q;
   assign limit_state    = state_t'({current_limit, {StateFrac{1'b0}}});
 
+  // SETTINGS COPIES
+  // The model arithmetic reads registered copies of its settings (the load
+  // gain and offset copies are kept with the bias clear below), because the
+  // configuration port arrives too late in the cycle for a multiply behind it.
+  // A commit reaches the model one cycle later. The model pair of coefficients
+  // is picked in phase 2, a cycle ahead of its multiply, and the look-ahead
+  // pair in every other phase.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_a_q        <= '0;
+      coef_b_q        <= '0;
+      correct_shift_q <= '0;
+      bias_shift_q    <= '0;
+    end else begin
+      coef_a_q        <= (phase_q == phase_t'(PhaseDiff)) ? cfg_i.rail_model_a : cfg_i.rail_ahead_a;
+      coef_b_q        <= (phase_q == phase_t'(PhaseDiff)) ? cfg_i.rail_model_b : cfg_i.rail_ahead_b;
+      correct_shift_q <= cfg_i.rail_correct_shift;
+      bias_shift_q    <= cfg_i.rail_bias_shift;
+    end
+  end
+
   // A new load gain or offset clears the bias, which would otherwise count
   // the load it had taken up a second time.
-  logic [RAIL_COEF_W-1:0] load_gain_q;
-  logic [  CURRENT_W-1:0] load_offset_q;
-  logic                   load_changed;
+  logic load_changed;
 
   assign load_changed = (load_gain_q != cfg_i.rail_load_gain) ||
                         (load_offset_q != cfg_i.rail_load_offset);
@@ -240,11 +261,11 @@ module hrt_rail_guard
       load_gain_q   <= cfg_i.rail_load_gain;
       load_offset_q <= cfg_i.rail_load_offset;
       if (model_multiply || ahead_multiply) begin
-        product_a_q <= operand_a * $signed({1'b0, coef_a});
-        product_b_q <= operand_b * $signed({1'b0, coef_b});
+        product_a_q <= operand_a * $signed({1'b0, coef_a_q});
+        product_b_q <= operand_b * $signed({1'b0, coef_b_q});
       end
       unique case (phase_q)
-        phase_t'(PhaseProduct): load_product_q <= frame_load_q * cfg_i.rail_load_gain;
+        phase_t'(PhaseProduct): load_product_q <= frame_load_q * load_gain_q;
         phase_t'(PhaseDrive):   drive_q <= add3(load_current, offset_current, bias_q);
         phase_t'(PhaseDiff):    diff_q <= step3(drive_q, '0, level_q);
         phase_t'(PhaseRate):    rate_q <= step3(rate_q, widen(product_a_q), widen(product_b_q));
@@ -350,10 +371,11 @@ module hrt_rail_guard
     end else begin
       for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
         automatic level_t present;
+        automatic logic [POWER_W:0] excess;
         present = (slow_level_i[lane] > trip_level_q[lane]) ? slow_level_i[lane] : trip_level_q[lane];
         candidate_q[lane] <= core_alloc_i[lane].above && (present < keep[lane]);
-        excess_q[lane] <= (core_alloc_i[lane].budget > core_alloc_i[lane].guaranteed) ?
-                          core_alloc_i[lane].budget - core_alloc_i[lane].guaranteed : '0;
+        excess = {1'b0, core_alloc_i[lane].budget} - {1'b0, core_alloc_i[lane].guaranteed};
+        excess_q[lane] <= excess[POWER_W] ? '0 : excess[POWER_W-1:0];
       end
       for (int half = 0; half < 2; half++) begin
         automatic pick_t best;
@@ -445,12 +467,12 @@ module hrt_rail_guard
   power_t                              clamp_q;
   logic                                trip_seen_q;
   logic                                trip_last_q;
-  logic        [          POWER_W:0] reach;
+  power_t                              rise_q;
+  power_t                              budget_max_q;
+  logic        [          POWER_W:0] headroom_q;  // RAIL_BUDGET_MAX - RAIL_RISE, borrow on top
   logic                                loop_busy;
   logic                                loop_start;
   logic                                loop_up_en;
-
-  assign reach = {1'b0, rail_power_i} + {1'b0, cfg_i.rail_rise};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -463,12 +485,22 @@ module hrt_rail_guard
       error_valid_q   <= 1'b0;
       start_q         <= 1'b0;
       loop_error_q    <= '0;
+      rise_q          <= '0;
+      budget_max_q    <= '0;
+      headroom_q      <= '0;
     end else begin
       setpoint_q <= (current_limit > cfg_i.rail_margin) ? current_limit - cfg_i.rail_margin : '0;
-      if (!reach[POWER_W] && (reach[POWER_W-1:0] < cfg_i.rail_budget_max)) begin
-        clamp_q <= reach[POWER_W-1:0];
+
+      // The clamp min(RAIL_BUDGET_MAX, P + RAIL_RISE) compares P with the
+      // registered headroom instead of summing first, so the add and the
+      // compare on the late rail power run side by side.
+      rise_q       <= cfg_i.rail_rise;
+      budget_max_q <= cfg_i.rail_budget_max;
+      headroom_q   <= {1'b0, cfg_i.rail_budget_max} - {1'b0, cfg_i.rail_rise};
+      if (!headroom_q[POWER_W] && (rail_power_i < headroom_q[POWER_W-1:0])) begin
+        clamp_q <= rail_power_i + rise_q;
       end else begin
-        clamp_q <= cfg_i.rail_budget_max;
+        clamp_q <= budget_max_q;
       end
 
       margin_valid_q <= sample_valid_i;
