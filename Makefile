@@ -102,6 +102,8 @@ formal:
 HRT_FLOW_FULL ?= /tmp/hrt_flow_hrt_pmc
 GATE_NETLIST ?= $(HRT_FLOW_FULL)/results/asap7/hrt_pmc/base/1_2_yosys.v
 GATE_TEST ?= dir_gate_smoke
+GATE_MEMORY_GB ?= 9
+GATE_HIER_CELLS ?= 0
 
 .PHONY: synth pnr gate-sim gate-reset
 synth:
@@ -112,10 +114,11 @@ pnr:
 	$(MAKE) -f syn/syn.mk pnr UNIT=$(UNIT)
 
 gate-sim:
-	scripts/gate_sim.sh $(GATE_NETLIST) $(BUILD)/gate_sim $(GATE_TEST) $(JOBS) $(SEED)
+	scripts/gate_sim.sh $(GATE_NETLIST) $(BUILD)/gate_sim $(GATE_TEST) $(JOBS) $(SEED) \
+	  $(GATE_MEMORY_GB) $(GATE_HIER_CELLS)
 
 gate-reset:
-	scripts/gate_reset.sh $(GATE_NETLIST) $(BUILD)/gate_reset
+	scripts/gate_reset.sh $(GATE_NETLIST) $(BUILD)/gate_reset $(GATE_MEMORY_GB)
 
 # MUTANTS
 # Mutant copies are built without coverage, which only the test runs collect.

@@ -1697,6 +1697,12 @@ period of T cycles and a damping ratio z, the coefficients of a step of h
 cycles are A = (2 pi h / T)^2 and B = 4 pi z h / T, with h = 32 for the model
 step. The reset values are those of T = 2000 and z = 0.3.
 
+The model reads RAIL_LOAD_GAIN, RAIL_LOAD_OFFSET, the four coefficients,
+RAIL_CORRECT_SHIFT and RAIL_BIAS_SHIFT from registered copies, and the rail
+loop reads RAIL_RISE and RAIL_BUDGET_MAX the same way. A commit reaches these
+uses one cycle after it applies. The bias clear and the trip rule see the new
+values in the cycle of the commit.
+
 Correction
 ^^^^^^^^^^
 

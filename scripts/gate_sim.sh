@@ -6,29 +6,67 @@ build=$2
 test=${3:-dir_gate_smoke}
 jobs=${4:-2}
 seed=${5:-1}
+memory_gb=${6:-9}
+hier_cells=${7:-0}
+root=$(cd "$(dirname "$0")/.." && pwd)
 cells=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
 test -f "$netlist" || { echo "gate-sim: no netlist $netlist"; exit 1; }
-mkdir -p "$build/cells"
+mkdir -p "$build"
 
 # CELL MODELS
-# Verilator cannot read the UDP tables at the end of each library file, so
-# they are cut from copies in the build folder. The flops they serve are
-# modelled in dv/gate.
-for name in AO INVBUF OA SIMPLE; do
-  file=$cells/asap7sc7p5t_${name}_RVT_TT_201020.v
-  test -f "$file" || { echo "gate-sim: no $file"; exit 1; }
-  awk '/^primitive/ { skip = 1 } !skip { print } /^endprimitive/ { skip = 0 }' "$file" \
-    > "$build/cells/$(basename "$file")"
-done
+# The combinational cells become assigns of the gates in their library
+# models, which keeps Verilator from elaborating 800,000 cell instances. The
+# flops are modelled in dv/gate, because Verilator cannot read UDP tables.
+start=$(date +%s)
+combinational=("$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v)
+python3 "$root/dv/gate/cell_assigns.py" "$netlist" "$build/hrt_pmc_assigns.v" "${combinational[@]}" \
+  --kept-models "$root/dv/gate/asap7_flops.v" > "$build/cells.txt"
+echo "gate-sim: $(tail -n 1 "$build/cells.txt"), $(($(date +%s) - start)) s"
 
 # NETLIST
 # The netlist's top is renamed so that dv/gate/hrt_pmc_gate.sv can give the
 # testbench the typed ports it binds to. Concatenations of thousands of bits
 # are broken over lines, because Verilator stops at 40,000 tokens on a line.
-sed 's/^module hrt_pmc(/module hrt_pmc_netlist(/' "$netlist" \
+sed 's/^module hrt_pmc(/module hrt_pmc_netlist(/' "$build/hrt_pmc_assigns.v" \
   | awk 'length($0) > 10000 { gsub(/, /, ",\n") } { print }' > "$build/hrt_pmc_netlist.v"
 grep -q '^module hrt_pmc_netlist(' "$build/hrt_pmc_netlist.v" \
   || { echo "gate-sim: no module hrt_pmc in $netlist"; exit 1; }
+
+# PROBES
+# The actuator target levels leave the netlist's top as one wire per bit or as
+# one bus, depending on how the flow named them.
+awk '
+  /^module hrt_pmc_netlist\(/ { top = 1 }
+  top && /^endmodule/ { exit }
+  top && $1 == "wire" && $2 ~ /^\\target_level\[[0-9]+\]$/ { bits++ }
+  top && $1 == "wire" && $3 == "target_level;" { bus = 1 }
+  END {
+    if (bits == 128) {
+      printf "    assign target_level_o = {"
+      for (bit = 127; bit >= 0; bit--) printf "u_netlist.\\target_level[%d] %s", bit, (bit ? ", " : "};\n")
+    } else if (bus) {
+      print "    assign target_level_o = u_netlist.target_level;"
+    } else {
+      exit 1
+    }
+  }' "$build/hrt_pmc_netlist.v" > "$build/hrt_pmc_gate_probes.svh" \
+  || { echo "gate-sim: no target_level wires at the top of $netlist"; exit 1; }
+
+# HIERARCHICAL BLOCKS
+# With hier_cells set, every module of at least that many cells and flops is
+# verilated on its own.
+: > "$build/hier.vlt"
+hier_flags=()
+if [[ $hier_cells -gt 0 ]]; then
+  echo '`verilator_config' > "$build/hier.vlt"
+  awk -v limit="$hier_cells" '
+    $1 == "module" { name = $2; sub(/\(.*/, "", name); count = 0 }
+    $1 == "assign" || /[ \t]\([ \t]*$/ { count++ }
+    $1 == "endmodule" && count >= limit && name != "hrt_pmc_netlist" { printf "hier_block -module \"%s\"\n", name }
+  ' "$build/hrt_pmc_netlist.v" >> "$build/hier.vlt"
+  hier_flags=(--hierarchical "$build/hier.vlt")
+  echo "gate-sim: $(($(wc -l < "$build/hier.vlt") - 1)) hierarchical blocks of $hier_cells cells or more"
+fi
 
 # TESTBENCH
 # The functional coverage module binds to signals inside the RTL, which the
@@ -37,24 +75,32 @@ grep -v 'hrt_tb_cover.sv$' dv/tb/hrt_tb.f > "$build/hrt_tb_gate.f"
 grep -q 'hrt_tb.sv$' "$build/hrt_tb_gate.f" || { echo "gate-sim: no testbench in dv/tb/hrt_tb.f"; exit 1; }
 
 # BUILD
+# The build and the run each have a virtual memory cap, so that they fail on
+# their own instead of starving the shared machine.
+limit=$((memory_gb * 1024 * 1024))
+peak() {
+  awk '/Maximum resident/ { print int($NF / 1024) }' "$1"
+}
+
 start=$(date +%s)
-if ! /usr/bin/time -v verilator --binary -j "$jobs" --assert --timing -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -CFLAGS -O0 --output-split 3000 --output-split-cfuncs 3000 \
-  -Mdir "$build/obj" -o hrt_tb +incdir+dv/tests/top rtl/hrt_pkg.sv "$build"/cells/*.v \
-  dv/gate/asap7_flops.v dv/gate/fakeram7_128x64.v "$build/hrt_pmc_netlist.v" dv/gate/hrt_pmc_gate.sv \
-  -f "$build/hrt_tb_gate.f" --top-module hrt_tb > "$build/build.log" 2>&1; then
-  tail -n 30 "$build/build.log"
-  echo "gate-sim: build failed after $(($(date +%s) - start)) s"
+if ! (ulimit -v "$limit" && exec /usr/bin/time -v verilator --binary -j "$jobs" --assert --timing \
+  -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -CFLAGS -O0 \
+  --output-split 3000 --output-split-cfuncs 3000 "${hier_flags[@]}" \
+  -Mdir "$build/obj" -o hrt_tb +incdir+dv/tests/top +incdir+"$build" rtl/hrt_pkg.sv "$root/dv/gate/asap7_flops.v" \
+  "$root/dv/gate/fakeram7_128x64.v" "$build/hrt_pmc_netlist.v" "$root/dv/gate/hrt_pmc_gate.sv" \
+  -f "$build/hrt_tb_gate.f" --top-module hrt_tb) > "$build/build.log" 2>&1; then
+  grep -v '^\s' "$build/build.log" | grep -v '^-' | tail -n 30
+  echo "gate-sim: build failed after $(($(date +%s) - start)) s, peak memory $(peak "$build/build.log") MB"
   exit 1
 fi
-echo "gate-sim: build $(($(date +%s) - start)) s, peak memory $(awk '/Maximum resident/ { print int($NF / 1024) }' "$build/build.log") MB"
+echo "gate-sim: build $(($(date +%s) - start)) s, peak memory $(peak "$build/build.log") MB"
 
 # RUN
 start=$(date +%s)
 status=0
-timeout 7200 "$build/obj/hrt_tb" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
-  +verilator+rand+reset+2 > "$build/$test.log" 2>&1 < /dev/null || status=$?
-echo "gate-sim: run $(($(date +%s) - start)) s, exit $status"
+(ulimit -v "$limit" && exec /usr/bin/time -v timeout 7200 "$build/obj/hrt_tb" +test="$test" +seed="$seed" \
+  +verilator+seed+"$seed" +verilator+rand+reset+2) > "$build/$test.log" 2>&1 < /dev/null || status=$?
+echo "gate-sim: run $(($(date +%s) - start)) s, exit $status, peak memory $(peak "$build/$test.log") MB"
 result=$(grep -E "^RESULT $test (PASS|FAIL)" "$build/$test.log" | tail -n 1 || true)
 echo "${result:-RESULT $test FAIL (no RESULT line)}"
 [[ $status -eq 0 && $result == "RESULT $test PASS"* ]] && ! grep -qE '%Error|Assertion failed' "$build/$test.log"

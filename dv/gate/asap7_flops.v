@@ -28,3 +28,13 @@ module DFFHQNx1_ASAP7_75t_R (
     QN <= ~D;
   end
 endmodule
+
+module DFFHQx4_ASAP7_75t_R (
+  output reg Q,
+  input      D,
+  input      CLK
+);
+  always @(posedge CLK) begin
+    Q <= D;
+  end
+endmodule
