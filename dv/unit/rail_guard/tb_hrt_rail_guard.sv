@@ -487,6 +487,17 @@ module tb_hrt_rail_guard;
     // under the setpoint it climbs back, up to the rail power plus the rise
     for (int k = 0; k < 20; k++) loop_sample(limit - (40 << CURRENT_FRAC), 1'b1);
     check(budget == power_t'(68 << POWER_FRAC), $sformatf("budget %0d not at the clamp", budget));
+    // a ceiling under the rail power plus the rise takes over, also at the edge
+    // and with a rise that overflows the power format
+    cfg.rail_budget_max = power_t'(64 << POWER_FRAC);
+    for (int k = 0; k < 4; k++) loop_sample(limit - (40 << CURRENT_FRAC), 1'b1);
+    check(budget == power_t'(64 << POWER_FRAC), $sformatf("budget %0d not at the ceiling", budget));
+    cfg.rail_budget_max = power_t'(68 << POWER_FRAC);
+    for (int k = 0; k < 2; k++) loop_sample(limit - (40 << CURRENT_FRAC), 1'b1);
+    cfg.rail_rise = POWER_MAX;
+    for (int k = 0; k < 2; k++) loop_sample(limit - (40 << CURRENT_FRAC), 1'b1);
+    cfg.rail_budget_max = power_t'(120 << POWER_FRAC);
+    cfg.rail_rise       = power_t'(8 << POWER_FRAC);
     // withheld or not cut, it holds
     withheld = 1'b1;
     for (int k = 0; k < 3; k++) loop_sample(limit - (60 << CURRENT_FRAC), 1'b0);
