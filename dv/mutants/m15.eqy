@@ -12,14 +12,17 @@ prep -top hrt_calibration
 async2sync
 sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -w hrt_calibration
 
-# The energy sample, the divider port that it drives, the valid flag and the
+# The energy sample, the divider's start and dividend, the valid flag and the
 # stage chain that qualify its use stay unmatched, so their partition is
-# proved from reset over the 12 stages
+# proved from reset over the 12 stages. With the start matched, the divider's
+# registers took it as a free input and failed at the first step.
 [match *]
 gold-nomatch g_rail*energy
 gate-nomatch g_rail*energy
 gold-nomatch g_rail*u_divider.dividend_i
 gate-nomatch g_rail*u_divider.dividend_i
+gold-nomatch g_rail*u_divider.start_i
+gate-nomatch g_rail*u_divider.start_i
 gold-nomatch g_rail*enable
 gate-nomatch g_rail*enable
 gold-nomatch stage
