@@ -29,7 +29,10 @@ awk '
   }
   /Chip area for top module/ { top = $NF; top_cells = cells }
   END {
-    if (top == "") top = last
+    if (top == "") {
+      top = last
+      top_cells = cells
+    }
     if (top_cells != "") printf "total cells %s\n", top_cells
     if (top != "") printf "total area %s\n", top
   }
