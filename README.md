@@ -44,13 +44,16 @@ of the plan in `doc/design_review.rst`. The C register header is
   staggered grant increments, budget-to-level search in stage X at the core's
   present P-state, guard levels for the guaranteed portions, available-slot
   counting, a P-state policy that steps down under a high target level and
-  back up after relief windows, and the handshake with a timeout.
+  back up after relief windows, a step up that raises the level so the core
+  gains no issue slots without a grant, and the handshake with a timeout.
 - Activity estimator: 32 x 16 windowed event counters, one MAC pipeline per
   cluster for the standardized linear model, one full-rate stage shared by the
   eight clusters, one bilinear leakage interpolator, full-rate demand capped
   by the non-budget levels.
 - Calibration of a gain and an offset per rail against regulator energy with
-  bounded steps.
+  bounded steps. The gain learns from the difference between two load levels,
+  so the offset cancels out of its update, and the windows just after a load
+  change (`CAL_SETTLE`) are skipped while the regulator rings.
 - Limit controller: rail power per sample, PL1 and PL2 averages, dropout
   handling, and package loops that feed the target (PL2 until the long-window
   average reaches PL1, then PL1) forward with a bounded PI trim on
@@ -65,14 +68,17 @@ of the plan in `doc/design_review.rst`. The C register header is
   a PI loop per hotspot whose steps go to flagged cores by excess up to their
   keep levels, escalation with GUARD_BREAK, critical limit to the emergency
   path.
-- Allocator: weighted max-min shares with floors and caps by bisection,
+- Allocator: size parameters for cores, partitions, rails and power width,
+  weighted max-min shares with floors and caps by bisection,
   scaled minimums, proportional split through per-partition reciprocals from a
   radix-4 divider, per-rail cut above the guaranteed portions, 172 cycles worst
   case.
 - Ramp limiter: decreases to target, reclaim, slack charged against the step,
-  round-robin grants per partition, a second pass and a trim to the step that
-  start from a rotating pointer, the boundary clamp before each boundary,
-  droop blame over the rail by power-weighted activity, allowance penalties.
+  all counted in issue slots at each core's P-state, round-robin grants per
+  partition, a second pass and a trim to the step that start from a pointer
+  moved at every stage R, the boundary clamp before each boundary, no grant
+  at a boundary to a core its rail guard tripped in the window, droop blame
+  over the rail by power-weighted activity, allowance penalties.
 - Configuration: APB4 slave, shadow, active and window sets, a registered
   commit check with rejection codes 1 to 11 (code 11 rejects guaranteed
   minimums that do not fit a rail), lock bits. Sequencer with per-stage
@@ -170,19 +176,29 @@ detailed routes were extracted.
 
 ### Full design
 
-`make synth` on the RTL before the last merges of this revision (the
-estimator select registers, the package loops, the rotating trim and code 11
-came after it) ran for 64 minutes, 3,371 MB at its peak.
+`make synth` on the RTL at the start of this revision (before the calibration
+rule, the ramp limiter's trip hold and P-state slots, the allocator's size
+parameters and the rail guard's settings registers) ran for 67 minutes at two
+cores, 3.5 GB at its peak. Two earlier starts were stopped by the kernel when
+the machine ran out of memory.
 
 | Figure | Value |
 |---|---|
-| Cells | 865,541 |
-| Area | 110,681.9 um2 |
-| WC setup | +264.0 ps, TNS 0 |
-| WC hold | -48.9 ps, TNS -29,932.8 ps, before clock tree and hold repair |
-| BC setup | +1,003.1 ps, TNS 0 |
-| BC hold | -43.5 ps, TNS -166,873.9 ps, before clock tree and hold repair |
-| Endpoints | 81,209 |
+| Cells | 928,375 |
+| Area | 118,063.0 um2 |
+| WC setup | -534.7 ps, TNS -20,148.6 ps |
+| WC hold | -48.9 ps, TNS -30,238.9 ps, before clock tree and hold repair |
+| BC setup | +887.1 ps, TNS 0 |
+| BC hold | -43.5 ps, TNS -169,851.0 ps, before clock tree and hold repair |
+| Endpoints | 83,537 |
+
+The WC setup miss is in the package loops. The PL1 limit of the active
+configuration goes through the PL1 hold compare and the target select into the
+ceiling (two saturating adds and a minimum), and from there through the PI
+block's output cap into `u_pl1_loop/out_max_q`, 2,668.7 ps in all. The
+previous full synthesis, on RTL from before the present package loops, had
++264.0 ps. The fix is to register the target and the ceiling ahead of the
+start of stage L. It is not built yet.
 
 Cells and area of each unit with its submodules, from the hierarchical
 statistics of the same run:
@@ -190,18 +206,18 @@ statistics of the same run:
 | Unit | Instances | Cells | Area (um2) | Main parts |
 |---|---|---|---|---|
 | `hrt_sequencer` | 1 | 889 | 130.3 | |
-| `hrt_droop_agent` | 32 | 34,336 (1,072 to 1,104 each) | 4,712.1 | |
-| `hrt_monitor` | 1 | 21,945 | 3,549.6 | counters 17,535, log 3,503, two RAM macros |
-| `hrt_actuator` | 1 | 43,824 | 5,470.8 | search 11,952 |
+| `hrt_monitor` | 1 | 22,155 | 3,568.2 | counters 17,712, log 3,536, two RAM macros |
+| `hrt_droop_agent` | 32 | 35,725 (1,116 to 1,129 each) | 4,817.7 | |
 | `hrt_calibration` | 1 | 47,342 | 5,874.4 | |
-| `hrt_thermal_limiter` | 1 | 54,080 | 7,056.5 | 8 hotspot loops of 2,495 |
-| `hrt_ramp_limiter` | 1 | 65,941 | 8,420.8 | blame 18,868 |
-| `hrt_config` | 1 | 87,914 | 10,179.9 | registers 51,437, commit check 3,591 (before code 11) |
-| `hrt_allocator` | 1 | 91,583 | 11,725.2 | bank 20,345, search 13,234, 4 dividers of 1,335 |
-| `hrt_limit_controller` | 1 | 105,092 | 13,049.6 | 4 rail guards of 16,631 to 17,295, 2 package loops of 4,312 |
-| `hrt_activity_estimator` | 1 | 312,590 | 40,511.9 | 8 counter blocks of about 16,100, 8 MACs of 9,021, 8 scale blocks of about 6,200, leakage 19,563, post 9,159 |
+| `hrt_thermal_limiter` | 1 | 54,728 | 7,205.4 | 8 hotspot loops of 2,584 |
+| `hrt_actuator` | 1 | 55,575 | 6,768.4 | search 15,032, 32 P-state blocks of 563 |
+| `hrt_ramp_limiter` | 1 | 65,268 | 8,356.6 | blame 19,031 |
+| `hrt_allocator` | 1 | 91,254 | 11,669.0 | bank 20,345, search 13,234, 4 dividers of 1,335 |
+| `hrt_limit_controller` | 1 | 109,599 | 13,714.1 | 4 rail guards of 16,545 to 17,020 and their rail loops of 4,665, 2 package loops of 5,451 |
+| `hrt_config` | 1 | 133,804 | 15,497.2 | registers 51,415, commit check 49,503 |
+| `hrt_activity_estimator` | 1 | 312,031 | 40,460.7 | 8 counter blocks of about 16,100, 8 MACs of 9,021, 8 scale blocks of about 6,200, leakage 19,666, post 8,493 |
 
-The estimator is 37% of the area. Its counters and window copies are
+The estimator is 34% of the area. Its counters and window copies are
 required, and the staging registers, mux trees and per-core datapaths that the
 cluster pipeline could share were taken out earlier (the estimator section of
 `doc/interface.rst`). The commit check with code 11 is 50,158 cells and
@@ -225,10 +241,35 @@ its unit shows less slack here than it has in the unit.
 | `hrt_estimator_scale` | 7,415 | 916.3 | +56.0 | -24.5 | +697.2 | -29.7 | `make synth UNIT=hrt_estimator_scale` |
 | `hrt_estimator_cluster_slice` | 32,636 | 4,220.7 | +60.5 | -48.9 | +695.7 | -40.0 | `make synth UNIT=hrt_estimator_cluster_slice` |
 | `hrt_config` (with code 11) | 133,676 | 15,540 | +465.7 | -20.6 | +782.7 | -28.1 | `make synth UNIT=hrt_config` |
+| `hrt_actuator` (at 9ac008c) | 54,674 | 6,676.0 | +86.2 | -48.9 | +691.5 | -40.0 | `make synth UNIT=hrt_actuator` |
+| `hrt_calibration` (at 9ac008c, before the two-level rule) | 47,080 | 5,850.6 | -210.8 | -19.4 | +574.3 | -27.1 | `make synth UNIT=hrt_calibration` |
+| `hrt_thermal_limiter` (at 9ac008c) | 57,747 | 7,541.4 | +471.2 | -48.9 | +699.1 | -40.0 | `make synth UNIT=hrt_thermal_limiter` |
+| `hrt_ramp_limiter` (at 9ac008c) | 65,654 | 8,438.0 | -433.4 | -48.9 | +457.5 | -40.0 | `make synth UNIT=hrt_ramp_limiter` |
+| `hrt_allocator` (at 9ac008c) | 92,208 | 11,745.5 | +95.6 | -36.7 | +707.2 | -34.3 | `make synth UNIT=hrt_allocator` |
+| `hrt_limit_controller` (at 9ac008c) | 111,541 | 13,918.8 | -1,239.1 | -48.9 | +86.0 | -40.0 | `make synth UNIT=hrt_limit_controller` |
+| `hrt_rail_guard`, before the settings registers | 21,362 | 2,657.2 | -212.2 | -48.9 | +546.7 | -40.0 | `make synth UNIT=hrt_rail_guard` |
+| `hrt_rail_guard`, after | 20,050 | 2,561.9 | +178.7 | -48.9 | +758.9 | -40.0 | `make synth UNIT=hrt_rail_guard` |
+| `hrt_allocator_divider_slice` | 5,340 | 678.3 | +623.7 | -21.7 | +738.2 | -27.9 | `make synth UNIT=hrt_allocator_divider_slice` |
+| `hrt_limit_package_slice` | 11,577 | 1,492.0 | +204.1 | -19.4 | +673.5 | -27.1 | `make synth UNIT=hrt_limit_package_slice` |
+| `hrt_allocator_search` | 13,229 | 1,706.0 | -46.1 | -19.4 | +651.3 | -27.1 | `make synth UNIT=hrt_allocator_search` |
+| `hrt_actuator_search` | 14,447 | 1,760.8 | +230.2 | +5.2 | +776.2 | -25.8 | `make synth UNIT=hrt_actuator_search` |
+| `hrt_actuator_pstate_slice` | 17,455 | 2,059.8 | +523.5 | -17.3 | +688.6 | -25.8 | `make synth UNIT=hrt_actuator_pstate_slice` |
+| `hrt_ramp_blame` | 19,015 | 2,749.7 | -343.8 | -48.9 | +507.6 | -40.0 | `make synth UNIT=hrt_ramp_blame` |
+| `hrt_allocator_bank` | 20,459 | 2,601.2 | +686.1 | -48.9 | +765.1 | -40.0 | `make synth UNIT=hrt_allocator_bank` |
+| `hrt_thermal_hotspot_slice` | 22,171 | 2,998.5 | +536.7 | -19.4 | +695.0 | -27.1 | `make synth UNIT=hrt_thermal_hotspot_slice` |
 
 Hold slack before the clock tree is built is mostly negative, because the
 20 ps minimum input delay meets 50 ps of uncertainty and ideal clocks. The
 select registers cost stage E one cycle (86 of its 90).
+
+The WC setup misses at unit level are these. In the ramp limiter the
+16-term window sum of the blame history feeds the compare with
+`BLAME_COUNT` and then every history and penalty register, so the sum needs a
+register stage. In the calibration unit a 4-input add of the estimates follows
+the port budget (the unit was rewritten after this run and not synthesized
+again). In the allocator search the weight goes straight into a multiply
+(+95.6 ps inside the allocator). The limit controller's path is the PL1 target
+and ceiling path of the full design, with the unit's port budget on top.
 
 ### Layout
 
@@ -243,8 +284,10 @@ zero or a negative slack in either scene. Runs used two cores.
 | `make pnr UNIT=hrt_sequencer` | 1,494 | 174.7 | +568.0 / 0, +717.8 / 0 | +58.1 / 0, +6.2 / 0 | 0 | 0 | 1,715 s | 1,838 MB | pass |
 | `make pnr UNIT=hrt_estimator_post` | 10,953 | 1,176.3 | +61.5 / 0, +715.9 / 0 | +52.3 / 0, +5.7 / 0 | 0 | 0 | 2,499 s | 3,134 MB | pass |
 | `make pnr UNIT=hrt_estimator_leakage` | 23,249 | 2,572.6 | +31.7 / 0, +704.7 / 0 | +56.1 / 0, +3.8 / 0 | 0 | 0 | 4,107 s | 5,968 MB | pass |
-| `make pnr UNIT=hrt_rail_guard` | 20,512 after synthesis | | WC -435.5 / -19,280.7 at global route | | | | | | not finished, fails setup |
-| `make pnr UNIT=hrt_monitor` | 21,521 after synthesis | | | | | | | | not finished |
+| `make pnr UNIT=hrt_rail_guard`, before the settings registers | 20,512 after synthesis | | WC -435.5 / -19,280.7 at global route | | | | | | not finished, fails setup |
+| `make pnr UNIT=hrt_rail_guard`, with the settings registers | 20,050 after synthesis | | WC +64.2 / 0 at global route | | 353 after the second pass of detailed routing | | over 5,286 s to global route | 6.2 GB in detailed routing | not finished, stopped in detailed routing |
+| `make pnr UNIT=hrt_monitor` | 21,521 after synthesis (3,506.3 um2) | | WC -382.2 / -58,610.0 at detailed placement, -336.0 on 305 endpoints after clock tree repair | | | | 49 min to the stop | 844 MB | fails setup, stopped after the clock tree |
+| `make pnr UNIT=hrt_allocator_divider_slice` | 6,574 | 761.7 | +534.6 / 0, +707.8 / 0 | +46.7 / 0, +6.1 / 0 | 0 | 0 | 2,110 s | 3,324 MB | pass |
 
 The units and slices of layout are these:
 
@@ -253,17 +296,51 @@ The units and slices of layout are these:
 | `hrt_droop_agent` | 32 | one agent | fails BC hold by 0.2 ps |
 | `hrt_sequencer` | 1 | whole | pass |
 | `hrt_activity_estimator` | 1 | `hrt_estimator_post`, `hrt_estimator_leakage`, `hrt_estimator_cluster_slice` (one of eight) | post and leakage pass, the cluster slice was not run |
-| `hrt_monitor` | 1 | whole | not finished |
-| `hrt_limit_controller` | 1 | `hrt_rail_guard` (one of four) and the rest | the rail guard fails setup, the rest has no slice |
-| `hrt_actuator`, `hrt_calibration`, `hrt_thermal_limiter`, `hrt_ramp_limiter`, `hrt_config`, `hrt_allocator` | 1 each | above 40,000 cells, no slice wrapper yet | not run |
+| `hrt_monitor` | 1 | whole | fails WC setup by 336.0 ps after the clock tree (`reg_req_i` through the counter read decode into `u_counters/stretch_charged`), stopped there |
+| `hrt_limit_controller` | 1 | `hrt_rail_guard` (one of four), `hrt_limit_package_slice` (the two package loops) | the rail guard meets setup at global route and did not finish routing, the package slice is synthesized only |
+| `hrt_actuator` | 1 | `hrt_actuator_search`, `hrt_actuator_pstate_slice` (the 32 P-state blocks) | synthesized only, the rest of the unit (22,277 cells) needs an RTL split |
+| `hrt_allocator` | 1 | `hrt_allocator_divider_slice` (the 4 dividers), `hrt_allocator_search`, `hrt_allocator_bank` | the divider slice passes, the search and bank are synthesized only, the rest of the unit (53,085 cells) needs an RTL split |
+| `hrt_thermal_limiter` | 1 | `hrt_thermal_hotspot_slice` (the 8 hotspot loops) | synthesized only, the rest (35,578 cells) is not a module yet |
+| `hrt_ramp_limiter` | 1 | `hrt_ramp_blame` | synthesized only (WC setup -343.8 ps), the rest (46,832 cells) needs an RTL split |
+| `hrt_calibration`, `hrt_config` | 1 each | no slice, an RTL split along existing functions is needed (per-rail datapath, register copies and the rail check) | not run |
+
+The slice wrappers in `syn/slices/` instantiate the unit's own submodules
+unchanged, with the unit's parameters and constant ties.
+
+The units that still have logic above 40,000 cells outside any submodule need
+an RTL split along functions they already have:
+
+- actuator: a levels block (emergency, fast sources, grant application, slow
+  level and available slots, 22,277 cells) beside the P-state blocks and the
+  search,
+- calibration: one datapath block per rail (about 11,800 cells each),
+- thermal limiter: sensor capture and scan, and the core levels (35,578 cells
+  together),
+- ramp limiter: reclaim and slack, the grant passes and trim, and the
+  boundary clamp (46,832 cells together), beside the blame,
+- configuration: the shadow registers, the active and window copies, the
+  field checks and the rail check (registers 51,415 and check 49,503 cells),
+- allocator: demand capture and bounds, and result collection (53,085 cells
+  together), beside the bank, search and dividers,
+- limit controller: the per-rail sample path, and the package averages with
+  stage L, beside the rail guards.
 
 ### Gate-level checks
 
 `make gate-sim` (the directed test `dir_gate_smoke`, with a droop, a commit
-and one full interval sequence) and `make gate-reset` have no result. Icarus
-ran out of a 10 GB memory cap while compiling the 865,541-cell netlist, and
-Verilator was stopped at 8.2 GB, still in its front end, when the machine ran
-short of memory.
+and one full interval sequence) and `make gate-reset` have no result on the
+full netlist. Icarus ran out of a 10 GB memory cap while compiling the
+865,541-cell netlist of the earlier revision, and Verilator was stopped at
+8.2 GB, still in its front end. Both scripts now simulate combinational cells
+as assigns of their library gates (`dv/gate/cell_assigns.py`) and run each
+step under a memory cap (`GATE_MEMORY_GB`, 9 GB by default), and `gate-sim`
+can verilate the large modules as hierarchical blocks (`GATE_HIER_CELLS`). On
+the 21,362-cell rail guard netlist the assigns cut the Icarus compile from
+273 to 193 MB and the Verilator front end from 455 to 193 MB, which scales to
+about 7.9 GB and 7.5 GB for the full design. The rewrite has not been shown
+equivalent to the cell models (a Yosys equivalence run proved 459 signals and
+refuted none before its 900 s limit). The netlist of this revision's full
+synthesis came too late in the session for either check to run.
 
 ## Known issues
 
@@ -273,42 +350,44 @@ run and are reported but do not fail `make test`.
 
 Control loops and guarantees:
 
-- `closed_rail_limit` fails on seed 1: rail 0 is over its 50 A limit for 4
-  consecutive samples with eight virus cores in `.ci/run` (6 consecutive, 10
-  in all, on the build before the estimator select registers), against a
-  target of 2. On that earlier build seeds 2 and 3 showed 0 samples over, and
-  so did seed 1 with the test holding the P-state policy off. The test passed before the P-state relief
-  rule was merged, so it is a regression of this revision. The likely cause
-  is that a P-state step up raises a core's issue rate at once, without a
-  grant and without being charged against `RAMP_STEP`. Not yet fixed.
 - The neighbour of a power virus keeps its minimum in delivered plant power
-  (8.85 W against 8 W in `closed_virus_neighbor`, seed 1), but its share
-  falls to 7.83 W in one window of 30, where its estimated demand reads below
-  the minimum (7.68 W estimated against 9.34 W drawn in one window on seed 1
-  of the test's own branch). The allocation rule gives a partition the lower
-  of its minimum and its demand, so the share check follows that rule.
-- `closed_calibration` passes on seeds 1 to 3 with little margin (worst gain
-  error 0.059 on seed 1 against a bound of 0.0625) and fails on seed 5 (rail
-  2, 0.0676), with the gain still moving after 62 intervals. The offset step
-  absorbs the error at the present load, so the gain learns mostly just after
-  load changes, and the regulator's ring makes the windows after a step
-  unusable. A faster rule is not built.
+  (@NB_POWER@ W against 8 W in `closed_virus_neighbor`, seed 1), but its share
+  can fall below 8 W in a window where its estimated demand reads below the
+  minimum (@NB_SHARE@ W on seed 1). Its demand read up to 15% under its drawn
+  power in windows where its cores were not cap-limited, while the rail 0
+  calibration gain was still rising at `CAL_GAIN_STEP` (traced on the
+  revision before the new calibration rule). The allocation rule gives a
+  partition the lower of its minimum and its demand, so the share check
+  follows that rule and the delivered power is the independent check.
+- The calibration test's plant has a gain that depends on the load through
+  the rail voltage (1.384 at heavy load and 1.414 at light on one rail) and
+  an offset that moves with temperature, so the gain learned from two load
+  levels is a chord of the plant. `closed_calibration` passes on seeds 1 to 6
+  with a worst gain error of 0.0363 against 0.0625 (seed 3, rail 3), run on
+  the calibration rule's own revision with `scripts/run_top.sh`.
+- With `CAL_SETTLE` above 0, a load that changes by an eighth or more in
+  every window leaves no window to learn from, and the gain and offset hold.
 - Once the long-window average has reached PL1, the package target returns
   to PL2 only after the average falls a sixteenth below PL1.
-- The reset values of `PL1_KP`, `PL2_KP` (0x0400), `PL1_KI`, `PL2_KI`
-  (0x0200) and `PL2_SHIFT` (2) are not the design values of the package loop
-  analysis (0, 0x0400 and 5), so firmware must program them.
 - Stage X dithers each core's budget by up to 31/32 of a level step, so one
   core may draw that much above its own budget. The guard-level search has no
   dither.
-- The ramp limiter's boundary clamp compares usage with the cap as if the
-  core ran at P-state 0, so a slowed core is pulled up at every boundary and
-  released by grants. Its release bound after an emergency holds only while
-  cores stay at P-state 0, and at full demand the grants alternate between
-  nearly the step and nearly nothing, because stage R counts the grants of
-  the last boundary as slack.
-- The ramp limiter's rotation pointer stays in place in an interval whose
-  trim granted nothing, rather than advancing every interval.
+- At full demand the ramp limiter's grants tend to alternate between nearly
+  the step and nearly nothing, because stage R counts the grants of the last
+  boundary as slack. The release bound after an emergency holds at any
+  P-state while targets and P-states hold still.
+- After a P-state step up, grants applied before the next stage X are bounded
+  by the target level computed at the old P-state, so a core that gets both
+  can run up to 1/(8 - p) above its budget until stage X runs. A grant
+  applied in the cycle of a step-up acknowledge is lost.
+- A core tripped by its rail guard gets no grant at the next boundary, so its
+  release starts one window later. The hold does not set `withheld_o`.
+- The rail guard trips one core per evaluation (every 64 cycles) while the
+  regulator current is still rising. In `closed_rail_limit` on the revision
+  before the trip hold, this let rail 0 stay over its limit for 4
+  consecutive samples. The trip hold removed the grants that fed that rise,
+  and the test now shows 0 samples over, but the guard's own response was not
+  changed.
 - Droop blame compares the last complete 64-cycle span with the one before
   it, so a droop in the same span as an activity step (up to 63 cycles after
   it) can be charged to another core of the rail.
@@ -340,6 +419,15 @@ Testbench and simulator:
   each core budget only from above. The rail cut itself is not modelled.
 - The unit benches were written by the designers of their units, so they are
   not independent of the RTL in the way the top-level tests are.
+- `closed_pstate` feeds its P-state request model with the actuator's target
+  level, an internal signal of the design, so that model's step decisions are
+  not independent of the design. The gate-level build takes the same signal
+  from the netlist's wires.
+- Under a load average near 35, `dir_commit_random`, `dir_emergency_windows`,
+  `closed_rail_step` and `closed_share_clamps` went past the 900 s wall-clock
+  limit of one test (about 2 minutes each on a quiet machine). A test stopped
+  that way fails and writes no coverage file, so `make coverage` cannot
+  complete.
 - The specification does not state when a monitor write takes effect, the
   reset value of a core's blamed partition, whether a critical reading also
   sets EMERGENCY, the answer time of an error in the monitor range, which
@@ -349,39 +437,60 @@ Testbench and simulator:
 
 Verification:
 
-- No formal proof of the allocator budget sum. A harness with the search and
-  the divider cut to free models was undecided in every form tried (details
-  in `doc/verification.rst`), so the sum is checked by assertions in
-  simulation only. The ramp proof covers the stage R trim, and the trim of the
-  delivered grants at the boundary is checked in simulation only.
+- The allocator budget sum is proved only at 8 cores, 4 partitions, 2 rails
+  and a 4-bit power, with the lambda search and the divider lanes cut to
+  their contracts. The 32-core, 20-bit case is argued from the parameterized
+  one, not proved. The allocator at its default size was shown equal to the
+  allocator before the size parameters with Yosys's equivalence passes
+  (9,458 of 9,458 points, 28 minutes); that run is not a committed check,
+  because eqy did not finish on it.
+- The allocator proof takes about 12 minutes within `make formal` (its
+  `.sby` file allows 1,800 s), which is most of the time of `make formal`.
+- The ramp proof covers the stage R trim, and the trim of the delivered
+  grants at the boundary is checked in simulation only.
 - m25 and m26 are waived (equivalent by reading, deeper than eqy's induction
   reaches over the ramp limiter).
-- Coverage meets its target over the whole RTL, but three units are below
-  90% on their own: the sequencer (75.0% of lines, 84.6% of branches), the
-  monitor (85.2% of branches) and the shared leaves (65.0% of branches,
-  mostly branches of the PI block on its `Feedforward` parameter, which is
-  fixed per instance, so each instance leaves the other arm unhit).
+- Coverage points are keyed by file, line, column and arm, so the hits of
+  every instance and parameter value add up. A branch on a parameter counts
+  as taken when any instance takes it. Before this revision each parameter
+  value was counted apart, and the figures of the two revisions are not
+  directly comparable.
+- Verilator 5.052 emits no coverage counter for an `if` arm whose body is a
+  function `return`. Those arms of the monitor log are excluded, and the same
+  arms in the limit controller, rail guard, ramp limiter and thermal limiter
+  count as unhit.
 
 Synthesis and layout:
 
-- `make synth` figures are from the RTL before the last merges of this
-  revision, so they do not include the estimator select registers, the
-  package loop and P-state changes, the rotating trim or the code 11 check.
+- The full design misses WC setup by 534.7 ps (TNS -20,148.6 ps) at
+  synthesis (`make synth` on the RTL at the start of this revision), on the
+  PL1 target and ceiling path of the limit controller into
+  `u_pl1_loop/out_max_q`. The target and ceiling must be registered ahead of
+  stage L. Not fixed.
+- At unit level (`make synth UNIT=<unit>` on the same RTL) the ramp limiter
+  misses WC setup by 433.4 ps (the blame window sum), the limit controller by
+  1,239.1 ps (the same PL1 path), the calibration unit by 210.8 ps (before its
+  rewrite) and the allocator search alone by 46.1 ps. Not fixed.
 - `make pnr UNIT=hrt_droop_agent` fails after three attempts. The third
   (10 ps hold margin) routed with 0 DRC violations and 0 unrouted nets but
   has BC hold slack of -0.2 ps on `primed_q[1]`, which had +10.9 ps on the
   global-route parasitics.
-- `make pnr UNIT=hrt_rail_guard` misses WC setup by 435.5 ps (TNS
-  -19,280.7 ps) at global route, from the coefficient select of the
-  configuration through the multiply into `product_b_q`. The select must be
-  registered ahead of the multiply. The run did not finish.
-- Six units are above 40,000 cells and have no slice wrapper, so they are
-  not laid out (actuator, calibration, thermal limiter, ramp limiter,
-  configuration, allocator), nor is the rest of the limit controller. The
-  estimator cluster slice and the monitor have no layout result.
-- `make gate-sim` and `make gate-reset` have no result, because neither the
-  Verilator nor the Icarus build of the 865,541-cell netlist fitted in the
-  memory the shared machine could spare.
+- `make pnr UNIT=hrt_rail_guard` with the settings registers met WC setup at
+  global route (+64.2 ps) and was stopped in detailed routing with 353
+  violations after its second pass, so it has no result.
+- `make pnr UNIT=hrt_monitor` misses WC setup by 336.0 ps on 305 endpoints
+  after the clock tree, from `reg_req_i` through the counter read decode into
+  `u_counters/stretch_charged`. The read strobe must be registered before it
+  gates the accumulators. The run was stopped there.
+- Only the allocator divider slice of the new slices was laid out. The
+  estimator cluster slice, the package slice, the hotspot slice, the P-state
+  slice, the two searches, the bank and the blame have synthesis figures
+  only, because free memory stayed under 10 GB for most of the session.
+- The rest of the actuator, allocator, thermal limiter, ramp limiter and
+  limit controller, and the calibration and configuration units, have no
+  slice of at most 40,000 cells until their RTL is split along existing
+  functions (the list under Layout).
+- `make gate-sim` and `make gate-reset` have no result on the full netlist.
 - Every unit takes the whole configuration struct, so unit dies are set by
   their port count (3,907 port bits for the droop agent, 8,924 for the
   monitor).
