@@ -127,27 +127,46 @@ unless a seed is given. The requirements' targets are given as they stand.
 |---|---|---|---|
 | Stretch latency, own and siblings | 2 and 3 cycles | 2 and 3 cycles, also in the commit cycle | `make test` (`dir_stretch_latency`, `unit-droop_agent`) |
 | Stretch outputs against the droop agent model | equal every cycle | equal in every top-level test | `make test` (droop scoreboard) |
-| Estimate against the floating-point model | 0.25% of full scale | 0.037% of full scale at the top level | `make test` (`closed_main_path`) |
-| Share against the weighted max-min model | 1% | 0.023% at the top level, and 0% with a floor, a cap and lambda binding in one allocation (`closed_share_clamps`) | `make test` (`closed_main_path`) |
+| Estimate against the floating-point model | 0.25% of full scale | 0.036% of full scale at the top level | `make test` (`closed_main_path`) |
+| Share against the weighted max-min model | 1% | 0.024% at the top level, and 0% with a floor, a cap and lambda binding in one allocation (`closed_share_clamps`) | `make test` (`closed_main_path`) |
 | Allocator cycles | under 200 | 172 | `make unit-allocator` |
-| Issue-rate invariant, all 32 cores waking and a short idle | rise at most the step | held in every window, 245.8 sixteenths issued in the loaded window | `make test` (`closed_wake_all`) |
-| Package power after a PL1 step down and up | within 2% in 20 intervals, overshoot at most 5% | settled in 5 and 5 intervals, overshoot 2.01% and 2.72% (110 W to 77 W and back) | `make test` (`closed_limit_step`) |
-| Package power after a load step up and down | within 2% in 20 intervals, overshoot at most 5% | settled in 5 and 9 intervals, overshoot 1.89% and 1.70% (90 W limit) | `make test` (`closed_load_step`) |
-| Rail over its current limit | at most 2 consecutive samples | 0 samples over with a load step, an integer-to-vector mix step, repeated trips and a trip in every stage window; with a virus, 4 consecutive samples on seed 1, see known issues | `make test` (`closed_rail_step`, `closed_rail_mix`, `closed_rail_repeat`, `dir_rail_trip_stages`, `closed_rail_limit`) |
-| A virus never pushes another partition below its minimum, on a shared rail and hotspot | delivered power at or above the minimum | 8.85 W against an 8 W minimum, with the rail and the hotspot binding in 30 of 30 windows | `make test` (`closed_virus_neighbor`) |
-| Calibration gain and offset of every rail | within 0.0625 of the plant's gain | worst gain error 0.059 after 62 intervals | `make test` (`closed_calibration`) |
+| Issue-rate invariant, all 32 cores waking and a short idle | rise at most the step | held in every window, 239.1 sixteenths issued in the loaded window | `make test` (`closed_wake_all`) |
+| Package power after a PL1 step down and up | within 2% in 20 intervals, overshoot at most 5% | settled in 6 and 7 intervals, overshoot 1.77% and 1.48% (110 W to 77 W and back) | `make test` (`closed_limit_step`) |
+| Package power after a load step up and down | within 2% in 20 intervals, overshoot at most 5% | settled in 5 and 9 intervals, overshoot 1.59% and 1.76% (90 W limit) | `make test` (`closed_load_step`) |
+| Rail over its current limit | at most 2 consecutive samples | 0 samples over on every rail with a virus (rail 0 at 36.2 W), a load step, an integer-to-vector mix step, repeated trips (rail budget at most 79.1 W, trips in 6 of 6 vector blocks) and a trip in every stage window | `make test` (`closed_rail_limit`, `closed_rail_step`, `closed_rail_mix`, `closed_rail_repeat`, `dir_rail_trip_stages`) |
+| A virus never pushes another partition below its minimum, on a shared rail and hotspot | delivered power at or above the minimum | 8.88 W against an 8 W minimum, with the rail and the hotspot binding in 30 of 30 windows | `make test` (`closed_virus_neighbor`) |
+| Calibration gain and offset of every rail | within 0.0625 of the plant's gain | worst gain error 0.0246 and worst offset error 0.50 W after 62 intervals | `make test` (`closed_calibration`) |
 | Every core back at its target after an emergency | the specification's release bound (15 intervals at reset values) | 8 to 11 intervals for a pulse in every stage window | `make test` (`dir_emergency_windows`) |
 | Event counters at their largest count at a boundary | count for count | 196,605 counts in two 65,535-cycle windows, every event checked | `make test` (`closed_counter_wrap`) |
 | Energy counters per core and partition | equal to the model | equal over six windows, a moved core charged to its old partition | `make test` (`dir_mon_energy`) |
 | Monitor read latency | the specification's bound | `COUNTER_LO` 3 to 4 wait states against 4, `LOG_DATA_LO` 3 against 3, and proved | `make test` (`dir_mon_read_walk`), `make formal` |
 | Critical reading to the emergency level | 3 cycles | 3 cycles | `make test` (`closed_thermal`) |
-| Line and branch coverage of the RTL | 90% each | 96.3% of lines and 93.1% of branches over the whole RTL; per unit in `build/coverage-report.txt`, where the sequencer, the monitor's branches and the shared leaves' branches are below 90% alone | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 98.0% of lines and 98.3% of branches over the whole RTL, every unit at 90% or above (lowest configuration at 93.7% of lines, limit controller at 93.8% of branches) | `make coverage` |
 | Cover points | every one hit | 19 of 19 | `make coverage` |
-| Formal proofs | every proof decided | 7 of 7 proved by k-induction (commit at depth 2, divider 8, hold 24, monitor 4, P-state 4, ramp 1, sequencer 6); no proof of the allocator budget sum | `make formal` |
+| Formal proofs | every proof decided | 8 of 8 proved by k-induction (allocator budget sum at depth 4 at 8 cores, 4 partitions, 2 rails and a 4-bit power, commit at depth 2, divider 8, hold 24, monitor 4, P-state 4, ramp 1, sequencer 6) | `make formal` |
 | Mutants | every row killed, proved or waived (at most two) | 30 rows: 24 killed, 4 proved equivalent (m07, m12, m15, m24), 2 waived (m25, m26) | `make mutants` |
 | Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt` | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
-| `.ci/run` wall time | about half an hour | 28 min 51 s on 8 cores, from a clean clone with an empty HOME (only the README and the test plan changed after that run) | `.ci/run` |
+| `.ci/run` wall time | about half an hour | 45 min 4 s on 8 cores, from a clean clone with an empty HOME: lint and elab about 1 min, the unit benches, the top-level build and tests and the coverage report about 16 min (11 of them the top-level build), `make formal` 12.5 min (most of it the allocator proof) and `make mutants` about 16 min. Only the README changed after that run | `.ci/run` |
+
+`make test-seeds SEEDS="2 3"` runs every top-level test on more seeds from one
+build without coverage. On this revision seed 2 passed 41 of 41 and seed 3
+passed 40 of 41. The closed-loop figures on the three seeds (seed 1 from
+`make test` in `.ci/run`):
+
+| Test | Figure | Seed 1 | Seed 2 | Seed 3 |
+|---|---|---|---|---|
+| `closed_limit_step` | settled down and up (intervals), overshoot down and up | 6, 7, 1.77%, 1.48% | 5, 3, 2.55%, 2.05% | 6, 7, 1.53%, 2.18% |
+| `closed_load_step` | settled up and down (intervals), overshoot up and down | 5, 9, 1.59%, 1.76% | 5, 10, 1.82%, 0.84% | 5, 10, 1.34%, 1.07% |
+| `closed_rail_limit`, `_step`, `_mix`, `_repeat` | longest run over the limit on any rail | 0 | 0 | 0 |
+| `closed_virus_neighbor` | neighbour's delivered power, lowest share, windows with rail and hotspot binding | 8.88 W, 7.59 W, 30 | 8.94 W, 7.55 W, 28 | 8.90 W, 7.59 W, 0 (fails, see known issues) |
+| `closed_calibration` | worst gain error, worst offset error | 0.0246, 0.50 W | 0.0249, 0.59 W | 0.0361, 0.70 W |
+| `closed_min_scaled` | largest core budget sum against 58 W | 57.95 W | 57.95 W | 57.95 W |
+| `closed_thermal` | critical reading to the emergency level | 3 cycles | 3 cycles | 3 cycles |
+| `closed_pstate` | steps down and up per core, timeout interrupt | 7, 7, 302 cycles | 7, 7, 302 cycles | 7, 7, 302 cycles |
+| `dir_emergency_windows` | release after a pulse in each stage window, bound 15 | 8 to 11 | 8 to 11 | 8 to 11 |
+| `closed_main_path` | estimate error, share error | 0.036%, 0.024% | 0.034%, 0.021% | 0.041%, 0.022% |
+| `closed_blame_mix` | droops charged to the switching and the steady partitions | 1, 0 | 1, 0 | 1, 0 |
 
 ## Synthesis and layout
 
@@ -351,14 +370,22 @@ run and are reported but do not fail `make test`.
 Control loops and guarantees:
 
 - The neighbour of a power virus keeps its minimum in delivered plant power
-  (@NB_POWER@ W against 8 W in `closed_virus_neighbor`, seed 1), but its share
+  (8.88 W against 8 W in `closed_virus_neighbor`, seed 1), but its share
   can fall below 8 W in a window where its estimated demand reads below the
-  minimum (@NB_SHARE@ W on seed 1). Its demand read up to 15% under its drawn
+  minimum (7.59 W on seed 1). Its demand read up to 15% under its drawn
   power in windows where its cores were not cap-limited, while the rail 0
   calibration gain was still rising at `CAL_GAIN_STEP` (traced on the
   revision before the new calibration rule). The allocation rule gives a
   partition the lower of its minimum and its demand, so the share check
   follows that rule and the delivered power is the independent check.
+- `closed_virus_neighbor` fails on seed 3 (`make test-seeds`): the hotspot
+  stays at about 58 C and never reaches its limit, so the rail and the
+  hotspot bind together in 0 of 30 windows against the 20 the test needs to
+  be a shared-hotspot case. The neighbour's delivered power stays at 8.90 W
+  or more against its 8 W minimum. The test sets a fixed thermal limit of
+  60 C, and on this seed the rail limit holds the die under it. The cause
+  of the difference from seeds 1 and 2 was not traced. The test passes on
+  seeds 1 and 2 and is not in `dv/known_failures.txt`, which serves seed 1.
 - The calibration test's plant has a gain that depends on the load through
   the rail voltage (1.384 at heavy load and 1.414 at light on one rail) and
   an offset that moves with temperature, so the gain learned from two load
@@ -446,6 +473,10 @@ Verification:
   because eqy did not finish on it.
 - The allocator proof takes about 12 minutes within `make formal` (its
   `.sby` file allows 1,800 s), which is most of the time of `make formal`.
+  With it `.ci/run` took 45 minutes, above the half hour it aims at. The
+  top-level build (11 minutes), the formal proofs (12.5 minutes) and the
+  mutant builds (about 16 minutes) take the time. No build is shared between
+  the tests and the mutants yet.
 - The ramp proof covers the stage R trim, and the trim of the delivered
   grants at the boundary is checked in simulation only.
 - m25 and m26 are waived (equivalent by reading, deeper than eqy's induction
