@@ -359,7 +359,7 @@ the 21,362-cell rail guard netlist the assigns cut the Icarus compile from
 about 7.9 GB and 7.5 GB for the full design. The rewrite has not been shown
 equivalent to the cell models (a Yosys equivalence run proved 459 signals and
 refuted none before its 900 s limit). The netlist of this revision's full
-synthesis came too late in the session for either check to run.
+synthesis was ready too late for either check to run on it.
 
 ## Known issues
 
@@ -516,7 +516,8 @@ Synthesis and layout:
 - Only the allocator divider slice of the new slices was laid out. The
   estimator cluster slice, the package slice, the hotspot slice, the P-state
   slice, the two searches, the bank and the blame have synthesis figures
-  only, because free memory stayed under 10 GB for most of the session.
+  only, because free memory on the shared machine stayed under 10 GB for
+  most of the time they could have run.
 - The rest of the actuator, allocator, thermal limiter, ramp limiter and
   limit controller, and the calibration and configuration units, have no
   slice of at most 40,000 cells until their RTL is split along existing
