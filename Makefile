@@ -27,7 +27,10 @@ export TMPDIR := /tmp
 
 all: ci
 
-ci: lint elab test coverage formal mutants
+# lint, elab, test with coverage, formal and mutants side by side, each
+# target's log and time reported at the end
+ci:
+	BUILD=$(BUILD) JOBS=$(JOBS) SEED=$(SEED) scripts/ci.sh
 
 # LINT
 lint: lint-verilator lint-slang
@@ -50,7 +53,7 @@ elab:
 # TESTS
 test:
 	rm -rf $(BUILD)/results $(BUILD)/coverage
-	$(MAKE) --no-print-directory -k test-units test-top || true
+	$(MAKE) --no-print-directory -k -j 2 test-units test-top || true
 	scripts/summary.sh $(BUILD)/results dv/known_failures.txt
 
 test-units:

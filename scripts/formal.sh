@@ -30,7 +30,9 @@ sources() {
 }
 
 # PROOFS
-for sby in "${proofs[@]}"; do
+# The proofs run side by side, FORMAL_JOBS at a time, and report in file order.
+prove() {
+  local sby=$1 dir name mode depth log limit rc result kind start=$SECONDS
   dir=$(dirname "$sby")
   name=$(basename "$sby" .sby)
   mode=$(awk '$1 == "mode" { print $2 }' "$sby")
@@ -51,8 +53,28 @@ for sby in "${proofs[@]}"; do
     bmc) kind="bmc, depth $depth" ;;
     *) kind="mode ${mode:-unset}, depth ${depth:-unset}" ;;
   esac
-  echo "FORMAL $name $result ($kind)"
-  [[ $result == PASS ]] || status=1
+  echo "FORMAL $name $result ($kind, $((SECONDS - start)) s)" > "$build/$name.result"
+}
+
+proof_jobs=${FORMAL_JOBS:-2}
+for sby in "${proofs[@]}"; do
+  rm -f "$build/$(basename "$sby" .sby).result"
+  while [[ $(jobs -rp | wc -l) -ge $proof_jobs ]]; do
+    wait -n
+  done
+  prove "$sby" &
+done
+wait
+
+for sby in "${proofs[@]}"; do
+  name=$(basename "$sby" .sby)
+  if [[ -f $build/$name.result ]]; then
+    line=$(cat "$build/$name.result")
+  else
+    line="FORMAL $name MISSING (no result written)"
+  fi
+  echo "$line"
+  [[ $line == "FORMAL $name PASS "* ]] || status=1
 done
 
 # SIMULATION OF THE SAME PROPERTIES
