@@ -9,11 +9,12 @@ mkdir -p "$logs"
 rm -f "$logs"/*.log "$logs"/*.status
 
 # SHARE OF THE CORES
-# The tests and their coverage take half the cores, the mutant copies a
-# quarter and the proofs the rest, so the three finish at about the same time.
+# The tests and their coverage take half the cores and the mutant copies the
+# other half. The proofs run two at a time on top, because the longest of them
+# sets their time and the others are short.
 test_jobs=$(( jobs / 2 > 1 ? jobs / 2 : 1 ))
-mutant_jobs=$(( jobs / 4 > 1 ? jobs / 4 : 1 ))
-formal_jobs=$(( jobs - test_jobs - mutant_jobs > 1 ? jobs - test_jobs - mutant_jobs : 1 ))
+mutant_jobs=$(( jobs / 2 > 1 ? jobs / 2 : 1 ))
+formal_jobs=2
 
 target() {
   local name=$1 start=$SECONDS
