@@ -1899,8 +1899,11 @@ After reset the counter starts as if a sample had been at the port in cycle
 Stage L
 ~~~~~~~
 
-At ``start[STAGE_LIMITS]`` the PL1 and PL2 loops start together, and the sum of
-the four rail budgets is registered. Each package loop feeds a target T forward
+At ``start[STAGE_LIMITS]`` the stage samples its inputs: the two averages, the
+budgets, ``withheld_i``, ``dropout_o``, the limits and the sum of the four rail
+budgets. Every rule below reads these samples. The ceilings are registered in
+the next cycle, and the PL1 and PL2 loops start together in the cycle after
+that. Each package loop feeds a target T forward
 into its budget and adds a bounded PI trim S that works on the short-window
 average P (``pl2_power_o``). The long-window average only picks the PL1 target.
 
@@ -2009,7 +2012,7 @@ the network decays with a time constant of about 1,100 cycles.
 Timing
 ^^^^^^
 
-``done_o`` comes in cycle s+9 for a start in cycle s, within ``WC_LIMITS`` (12).
+``done_o`` comes in cycle s+11 for a start in cycle s, within ``WC_LIMITS`` (12).
 ``pl1_budget_o``, ``pl2_budget_o``, ``package_budget_o`` and ``binding_o`` change
 in the cycle of ``done_o`` and are held until the next stage L. An abort before
 the done leaves them unchanged. An abort in the last three cycles of the stage

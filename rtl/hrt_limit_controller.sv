@@ -59,8 +59,10 @@ module hrt_limit_controller
   typedef logic [EmaWidth-1:0] ema_t;
   typedef logic signed [ErrorWidth-1:0] error_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     LimIdle,
+    LimCeiling,
+    LimStart,
     LimLoops,
     LimCompare,
     LimSelect
@@ -292,12 +294,17 @@ module hrt_limit_controller
   power_t                       pl2_ceiling_q;
   logic        [           1:0] pl1_forced_q;  // last two budgets not set by the trim
   logic        [           1:0] pl2_forced_q;
+  power_t                       power_q;  // short-window average at the start
+  logic                         dropout_q;  // a rail was dropped out at the start
+  logic                         pl1_up_en_q;
+  logic                         pl2_up_en_q;
   logic                         pl1_settled;  // error belongs to the present budget
   logic                         pl2_settled;
   gain_t                        pl1_ki;
   gain_t                        pl2_ki;
   logic                         pl2_min_q;
   logic                         stage_start;
+  logic                         loops_start;
   logic                         pl1_up_en;
   logic                         pl2_up_en;
   logic                         pl1_busy;
@@ -307,8 +314,6 @@ module hrt_limit_controller
   power_t                       pl1_target;
   logic                         pl1_reached;
   logic                         pl1_reached_q;  // PL1 target held since the average reached it
-  power_t                       pl1_ceiling;
-  power_t                       pl2_ceiling;
   error_t                       pl1_error;
   error_t                       pl2_error;
   package_t                     rail_sum;
@@ -335,6 +340,12 @@ module hrt_limit_controller
   endfunction
 
   assign stage_start = seq_i.start[STAGE_LIMITS] && !seq_i.abort && (state_q == LimIdle);
+  assign loops_start = (state_q == LimStart);
+
+  // Inputs are sampled in the start cycle, the ceilings are registered in
+  // the next one and both loops start in the third. Target, ceiling and the
+  // loops' output clamp do not fit one cycle together.
+
   // The PL1 target holds once the average has reached PL1 and lets go only a
   // sixteenth below it. Without the hold, power under a steady load swings
   // between the two limits as the average crosses PL1 back and forth.
@@ -343,10 +354,8 @@ module hrt_limit_controller
                          && pl1_power_o >= cfg_i.pl1_limit - (cfg_i.pl1_limit >> ReleaseShift));
   assign pl1_target  = (pl1_reached && cfg_i.pl1_limit <= cfg_i.pl2_limit)
                      ? cfg_i.pl1_limit : cfg_i.pl2_limit;
-  assign pl1_error   = $signed({1'b0, pl1_target}) - $signed({1'b0, pl2_power_o});
-  assign pl2_error   = $signed({1'b0, cfg_i.pl2_limit}) - $signed({1'b0, pl2_power_o});
-  assign pl1_ceiling = ceiling_of(pl2_power_o, pl1_budget_o, pl1_target);
-  assign pl2_ceiling = ceiling_of(pl2_power_o, pl2_budget_o, cfg_i.pl2_limit);
+  assign pl1_error   = $signed({1'b0, pl1_target_q}) - $signed({1'b0, power_q});
+  assign pl2_error   = $signed({1'b0, pl2_target_q}) - $signed({1'b0, power_q});
   // A withheld increase stops a trim from winding up, but a loop held below
   // the power the die draws may still climb back to it.
   assign pl1_up_en   = pl1_min_q && (!withheld_i || (pl1_budget_o < pl2_power_o));
@@ -358,9 +367,8 @@ module hrt_limit_controller
   // does. It also holds while a rail is dropped out, because the frozen
   // estimate that stands in for the rail would otherwise steer the real power
   // by its own error.
-  assign pl1_settled = (pl1_forced_q == '0) && (pl1_target == pl1_target_q) && !(|dropout_o);
-  assign pl2_settled = (pl2_forced_q == '0) && (cfg_i.pl2_limit == pl2_target_q)
-                     && !(|dropout_o);
+  assign pl1_settled = (pl1_forced_q == '0) && !pl1_change_q && !dropout_q;
+  assign pl2_settled = (pl2_forced_q == '0) && !pl2_change_q && !dropout_q;
   assign pl1_ki      = pl1_settled ? cfg_i.pl1_ki : '0;
   assign pl2_ki      = pl2_settled ? cfg_i.pl2_ki : '0;
 
@@ -379,16 +387,16 @@ module hrt_limit_controller
   ) u_pl1_loop (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .start_i   (stage_start),
+      .start_i   (loops_start),
       .abort_i   (seq_i.abort),
       .error_i   (pl1_error),
       .kp_i      (cfg_i.pl1_kp),
       .ki_i      (pl1_ki),
-      .up_en_i   (pl1_up_en),
+      .up_en_i   (pl1_up_en_q),
       .out_max_i (POWER_MAX),
-      .base_i    (pl1_target),
-      .trim_max_i(pl1_target >> TrimShift),
-      .ceiling_i (pl1_ceiling),
+      .base_i    (pl1_target_q),
+      .trim_max_i(pl1_target_q >> TrimShift),
+      .ceiling_i (pl1_ceiling_q),
       .out_o     (pl1_loop_out),
       .busy_o    (pl1_busy)
   );
@@ -401,16 +409,16 @@ module hrt_limit_controller
   ) u_pl2_loop (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .start_i   (stage_start),
+      .start_i   (loops_start),
       .abort_i   (seq_i.abort),
       .error_i   (pl2_error),
       .kp_i      (cfg_i.pl2_kp),
       .ki_i      (pl2_ki),
-      .up_en_i   (pl2_up_en),
+      .up_en_i   (pl2_up_en_q),
       .out_max_i (POWER_MAX),
-      .base_i    (cfg_i.pl2_limit),
-      .trim_max_i(cfg_i.pl2_limit >> TrimShift),
-      .ceiling_i (pl2_ceiling),
+      .base_i    (pl2_target_q),
+      .trim_max_i(pl2_target_q >> TrimShift),
+      .ceiling_i (pl2_ceiling_q),
       .out_o     (pl2_loop_out),
       .busy_o    (pl2_busy)
   );
@@ -449,6 +457,10 @@ module hrt_limit_controller
       pl2_ceiling_q    <= POWER_MAX;
       pl1_forced_q     <= '1;
       pl2_forced_q     <= '1;
+      power_q          <= '0;
+      dropout_q        <= 1'b0;
+      pl1_up_en_q      <= 1'b0;
+      pl2_up_en_q      <= 1'b0;
       pl2_min_q        <= 1'b1;
       pl1_budget_o     <= POWER_MAX;
       pl2_budget_o     <= POWER_MAX;
@@ -465,10 +477,22 @@ module hrt_limit_controller
             pl2_target_q  <= cfg_i.pl2_limit;
             pl1_change_q  <= pl1_target != pl1_target_q;
             pl2_change_q  <= cfg_i.pl2_limit != pl2_target_q;
-            pl1_ceiling_q <= pl1_ceiling;
-            pl2_ceiling_q <= pl2_ceiling;
-            state_q    <= LimLoops;
+            power_q       <= pl2_power_o;
+            dropout_q     <= |dropout_o;
+            pl1_up_en_q   <= pl1_up_en;
+            pl2_up_en_q   <= pl2_up_en;
+            state_q       <= LimCeiling;
           end
+        end
+
+        LimCeiling: begin
+          pl1_ceiling_q <= ceiling_of(power_q, pl1_budget_o, pl1_target_q);
+          pl2_ceiling_q <= ceiling_of(power_q, pl2_budget_o, pl2_target_q);
+          state_q       <= LimStart;
+        end
+
+        LimStart: begin
+          state_q <= LimLoops;
         end
 
         LimLoops: begin
