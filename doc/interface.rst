@@ -2644,7 +2644,10 @@ next droop of core c.
 Charges are counted per partition and drained one a cycle on ``charge_valid_o``
 and ``charge_part_o``, round robin over partitions from the one after the last
 drained. Droops of one cycle are all charged, so none is lost, but they come
-out in partition order rather than core order.
+out in partition order rather than core order. Nothing is drained in a t0
+cycle, so no charge comes out in the cycle after a boundary. The window counts
+of the older intervals are registered a cycle ahead of the charge, and in that
+cycle they do not yet include the shift of the boundary.
 
 Penalties
 ~~~~~~~~~

@@ -71,8 +71,30 @@ module hrt_ramp_blame
   // RAIL LEADERS
   // Pairwise tree per rail. The left entry wins a tie, so the lowest core
   // index is taken.
-  logic [NUM_RAILS-1:0][CORE_IDX_W-1:0] leader;
-  logic [NUM_RAILS-1:0]                 leader_rose;
+  logic  [NUM_RAILS-1:0][    CORE_IDX_W-1:0]               leader;
+  logic  [NUM_RAILS-1:0]                                   leader_rose;
+  rise_t [NUM_RAILS-1:0][CORES_PER_RAIL-1:0]               best_rise;
+  logic  [NUM_RAILS-1:0][CORES_PER_RAIL-1:0][RailIdxW-1:0] best_index;
+
+  always_comb begin
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+        best_rise[rail][lane]  = rise[rail*CORES_PER_RAIL+lane];
+        best_index[rail][lane] = RailIdxW'(lane);
+      end
+      for (int width = CORES_PER_RAIL / 2; width >= 1; width = width / 2) begin
+        for (int lane = 0; lane < width; lane++) begin
+          if (best_rise[rail][2*lane+1] > best_rise[rail][2*lane]) begin
+            best_rise[rail][lane]  = best_rise[rail][2*lane+1];
+            best_index[rail][lane] = best_index[rail][2*lane+1];
+          end else begin
+            best_rise[rail][lane]  = best_rise[rail][2*lane];
+            best_index[rail][lane] = best_index[rail][2*lane];
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -80,25 +102,8 @@ module hrt_ramp_blame
       leader_rose <= '0;
     end else begin
       for (int rail = 0; rail < NUM_RAILS; rail++) begin
-        rise_t                best_rise [CORES_PER_RAIL];
-        logic  [RailIdxW-1:0] best_index[CORES_PER_RAIL];
-        for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
-          best_rise[lane]  = rise[rail*CORES_PER_RAIL+lane];
-          best_index[lane] = RailIdxW'(lane);
-        end
-        for (int width = CORES_PER_RAIL / 2; width >= 1; width = width / 2) begin
-          for (int lane = 0; lane < width; lane++) begin
-            if (best_rise[2*lane+1] > best_rise[2*lane]) begin
-              best_rise[lane]  = best_rise[2*lane+1];
-              best_index[lane] = best_index[2*lane+1];
-            end else begin
-              best_rise[lane]  = best_rise[2*lane];
-              best_index[lane] = best_index[2*lane];
-            end
-          end
-        end
-        leader[rail]      <= CORE_IDX_W'(rail * CORES_PER_RAIL) + CORE_IDX_W'(best_index[0]);
-        leader_rose[rail] <= best_rise[0] > 0;
+        leader[rail]      <= CORE_IDX_W'(rail * CORES_PER_RAIL) + CORE_IDX_W'(best_index[rail][0]);
+        leader_rose[rail] <= best_rise[rail][0] > 0;
       end
     end
   end
@@ -106,6 +111,14 @@ module hrt_ramp_blame
   // DROOP CAPTURE
   logic  [NUM_CORES-1:0] droop_seen;
   part_t [NUM_CORES-1:0] droop_part;
+  part_t [NUM_CORES-1:0] blame_part;
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      blame_part[core] = leader_rose[core/CORES_PER_RAIL]
+                       ? cfg_i.core_part[leader[core/CORES_PER_RAIL]] : cfg_i.core_part[core];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -114,13 +127,10 @@ module hrt_ramp_blame
       blamed_part_o <= '0;
     end else begin
       for (int core = 0; core < NUM_CORES; core++) begin
-        automatic int    rail = core / CORES_PER_RAIL;
-        automatic part_t part;
-        part = leader_rose[rail] ? cfg_i.core_part[leader[rail]] : cfg_i.core_part[core];
         droop_seen[core] <= droop_i[core].droop_event;
         if (droop_i[core].droop_event) begin
-          droop_part[core]    <= part;
-          blamed_part_o[core] <= part;
+          droop_part[core]    <= blame_part[core];
+          blamed_part_o[core] <= blame_part[core];
         end
       end
     end
@@ -129,8 +139,10 @@ module hrt_ramp_blame
   // PENDING CHARGES
   logic  [ NUM_PARTS-1:0][PendingW-1:0] pending;
   logic  [ NUM_PARTS-1:0]               pending_any;
+  logic  [ NUM_PARTS-1:0][PendingW-1:0] arrived;
   logic  [PART_IDX_W-1:0]               drain_pointer;
   logic                                 drain_valid;
+  logic                                 drain_go;
   part_t                                drain_part;
 
   for (genvar part = 0; part < NUM_PARTS; part++) begin : g_pending_any
@@ -142,10 +154,22 @@ module hrt_ramp_blame
     drain_valid = 1'b0;
     drain_part  = '0;
     for (int offset = NUM_PARTS; offset >= 1; offset--) begin
-      automatic part_t candidate = drain_pointer + part_t'(offset);
-      if (pending_any[candidate]) begin
+      if (pending_any[drain_pointer+part_t'(offset)]) begin
         drain_valid = 1'b1;
-        drain_part  = candidate;
+        drain_part  = drain_pointer + part_t'(offset);
+      end
+    end
+  end
+
+  // Nothing is drained at t0. The registered window counts are one boundary
+  // shift behind in the cycle after it, so no charge may come out then.
+  assign drain_go = drain_valid && !seq_i.t0;
+
+  always_comb begin
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      arrived[part] = '0;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        arrived[part] += PendingW'(droop_seen[core] && droop_part[core] == part_t'(part));
       end
     end
   end
@@ -158,15 +182,11 @@ module hrt_ramp_blame
       charge_part_o  <= '0;
     end else begin
       for (int part = 0; part < NUM_PARTS; part++) begin
-        automatic logic [PendingW-1:0] arrived = '0;
-        for (int core = 0; core < NUM_CORES; core++) begin
-          arrived += PendingW'(droop_seen[core] && droop_part[core] == part_t'(part));
-        end
-        pending[part] <= pending[part] + arrived
-                       - PendingW'(drain_valid && drain_part == part_t'(part));
+        pending[part] <= pending[part] + arrived[part]
+                       - PendingW'(drain_go && drain_part == part_t'(part));
       end
-      charge_valid_o <= drain_valid;
-      if (drain_valid) begin
+      charge_valid_o <= drain_go;
+      if (drain_go) begin
         charge_part_o <= drain_part;
         drain_pointer <= drain_part;
       end
@@ -176,25 +196,57 @@ module hrt_ramp_blame
   // PENALTY WINDOW
   // history[p][0] counts the charges of the present interval and shifts at
   // t0, so a window of n intervals is the present one and the n - 1 before.
-  logic [ NUM_PARTS-1:0][HistoryDepth-1:0][HistoryW-1:0] history;
-  logic [ NUM_PARTS-1:0][             7:0]               penalty_left;
-  logic [WindowSumW-1:0]                                 window_sum;
-  logic                                                  threshold_hit;
-  logic                                                  cut_starts;
+  // The older intervals of every partition are summed a cycle ahead. They
+  // change only at t0, when no charge follows, and at a cut, which cut_q marks.
+  logic  [ NUM_PARTS-1:0][HistoryDepth-1:0][HistoryW-1:0] history;
+  logic  [ NUM_PARTS-1:0][             7:0]               penalty_left;
+  logic  [ NUM_PARTS-1:0][  WindowSumW-1:0]               older_sum;
+  logic  [ NUM_PARTS-1:0][  WindowSumW-1:0]               older_sum_q;
+  logic  [ NUM_PARTS-1:0]                                 cut_q;  // history cleared last cycle
+  logic  [ NUM_PARTS-1:0]                                 charged;
+  logic  [ NUM_PARTS-1:0][    HistoryW-1:0]               present;
+  logic  [WindowSumW-1:0]                                 window_older;
+  logic  [WindowSumW-1:0]                                 window_sum;
+  logic                                                   threshold_hit;
+  logic                                                   cut_starts;
 
   always_comb begin
-    window_sum = '0;
-    for (int depth = 0; depth < HistoryDepth; depth++) begin
-      if (depth == 0 || depth < int'(cfg_i.blame_intervals)) begin
-        window_sum += WindowSumW'(history[charge_part_o][depth]);
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      older_sum[part] = '0;
+      for (int depth = 1; depth < HistoryDepth; depth++) begin
+        if (depth < int'(cfg_i.blame_intervals)) begin
+          older_sum[part] += WindowSumW'(history[part][depth]);
+        end
       end
     end
   end
 
+  assign window_older  = cut_q[charge_part_o] ? '0 : older_sum_q[charge_part_o];
+  assign window_sum    = window_older + WindowSumW'(history[charge_part_o][0]);
   assign threshold_hit = charge_valid_o
                       && (window_sum + 1'b1 >= WindowSumW'(cfg_i.blame_count))
                       && cfg_i.penalty_intervals != '0;
   assign cut_starts = threshold_hit && !penalized_o[charge_part_o];
+
+  always_comb begin
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      charged[part] = charge_valid_o && charge_part_o == part_t'(part);
+      present[part] = history[part][0];
+      if (charged[part] && history[part][0] != HistoryMax) begin
+        present[part] = history[part][0] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_sum_q <= '0;
+      cut_q       <= '0;
+    end else begin
+      older_sum_q <= older_sum;
+      cut_q       <= charged & {NUM_PARTS{threshold_hit}};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,22 +256,16 @@ module hrt_ramp_blame
     end else begin
       penalty_o <= '0;
       for (int part = 0; part < NUM_PARTS; part++) begin
-        automatic logic charged = charge_valid_o && charge_part_o == part_t'(part);
-        automatic logic [HistoryW-1:0] present = history[part][0];
-        if (charged && present != HistoryMax) begin
-          present = present + 1'b1;
-        end
-
-        if (charged && threshold_hit) begin
+        if (charged[part] && threshold_hit) begin
           // A cut restarts the count, so a further cut needs fresh droops
           history[part] <= '0;
         end else if (seq_i.t0) begin
-          history[part] <= {history[part][HistoryDepth-2:0], HistoryW'(charged)};
+          history[part] <= {history[part][HistoryDepth-2:0], HistoryW'(charged[part])};
         end else begin
-          history[part][0] <= present;
+          history[part][0] <= present[part];
         end
 
-        if (charged && threshold_hit) begin
+        if (charged[part] && threshold_hit) begin
           penalty_left[part] <= cfg_i.penalty_intervals;
           penalty_o[part]    <= cut_starts;
         end else if (seq_i.t0 && penalty_left[part] != '0) begin
@@ -250,6 +296,25 @@ module hrt_ramp_blame
 
   a_penalty_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(penalty_o));
+
+  // The registered window count agrees with a sum over the history
+  logic [WindowSumW-1:0] window_direct;
+
+  always_comb begin
+    window_direct = '0;
+    for (int depth = 0; depth < HistoryDepth; depth++) begin
+      if (depth == 0 || depth < int'(cfg_i.blame_intervals)) begin
+        window_direct += WindowSumW'(history[charge_part_o][depth]);
+      end
+    end
+  end
+
+  a_window_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    charge_valid_o |-> window_sum == window_direct);
+
+  a_no_charge_after_t0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(seq_i.t0) |-> !charge_valid_o);
 
   a_penalty_sets_penalized :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1226,6 +1226,75 @@ module tb_hrt_ramp_limiter;
     end_case(8);
   endtask
 
+  // Four droops of partition 2 in one cycle after two in the interval before.
+  // The first charge starts the cut and clears the history, and the fourth
+  // restarts it without a pulse, so a droop in the next interval finds an
+  // empty window and the cut ends two boundaries after it started. A charge
+  // due in the cycle after t0 comes one cycle later.
+  task automatic case_penalty_burst();
+    hrt_cfg_t c;
+    int cut_seen;
+    start_case("penalty_burst_and_boundary");
+    c                   = default_cfg();
+    c.blame_count       = 4'd3;
+    c.blame_intervals   = 4'd2;
+    c.penalty_shift     = 2'd1;
+    c.penalty_intervals = 8'd2;
+    for (int core = 0; core < NUM_CORES; core++) c.core_part[core] = 3'(core / 4);
+    blame_reset(c);
+
+    // A charge due in the cycle after t0 waits one cycle
+    droop[8].droop_event = 1'b1;
+    blame_tick();
+    droop = '0;
+    blame_tick();
+    seq.t0 = 1'b1;
+    blame_tick();
+    seq.t0 = 1'b0;
+    check_int("charge in the cycle after t0", int'(charge_valid), 0);
+    blame_tick();
+    check_int("charge one cycle later", int'(charge_valid), 1);
+    check_int("charged partition", int'(charge_part), 2);
+    repeat (10) blame_tick();
+
+    droop[8].droop_event = 1'b1;
+    blame_tick();
+    droop = '0;
+    repeat (10) blame_tick();
+    seq.t0 = 1'b1;
+    blame_tick();
+    seq.t0 = 1'b0;
+    blame_tick();
+
+    // Burst of four charges against a window of two
+    cut_seen = 0;
+    for (int core = 8; core < 12; core++) droop[core].droop_event = 1'b1;
+    blame_tick();
+    droop = '0;
+    for (int cycle = 0; cycle < 12; cycle++) begin
+      blame_tick();
+      if (penalty[2]) cut_seen++;
+    end
+    check_int("penalty pulses of the burst", cut_seen, 1);
+    check_int("penalized after the burst", int'(penalized[2]), 1);
+
+    seq.t0 = 1'b1;
+    blame_tick();
+    seq.t0 = 1'b0;
+    blame_tick();
+    check_int("penalized after one boundary", int'(penalized[2]), 1);
+    droop[8].droop_event = 1'b1;
+    blame_tick();
+    droop = '0;
+    repeat (10) blame_tick();
+    seq.t0 = 1'b1;
+    blame_tick();
+    seq.t0 = 1'b0;
+    blame_tick();
+    check_int("penalized after two boundaries", int'(penalized[2]), 0);
+    end_case(7);
+  endtask
+
   // The allowance cut reaches stage R: partition 2 has cores 8 to 11, an
   // allowance of 8 and a shift of 1, so it grants 4 while penalized and
   // gets nothing from the pool.
@@ -1288,6 +1357,7 @@ module tb_hrt_ramp_limiter;
     case_random_stage(400);
     case_blame_rail();
     case_penalty();
+    case_penalty_burst();
     case_penalty_grants();
 
     if (total_failed != 0) $fatal(1, "%0d ramp limiter cases failed", total_failed);
