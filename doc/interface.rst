@@ -2870,7 +2870,10 @@ before stage C still gets a walk, started at the abort, which moves the cycle
 counts but adds no energy.
 
 Each flop counter is read and restarted in its counter's read slot, so an event
-in that cycle counts toward the next update and nothing is lost. The walk ends
+in that cycle counts toward the next update and nothing is lost. When an APB
+read holds the walk in a read slot, the counter is restarted in each cycle of
+the slot and the slot adds up the parts, so the restart never waits on the
+register bus. The walk ends
 within 242 cycles plus one cycle per APB counter read served during it, and the
 unit asserts that it has ended at the next t0.
 

@@ -130,15 +130,26 @@ module hrt_monitor_counters
   // ACCUMULATORS
   // Each one is read and restarted in the read slot of its counter, so an
   // event in that cycle counts toward the next update and nothing is lost.
+  // The restart does not wait for the RAM port. An APB read that holds the
+  // walk in its read slot restarts the counter again, and the slot adds the
+  // new part to what it took before, so no APB strobe reaches the counters.
   cycle_acc_t  [NUM_CORES-1:0]                 throttled;
   cycle_acc_t  [NUM_CORES-1:0]                 stretched;
   cycle_acc_t  [NUM_PARTS-1:0]                 droops;
   charge_acc_t [NUM_PARTS-1:0]                 stretch_charged;
+  cycle_acc_t  [NUM_CORES-1:0]                 throttled_base;
+  cycle_acc_t  [NUM_CORES-1:0]                 stretched_base;
+  cycle_acc_t  [NUM_PARTS-1:0]                 droops_base;
+  charge_acc_t [NUM_PARTS-1:0]                 stretch_charged_base;
   logic        [NUM_CORES-1:0]                 stretch_seen;
   logic        [NUM_CORES-1:0][PART_IDX_W-1:0] stretch_part;
   logic        [NUM_PARTS-1:0][  CORE_IDX_W:0] stretch_count;
+  logic                                        read_slot;
+  logic                                        read_slot_q;  // the last cycle was a read slot
   logic        [         63:0]                 increment;
-  logic        [         63:0]                 taken;
+  charge_acc_t                                 taken;
+
+  assign read_slot = (state == WALK_READ);
 
   always_comb begin
     for (int part = 0; part < NUM_PARTS; part++) begin
@@ -147,6 +158,21 @@ module hrt_monitor_counters
         stretch_count[part] += (CORE_IDX_W + 1)'(stretch_seen[core]
                                                 && stretch_part[core] == PART_IDX_W'(part));
       end
+    end
+  end
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      throttled_base[core] = throttled[core];
+      stretched_base[core] = stretched[core];
+      if (read_slot && int'(index) == CntThrottled + core) throttled_base[core] = '0;
+      if (read_slot && int'(index) == CntStretched + core) stretched_base[core] = '0;
+    end
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      droops_base[part]          = droops[part];
+      stretch_charged_base[part] = stretch_charged[part];
+      if (read_slot && int'(index) == CntDroopPart + part) droops_base[part] = '0;
+      if (read_slot && int'(index) == CntStretchPart + part) stretch_charged_base[part] = '0;
     end
   end
 
@@ -162,21 +188,13 @@ module hrt_monitor_counters
       stretch_seen <= stretch_i;
       stretch_part <= blamed_part_i;
       for (int core = 0; core < NUM_CORES; core++) begin
-        automatic cycle_acc_t base_throttled = throttled[core];
-        automatic cycle_acc_t base_stretched = stretched[core];
-        if (walk_read && int'(index) == CntThrottled + core) base_throttled = '0;
-        if (walk_read && int'(index) == CntStretched + core) base_stretched = '0;
-        throttled[core] <= base_throttled + cycle_acc_t'(throttle_i[core] != '0);
-        stretched[core] <= base_stretched + cycle_acc_t'(stretch_i[core]);
+        throttled[core] <= throttled_base[core] + cycle_acc_t'(throttle_i[core] != '0);
+        stretched[core] <= stretched_base[core] + cycle_acc_t'(stretch_i[core]);
       end
       for (int part = 0; part < NUM_PARTS; part++) begin
-        automatic cycle_acc_t  base_droops = droops[part];
-        automatic charge_acc_t base_charged = stretch_charged[part];
-        if (walk_read && int'(index) == CntDroopPart + part) base_droops = '0;
-        if (walk_read && int'(index) == CntStretchPart + part) base_charged = '0;
-        droops[part] <= base_droops
+        droops[part] <= droops_base[part]
                       + cycle_acc_t'(charge_valid_i && charge_part_i == PART_IDX_W'(part));
-        stretch_charged[part] <= base_charged + charge_acc_t'(stretch_count[part]);
+        stretch_charged[part] <= stretch_charged_base[part] + charge_acc_t'(stretch_count[part]);
       end
     end
   end
@@ -223,9 +241,13 @@ module hrt_monitor_counters
   // Cycle counts are taken in the read slot, energy in the write slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taken <= '0;
-    end else if (walk_read) begin
-      taken <= increment;
+      read_slot_q <= 1'b0;
+      taken       <= '0;
+    end else begin
+      read_slot_q <= read_slot;
+      if (read_slot) begin
+        taken <= (read_slot_q ? taken : '0) + ChargeAccW'(increment);
+      end
     end
   end
 
@@ -237,7 +259,7 @@ module hrt_monitor_counters
   logic   [63:0] ram_rdata;
   logic   [63:0] added;
 
-  assign added = ram_rdata + ((int'(index) < CntThrottled) ? increment : taken);
+  assign added = ram_rdata + ((int'(index) < CntThrottled) ? increment : 64'(taken));
 
   always_comb begin
     ram_req   = 1'b0;
