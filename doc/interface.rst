@@ -2147,7 +2147,8 @@ The datapath has four parts:
 
 - a demand accumulator with one lane per rail
 - a lambda search (``hrt_allocator_search``) with eight weight multipliers, a
-  clamp stage, an adder tree and a budget compare, each stage registered
+  clamp stage, an adder tree and a budget compare, each stage registered and
+  the weights registered ahead of the multipliers
 - four ``hrt_divider`` lanes for the reciprocals and ratios
 - a bank of eight registered 20 x 20 multipliers with a lane adder tree
   (``hrt_allocator_bank``) for the split, the rail sums and the rail cut

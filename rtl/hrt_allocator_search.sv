@@ -56,6 +56,7 @@ module hrt_allocator_search
   logic                                   trial_force_hi_q;  // clamp every partition to hi
 
   // PIPELINE
+  logic    [   NumParts-1:0][PART_WEIGHT_W-1:0] weight_q;
   logic    [   NumParts-1:0][LambdaW-1:0] product_q;
   logic                                   product_force_hi_q;
   power_t  [   NumParts-1:0]              clamp_q;
@@ -66,13 +67,18 @@ module hrt_allocator_search
   logic    [     TotalW-1:0]              total_q;
 
   // Weighted products, keeping the whole-LSB part
+  // The weights are registered at the port, because a port input cannot also
+  // feed the multiplier in one cycle. They are a configuration field, so they
+  // are steady long before a search starts.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      weight_q           <= '0;
       product_q          <= '0;
       product_force_hi_q <= 1'b0;
     end else begin
+      weight_q <= weight_i;
       for (int p = 0; p < NumParts; p++) begin
-        product_q[p] <= LambdaW'((ProductW'(weight_i[p]) * ProductW'(trial_q)) >> LambdaFrac);
+        product_q[p] <= LambdaW'((ProductW'(weight_q[p]) * ProductW'(trial_q)) >> LambdaFrac);
       end
       product_force_hi_q <= trial_force_hi_q;
     end
