@@ -59,19 +59,23 @@ module hrt_estimator_counters
   end
 
   // BLAME ACTIVITY
+  logic [CORES_PER_CLUSTER-1:0][ACTIVITY_W-1:0] activity_next;
+
+  always_comb begin
+    for (int core = 0; core < CORES_PER_CLUSTER; core++) begin
+      activity_next[core] = '0;
+      for (int event_idx = 0; event_idx < NUM_EVENTS; event_idx++) begin
+        activity_next[core] += ACTIVITY_W'(BlameProductW'(events_i[core][event_idx])
+                                           * BlameProductW'(blame_weight_i[event_idx]));
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       activity_o <= '0;
     end else begin
-      for (int core = 0; core < CORES_PER_CLUSTER; core++) begin
-        logic [ACTIVITY_W-1:0] total;
-        total = '0;
-        for (int event_idx = 0; event_idx < NUM_EVENTS; event_idx++) begin
-          total += ACTIVITY_W'(BlameProductW'(events_i[core][event_idx])
-                               * BlameProductW'(blame_weight_i[event_idx]));
-        end
-        activity_o[core] <= total;
-      end
+      activity_o <= activity_next;
     end
   end
 
