@@ -25,7 +25,7 @@ module hrt_calibration
     output logic                                         done_o
 );
 
-  localparam int unsigned QuadW = POWER_W + 2;
+  localparam int unsigned PairW = POWER_W + 1;
   localparam int unsigned SumW = POWER_W + 3;
   localparam int unsigned SumHalfW = 12;
   localparam int unsigned GainPartW = GAIN_W + SumHalfW;
@@ -108,7 +108,7 @@ module hrt_calibration
   for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_rail
     localparam int unsigned Base = rail * CORES_PER_RAIL;
 
-    logic        [               1:0][QuadW-1:0] quad;
+    logic        [               3:0][PairW-1:0] pair;
     logic        [ RAIL_ENERGY_W-1:0]            energy;
     logic        [SAMPLE_COUNT_W-1:0]            samples;
     logic                                        enable;
@@ -151,15 +151,15 @@ module hrt_calibration
     // SAMPLE AND PARTIAL SUMS
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        quad    <= '0;
+        pair    <= '0;
         energy  <= '0;
         samples <= '0;
         enable  <= 1'b0;
       end else if (start) begin
-        for (int half = 0; half < 2; half++) begin
-          quad[half] <= QuadW'(est_i[Base+4*half].estimate) + QuadW'(est_i[Base+4*half+1].estimate)
-                        + QuadW'(est_i[Base+4*half+2].estimate)
-                        + QuadW'(est_i[Base+4*half+3].estimate);
+        // Only pairs are added behind the port, the rest in stage 0
+        for (int index = 0; index < 4; index++) begin
+          pair[index] <= PairW'(est_i[Base+2*index].estimate)
+                         + PairW'(est_i[Base+2*index+1].estimate);
         end
         energy  <= rail_energy_i[rail];
         samples <= rail_samples_i[rail];
@@ -227,7 +227,7 @@ module hrt_calibration
         error            <= '0;
       end else begin
         if (stage[0]) begin
-          sum        <= SumW'(quad[0]) + SumW'(quad[1]);
+          sum        <= SumW'(pair[0]) + SumW'(pair[1]) + SumW'(pair[2]) + SumW'(pair[3]);
           sample_log <= ceil_log2(SumW'(samples));
         end
         if (stage[1]) begin
