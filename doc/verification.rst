@@ -585,7 +585,8 @@ allocator       Shares against a real-arithmetic weighted max-min, scaled minimu
                 split, rail cut, worst-case cycles, 250 random allocations
 ramp            Decreases, reclaim, round-robin grants, allowance, withheld flag,
                 rotation of pass 2 and the trim, boundary clamp after a short idle,
-                blame and penalties
+                blame and penalties, a burst of charges across a cut, the drain
+                pause at t0
 monitor         Set-wins W1C, log push and pop, overflow, counter read latching
 sequencer       Every output compared each cycle with a cycle model: boundaries and
                 ``pre_t0`` under changing intervals, stage E ends in either order,
