@@ -204,18 +204,22 @@ module hrt_monitor_counters
   // and partition sums collect them by the window set's map.
   logic [  EnergyW-1:0]                  core_energy;
   logic [NUM_PARTS-1:0][PartEnergyW-1:0] part_energy;
+  logic [ PART_IDX_W-1:0]                energy_part;  // partition of the core in the read slot
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       core_energy <= '0;
       part_energy <= '0;
+      energy_part <= '0;
     end else begin
       core_energy <= EnergyW'(est_i[index[CORE_IDX_W-1:0]].estimate) * EnergyW'(win_i.interval);
+      // The write slot follows the read slot of the same index, so the map is
+      // looked up one cycle early to keep it out of the partition add.
+      energy_part <= win_i.core_part[index[CORE_IDX_W-1:0]];
       if (state == WALK_IDLE) begin
         part_energy <= '0;
       end else if (state == WALK_WRITE && with_energy && int'(index) < CntEnergyPart) begin
-        part_energy[win_i.core_part[index[CORE_IDX_W-1:0]]] <=
-          part_energy[win_i.core_part[index[CORE_IDX_W-1:0]]] + PartEnergyW'(core_energy);
+        part_energy[energy_part] <= part_energy[energy_part] + PartEnergyW'(core_energy);
       end
     end
   end
