@@ -2646,9 +2646,10 @@ Charges are counted per partition and drained one a cycle on ``charge_valid_o``
 and ``charge_part_o``, round robin over partitions from the one after the last
 drained. Droops of one cycle are all charged, so none is lost, but they come
 out in partition order rather than core order. Nothing is drained in a t0
-cycle, so no charge comes out in the cycle after a boundary. The window counts
-of the older intervals are registered a cycle ahead of the charge, and in that
-cycle they do not yet include the shift of the boundary.
+cycle or in the cycle after it, so no charge comes out in the two cycles after
+a boundary. The window counts of the older intervals and ``BLAME_INTERVALS``
+are registered ahead of the charge, and in those two cycles they do not yet
+include the shift of the boundary or a new window length.
 
 Penalties
 ~~~~~~~~~

@@ -143,6 +143,7 @@ module hrt_ramp_blame
   logic  [PART_IDX_W-1:0]               drain_pointer;
   logic                                 drain_valid;
   logic                                 drain_go;
+  logic                                 t0_q;
   part_t                                drain_part;
 
   for (genvar part = 0; part < NUM_PARTS; part++) begin : g_pending_any
@@ -161,9 +162,10 @@ module hrt_ramp_blame
     end
   end
 
-  // Nothing is drained at t0. The registered window counts are one boundary
-  // shift behind in the cycle after it, so no charge may come out then.
-  assign drain_go = drain_valid && !seq_i.t0;
+  // Nothing is drained at t0 or in the cycle after it. The registered window
+  // counts miss the boundary shift and a new BLAME_INTERVALS for two cycles,
+  // so no charge may come out then.
+  assign drain_go = drain_valid && !seq_i.t0 && !t0_q;
 
   always_comb begin
     for (int part = 0; part < NUM_PARTS; part++) begin
@@ -177,6 +179,7 @@ module hrt_ramp_blame
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending        <= '0;
+      t0_q           <= 1'b0;
       drain_pointer  <= '1;
       charge_valid_o <= 1'b0;
       charge_part_o  <= '0;
@@ -185,6 +188,7 @@ module hrt_ramp_blame
         pending[part] <= pending[part] + arrived[part]
                        - PendingW'(drain_go && drain_part == part_t'(part));
       end
+      t0_q           <= seq_i.t0;
       charge_valid_o <= drain_go;
       if (drain_go) begin
         charge_part_o <= drain_part;
@@ -196,13 +200,15 @@ module hrt_ramp_blame
   // PENALTY WINDOW
   // history[p][0] counts the charges of the present interval and shifts at
   // t0, so a window of n intervals is the present one and the n - 1 before.
-  // The older intervals of every partition are summed a cycle ahead. They
-  // change only at t0, when no charge follows, and at a cut, which cut_q marks.
+  // The older intervals of every partition are summed a cycle ahead, with the
+  // window length registered. They change only at t0, when no charge follows
+  // for two cycles, and at a cut, which cut_q marks.
   logic  [ NUM_PARTS-1:0][HistoryDepth-1:0][HistoryW-1:0] history;
   logic  [ NUM_PARTS-1:0][             7:0]               penalty_left;
   logic  [ NUM_PARTS-1:0][  WindowSumW-1:0]               older_sum;
   logic  [ NUM_PARTS-1:0][  WindowSumW-1:0]               older_sum_q;
   logic  [ NUM_PARTS-1:0]                                 cut_q;  // history cleared last cycle
+  logic  [$bits(cfg_i.blame_intervals)-1:0]              intervals_q;
   logic  [ NUM_PARTS-1:0]                                 charged;
   logic  [ NUM_PARTS-1:0][    HistoryW-1:0]               present;
   logic  [WindowSumW-1:0]                                 window_older;
@@ -214,7 +220,7 @@ module hrt_ramp_blame
     for (int part = 0; part < NUM_PARTS; part++) begin
       older_sum[part] = '0;
       for (int depth = 1; depth < HistoryDepth; depth++) begin
-        if (depth < int'(cfg_i.blame_intervals)) begin
+        if (depth < int'(intervals_q)) begin
           older_sum[part] += WindowSumW'(history[part][depth]);
         end
       end
@@ -242,7 +248,9 @@ module hrt_ramp_blame
     if (!rst_ni) begin
       older_sum_q <= '0;
       cut_q       <= '0;
+      intervals_q <= '0;
     end else begin
+      intervals_q <= cfg_i.blame_intervals;
       older_sum_q <= older_sum;
       cut_q       <= charged & {NUM_PARTS{threshold_hit}};
     end
@@ -314,7 +322,8 @@ module hrt_ramp_blame
     charge_valid_o |-> window_sum == window_direct);
 
   a_no_charge_after_t0 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(seq_i.t0) |-> !charge_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(seq_i.t0) || $past(seq_i.t0, 2) |-> !charge_valid_o);
 
   a_penalty_sets_penalized :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1230,7 +1230,7 @@ module tb_hrt_ramp_limiter;
   // The first charge starts the cut and clears the history, and the fourth
   // restarts it without a pulse, so a droop in the next interval finds an
   // empty window and the cut ends two boundaries after it started. A charge
-  // due in the cycle after t0 comes one cycle later.
+  // due in the cycle after t0 comes two cycles later.
   task automatic case_penalty_burst();
     hrt_cfg_t c;
     int cut_seen;
@@ -1253,7 +1253,9 @@ module tb_hrt_ramp_limiter;
     seq.t0 = 1'b0;
     check_int("charge in the cycle after t0", int'(charge_valid), 0);
     blame_tick();
-    check_int("charge one cycle later", int'(charge_valid), 1);
+    check_int("charge two cycles after t0", int'(charge_valid), 0);
+    blame_tick();
+    check_int("charge three cycles after t0", int'(charge_valid), 1);
     check_int("charged partition", int'(charge_part), 2);
     repeat (10) blame_tick();
 
@@ -1292,7 +1294,7 @@ module tb_hrt_ramp_limiter;
     seq.t0 = 1'b0;
     blame_tick();
     check_int("penalized after two boundaries", int'(penalized[2]), 0);
-    end_case(7);
+    end_case(8);
   endtask
 
   // The allowance cut reaches stage R: partition 2 has cores 8 to 11, an
