@@ -1899,8 +1899,11 @@ After reset the counter starts as if a sample had been at the port in cycle
 Stage L
 ~~~~~~~
 
-At ``start[STAGE_LIMITS]`` the PL1 and PL2 loops start together, and the sum of
-the four rail budgets is registered. Each package loop feeds a target T forward
+At ``start[STAGE_LIMITS]`` the stage samples its inputs: the two averages, the
+budgets, ``withheld_i``, ``dropout_o``, the limits and the sum of the four rail
+budgets. Every rule below reads these samples. The ceilings are registered in
+the next cycle, and the PL1 and PL2 loops start together in the cycle after
+that. Each package loop feeds a target T forward
 into its budget and adds a bounded PI trim S that works on the short-window
 average P (``pl2_power_o``). The long-window average only picks the PL1 target.
 
@@ -2009,7 +2012,7 @@ the network decays with a time constant of about 1,100 cycles.
 Timing
 ^^^^^^
 
-``done_o`` comes in cycle s+9 for a start in cycle s, within ``WC_LIMITS`` (12).
+``done_o`` comes in cycle s+11 for a start in cycle s, within ``WC_LIMITS`` (12).
 ``pl1_budget_o``, ``pl2_budget_o``, ``package_budget_o`` and ``binding_o`` change
 in the cycle of ``done_o`` and are held until the next stage L. An abort before
 the done leaves them unchanged. An abort in the last three cycles of the stage
@@ -2144,7 +2147,8 @@ The datapath has four parts:
 
 - a demand accumulator with one lane per rail
 - a lambda search (``hrt_allocator_search``) with eight weight multipliers, a
-  clamp stage, an adder tree and a budget compare, each stage registered
+  clamp stage, an adder tree and a budget compare, each stage registered and
+  the weights registered ahead of the multipliers
 - four ``hrt_divider`` lanes for the reciprocals and ratios
 - a bank of eight registered 20 x 20 multipliers with a lane adder tree
   (``hrt_allocator_bank``) for the split, the rail sums and the rail cut
@@ -2641,7 +2645,11 @@ next droop of core c.
 Charges are counted per partition and drained one a cycle on ``charge_valid_o``
 and ``charge_part_o``, round robin over partitions from the one after the last
 drained. Droops of one cycle are all charged, so none is lost, but they come
-out in partition order rather than core order.
+out in partition order rather than core order. Nothing is drained in a t0
+cycle or in the cycle after it, so no charge comes out in the two cycles after
+a boundary. The window counts of the older intervals and ``BLAME_INTERVALS``
+are registered ahead of the charge, and in those two cycles they do not yet
+include the shift of the boundary or a new window length.
 
 Penalties
 ~~~~~~~~~
@@ -2864,7 +2872,10 @@ before stage C still gets a walk, started at the abort, which moves the cycle
 counts but adds no energy.
 
 Each flop counter is read and restarted in its counter's read slot, so an event
-in that cycle counts toward the next update and nothing is lost. The walk ends
+in that cycle counts toward the next update and nothing is lost. When an APB
+read holds the walk in a read slot, the counter is restarted in each cycle of
+the slot and the slot adds up the parts, so the restart never waits on the
+register bus. The walk ends
 within 242 cycles plus one cycle per APB counter read served during it, and the
 unit asserts that it has ended at the next t0.
 
