@@ -574,29 +574,55 @@ Actuator
 Output and slow level
 ^^^^^^^^^^^^^^^^^^^^^
 
+A core at output level L and P-state P has (16 - L)(8 - P) issue slots a
+cycle, counted in eighths of a sixteenth of its peak rate. Its slot P-state s
+in a cycle is the present P-state (``pstate_current_o``), or the target of its
+request when a request is valid and its target is the faster (lower) of the
+two. The actuator outputs it as ``slot_pstate_o``, and the ramp limiter counts
+every core's slots at it. The level of L at P-state b, taken from P-state a, is
+the lowest level L' in 0 to 15 for which (16 - L')(8 - b) <= (16 - L)(8 - a),
+and 15 when no level fits.
+
 Any source that lifts the output above the slow level lifts the slow level in
 the same cycle, so the two are always equal. One register per core drives both
-``throttle`` and ``slow_level_o``. From cycle k to k+1 it moves as follows:
+``throttle`` and ``slow_level_o``. With L its value in cycle k, it moves from
+cycle k to k+1 as follows:
 
-1. A grant applied to the core in cycle k (see below) lowers it by at most the
-   increment and never below the core's ``target_level_o``. It has no effect
-   when the level is already at or below the target.
-2. With ``raise_valid_i`` high in cycle k, the result is raised to at least
+1. When a step up from P-state p to p - 1 is issued in cycle k (see P-state),
+   the level is raised to the compensating level
+   C = 16 - floor((16 - L)(8 - p) / (9 - p)), which is the level of L at p - 1
+   taken from p. For example L = 0 at p = 1 gives C = 2. C is at most 15 for
+   every L up to 14, and no step up is issued at L = 15.
+2. A grant of G slots applied to the core in cycle k (see Grant application)
+   lowers the result of step 1 by floor(G / (8 - u)) levels, but not below the
+   floor F. Here u is the slot P-state in cycle k, or p - 1 when a step up is
+   issued in cycle k, and F is the level at u of the core's ``target_level_o``
+   in cycle k, taken from the P-state that stage X read for that target. The
+   grant has no effect when the result of step 1 is at or below F.
+3. With ``raise_valid_i`` high in cycle k, the result is raised to at least
    ``raise_level_i``.
-3. The result is raised to at least the fast source level of cycle k, the
+4. The result is raised to at least the fast source level of cycle k, the
    largest of ``DROOP_LEVEL`` when the agent's ``throttle`` is high,
    ``FAULT_LEVEL`` when its ``fault`` is high, ``trip_level_i``, and
    ``EMERGENCY_LEVEL`` while the emergency is active.
-4. When a step up is acknowledged in cycle k (``pstate_ack`` high with a
-   request valid whose target q is below the present P-state p), the result
-   is raised to at least the lowest level L' for which
-   (16 - L')(8 - q) <= (16 - L)(8 - p), with L the level in cycle k, or to 15
-   when no level fits.
 
-Nothing else lowers the level, and the actuator asserts that every fall comes
-from a grant and that an acknowledged step up never adds slots below level 15.
+Nothing else moves the level. A step down, and the acknowledge of any request,
+leave it alone. The register is 15 in reset.
+
+These rules keep the slots at the slot P-state, (16 - L)(8 - s), from rising
+from one cycle to the next except in the cycle after a grant, and then by at
+most G. The compensating level offsets the faster slot P-state from the issue
+of a step up, the conversion at u rounds toward fewer slots, and a step down
+moves s only at its acknowledge, where it can only remove slots. A grant also
+never takes the core above the slots of its target level at the P-state that
+stage X converted the budget at, that is (16 - F)(8 - u) <= (16 - T)(8 - x)
+with T the target level and x that P-state. Because the present P-state is
+never faster than s, the slots the core really has are at most those at s.
+The actuator asserts both bounds, and that every fall of the level comes from
+a grant and is at most its converted size.
+
 Stretch comes from the droop agent alone and does not pass through the
-actuator. The register is 15 in reset.
+actuator.
 
 Emergency
 ^^^^^^^^^
@@ -612,15 +638,23 @@ ends and comes down only through grants.
 Grant application
 ^^^^^^^^^^^^^^^^^
 
+Grants are counted in slots (``grant_t``, 7 bits), so a grant of G lets the
+core issue at most G more slots a cycle. Rule 2 of the output and slow level
+converts it to levels when it is applied.
+
 ``grant_i`` is latched in every cycle with ``grant_valid_i`` high, and a later
 latch before the boundary replaces an earlier one. At the next boundary T the
-latched increments start. Core c gets its increment in cycle T + c x s, where s
-is ``STAGGER`` (0 acts as 1), so its level changes in T + c x s + 1. The spacing
+latched grants start. Core c gets its grant in cycle T + c x w, where w is
+``STAGGER`` (0 acts as 1), so its level changes in T + c x w + 1. The spacing
 after each application is read in the cycle of that application, so a commit at
-T changes the spacing from core 1 onward. Increments not yet applied when the
+T changes the spacing from core 1 onward. Grants not yet applied when the
 following boundary arrives are dropped. A boundary with no latch since the one
 before applies nothing. A ``grant_valid_i`` in a boundary cycle is latched for
 the following boundary, while the set latched earlier starts at this one.
+Each grant is converted at the slot P-state of its own cycle. A grant delivered
+while a step up was pending therefore keeps its size in levels when the
+acknowledge comes before the core's turn, and a grant delivered before a step
+up is issued shrinks, rounding down, when it is applied after the issue.
 
 Stage X
 ^^^^^^^
@@ -667,7 +701,9 @@ full non-budget level of core c read        S + c + 3
 The stage thus ends 35 cycles after its start, against a worst case of 36,
 which is asserted. An abort before the results land leaves both outputs
 unchanged and gives no done. An abort in the start cycle cancels the start.
-Both outputs are 15 in reset.
+Both outputs are 15 in reset. The P-state read for each core is kept with its
+target and lands with it, for the floor of rule 2 of the output and slow level.
+It is 0 in reset.
 
 Non-budget level
 ^^^^^^^^^^^^^^^^
@@ -728,16 +764,20 @@ When no request is pending in cycle T:
 - If either holds, the request is the larger of the present P-state plus one
   (for a step down) and the firmware target (when slower).
 - Otherwise, when the relief count is at least ``PSTATE_UP_INTERVALS`` (0 acts
-  as 1) and the present P-state is above the firmware target, the request is
-  the present P-state less one.
+  as 1) and the present P-state is above the firmware target, a step up is
+  due and the request is the present P-state less one. The step up is
+  withheld when the output level in T is 15, because no level can offset it.
+  No request is made then, and the counts go on as if none had been due, so
+  the step up is tried again at every later boundary.
 - Both counts restart at 0 when a request is made.
 
-A step up never raises the issue capacity of the core by itself. The level
-is raised with the acknowledge (rule 4 of the output and slow level), so the
-slots per cycle do not grow, and the core comes back down to its target only
-through grants of the ramp limiter. The rise is then charged against
-``RAMP_STEP`` and bounded by the target level that the next stage X computes
-at the new P-state. We chose this over the other rules considered:
+A step up never raises the issue capacity of the core by itself. Its
+compensating level (rule 1 of the output and slow level) is in the output from
+T+1, the first cycle of the request, so the core never runs a cycle at the new
+P-state with the old level. The core comes back down to its target only
+through grants of the ramp limiter, which are charged against ``RAMP_STEP``
+and bounded by the target level converted to the slot P-state. We chose this
+over the other rules considered:
 
 - Holding step ups off while a core carries a trip, hotspot or rail-guard
   level, or while its rail budget binds, protects the rail but leaves every
@@ -780,8 +820,11 @@ Fault and a droop raise                       The raise counts and its hold is f
 Grant application and ``raise_valid_i``       The grant is applied first, then the raise, then the fast
                                               sources, so the largest of the three stands
 Grant application and a fast source           The source wins, and the slow level keeps the raised value
-Grant application and a step-up acknowledge   The step-up level is taken from the level before the
-                                              grant, so that grant is lost
+Grant application and a step-up issue         The level is raised to the compensating level first, and
+                                              the grant, converted at the new target, is applied to it
+Grant application and a P-state acknowledge   The grant is applied, converted at the slot P-state of the
+                                              cycle. The acknowledge moves no level
+Step up due and output level 15 at T          The step up is withheld and the counts go on
 ``grant_valid_i`` and a boundary              The new set waits for the following boundary
 Stage X start and abort                       The abort wins and the stage does not run
 P-state acknowledge and a boundary            The acknowledge completes, and no new request is made at
@@ -2423,8 +2466,9 @@ partition penalties. The unit is ``hrt_ramp_limiter`` with the blame logic in
 Caps are counted in sixteenths of a core's peak issue rate. A core at slow level
 L has a cap of 16 - L, so caps run from 1 to 16. A core at P-state p can issue
 only (16 - L)(8 - p) slots a cycle, in eighths of a sixteenth, and every
-comparison of a cap with a usage is made on these slots at the present P-state
-(``pstate_i``). Grants and room stay in levels.
+comparison of a cap with a usage is made on these slots at the core's slot
+P-state (``pstate_i``, the actuator's ``slot_pstate_o``). Room and the trim
+count in levels, and the grants are delivered in slots.
 
 Usage
 ~~~~~
@@ -2546,6 +2590,11 @@ the clamped caps. The pending grants are then trimmed in the order of stage R:
 core c keeps min(grant, max(0, budget - sum of the stage R grants of the cores
 before c)).
 
+``grant_o[c]`` carries the kept grant g in slots, g x (8 - s) with s the
+core's ``pstate_i`` in cycle t0 - 2. Every granted level is charged as a whole
+sixteenth, which is 8 slots, so a grant never carries more slots than the
+budget charged for it.
+
 A core whose ``trip_level_i`` was above 0 in any cycle from the last boundary
 to t0 - 3 gets a zero grant instead, and the cores after it keep theirs. The
 regulator current goes on rising for up to a quarter of the rail's ring period
@@ -2607,10 +2656,12 @@ not change the bound. It moves the cut to other cores from one interval to the
 next, so the same cores do not wait every time.
 
 The bound holds at any P-state because stage R and the clamp compare usage
-with the slots at the present P-state, so a slowed core at full demand is
-neither reclaimed nor clamped. A P-state step moves the target, because stage
+with the slots at the slot P-state, so a slowed core at full demand is
+neither reclaimed nor clamped. While a step up is pending, the core still
+runs at the slower P-state with fewer slots than its slot P-state counts, so
+the clamp can take a level from it. A P-state step moves the target, because stage
 X converts budgets at the new clock, and a step up also raises the level
-(rule 4 of the actuator). D is then counted from the levels and targets after
+(rule 1 of the actuator). D is then counted from the levels and targets after
 the last step. With the reset policy a core held at level 12 or above for 4
 whole windows is stepped down, which a slow release can cause.
 
@@ -2677,12 +2728,12 @@ Port                 Direction  Use
 ``droop_i``          in         ``droop_event``
 ``slow_level_i``     in         Present slow levels
 ``target_level_i``   in         Target levels of stage X
-``pstate_i``         in         Present P-state of each core
+``pstate_i``         in         Slot P-state of each core
 ``trip_level_i``     in         Rail trip levels, for the trip hold
 ``raise_valid_o``    out        One-cycle pulse with ``raise_level_o``
 ``raise_level_o``    out        Level to raise each slow level to
 ``grant_valid_o``    out        One pulse per boundary, in cycle t0 - 1
-``grant_o``          out        Increments to apply from the next t0
+``grant_o``          out        Grants in slots, applied from the next t0
 ``withheld_o``       out        The step cut a grant
 ``charge_valid_o``   out        One charge a cycle
 ``charge_part_o``    out        Charged partition
@@ -2937,7 +2988,7 @@ counter                                        updated value, or is served first
                                                the low and high halves always belong to one value
 Log pop and a new entry in the same cycle      Both take effect; a full log accepts the entry only after a pop
 A fast raise and a grant on one core in the    The raise wins; the grant still lowers the slow level by at most
-same cycle                                     its increment, and never below the raised source
+same cycle                                     its converted size, and never below the raised source
 Emergency, trip or droop raise during a stage  The raise applies at once; grants computed earlier are applied
                                                as increments and cannot undo it
 Two droops on one rail in one cycle            Both are charged, one per cycle, in core order
