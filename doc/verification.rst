@@ -572,7 +572,10 @@ Bench           Unit and main cases
 ==============  =====================================================================
 droop_agent     One cluster of four agents: latency, hysteresis, holds of 8 and 255,
                 propagation, deep droop past the hold, stuck and dead sensors
-actuator        Emergency, grant application, stage X search, P-state handshake
+actuator        Emergency, grant application, stage X search, P-state handshake, step
+                ups from every level at every P-state (withheld at 15), grants in the
+                issue and acknowledge cycles of a step up and after it, and the slot
+                bounds of the specification checked on the model in every cycle
 config          Register map against the C header, APB timing, every ``pslverr``
                 case, commit, rejection codes, locks, window set, sequencer aborts
 estimator       Estimates against a floating-point model over the full coefficient
@@ -585,7 +588,8 @@ allocator       Shares against a real-arithmetic weighted max-min, scaled minimu
                 split, rail cut, worst-case cycles, 250 random allocations
 ramp            Decreases, reclaim, round-robin grants, allowance, withheld flag,
                 rotation of pass 2 and the trim, boundary clamp after a short idle,
-                blame and penalties
+                grants in slots at the P-state of the delivery cycle, blame and
+                penalties
 monitor         Set-wins W1C, log push and pop, overflow, counter read latching
 sequencer       Every output compared each cycle with a cycle model: boundaries and
                 ``pre_t0`` under changing intervals, stage E ends in either order,

@@ -27,12 +27,13 @@ module hrt_actuator
     input  logic                            raise_valid_i,
     input  level_t          [NUM_CORES-1:0] raise_level_i,
     input  logic                            grant_valid_i,
-    input  level_t          [NUM_CORES-1:0] grant_i,
+    input  grant_t          [NUM_CORES-1:0] grant_i,
     input  logic            [NUM_CORES-1:0] pstate_ack_i,
     output level_t          [NUM_CORES-1:0] throttle_o,
     output logic            [NUM_CORES-1:0] pstate_valid_o,
     output pstate_t         [NUM_CORES-1:0] pstate_target_o,
     output pstate_t         [NUM_CORES-1:0] pstate_current_o,
+    output pstate_t         [NUM_CORES-1:0] slot_pstate_o,
     output level_t          [NUM_CORES-1:0] slow_level_o,
     output level_t          [NUM_CORES-1:0] target_level_o,
     output level_t          [NUM_CORES-1:0] nonbudget_level_o,
@@ -58,13 +59,26 @@ module hrt_actuator
     return (slots_t'(CAP_FULL) - slots_t'(level)) * (slots_t'(PSTATE_STEPS) - slots_t'(pstate));
   endfunction
 
-  // Lowest level whose slots at the faster P-state are at most the present slots
-  function automatic level_t neutral_level(level_t level, pstate_t slower, pstate_t faster);
+  // Lowest level whose slots at P-state to are at most those of level at from
+  function automatic level_t level_at(level_t level, pstate_t from, pstate_t to);
     level_t result;
     result = LevelMax;
     for (int candidate = LEVEL_MAX; candidate >= 0; candidate--) begin
-      if (slots_of(level_t'(candidate), faster) <= slots_of(level, slower)) begin
+      if (slots_of(level_t'(candidate), to) <= slots_of(level, from)) begin
         result = level_t'(candidate);
+      end
+    end
+    return result;
+  endfunction
+
+  // Whole levels of a grant at a P-state, rounded down and held at 15
+  function automatic level_t grant_levels(grant_t grant, pstate_t pstate);
+    level_t result;
+    result = '0;
+    for (int levels = 1; levels <= LEVEL_MAX; levels++) begin
+      if ((GRANT_W + 1)'(levels) * (GRANT_W + 1)'(PSTATE_STEPS - 32'(pstate))
+          <= (GRANT_W + 1)'(grant)) begin
+        result = level_t'(levels);
       end
     end
     return result;
@@ -138,16 +152,16 @@ module hrt_actuator
   // GRANT APPLICATION
   // Grants latched before a t0 are applied from that t0, core c at
   // t0 + c * stagger. Whatever is left at the following t0 is dropped.
-  level_t    [NUM_CORES-1:0] pending_q;
+  grant_t    [NUM_CORES-1:0] pending_q;
   logic                      pending_valid_q;
-  level_t    [NUM_CORES-1:0] applying_q;
+  grant_t    [NUM_CORES-1:0] applying_q;
   logic                      apply_active_q;
   core_idx_t                 apply_core_q;
   stagger_t                  apply_wait_q;
   stagger_t                  stagger;
   logic                      apply_now;
   core_idx_t                 apply_core;
-  level_t                    apply_amount;
+  grant_t                    apply_amount;
 
   assign stagger = (cfg_i.stagger == '0) ? stagger_t'(1) : cfg_i.stagger;
 
@@ -201,30 +215,45 @@ module hrt_actuator
 
   // SLOW AND OUTPUT LEVEL
   // Any source above the slow level lifts the slow level with it, so the two
-  // are one register and only a grant brings it down. An acknowledged P-state
-  // step up raises the level too, so the core gains slots only by grants.
-  level_t [NUM_CORES-1:0] level_q;
-  level_t [NUM_CORES-1:0] level_d;
-  logic   [NUM_CORES-1:0] granted;
-  logic   [NUM_CORES-1:0] step_up_done;
+  // are one register and only a grant brings it down. A step up raises the
+  // level as it is issued, so the core gains slots only by grants.
+  level_t  [NUM_CORES-1:0] level_q;
+  level_t  [NUM_CORES-1:0] level_d;
+  logic    [NUM_CORES-1:0] granted;
+  logic    [NUM_CORES-1:0] step_up;
+  pstate_t [NUM_CORES-1:0] target_pstate;
+  pstate_t [NUM_CORES-1:0] convert_pstate;
+  level_t  [NUM_CORES-1:0] base_level;
+  level_t                  grant_floor;
+  level_t                  grant_drop;
+
+  // Grants convert at the slot P-state, or at the new target in the issue cycle
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      convert_pstate[c] = step_up[c] ? pstate_current_o[c] - pstate_t'(1) : slot_pstate_o[c];
+    end
+  end
+
+  // Only the core being granted needs its floor and drop
+  assign grant_floor = level_at(target_level_o[apply_core], target_pstate[apply_core],
+                                convert_pstate[apply_core]);
+  assign grant_drop  = grant_levels(apply_amount, convert_pstate[apply_core]);
 
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       level_t after_grant;
       level_t after_raise;
-      level_t step_level;
-      step_up_done[c] = pstate_valid_o[c] && pstate_ack_i[c]
-                     && (pstate_target_o[c] < pstate_current_o[c]);
-      step_level = step_up_done[c]
-                 ? neutral_level(level_q[c], pstate_current_o[c], pstate_target_o[c]) : '0;
-      after_grant = level_q[c];
-      granted[c]  = apply_now && (apply_core == core_idx_t'(c)) && (level_q[c] > target_level_o[c]);
+      base_level[c] = step_up[c]
+                    ? level_at(level_q[c], pstate_current_o[c], pstate_current_o[c] - pstate_t'(1))
+                    : level_q[c];
+      after_grant = base_level[c];
+      granted[c]  = apply_now && (apply_core == core_idx_t'(c)) && (base_level[c] > grant_floor);
       if (granted[c]) begin
-        after_grant = (level_q[c] > apply_amount) ? level_q[c] - apply_amount : '0;
-        after_grant = max_level(after_grant, target_level_o[c]);
+        after_grant = (base_level[c] > grant_drop) ? base_level[c] - grant_drop : '0;
+        after_grant = max_level(after_grant, grant_floor);
       end
       after_raise = raise_valid_i ? max_level(after_grant, raise_level_i[c]) : after_grant;
-      level_d[c]  = max_level(max_level(after_raise, source_level[c]), step_level);
+      level_d[c]  = max_level(after_raise, source_level[c]);
     end
   end
 
@@ -278,6 +307,14 @@ module hrt_actuator
   assign avail_o = avail_q;
 
   // P-STATE
+  logic [NUM_CORES-1:0] level_full;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      level_full[c] = level_q[c] == LevelMax;
+    end
+  end
+
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_pstate
     hrt_actuator_pstate u_pstate (
         .clk_i            (clk_i),
@@ -290,9 +327,12 @@ module hrt_actuator
         .timeout_i        (cfg_i.pstate_timeout),
         .firmware_target_i(cfg_i.pstate_target[c]),
         .ack_i            (pstate_ack_i[c]),
+        .level_full_i     (level_full[c]),
         .valid_o          (pstate_valid_o[c]),
         .target_o         (pstate_target_o[c]),
         .current_o        (pstate_current_o[c]),
+        .slot_o           (slot_pstate_o[c]),
+        .step_up_o        (step_up[c]),
         .timeout_o        (pstate_timeout_o[c])
     );
   end
@@ -309,6 +349,7 @@ module hrt_actuator
       .nonbudget_level_i(limit_level_q),
       .target_level_o   (target_level_o),
       .guard_level_o    (guard_level_o),
+      .target_pstate_o  (target_pstate),
       .done_o           (done_o)
   );
 
@@ -317,39 +358,45 @@ module hrt_actuator
   // Last cycle's values, kept here so the properties read plainly
   level_t [NUM_CORES-1:0] level_before_q;
   logic   [NUM_CORES-1:0] granted_before_q;
-  level_t                 amount_before_q;
+  level_t                 drop_before_q;
+  grant_t                 amount_before_q;
+  pstate_t                convert_before_q;
+  slots_t                 target_slots_before_q;
   level_t                 emergency_before_q;
   logic                   emergency_active_q;
   logic   [NUM_CORES-1:0] own_before_q;  // emergency, fault or park level set
   level_t [NUM_CORES-1:0] guard_before_q;
-  logic   [NUM_CORES-1:0] step_up_before_q;
-  slots_t [NUM_CORES-1:0] slots_before_q;
+  slots_t [NUM_CORES-1:0] slots_before_q;  // at the slot P-state
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      level_before_q     <= {NUM_CORES{LevelMax}};
-      granted_before_q   <= '0;
-      amount_before_q    <= '0;
-      emergency_before_q <= '0;
-      emergency_active_q <= 1'b0;
-      own_before_q       <= '1;
-      guard_before_q     <= '0;
-      step_up_before_q   <= '0;
-      slots_before_q     <= '0;
+      level_before_q        <= {NUM_CORES{LevelMax}};
+      granted_before_q      <= '0;
+      drop_before_q         <= '0;
+      amount_before_q       <= '0;
+      convert_before_q      <= '0;
+      target_slots_before_q <= '0;
+      emergency_before_q    <= '0;
+      emergency_active_q    <= 1'b0;
+      own_before_q          <= '1;
+      guard_before_q        <= '0;
+      slots_before_q        <= {NUM_CORES{slots_of(LevelMax, '0)}};
     end else begin
-      level_before_q     <= level_q;
-      granted_before_q   <= granted;
-      amount_before_q    <= apply_amount;
-      emergency_before_q <= cfg_i.emergency_level;
-      emergency_active_q <= emergency_active;
+      level_before_q        <= level_q;
+      granted_before_q      <= granted;
+      drop_before_q         <= grant_drop;
+      amount_before_q       <= apply_amount;
+      convert_before_q      <= convert_pstate[apply_core];
+      target_slots_before_q <= slots_of(target_level_o[apply_core], target_pstate[apply_core]);
+      emergency_before_q    <= cfg_i.emergency_level;
+      emergency_active_q    <= emergency_active;
       for (int c = 0; c < NUM_CORES; c++) begin
         own_before_q[c] <= emergency_active || droop_i[c].fault
                         || !cfg_i.part_enable[cfg_i.core_part[c]];
       end
       guard_before_q <= guard_level_o;
-      step_up_before_q <= step_up_done;
       for (int c = 0; c < NUM_CORES; c++) begin
-        slots_before_q[c] <= slots_of(level_q[c], pstate_current_o[c]);
+        slots_before_q[c] <= slots_of(level_q[c], slot_pstate_o[c]);
       end
     end
   end
@@ -366,16 +413,21 @@ module hrt_actuator
       !own_before_q[c] && guard_before_q[c] != '0 |-> nonbudget_level_o[c] < guard_before_q[c])
     else $error("shared-resource demand cap of core %0d at or past its guard level", c);
 
-    step_up_keeps_slots_a :
+    slots_rise_by_grant_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_up_before_q[c] && level_q[c] != LevelMax |->
-        slots_of(level_q[c], pstate_current_o[c]) <= slots_before_q[c])
-    else $error("P-state step up of core %0d raised its slots", c);
+      int'(slots_of(level_q[c], slot_pstate_o[c])) <=
+        int'(slots_before_q[c]) + (granted_before_q[c] ? int'(amount_before_q) : 0))
+    else $error("slots of core %0d rose past its grant", c);
+
+    grant_within_target_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      granted_before_q[c] |-> slots_of(level_q[c], convert_before_q) <= target_slots_before_q)
+    else $error("grant took core %0d past the slots of its target", c);
 
     level_falls_by_grant_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       level_q[c] < level_before_q[c] |->
-        granted_before_q[c] && (level_before_q[c] - level_q[c] <= amount_before_q))
+        granted_before_q[c] && (level_before_q[c] - level_q[c] <= drop_before_q))
     else $error("slow level of core %0d fell without a grant", c);
   end
 

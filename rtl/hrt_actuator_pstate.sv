@@ -15,9 +15,12 @@ module hrt_actuator_pstate
     input  logic    [15:0] timeout_i,
     input  pstate_t        firmware_target_i,
     input  logic           ack_i,
+    input  logic           level_full_i,       // output level of the core at 15
     output logic           valid_o,
     output pstate_t        target_o,
     output pstate_t        current_o,
+    output pstate_t        slot_o,
+    output logic           step_up_o,
     output logic           timeout_o
 );
 
@@ -82,6 +85,7 @@ module hrt_actuator_pstate
   logic    step_up;
   logic    firmware_slower;
   logic    request;
+  logic    request_up;
   pstate_t request_target;
 
   assign high_run = high_window_q ? count_up(high_run_q) : '0;
@@ -91,8 +95,10 @@ module hrt_actuator_pstate
   assign step_up = (relief_run >= at_least_one(up_intervals_i)) && (current_q > firmware_target_i);
   assign firmware_slower = firmware_target_i > current_q;
 
+  // No level offsets a step up from level 15, so it waits with its counts kept
   always_comb begin
     request        = 1'b0;
+    request_up     = 1'b0;
     request_target = current_q;
     if (step_down || firmware_slower) begin
       request        = 1'b1;
@@ -100,8 +106,9 @@ module hrt_actuator_pstate
       if (firmware_slower && firmware_target_i > request_target) begin
         request_target = firmware_target_i;
       end
-    end else if (step_up) begin
+    end else if (step_up && !level_full_i) begin
       request        = 1'b1;
+      request_up     = 1'b1;
       request_target = current_q - pstate_t'(1);
     end
   end
@@ -153,6 +160,8 @@ module hrt_actuator_pstate
   assign target_o  = target_q;
   assign current_o = current_q;
   assign timeout_o = timeout_q;
+  assign step_up_o = t0_i && !valid_q && request_up;
+  assign slot_o    = (valid_q && target_q < current_q) ? target_q : current_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -186,6 +195,10 @@ module hrt_actuator_pstate
   timeout_keeps_request_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_o |-> valid_o)
   else $error("P-state timeout without a request");
+
+  step_up_below_full_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_up_o |-> !level_full_i)
+  else $error("P-state step up issued at level 15");
 
   timeout_pulse_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_o |=> !timeout_o)

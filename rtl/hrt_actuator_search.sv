@@ -18,6 +18,7 @@ module hrt_actuator_search
     input  level_t          [NUM_CORES-1:0] nonbudget_level_i,
     output level_t          [NUM_CORES-1:0] target_level_o,
     output level_t          [NUM_CORES-1:0] guard_level_o,
+    output pstate_t         [NUM_CORES-1:0] target_pstate_o,
     output logic                            done_o
 );
 
@@ -119,12 +120,14 @@ module hrt_actuator_search
   scaled_t   s1_scaled_q;
   headroom_t s1_budget_room_q;
   headroom_t s1_guard_room_q;
+  pstate_t   s1_pstate_q;
 
   always_ff @(posedge clk_i) begin
     if (issue_valid) begin
       s1_scaled_q      <= scaled;
       s1_budget_room_q <= budget_room;
       s1_guard_room_q  <= guard_room;
+      s1_pstate_q      <= pstate_i[issue_core];
     end
   end
 
@@ -137,6 +140,7 @@ module hrt_actuator_search
 
   headroom_t s2_budget_room_q;
   headroom_t s2_guard_room_q;
+  pstate_t   s2_pstate_q;
   limit_t    s2_dither_q;
   product_t  s2_x1_q;
   product_t  s2_x3_q;
@@ -149,6 +153,7 @@ module hrt_actuator_search
     if (stage_valid_q[1]) begin
       s2_budget_room_q <= s1_budget_room_q;
       s2_guard_room_q  <= s1_guard_room_q;
+      s2_pstate_q      <= s1_pstate_q;
       s2_dither_q      <= dither;
       s2_x1_q          <= dyn;
       s2_x3_q          <= (dyn << 1) + dyn;
@@ -169,6 +174,7 @@ module hrt_actuator_search
 
   limit_t    s3_budget_limit_q;
   limit_t    s3_guard_limit_q;
+  pstate_t   s3_pstate_q;
   product_t  s3_multiple_q[Steps+1];
 
   product_t  multiple     [Steps+1];
@@ -198,6 +204,7 @@ module hrt_actuator_search
       s3_budget_limit_q <= s2_budget_room_q[HeadroomW-1] ? '0
                          : room_limit(s2_budget_room_q) + s2_dither_q;
       s3_guard_limit_q  <= room_limit(s2_guard_room_q);
+      s3_pstate_q       <= s2_pstate_q;
       s3_multiple_q     <= multiple;
     end
   end
@@ -236,15 +243,19 @@ module hrt_actuator_search
   // the outputs change in one cycle and an aborted search leaves them alone.
   level_t [NUM_CORES-1:0] target_shadow_q;
   level_t [NUM_CORES-1:0] guard_shadow_q;
-  level_t [NUM_CORES-1:0] target_shadow_d;
-  level_t [NUM_CORES-1:0] guard_shadow_d;
-  logic                   finish;
+  level_t  [NUM_CORES-1:0] target_shadow_d;
+  level_t  [NUM_CORES-1:0] guard_shadow_d;
+  pstate_t [NUM_CORES-1:0] pstate_shadow_q;
+  pstate_t [NUM_CORES-1:0] pstate_shadow_d;
+  logic                    finish;
 
   always_comb begin
-    target_shadow_d            = target_shadow_q;
-    guard_shadow_d             = guard_shadow_q;
+    target_shadow_d                  = target_shadow_q;
+    guard_shadow_d                   = guard_shadow_q;
+    pstate_shadow_d                  = pstate_shadow_q;
     target_shadow_d[stage_core_q[3]] = target_level;
     guard_shadow_d[stage_core_q[3]]  = guard_level;
+    pstate_shadow_d[stage_core_q[3]] = s3_pstate_q;
   end
 
   assign finish = stage_valid_q[3] && !abort_i && (stage_core_q[3] == LastCore);
@@ -253,18 +264,22 @@ module hrt_actuator_search
     if (!rst_ni) begin
       target_shadow_q <= {NUM_CORES{level_t'(LEVEL_MAX)}};
       guard_shadow_q  <= {NUM_CORES{level_t'(LEVEL_MAX)}};
+      pstate_shadow_q <= '0;
       target_level_o  <= {NUM_CORES{level_t'(LEVEL_MAX)}};
       guard_level_o   <= {NUM_CORES{level_t'(LEVEL_MAX)}};
+      target_pstate_o <= '0;
       done_o          <= 1'b0;
     end else begin
       done_o <= finish;
       if (stage_valid_q[3]) begin
         target_shadow_q <= target_shadow_d;
         guard_shadow_q  <= guard_shadow_d;
+        pstate_shadow_q <= pstate_shadow_d;
       end
       if (finish) begin
-        target_level_o <= target_shadow_d;
-        guard_level_o  <= guard_shadow_d;
+        target_level_o  <= target_shadow_d;
+        guard_level_o   <= guard_shadow_d;
+        target_pstate_o <= pstate_shadow_d;
       end
     end
   end

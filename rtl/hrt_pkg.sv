@@ -101,6 +101,10 @@ package hrt_pkg;
   localparam int unsigned AVAIL_W = 23;
   typedef logic [AVAIL_W-1:0] avail_t;
 
+  // Grants travel in the same slots, at most 15 levels at P-state 0
+  localparam int unsigned GRANT_W = 7;
+  typedef logic [GRANT_W-1:0] grant_t;
+
   // Issue-rate scale: 16 / (3 * interval) with 20 fraction bits
   localparam int unsigned RATE_SCALE_W = 16;
   localparam int unsigned RATE_SCALE_FRAC = 20;

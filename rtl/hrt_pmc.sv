@@ -59,6 +59,7 @@ module hrt_pmc
   logic            [NUM_CORES-1:0]                   pstate_valid;
   pstate_t         [NUM_CORES-1:0]                   pstate_target;
   pstate_t         [NUM_CORES-1:0]                   pstate_current;
+  pstate_t         [NUM_CORES-1:0]                   slot_pstate;
   level_t          [NUM_CORES-1:0]                   slow_level;
   level_t          [NUM_CORES-1:0]                   target_level;
   level_t          [NUM_CORES-1:0]                   nonbudget_level;
@@ -75,7 +76,7 @@ module hrt_pmc
   logic                    raise_valid;
   level_t [NUM_CORES-1:0]  raise_level;
   logic                    grant_valid;
-  level_t [NUM_CORES-1:0]  grant;
+  grant_t [NUM_CORES-1:0]  grant;
   logic                    withheld;
 
   // Blame charges to the monitor
@@ -342,6 +343,7 @@ module hrt_pmc
     .pstate_valid_o    (pstate_valid),
     .pstate_target_o   (pstate_target),
     .pstate_current_o  (pstate_current),
+    .slot_pstate_o     (slot_pstate),
     .slow_level_o      (slow_level),
     .target_level_o    (target_level),
     .nonbudget_level_o (nonbudget_level),
@@ -368,7 +370,7 @@ module hrt_pmc
     .droop_i       (droop),
     .slow_level_i  (slow_level),
     .target_level_i(target_level),
-    .pstate_i      (pstate_current),
+    .pstate_i      (slot_pstate),
     .trip_level_i  (trip_level),
     .raise_valid_o (raise_valid),
     .raise_level_o (raise_level),

@@ -27,7 +27,7 @@ module hrt_ramp_limiter
     output logic                                            raise_valid_o,
     output level_t         [ NUM_CORES-1:0]                 raise_level_o,
     output logic                                            grant_valid_o,
-    output level_t         [ NUM_CORES-1:0]                 grant_o,
+    output grant_t         [ NUM_CORES-1:0]                 grant_o,
     output logic                                            withheld_o,
     output logic                                            charge_valid_o,
     output logic           [PART_IDX_W-1:0]                 charge_part_o,
@@ -626,6 +626,28 @@ module hrt_ramp_limiter
   assign clamp_raise   = clamp_step[3];
   assign grant_deliver = clamp_step[5];
 
+  // Boundary trim, then each kept grant in slots at the core's slot P-state
+  level_t [NUM_CORES-1:0] grant_kept;
+  grant_t [NUM_CORES-1:0] grant_slots;
+  logic                   grant_cut;
+
+  always_comb begin
+    grant_cut = 1'b0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      step_t room_left;
+      room_left = (clamp_budget > prefix[core]) ? clamp_budget - prefix[core] : '0;
+      if (!use_grants || tripped[core]) begin
+        grant_kept[core] = '0;
+      end else if (step_t'(grant[core]) > room_left) begin
+        grant_kept[core] = level_t'(room_left);
+        grant_cut = 1'b1;
+      end else begin
+        grant_kept[core] = grant[core];
+      end
+      grant_slots[core] = grant_t'(grant_kept[core]) * grant_t'(PSTATE_STEPS - 32'(pstate_i[core]));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending       <= 1'b0;
@@ -659,20 +681,8 @@ module hrt_ramp_limiter
 
       grant_valid_o <= grant_deliver;
       if (grant_deliver) begin
-        automatic logic cut = 1'b0;
-        for (int core = 0; core < NUM_CORES; core++) begin
-          automatic step_t room_left;
-          room_left = (clamp_budget > prefix[core]) ? clamp_budget - prefix[core] : '0;
-          if (!use_grants || tripped[core]) begin
-            grant_o[core] <= '0;
-          end else if (step_t'(grant[core]) > room_left) begin
-            grant_o[core] <= level_t'(room_left);
-            cut = 1'b1;
-          end else begin
-            grant_o[core] <= grant[core];
-          end
-        end
-        if (cut) begin
+        grant_o <= grant_slots;
+        if (grant_cut) begin
           withheld_o <= 1'b1;
         end
       end
@@ -703,14 +713,14 @@ module hrt_ramp_limiter
   // ASSERTIONS
 `ifndef SYNTHESIS
   step_t grant_sum;
-  step_t delivered_sum;
+  int    delivered_sum;  // slots
 
   always_comb begin
     grant_sum     = '0;
-    delivered_sum = '0;
+    delivered_sum = 0;
     for (int core = 0; core < NUM_CORES; core++) begin
       grant_sum += step_t'(grant[core]);
-      delivered_sum += step_t'(grant_o[core]);
+      delivered_sum += int'(grant_o[core]);
     end
   end
 
@@ -736,9 +746,8 @@ module hrt_ramp_limiter
   assert property (@(posedge clk_i) disable iff (!rst_ni) ramp_finish |-> grant_sum <= pool_budget);
 
   a_delivered_in_budget :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |-> delivered_sum <= $past(
-      clamp_budget
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant_valid_o |-> delivered_sum <= int'(PSTATE_STEPS) * int'($past(clamp_budget)));
 
   a_no_grants_unless_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |-> grant_o == '0 || $past(

@@ -11,13 +11,16 @@ module hrt_formal_pstate
     input logic     [   3:0] up_intervals_i,
     input logic     [  15:0] timeout_i,
     input pstate_t           firmware_target_i,
-    input logic              ack_i
+    input logic              ack_i,
+    input logic              level_full_i
 );
 
   logic    valid;
   pstate_t target;
   pstate_t current;
   logic    timeout;
+  pstate_t slot;
+  logic    step_up;
 
   hrt_actuator_pstate u_pstate (
       .clk_i            (clk_i),
@@ -30,9 +33,12 @@ module hrt_formal_pstate
       .timeout_i        (timeout_i),
       .firmware_target_i(firmware_target_i),
       .ack_i            (ack_i),
+      .level_full_i     (level_full_i),
       .valid_o          (valid),
       .target_o         (target),
       .current_o        (current),
+      .slot_o           (slot),
+      .step_up_o        (step_up),
       .timeout_o        (timeout)
   );
 
@@ -40,16 +46,22 @@ module hrt_formal_pstate
   logic    valid_prev_q;  // request valid last cycle
   logic    acked_prev_q;  // and acknowledged then
   pstate_t target_prev_q;
+  logic    step_up_prev_q;
+  logic    full_prev_q;  // output level at 15 last cycle
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_prev_q   <= 1'b0;
       acked_prev_q   <= 1'b0;
       target_prev_q  <= '0;
+      step_up_prev_q <= 1'b0;
+      full_prev_q    <= 1'b0;
     end else begin
       valid_prev_q   <= valid;
       acked_prev_q   <= valid && ack_i;
       target_prev_q  <= target;
+      step_up_prev_q <= step_up;
+      full_prev_q    <= level_full_i;
     end
   end
 
@@ -81,6 +93,11 @@ module hrt_formal_pstate
       request_held_a : assert (!valid_prev_q || acked_prev_q || (valid && target == target_prev_q));
       request_done_a : assert (!acked_prev_q || (!valid && current == target_prev_q));
       timeout_keeps_a : assert (!timeout || valid);
+      // A faster request shows only after a step-up issue, and never from level 15
+      step_up_shown_a : assert (valid_prev_q || !valid || target >= current || step_up_prev_q);
+      step_up_issued_a : assert (!step_up_prev_q || (valid && target + 3'd1 == current));
+      step_up_not_full_a : assert (!step_up_prev_q || !full_prev_q);
+      slot_a : assert (slot <= current && (valid || slot == current) && (!valid || slot <= target));
     end
   end
 `endif

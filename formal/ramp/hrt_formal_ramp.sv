@@ -34,7 +34,7 @@ module hrt_formal_ramp
   logic                                  raise_valid;
   level_t    [NUM_CORES-1:0]             raise_level;
   logic                                  grant_valid;
-  level_t    [NUM_CORES-1:0]             grant;
+  grant_t    [NUM_CORES-1:0]             grant;
   logic                                  withheld;
   logic                                  charge_valid;
   logic      [PART_IDX_W-1:0]            charge_part;

@@ -22,13 +22,14 @@ module tb_hrt_actuator;
   logic raise_valid;
   level_t [N-1:0] raise_level;
   logic grant_valid;
-  level_t [N-1:0] grant;
+  grant_t [N-1:0] grant;
   logic [N-1:0] ack;
 
   level_t [N-1:0] throttle;
   logic [N-1:0] pvalid;
   pstate_t [N-1:0] ptarget;
   pstate_t [N-1:0] pcurrent;
+  pstate_t [N-1:0] pslot;
   level_t [N-1:0] slow;
   level_t [N-1:0] target;
   level_t [N-1:0] nonbudget;
@@ -64,6 +65,7 @@ module tb_hrt_actuator;
       .pstate_valid_o   (pvalid),
       .pstate_target_o  (ptarget),
       .pstate_current_o (pcurrent),
+      .slot_pstate_o    (pslot),
       .slow_level_o     (slow),
       .target_level_o   (target),
       .nonbudget_level_o(nonbudget),
@@ -83,6 +85,7 @@ module tb_hrt_actuator;
   int m_nonbudget[N];
   int m_limit[N];  // non-budget level with the shared-resource levels in full
   int m_target[N];
+  int m_target_pstate[N];  // P-state stage X read for the target
   int m_guard[N];
   int m_done;
   longint m_window[N];
@@ -99,6 +102,9 @@ module tb_hrt_actuator;
   // Stage X
   int x_busy, x_start;
   int x_budget_level[N], x_guard_level[N], x_shadow_target[N], x_shadow_guard[N];
+  int x_read_pstate[N], x_shadow_pstate[N];
+  // Bounds of the specification checked on the model every cycle
+  int bound_errors;
 
   function automatic int imax(int a, int b);
     return a > b ? a : b;
@@ -107,12 +113,27 @@ module tb_hrt_actuator;
   // Smallest level whose power fits, in exact integers scaled by 2^19: the
   // dynamic figure is scaled by the clock of the P-state, and the budget
   // search adds m/32 of one level step with m = 2 x bitreverse(core % 16) + 1.
-  // Level after a step up from P-state slower to faster: the slots of the
-  // core may not grow, and level 15 stands when no level fits
-  function automatic int step_up_level(int level, int slower, int faster);
-    int fit;
-    fit = ((16 - level) * (8 - slower)) / (8 - faster);
-    return (fit == 0) ? 15 : 16 - fit;
+  function automatic int slots_of(int level, int pstate);
+    return (16 - level) * (8 - pstate);
+  endfunction
+
+  // Level of L at P-state b taken from P-state a: lowest level whose slots at
+  // b are at most those of L at a, or 15 when none fits
+  function automatic int level_at(int level, int a, int b);
+    for (int l = 0; l < 16; l++) begin
+      if (slots_of(l, b) <= slots_of(level, a)) return l;
+    end
+    return 15;
+  endfunction
+
+  // Compensating level of a step up from p to p - 1
+  function automatic int compensating_level(int level, int p);
+    return 16 - ((16 - level) * (8 - p)) / (9 - p);
+  endfunction
+
+  // Slot P-state: the faster of the present P-state and a valid request's target
+  function automatic int slot_of(int valid, int target, int current);
+    return (valid && target < current) ? target : current;
   endfunction
 
   function automatic int search_level(longint leak, longint dyn, longint limit, int pstate,
@@ -142,6 +163,7 @@ module tb_hrt_actuator;
       m_nonbudget[c] = 15;
       m_limit[c] = 15;
       m_target[c] = 15;
+      m_target_pstate[c] = 0;
       m_guard[c] = 15;
       m_window[c] = 0;
       m_avail[c] = 0;
@@ -158,6 +180,7 @@ module tb_hrt_actuator;
       m_ptimeout[c] = 0;
       x_shadow_target[c] = 15;
       x_shadow_guard[c] = 15;
+      x_shadow_pstate[c] = 0;
     end
     m_done = 0;
     m_pending_valid = 0;
@@ -179,6 +202,35 @@ module tb_hrt_actuator;
     int next_limit[N];
     int next_done;
     longint slots;
+    int issue_up[N];  // step up issued this cycle
+    int slot_now[N];
+    int convert[N];
+    int granted[N];
+    int slots_now[N];
+    int target_slots[N];
+
+    // Step ups issued at this boundary, decided on the state of this cycle
+    for (int c = 0; c < N; c++) begin
+      slot_now[c] = slot_of(m_pvalid[c], m_ptarget[c], m_pcurrent[c]);
+      slots_now[c] = slots_of(m_level[c], slot_now[c]);
+      target_slots[c] = slots_of(m_target[c], m_target_pstate[c]);
+      issue_up[c] = 0;
+      if (seq.t0 && !m_pvalid[c]) begin
+        int hr;
+        int zr;
+        int fw;
+        int down;
+        hr = m_high_flag[c] ? (m_high_run[c] < 15 ? m_high_run[c] + 1 : 15) : 0;
+        zr = m_relief_flag[c] ? (m_relief_run[c] < 15 ? m_relief_run[c] + 1 : 15) : 0;
+        fw = int'(cfg.pstate_target[c]);
+        down = hr >= imax(int'(cfg.pstate_down_intervals), 1) && m_pcurrent[c] != 7;
+        if (!down && fw <= m_pcurrent[c] && zr >= imax(int'(cfg.pstate_up_intervals), 1)
+            && m_pcurrent[c] > fw && m_level[c] != 15) begin
+          issue_up[c] = 1;
+        end
+      end
+      convert[c] = issue_up[c] ? m_pcurrent[c] - 1 : slot_now[c];
+    end
 
     emergency_active = m_sync2 || critical;
     emergency_level = emergency_active ? int'(cfg.emergency_level) : 0;
@@ -211,12 +263,18 @@ module tb_hrt_actuator;
               int'(trip[c]), emergency_level)
       );
       lv = m_level[c];
-      if (apply_core == c && lv > m_target[c]) lv = imax(imax(lv - apply_amount, 0), m_target[c]);
+      if (issue_up[c]) lv = compensating_level(lv, m_pcurrent[c]);
+      granted[c] = 0;
+      if (apply_core == c) begin
+        int floor_level;
+        floor_level = level_at(m_target[c], m_target_pstate[c], convert[c]);
+        if (lv > floor_level) begin
+          granted[c] = 1;
+          lv = imax(imax(lv - apply_amount / (8 - convert[c]), 0), floor_level);
+        end
+      end
       if (raise_valid) lv = imax(lv, int'(raise_level[c]));
       next_level[c] = imax(lv, source);
-      if (m_pvalid[c] && ack[c] && m_ptarget[c] < m_pcurrent[c]) begin
-        next_level[c] = imax(next_level[c], step_up_level(m_level[c], m_pcurrent[c], m_ptarget[c]));
-      end
       park = cfg.part_enable[cfg.core_part[c]] ? 0 : 15;
       // Rail and hotspot levels cap the demand at most one level below the guard level
       begin
@@ -294,7 +352,8 @@ module tb_hrt_actuator;
           req  = 1;
           want = cur + ((hr >= imax(int'(cfg.pstate_down_intervals), 1) && cur != 7) ? 1 : 0);
           if (fw > want) want = fw;
-        end else if (zr >= imax(int'(cfg.pstate_up_intervals), 1) && cur > fw) begin
+        end else if (zr >= imax(int'(cfg.pstate_up_intervals), 1) && cur > fw
+                     && m_level[c] != 15) begin
           req  = 1;
           want = cur - 1;
         end
@@ -336,6 +395,7 @@ module tb_hrt_actuator;
             pstate_before[c_issue],
             dither_of(c_issue)
         );
+        x_read_pstate[c_issue] = pstate_before[c_issue];
         x_guard_level[c_issue] = search_level(
             longint'(est[c_issue].leak),
             longint'(est[c_issue].dyn_full),
@@ -348,14 +408,34 @@ module tb_hrt_actuator;
       if (c_finish >= 0 && c_finish < N) begin
         x_shadow_target[c_finish] = imax(x_budget_level[c_finish], m_limit[c_finish]);
         x_shadow_guard[c_finish]  = x_guard_level[c_finish];
+        x_shadow_pstate[c_finish] = x_read_pstate[c_finish];
         if (c_finish == N - 1) begin
           for (int c = 0; c < N; c++) begin
             m_target[c] = x_shadow_target[c];
             m_guard[c]  = x_shadow_guard[c];
+            m_target_pstate[c] = x_shadow_pstate[c];
           end
           next_done = 1;
           x_busy = 0;
         end
+      end
+    end
+
+    // Slots at the slot P-state rise only by a grant, and a grant never takes
+    // a core past the slots of its target at the P-state of its conversion
+    for (int c = 0; c < N; c++) begin
+      int slots_next;
+      slots_next = slots_of(next_level[c], slot_of(m_pvalid[c], m_ptarget[c], m_pcurrent[c]));
+      if (slots_next > slots_now[c] + (granted[c] ? apply_amount : 0)) begin
+        bound_errors++;
+        if (bound_errors <= 10)
+          $display("  cycle %0d: core %0d slots %0d after %0d, grant %0d", k, c, slots_next,
+                   slots_now[c], granted[c] ? apply_amount : 0);
+      end
+      if (granted[c] && slots_of(next_level[c], convert[c]) > target_slots[c]) begin
+        bound_errors++;
+        if (bound_errors <= 10)
+          $display("  cycle %0d: core %0d granted past its target's slots", k, c);
       end
     end
 
@@ -417,6 +497,8 @@ module tb_hrt_actuator;
                ));
         if (avail[c] !== avail_t'(m_avail[c]))
           fail($sformatf("core %0d avail rtl %0d model %0d", c, avail[c], m_avail[c]));
+        if (pslot[c] !== pstate_t'(slot_of(m_pvalid[c], m_ptarget[c], m_pcurrent[c])))
+          fail($sformatf("core %0d slot P-state rtl %0d", c, pslot[c]));
         if (pvalid[c] !== 1'(m_pvalid[c]) || pcurrent[c] !== pstate_t'(m_pcurrent[c]) ||
             (m_pvalid[c] && ptarget[c] !== pstate_t'(m_ptarget[c])) ||
             ptimeout[c] !== 1'(m_ptimeout[c]))
@@ -471,11 +553,13 @@ module tb_hrt_actuator;
   endfunction
 
   task automatic start_case(string name);
-    case_name   = name;
-    case_errors = 0;
+    case_name    = name;
+    case_errors  = 0;
+    bound_errors = 0;
   endtask
 
   task automatic end_case();
+    case_errors += bound_errors;
     if (case_errors == 0) $display("RESULT %s PASS", case_name);
     else begin
       $display("RESULT %s FAIL %0d mismatches", case_name, case_errors);
@@ -514,7 +598,7 @@ module tb_hrt_actuator;
     for (int i = 0; i < 2; i++) begin
       tick(interval - 10);
       grant_valid = 1'b1;
-      grant = {N{4'd15}};
+      grant = {N{7'd120}};
       tick(9);
       seq.t0 = 1'b1;
       tick();
@@ -582,7 +666,7 @@ module tb_hrt_actuator;
     // Grants of 5 levels, latched before t0, applied from core 0 at t0 + 3c
     tick(100);
     grant_valid = 1'b1;
-    grant = {N{4'd5}};
+    grant = {N{7'd40}};
     tick(5);
     seq.t0 = 1'b1;  // cycle T
     for (int i = 1; i <= 3 * N + 3; i++) begin
@@ -597,7 +681,7 @@ module tb_hrt_actuator;
     // Raise and grant in one cycle: the raise wins
     tick(200);
     grant_valid = 1'b1;
-    grant = {N{4'd4}};
+    grant = {N{7'd32}};
     tick(3);
     seq.t0 = 1'b1;
     raise_valid = 1'b1;
@@ -611,7 +695,7 @@ module tb_hrt_actuator;
     cfg = c;
     tick(300);
     grant_valid = 1'b1;
-    grant = {N{4'd2}};
+    grant = {N{7'd16}};
     tick(10);
     seq.t0 = 1'b1;
     tick(600);
@@ -621,7 +705,7 @@ module tb_hrt_actuator;
     // A grant latched in the t0 cycle waits for the following t0
     grant_valid = 1'b1;
     seq.t0 = 1'b1;
-    grant = {N{4'd1}};
+    grant = {N{7'd8}};
     tick(20);
     end_case();
   endtask
@@ -749,7 +833,7 @@ module tb_hrt_actuator;
     for (int interval = 0; interval < 30; interval++) begin
       tick(550);
       grant_valid = 1'b1;
-      grant = {N{4'd15}};
+      grant = {N{7'd120}};
       tick(10);
       seq.t0 = 1'b1;
       tick(5);
@@ -761,6 +845,208 @@ module tb_hrt_actuator;
     for (int core = 0; core < N; core++) begin
       if (pcurrent[core] !== 3'd0) fail($sformatf("core %0d left at P-state %0d", core,
                                                   pcurrent[core]));
+    end
+    end_case();
+  endtask
+
+
+  // STEP-UP CASES
+  // Expected levels come from the formulas of the specification, applied to
+  // the levels and P-states seen at the ports before each boundary.
+  function automatic hrt_cfg_t step_cfg();
+    hrt_cfg_t c;
+    c = default_cfg();
+    c.pstate_down_intervals = 4'd15;
+    c.pstate_up_intervals = 4'd1;
+    c.pstate_timeout = 16'd0;
+    for (int core = 0; core < N; core++) c.pstate_target[core] = 3'd7;
+    return c;
+  endfunction
+
+  task automatic boundary();
+    seq.t0 = 1'b1;
+    tick();
+  endtask
+
+  task automatic ack_pending(int delay);
+    tick(delay);
+    ack = pvalid;
+    tick();
+    ack = '0;
+  endtask
+
+  // Firmware target of every core at its present P-state, so no step is due
+  task automatic hold_pstates();
+    hrt_cfg_t c;
+    c = cfg;
+    for (int core = 0; core < N; core++) c.pstate_target[core] = pcurrent[core];
+    cfg = c;
+  endtask
+
+  task automatic release_pstates(int target);
+    hrt_cfg_t c;
+    c = cfg;
+    for (int core = 0; core < N; core++) c.pstate_target[core] = 3'(target);
+    cfg = c;
+  endtask
+
+  // Move core c to level want[c] with a raise and grants applied at one
+  // boundary, with no P-state step due
+  task automatic set_levels(int want[N]);
+    hold_pstates();
+    raise_valid = 1'b1;
+    for (int core = 0; core < N; core++) raise_level[core] = level_t'(want[core]);
+    tick();
+    grant_valid = 1'b1;
+    for (int core = 0; core < N; core++)
+      grant[core] = grant_t'((int'(throttle[core]) - want[core]) * (8 - int'(pslot[core])));
+    tick(5);
+    boundary();
+    tick(N + 5);
+    for (int core = 0; core < N; core++) begin
+      if (throttle[core] !== level_t'(want[core]))
+        fail($sformatf("core %0d set to %0d, expected %0d", core, throttle[core], want[core]));
+    end
+  endtask
+
+  // Every core at every level walks up from P-state 7. Level 15 withholds the
+  // step up, and every other level is raised to the compensating level.
+  task automatic case_step_up_levels();
+    int want[N];
+    int before_level[N];
+    int before_pstate[N];
+    int withheld;
+    start_case("step_up_levels");
+    do_reset(step_cfg());
+    run_stage_x();  // target 0 at P-state 0
+    boundary();  // firmware target 7 is slower
+    ack_pending(3);
+    withheld = 0;
+    for (int round = 0; round < 9; round++) begin
+      for (int core = 0; core < N; core++) want[core] = (core + 3 * round) % 16;
+      set_levels(want);
+      tick(100);
+      release_pstates(0);
+      for (int core = 0; core < N; core++) begin
+        before_level[core]  = int'(throttle[core]);
+        before_pstate[core] = int'(pcurrent[core]);
+      end
+      boundary();
+      for (int core = 0; core < N; core++) begin
+        int p;
+        int l;
+        int up_level;
+        p = before_pstate[core];
+        l = before_level[core];
+        if (p == 0) begin
+          if (pvalid[core] !== 1'b0 || throttle[core] !== level_t'(l))
+            fail($sformatf("core %0d at P-state 0 moved", core));
+        end else if (l == 15) begin
+          withheld++;
+          if (pvalid[core] !== 1'b0) fail($sformatf("core %0d stepped up from level 15", core));
+          if (throttle[core] !== 4'd15) fail($sformatf("core %0d left level 15", core));
+        end else begin
+          up_level = 16 - ((16 - l) * (8 - p)) / (9 - p);
+          if (pvalid[core] !== 1'b1 || ptarget[core] !== pstate_t'(p - 1))
+            fail($sformatf("core %0d no step up from %0d at level %0d", core, p, l));
+          if (throttle[core] !== level_t'(up_level))
+            fail($sformatf("core %0d level %0d at P-state %0d raised to %0d, expected %0d",
+                           core, l, p, throttle[core], up_level));
+          if ((16 - up_level) * (9 - p) > (16 - l) * (8 - p))
+            fail($sformatf("core %0d gains slots at level %0d", core, l));
+        end
+      end
+      ack_pending(4);
+    end
+    if (withheld == 0) fail("no step up was withheld");
+    end_case();
+  endtask
+
+  // Grants in the issue cycle of a step up (core 0) and after it, some in the
+  // cycle of the acknowledge (odd cores). Each is converted at the new
+  // P-state and applied to the compensating level.
+  task automatic case_grant_at_step_up();
+    int want[N];
+    int up_level;
+    int expected;
+    start_case("grant_at_step_up");
+    do_reset(step_cfg());
+    run_stage_x();
+    release_pstates(3);
+    boundary();
+    ack_pending(3);
+    for (int core = 0; core < N; core++) want[core] = 8;
+    set_levels(want);
+    tick(100);
+    release_pstates(2);
+    grant_valid = 1'b1;
+    grant = {N{7'd17}};
+    tick(5);
+    boundary();  // cycle T: step up issued, core 0 granted
+    for (int i = 1; i < N; i++) begin
+      ack = '0;
+      if (i % 2 == 1) ack[i] = 1'b1;  // acknowledge in the cycle of its grant
+      tick();
+    end
+    ack = '0;
+    tick(5);
+    // C = 16 - floor(8 x 5 / 6) = 10, then floor(17 / 6) = 2 levels
+    up_level = 16 - (8 * 5) / 6;
+    expected = up_level - 17 / 6;
+    for (int core = 0; core < N; core++) begin
+      if (throttle[core] !== level_t'(expected))
+        fail($sformatf("core %0d at %0d after a grant at its step up, expected %0d", core,
+                       throttle[core], expected));
+      if (core % 2 == 1 && pcurrent[core] !== 3'd2)
+        fail($sformatf("core %0d acknowledge not taken", core));
+    end
+    ack_pending(2);
+    end_case();
+  endtask
+
+  // Target level 6 from stage X at P-state 3. After a step up to 2 and before
+  // the next stage X, grants stop at the level of the target at P-state 2,
+  // so the slots never pass those of the budget's level.
+  task automatic case_grant_after_step_up();
+    int want[N];
+    int floor_level;
+    start_case("grant_after_step_up");
+    do_reset(step_cfg());
+    release_pstates(3);
+    boundary();
+    ack_pending(3);
+    for (int core = 0; core < N; core++) begin
+      est[core].leak = '0;
+      est[core].dyn_full = 24'd4096;
+      alloc[core].budget = 20'd100;
+      alloc[core].guaranteed = 20'd100;
+    end
+    run_stage_x();
+    for (int core = 0; core < N; core++) begin
+      if (target[core] !== 4'd6) fail($sformatf("core %0d target %0d, expected 6", core,
+                                                target[core]));
+      want[core] = 10;
+    end
+    set_levels(want);
+    tick(100);
+    release_pstates(2);
+    boundary();
+    ack_pending(3);
+    hold_pstates();
+    tick(100);
+    grant_valid = 1'b1;
+    grant = {N{7'd120}};
+    tick(5);
+    boundary();
+    tick(N + 5);
+    // Lowest L with (16 - L) x 6 <= (16 - 6) x 5, which is 8
+    floor_level = 8;
+    for (int core = 0; core < N; core++) begin
+      if (throttle[core] !== level_t'(floor_level))
+        fail($sformatf("core %0d granted to %0d, expected %0d", core, throttle[core],
+                       floor_level));
+      if ((16 - int'(throttle[core])) * (8 - int'(pcurrent[core])) > (16 - 6) * (8 - 3))
+        fail($sformatf("core %0d slots above its budget's level", core));
     end
     end_case();
   endtask
@@ -815,7 +1101,7 @@ module tb_hrt_actuator;
       if (phase == interval - 8) seq.pre_t0 = 1'b1;
       if (phase == interval - 5 && $urandom_range(0, 5) != 0) begin
         grant_valid = 1'b1;
-        for (int core = 0; core < N; core++) grant[core] = 4'($urandom_range(0, 6));
+        for (int core = 0; core < N; core++) grant[core] = 7'($urandom_range(0, 60));
       end
       if ($urandom_range(0, 199) == 0) begin
         raise_valid = 1'b1;
@@ -862,6 +1148,9 @@ module tb_hrt_actuator;
     case_stage_x();
     case_demand_cap();
     case_pstate();
+    case_step_up_levels();
+    case_grant_at_step_up();
+    case_grant_after_step_up();
     case_random(3);
     case_random(11);
     if (total_failed != 0) $fatal(1, "%0d actuator cases failed", total_failed);

@@ -29,7 +29,7 @@ module tb_hrt_ramp_limiter;
   logic                                            raise_valid;
   level_t         [ NUM_CORES-1:0]                 raise_level;
   logic                                            grant_valid;
-  level_t         [ NUM_CORES-1:0]                 grant;
+  grant_t         [ NUM_CORES-1:0]                 grant;
   logic                                            withheld;
   logic                                            charge_valid;
   logic           [PART_IDX_W-1:0]                 charge_part;
@@ -317,6 +317,8 @@ module tb_hrt_ramp_limiter;
   int plan_live[NUM_CORES];
   int plan_target[NUM_CORES];
   int plan_pstate[NUM_CORES];
+  int late_pstate[NUM_CORES];  // the plan from t0 - 3 on when late_pstate_on
+  bit late_pstate_on;
   int plan_trip[NUM_CORES];  // trip level held through the window
 
   // Window results seen at the ports
@@ -325,7 +327,8 @@ module tb_hrt_ramp_limiter;
   int seen_done_cycle;
   int seen_clamp_raise[NUM_CORES];
   int seen_clamp_cycle;
-  int seen_grant[NUM_CORES];
+  int seen_grant[NUM_CORES];  // levels
+  int seen_grant_slots[NUM_CORES];
   int seen_grant_cycle;
   int seen_grant_count;
   int seen_raise_count;
@@ -422,8 +425,10 @@ module tb_hrt_ramp_limiter;
       plan_live[core]     = 0;
       plan_target[core]   = 0;
       plan_pstate[core]   = 0;
+      late_pstate[core]   = 0;
       plan_trip[core]     = 0;
     end
+    late_pstate_on = 1'b0;
     for (int part = 0; part < NUM_PARTS; part++) model_pointer[part] = 0;
     model_rotate = 0;
     push_levels();
@@ -447,6 +452,8 @@ module tb_hrt_ramp_limiter;
     int                  issued_now           [NUM_CORES];
     bit                  limited_ended        [NUM_CORES];
     int                  live_at_pre          [NUM_CORES];
+    int                  pstate_at_clamp      [NUM_CORES];
+    int                  pstate_at_deliver    [NUM_CORES];
     bit                  tripped              [NUM_CORES];
     bit                  pen                  [NUM_PARTS];
     ramp_result_t        expected_ramp;
@@ -536,10 +543,20 @@ module tb_hrt_ramp_limiter;
       if (cycle == Window - PreLead) begin
         seq.pre_t0 = 1'b1;
         for (int core = 0; core < NUM_CORES; core++) begin
-          slow_at_clamp[core] = slow_model[core];
-          live_at_pre[core]   = int'(issue_live[core]);
+          slow_at_clamp[core]   = slow_model[core];
+          live_at_pre[core]     = int'(issue_live[core]);
+          pstate_at_clamp[core] = int'(pstate[core]);
         end
         use_grants = pending_valid;
+      end
+
+      // A P-state change after the clamp read, seen by the delivery only
+      if (late_pstate_on && cycle == Window - 3) begin
+        for (int core = 0; core < NUM_CORES; core++) plan_pstate[core] = late_pstate[core];
+        push_levels();
+      end
+      if (cycle == Window - 2) begin
+        for (int core = 0; core < NUM_CORES; core++) pstate_at_deliver[core] = int'(pstate[core]);
       end
 
       tick();
@@ -570,9 +587,11 @@ module tb_hrt_ramp_limiter;
       if (grant_valid) begin
         seen_grant_count++;
         seen_grant_cycle = cycle + 1;
+        // Grants come in slots at the P-state of their delivery cycle
         for (int core = 0; core < NUM_CORES; core++) begin
-          seen_grant[core]    = int'(grant[core]);
-          latched_grant[core] = int'(grant[core]);
+          seen_grant_slots[core] = int'(grant[core]);
+          seen_grant[core]       = int'(grant[core]) / (8 - pstate_at_deliver[core]);
+          latched_grant[core]    = seen_grant[core];
         end
       end
     end
@@ -595,7 +614,7 @@ module tb_hrt_ramp_limiter;
 
     // Checks of the clamp and the delivery
     for (int core = 0; core < NUM_CORES; core++) tripped[core] = plan_trip[core] != 0;
-    expected_clamp = clamp_model(slow_at_clamp, live_at_pre, plan_pstate, tripped, cfg,
+    expected_clamp = clamp_model(slow_at_clamp, live_at_pre, pstate_at_clamp, tripped, cfg,
                                  use_grants, pending_ramp);
     check_int("clamp raise cycle", seen_clamp_cycle, Window - 3);
     for (int core = 0; core < NUM_CORES; core++) begin
@@ -607,8 +626,8 @@ module tb_hrt_ramp_limiter;
     begin
       int sum = 0;
       for (int core = 0; core < NUM_CORES; core++) begin
-        check_int($sformatf("grant of core %0d", core), seen_grant[core],
-                  expected_clamp.grant[core]);
+        check_int($sformatf("grant slots of core %0d", core), seen_grant_slots[core],
+                  expected_clamp.grant[core] * (8 - pstate_at_deliver[core]));
         if (seen_grant[core] > cfg.core_rate_limit)
           fail($sformatf("grant of core %0d above rate", core));
         sum += seen_grant[core];
@@ -700,6 +719,40 @@ module tb_hrt_ramp_limiter;
       check_int($sformatf("R level of core %0d", core), seen_ramp_raise[core], want);
       check_int($sformatf("clamp level of core %0d", core), seen_clamp_raise[core], want);
     end
+    end_case(64);
+  endtask
+
+  // Grants leave in slots at the P-state of the delivery cycle. Odd cores step
+  // down after the clamp has read them, so their grants carry fewer slots.
+  task automatic case_grant_slots();
+    int granted_odd;
+    start_case("grant_slots");
+    cfg = default_cfg();
+    cfg.ramp_step = 10'd400;
+    reset_dut();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int slots = 8 * (8 - core % 8);
+      slow_model[core]   = 8;
+      plan_pstate[core]  = core % 8;
+      late_pstate[core]  = (core % 2 == 1 && core % 8 != 7) ? core % 8 + 1 : core % 8;
+      plan_target[core]  = 0;
+      plan_limited[core] = 1'b1;
+      plan_issued[core]  = (3 * Window * slots) / 128;
+      plan_live[core]    = (3 * (Window - PreLead) * slots) / 128;
+    end
+    run_window(1'b0);
+    late_pstate_on = 1'b1;
+    run_window(1'b1);
+    late_pstate_on = 1'b0;
+    granted_odd = 0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (core % 2 == 1 && seen_grant[core] != 0) granted_odd++;
+      // Each granted level carries 8 - p slots, p read in cycle t0 - 2
+      check_int($sformatf("slots of core %0d", core), seen_grant_slots[core],
+                seen_grant[core] * (8 - late_pstate[core]));
+    end
+    if (granted_odd == 0) fail("no odd core was granted");
+    run_window(1'b1);
     end_case(64);
   endtask
 
@@ -1280,6 +1333,7 @@ module tb_hrt_ramp_limiter;
     case_withheld();
     case_rotation();
     case_clamp_pstate();
+    case_grant_slots();
     case_trip_hold();
     case_abort();
     case_late_ramp();
