@@ -46,12 +46,13 @@ Actuator
   throttle and fault levels, its trip level and the emergency level while the
   synchronized emergency input or ``critical_i`` is high. The slow level is
   raised to the output level in the same cycle. The slow level also rises to
-  ``raise_level_i`` in the cycle after ``raise_valid_i``. It falls only by the
-  increments of ``grant_i``, latched at ``grant_valid_i`` and applied from the
-  next ``t0``, one core every ``cfg.stagger`` cycles from core 0 upward. An
-  increment lowers the slow level by at most the grant and never below the
-  core's present target level. Increments not applied by the next ``t0`` are
-  dropped.
+  ``raise_level_i`` in the cycle after ``raise_valid_i``, and to the
+  compensating level in the cycle after a P-state step up is issued. It falls
+  only by the grants of ``grant_i``, counted in slots, latched at
+  ``grant_valid_i`` and applied from the next ``t0``, one core every
+  ``cfg.stagger`` cycles from core 0 upward. A grant lowers the slow level by
+  its whole levels at the slot P-state and never below the core's target level
+  converted to that P-state. Grants not applied by the next ``t0`` are dropped.
 
   ``nonbudget_level_o`` is the maximum of the thermal, trip, emergency, fault and
   park levels of each core, where a core of a disabled partition is parked at
@@ -112,10 +113,10 @@ Ramp limiter (R)
   less the slack cut the grants. Between ``pre_t0`` and ``t0`` it clamps every
   cap to the usage of the ending window plus the headroom, again through
   ``raise_valid_o``, trims the pending grants to the step less the new slack,
-  and asserts ``grant_valid_o`` once. It also keeps the droop blame, charges
-  each own droop to a partition (``charge_valid_o``, ``charge_part_o``), holds
-  the blamed partition of each core's last droop in ``blamed_part_o``, and cuts
-  the allowance of penalized partitions.
+  and asserts ``grant_valid_o`` once with the grants in slots. It also keeps the
+  droop blame, charges each own droop to a partition (``charge_valid_o``,
+  ``charge_part_o``), holds the blamed partition of each core's last droop in
+  ``blamed_part_o``, and cuts the allowance of penalized partitions.
 
 Monitor
   Takes ``hrt_mon_events_t``, the output levels and stretches, the estimates and
