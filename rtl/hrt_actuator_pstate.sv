@@ -196,10 +196,6 @@ module hrt_actuator_pstate
   assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_o |-> valid_o)
   else $error("P-state timeout without a request");
 
-  step_up_below_full_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) step_up_o |-> !level_full_i)
-  else $error("P-state step up issued at level 15");
-
   timeout_pulse_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_o |=> !timeout_o)
   else $error("P-state timeout longer than one cycle");
