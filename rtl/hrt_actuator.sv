@@ -159,24 +159,8 @@ module hrt_actuator
   core_idx_t                 apply_core_q;
   stagger_t                  apply_wait_q;
   stagger_t                  stagger;
-  logic                      apply_now;
-  core_idx_t                 apply_core;
-  grant_t                    apply_amount;
 
   assign stagger = (cfg_i.stagger == '0) ? stagger_t'(1) : cfg_i.stagger;
-
-  always_comb begin
-    apply_now    = 1'b0;
-    apply_core   = apply_core_q;
-    apply_amount = applying_q[apply_core_q];
-    if (seq_i.t0) begin
-      apply_now    = pending_valid_q;
-      apply_core   = '0;
-      apply_amount = pending_q[0];
-    end else if (apply_active_q && apply_wait_q == '0) begin
-      apply_now = 1'b1;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,35 +206,77 @@ module hrt_actuator
   logic    [NUM_CORES-1:0] granted;
   logic    [NUM_CORES-1:0] step_up;
   pstate_t [NUM_CORES-1:0] target_pstate;
-  pstate_t [NUM_CORES-1:0] convert_pstate;
-  level_t  [NUM_CORES-1:0] base_level;
-  level_t                  grant_floor;
-  level_t                  grant_drop;
+  level_t  [NUM_CORES-1:0] up_level;
+  pstate_t                 first_up_pstate;
 
-  // Grants convert at the slot P-state, or at the new target in the issue cycle
+  function automatic level_t after_grant_of(level_t base, level_t drop, level_t floor);
+    level_t result;
+    result = (base > drop) ? base - drop : '0;
+    return max_level(result, floor);
+  endfunction
+
+  // Compensating level of every core, used only when its step up is issued
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      convert_pstate[c] = step_up[c] ? pstate_current_o[c] - pstate_t'(1) : slot_pstate_o[c];
+      up_level[c] = level_at(level_q[c], pstate_current_o[c], pstate_current_o[c] - pstate_t'(1));
     end
   end
 
-  // Only the core being granted needs its floor and drop
-  assign grant_floor = level_at(target_level_o[apply_core], target_pstate[apply_core],
-                                convert_pstate[apply_core]);
-  assign grant_drop  = grant_levels(apply_amount, convert_pstate[apply_core]);
+  // GRANT CONVERSION
+  // At t0 the grant goes to core 0, which may step up in the same cycle, and
+  // later grants go to apply_core_q. All three cases are worked out from
+  // registers, so t0 and the step-up decision, which arrive late from the
+  // configuration, only select a result.
+  logic   later_apply;
+  level_t later_floor;
+  level_t later_drop;
+  level_t first_floor;
+  level_t first_drop;
+  level_t first_up_floor;
+  level_t first_up_drop;
+  logic   first_granted;
+  logic   first_up_granted;
+  level_t first_level;
+  level_t first_up_level;
 
+  assign later_apply     = apply_active_q && (apply_wait_q == '0);
+  assign first_up_pstate = pstate_current_o[0] - pstate_t'(1);
+
+  always_comb begin
+    later_floor = level_at(target_level_o[apply_core_q], target_pstate[apply_core_q],
+                           slot_pstate_o[apply_core_q]);
+    later_drop = grant_levels(applying_q[apply_core_q], slot_pstate_o[apply_core_q]);
+
+    first_floor      = level_at(target_level_o[0], target_pstate[0], slot_pstate_o[0]);
+    first_drop       = grant_levels(pending_q[0], slot_pstate_o[0]);
+    first_granted    = pending_valid_q && (level_q[0] > first_floor);
+    first_level      = first_granted ? after_grant_of(level_q[0], first_drop, first_floor)
+                                     : level_q[0];
+
+    first_up_floor   = level_at(target_level_o[0], target_pstate[0], first_up_pstate);
+    first_up_drop    = grant_levels(pending_q[0], first_up_pstate);
+    first_up_granted = pending_valid_q && (up_level[0] > first_up_floor);
+    first_up_level   = first_up_granted ? after_grant_of(up_level[0], first_up_drop, first_up_floor)
+                                        : up_level[0];
+  end
+
+  // Step ups happen only at t0, where no core but core 0 is granted
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       level_t after_grant;
       level_t after_raise;
-      base_level[c] = step_up[c]
-                    ? level_at(level_q[c], pstate_current_o[c], pstate_current_o[c] - pstate_t'(1))
-                    : level_q[c];
-      after_grant = base_level[c];
-      granted[c]  = apply_now && (apply_core == core_idx_t'(c)) && (base_level[c] > grant_floor);
-      if (granted[c]) begin
-        after_grant = (base_level[c] > grant_drop) ? base_level[c] - grant_drop : '0;
-        after_grant = max_level(after_grant, grant_floor);
+      logic   later_granted;
+      later_granted = later_apply && (apply_core_q == core_idx_t'(c)) && (level_q[c] > later_floor);
+      if (!seq_i.t0) begin
+        granted[c]  = later_granted;
+        after_grant = later_granted ? after_grant_of(level_q[c], later_drop, later_floor)
+                                    : level_q[c];
+      end else if (c == 0) begin
+        granted[c]  = step_up[c] ? first_up_granted : first_granted;
+        after_grant = step_up[c] ? first_up_level : first_level;
+      end else begin
+        granted[c]  = 1'b0;
+        after_grant = step_up[c] ? up_level[c] : level_q[c];
       end
       after_raise = raise_valid_i ? max_level(after_grant, raise_level_i[c]) : after_grant;
       level_d[c]  = max_level(after_raise, source_level[c]);
@@ -368,6 +394,25 @@ module hrt_actuator
   level_t [NUM_CORES-1:0] guard_before_q;
   slots_t [NUM_CORES-1:0] slots_before_q;  // at the slot P-state
 
+  // The grant applied this cycle, if any, and where it converts
+  core_idx_t check_core;
+  grant_t    check_amount;
+  pstate_t   check_pstate;
+  level_t    check_drop;
+
+  always_comb begin
+    check_core   = apply_core_q;
+    check_amount = applying_q[apply_core_q];
+    check_pstate = slot_pstate_o[apply_core_q];
+    check_drop   = later_drop;
+    if (seq_i.t0) begin
+      check_core   = '0;
+      check_amount = pending_q[0];
+      check_pstate = step_up[0] ? first_up_pstate : slot_pstate_o[0];
+      check_drop   = step_up[0] ? first_up_drop : first_drop;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       level_before_q        <= {NUM_CORES{LevelMax}};
@@ -384,10 +429,10 @@ module hrt_actuator
     end else begin
       level_before_q        <= level_q;
       granted_before_q      <= granted;
-      drop_before_q         <= grant_drop;
-      amount_before_q       <= apply_amount;
-      convert_before_q      <= convert_pstate[apply_core];
-      target_slots_before_q <= slots_of(target_level_o[apply_core], target_pstate[apply_core]);
+      drop_before_q         <= check_drop;
+      amount_before_q       <= check_amount;
+      convert_before_q      <= check_pstate;
+      target_slots_before_q <= slots_of(target_level_o[check_core], target_pstate[check_core]);
       emergency_before_q    <= cfg_i.emergency_level;
       emergency_active_q    <= emergency_active;
       for (int c = 0; c < NUM_CORES; c++) begin
