@@ -2759,7 +2759,7 @@ Assertions
 Limits
 ~~~~~~
 
-- The actuator applies grants one core every ``STAGGER`` cycles. An increment
+- The actuator applies grants one core every ``STAGGER`` cycles. A grant
   of the previous boundary applied after the clamp has read that core's slow
   level is not seen by the clamp. The invariant needs
   32 x ``STAGGER`` + 8 to be at most the interval.
@@ -2990,7 +2990,7 @@ Log pop and a new entry in the same cycle      Both take effect; a full log acce
 A fast raise and a grant on one core in the    The raise wins; the grant still lowers the slow level by at most
 same cycle                                     its converted size, and never below the raised source
 Emergency, trip or droop raise during a stage  The raise applies at once; grants computed earlier are applied
-                                               as increments and cannot undo it
+                                               as decrements and cannot undo it
 Two droops on one rail in one cycle            Both are charged, one per cycle, in core order
 =============================================  ===============================================================
 
