@@ -189,9 +189,10 @@ Offset  Name            Access  Reset       Meaning
 0x0000  ID              RO      0x48525450  Block identifier
 0x0004  VERSION         RO      0x00010000  Major version in bits 31:16, minor in 15:0
 0x0008  COMMIT          WO      -           Writing 1 to bit 0 requests a commit of the shadow set
-0x000C  COMMIT_STATUS   RO      0           [0] pending, [1] accepted and waiting for the boundary,
+0x000C  COMMIT_STATUS   RO      0           [0] pending, [1] check passed and waiting for a boundary,
                                             [7:4] reason code of the last rejection,
-                                            [8] last commit rejected, [9] last commit applied
+                                            [8] last commit rejected, [9] last commit applied.
+                                            [0] set with [1] clear means the check is running
 0x0010  LOCK            W1S     0           [0] PL1_LIMIT, [1] PL2_LIMIT, [2] RESERVE,
                                             [3] RAIL_CURRENT_LIMIT, [4] THERMAL_LIMIT and CRITICAL_LIMIT
 ======  ==============  ======  ==========  ==========================================================
@@ -347,14 +348,15 @@ Commit
 Firmware writes the shadow registers and then writes 1 to ``COMMIT``. From
 that write until the commit is applied or rejected the commit is pending. While
 it is pending the shadow registers are frozen, and a write to any of them is
-refused with ``pslverr``. The check runs over the cycles after the ``COMMIT``
-write and registers its result. A rejected commit clears the pending state,
-leaves the active set untouched, records its reason code in ``COMMIT_STATUS``,
-raises the ``COMMIT_REJECT`` interrupt and logs the event. An accepted commit
-waits for the next interval boundary, where every shadow register is copied to
-its active register in one cycle, the ``COMMIT_APPLIED`` interrupt is raised
-and pending clears. When the check has not finished by a boundary, the commit
-waits for the following one.
+refused with ``pslverr``. The check is sequential and takes a fixed 54 cycles
+from the ``COMMIT`` write to its result, whatever the configuration. A rejected
+commit clears the pending state, leaves the active set untouched, records its
+reason code in ``COMMIT_STATUS``, raises the ``COMMIT_REJECT`` interrupt and
+logs the event. An accepted commit waits for the next interval boundary, where
+every shadow register is copied to its active register in one cycle, the
+``COMMIT_APPLIED`` interrupt is raised and pending clears. Only a commit whose
+check has passed before a boundary is applied at that boundary. A commit still
+being checked when a boundary comes waits for the following one.
 
 The check rejects a commit when any condition below holds. It reports the
 first that holds in the order RESERVE, MIN_SUM, then codes 3 to 11 in turn.
@@ -903,32 +905,70 @@ Commit timing
 ~~~~~~~~~~~~~
 
 Let w be the cycle A1 of a write of 1 to ``COMMIT`` bit 0. The shadow set at
-the end of cycle w is the set that is checked and later applied.
+the end of cycle w is the set that is checked and later applied. The result
+cycle is R = w + 54.
 
 ==============================  ================================================================
 Cycle                           Event
 ==============================  ================================================================
-w + 1                           ``COMMIT_STATUS`` pending set. Shadow and ``COMMIT`` writes whose
-                                setup cycle is w + 1 or later are refused.
-w + 1 to w + 4                  The check runs in four registered stages. The first holds the
-                                field compares, the pair sums of the enabled minimums and each
-                                partition's core count, the second the quad sums and each minimum
-                                times the reciprocal of its count, and the third the total and
-                                each partition's core share. The last compares the total with
-                                both limits less the reserve and each rail's sum of core shares
-                                with its room, and picks the reason.
-w + 5, rejected                 ``commit_reject_o`` pulses with ``reject_code_o``. Pending clears,
+w + 1                           ``COMMIT_STATUS`` [0] pending set, [1] clear. Shadow and
+                                ``COMMIT`` writes whose setup cycle is w + 1 or later are refused.
+w + 1 to w + 53                 The check runs. [0] reads 1 and [1] reads 0, and [7:4], [8] and
+                                [9] keep the values of the previous outcome.
+R = w + 54, rejected            ``commit_reject_o`` pulses with ``reject_code_o``. Pending clears,
                                 ``COMMIT_STATUS`` shows the code in [7:4] and sets [8], clears [9].
-w + 5, accepted                 ``COMMIT_STATUS`` [1] set, the commit waits for a boundary.
+R = w + 54, accepted            ``COMMIT_STATUS`` [1] set, the commit waits for a boundary.
 T, the first boundary at or     The shadow set is copied to the active set at the end of T, after
-after w + 5                     the window set has taken the old active values.
+after R                         the window set has taken the old active values.
 T + 1                           New active set on ``cfg_o``. ``commit_applied_o`` pulses, pending
                                 and [1] clear, [9] set, [8] clears.
 ==============================  ================================================================
 
-A boundary that falls in w + 1 to w + 4 does not apply the commit, which waits
-for the next one. The reason code in [7:4] is kept until the next rejection or
-a reset. The reset configuration passes the check.
+A read whose setup cycle is S returns the ``COMMIT_STATUS`` bits of cycle S.
+The reason code in [7:4] is kept until the next rejection or a reset. The
+reset configuration passes the check.
+
+Boundaries near the check follow these rules:
+
+- A boundary in any cycle from w to R - 1 = w + 53 does not apply the commit,
+  which waits for the next boundary. This includes a ``COMMIT`` write whose A1
+  is itself a boundary cycle, and a boundary in w + 53, the last cycle of the
+  check.
+- A boundary in R applies an accepted commit. In R the status reads [0] and
+  [1] set, the copy happens at the end of R and ``commit_applied_o`` pulses in
+  R + 1.
+- A rejection in R is not affected by a boundary in R. The active set is not
+  copied and only ``commit_reject_o`` pulses.
+- A boundary during the check changes nothing in it, because the check reads
+  only the shadow set.
+
+Check schedule
+^^^^^^^^^^^^^^
+
+The check reads the shadow set directly throughout, which is sound because it
+is frozen while the commit is pending. Its steps are numbered from 0 in cycle
+w + 1.
+
+==============  ====================================================================
+Steps           Work
+==============  ====================================================================
+0 to 17         Partition walk. Partition p is taken in step 2p: its enabled
+                minimum is added to the sum of minimums and compared with its cap,
+                and its cores are counted. One 20 x 13 multiplier forms the
+                minimum times the low and the high half of the count's reciprocal
+                in steps 2p + 1 and 2p + 2, and the core share is formed in
+                step 2p + 3.
+18 to 51        Core walk. Core c's share is picked in step 18 + c and added to its
+                rail's total in step 19 + c. The multiplier forms rail r's room in
+                step 19 + 8r, and the total of rail r is compared with it in step
+                27 + 8r.
+51              The reason is picked from the registered field compares, the sum of
+                minimums against both limits less the reserve, and the rail
+                compares.
+==============  ====================================================================
+
+The check's own result is registered at the end of step 51 (cycle w + 52),
+and the commit state takes it at the end of w + 53, which gives R = w + 54.
 
 The check takes the first failing reason in the order RESERVE, MIN_SUM, then
 codes 3 to 11. RESERVE goes first because the limits less the reserve have
@@ -939,10 +979,10 @@ The core share ``floor(PART_MIN / n)`` is formed without a divider, as
 ``(PART_MIN x R(n)) >> 25`` with the constant ``R(n) = ceil(2^25 / n)`` for
 n from 1 to 32. The error ``R(n) x n - 2^25`` is below 32, so for every
 20-bit minimum the scaled product exceeds ``PART_MIN / n`` by less than 1/n
-and the result is exactly ``floor(PART_MIN / n)``. The later stages read the shadow
-set directly, which is sound because it is frozen while the commit is
-pending. ``ISSUE_EVENT`` is 4 bits wide and can never exceed 15, so code 10
-has no hardware compare for it.
+and the result is exactly ``floor(PART_MIN / n)``. The product is formed from
+its two 13-bit halves of ``R(n)`` and is exact, so the rail rule above is
+computed as stated. ``ISSUE_EVENT`` is 4 bits wide and can never exceed 15, so
+code 10 has no hardware compare for it.
 
 Window set
 ^^^^^^^^^^
