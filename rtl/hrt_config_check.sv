@@ -1,4 +1,4 @@
-// Commit check of the shadow configuration, four registered stages.
+// Commit check of the shadow configuration, walking the partitions and then the cores.
 module hrt_config_check
   import hrt_pkg::*;
 #(
@@ -18,12 +18,9 @@ module hrt_config_check
     output logic [3:0] code_o
 );
 
-  localparam int unsigned PairW = POWER_W + 1;
-  localparam int unsigned QuadW = POWER_W + 2;
-  localparam int unsigned SumW = POWER_W + 3;
-  localparam int unsigned NumPairs = NUM_PARTS / 2;
-  localparam int unsigned NumQuads = NUM_PARTS / 4;
+  localparam int unsigned SumW = POWER_W + $clog2(NUM_PARTS);
   localparam int unsigned FieldChecks = int'(REJECT_RANGE) - int'(REJECT_INTERVAL) + 1;
+  localparam int unsigned MinCapBit = int'(REJECT_MIN_CAP) - int'(REJECT_INTERVAL);
   localparam int unsigned WcLimit[NUM_STAGES] = '{
       WC_ESTIMATE,
       WC_CALIBRATE,
@@ -41,16 +38,15 @@ module hrt_config_check
   localparam int unsigned CountW = $clog2(NUM_CORES + 1);
   localparam int unsigned RecipShift = POWER_W + $clog2(NUM_CORES);
   localparam int unsigned RecipW = RecipShift + 1;
-  localparam int unsigned RecipLowW = RecipW / 2;
-  localparam int unsigned RecipHighW = RecipW - RecipLowW;
-  localparam int unsigned LowW = POWER_W + RecipLowW;
-  localparam int unsigned HighW = POWER_W + RecipHighW;
-  localparam int unsigned ProductW = POWER_W + RecipShift;
+  localparam int unsigned HalfW = (RecipW + 1) / 2;
+  localparam int unsigned ProductW = POWER_W + HalfW;
+  localparam int unsigned HalfSumW = ProductW + 1;
   localparam int unsigned RoomW = CURRENT_W + VOLTAGE_W - RAIL_POWER_SHIFT;
   localparam int unsigned RailSumW = POWER_W + $clog2(CORES_PER_RAIL);
 
   typedef logic [RecipW-1:0] recip_t;
   typedef recip_t [NUM_CORES:0] recip_table_t;
+  typedef logic [CountW-1:0] count_t;
 
   function automatic recip_t reciprocal(int unsigned count);
     longint unsigned unit;
@@ -83,18 +79,67 @@ module hrt_config_check
     end
   end
 
-  // STAGE 1: FIELD CHECKS AND PAIR SUMS
-  power_t [  NUM_PARTS-1:0] enabled_min;
-  logic   [  NUM_PARTS-1:0] min_over_cap;
-  logic   [ NUM_STAGES-1:0] wd_short;
-  logic   [     STEP_W-1:0] step_floor;
-  logic   [FieldChecks-1:0] field_bad;
+  // The room product shares the multiplier with the half reciprocals
+  if (CURRENT_W > POWER_W || VOLTAGE_W > HalfW) begin : g_room_width
+    $error("hrt_config_check: the rail room does not fit the multiplier");
+  end
+
+  // STEP PLAN
+  // Partition p loads its operands in step 2p, forms the low and high half
+  // products in steps 2p + 1 and 2p + 2 and its core share in step 2p + 3.
+  // The core walk then picks one core's share per step, and each rail's
+  // total is compared with its room one step after its last core is added.
+  localparam int unsigned StepW = 6;
+  localparam int unsigned PartSteps = 2 * NUM_PARTS;
+  localparam int unsigned CoreFirst = PartSteps + 2;
+  localparam int unsigned CoreW = $clog2(NUM_CORES) + 1;
+  localparam int unsigned LastCore = NUM_CORES + 1;  // final compare of the last rail
+  localparam int unsigned LastStep = CoreFirst + LastCore;
+
+  logic             busy_q;
+  logic [StepW-1:0] step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      step_q <= '0;
+    end else begin
+      if (start_i) begin
+        busy_q <= 1'b1;
+        step_q <= '0;
+      end else if (busy_q) begin
+        busy_q <= step_q != StepW'(LastStep);
+        step_q <= step_q + StepW'(1);
+      end
+    end
+  end
+
+  logic                    load_step;
+  logic                    low_step;
+  logic                    high_step;
+  logic                    share_step;
+  logic                    core_walk;
+  logic [       CoreW-1:0] core;  // step less CoreFirst
+  logic [PART_IDX_W-1:0]   part;
+  logic [RAIL_IDX_W-1:0]   rail;
 
   always_comb begin
-    for (int unsigned p = 0; p < NUM_PARTS; p++) begin
-      enabled_min[p]  = shadow_i.part_enable[p] ? shadow_i.part_min[p] : '0;
-      min_over_cap[p] = shadow_i.part_enable[p] && (shadow_i.part_min[p] > shadow_i.part_cap[p]);
-    end
+    part       = step_q[PART_IDX_W:1];
+    load_step  = busy_q && (step_q < StepW'(PartSteps)) && !step_q[0];
+    low_step   = busy_q && (step_q < StepW'(PartSteps)) && step_q[0];
+    high_step  = busy_q && (step_q >= StepW'(2)) && (step_q <= StepW'(PartSteps)) && !step_q[0];
+    share_step = busy_q && (step_q >= StepW'(3)) && (step_q <= StepW'(PartSteps + 1)) && step_q[0];
+    core_walk  = busy_q && (step_q >= StepW'(CoreFirst));
+    core       = CoreW'(step_q - StepW'(CoreFirst));
+    rail       = core[CoreW-2-:RAIL_IDX_W];
+  end
+
+  // FIELD CHECKS
+  logic [ NUM_STAGES-1:0] wd_short;
+  logic [     STEP_W-1:0] step_floor;
+  logic [FieldChecks-1:0] field_bad;
+
+  always_comb begin
     for (int unsigned s = 0; s < NUM_STAGES; s++) begin
       wd_short[s] = shadow_i.wd_limit[s] < WD_LIMIT_W'(WcLimit[s]);
     end
@@ -102,8 +147,9 @@ module hrt_config_check
     // 32 x (headroom + 1)
     step_floor = {1'b0, shadow_i.ramp_headroom, 5'd0} + STEP_W'(32);
 
-    // Bit i is reject code i + 3. ISSUE_EVENT is four bits wide, so it can
-    // never exceed 15 and needs no compare.
+    // Bit i is reject code i + 3. MIN_CAP is found by the partition walk.
+    // ISSUE_EVENT is four bits wide, so it can never exceed 15 and needs no
+    // compare.
     field_bad = {
       (shadow_i.code_valid_min > shadow_i.code_valid_max)
           || (shadow_i.temp_valid_min > shadow_i.temp_valid_max)
@@ -111,212 +157,181 @@ module hrt_config_check
       |wd_short,
       shadow_i.ramp_step < step_floor,
       shadow_i.fault_time <= 16'(shadow_i.droop_hold),
-      |min_over_cap,
+      1'b0,
       shadow_i.droop_hold < 8'd8,
       shadow_i.droop_th2 >= shadow_i.droop_th1,
       shadow_i.interval < interval_t'(INTERVAL_MIN)
     };
   end
 
-  logic                                valid_1;
-  logic   [   NumPairs-1:0][PairW-1:0] pair_sum;
-  logic                                reserve_bad_1;
-  power_t                              pl1_room_1;
-  power_t                              pl2_room_1;
-  logic   [FieldChecks-1:0]            field_bad_1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_1       <= 1'b0;
-      pair_sum      <= '0;
-      reserve_bad_1 <= 1'b0;
-      pl1_room_1    <= '0;
-      pl2_room_1    <= '0;
-      field_bad_1   <= '0;
-    end else begin
-      valid_1 <= start_i;
-      if (start_i) begin
-        for (int unsigned k = 0; k < NumPairs; k++) begin
-          pair_sum[k] <= PairW'(enabled_min[2*k]) + PairW'(enabled_min[2*k+1]);
-        end
-        reserve_bad_1 <= (shadow_i.reserve >= shadow_i.pl1_limit)
-                       || (shadow_i.reserve >= shadow_i.pl2_limit);
-        pl1_room_1 <= shadow_i.pl1_limit - shadow_i.reserve;
-        pl2_room_1 <= shadow_i.pl2_limit - shadow_i.reserve;
-        field_bad_1 <= field_bad;
-      end
-    end
-  end
-
-  // STAGE 2: QUAD SUMS
-  logic                                valid_2;
-  logic   [   NumQuads-1:0][QuadW-1:0] quad_sum;
-  logic                                reserve_bad_2;
-  power_t                              pl1_room_2;
-  power_t                              pl2_room_2;
-  logic   [FieldChecks-1:0]            field_bad_2;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_2       <= 1'b0;
-      quad_sum      <= '0;
-      reserve_bad_2 <= 1'b0;
-      pl1_room_2    <= '0;
-      pl2_room_2    <= '0;
-      field_bad_2   <= '0;
-    end else begin
-      valid_2 <= valid_1;
-      if (valid_1) begin
-        for (int unsigned k = 0; k < NumQuads; k++) begin
-          quad_sum[k] <= QuadW'(pair_sum[2*k]) + QuadW'(pair_sum[2*k+1]);
-        end
-        reserve_bad_2 <= reserve_bad_1;
-        pl1_room_2    <= pl1_room_1;
-        pl2_room_2    <= pl2_room_1;
-        field_bad_2   <= field_bad_1;
-      end
-    end
-  end
-
-  // STAGE 3: TOTAL OF MINIMUMS
-  logic                     valid_3;
-  logic   [       SumW-1:0] min_sum;
-  logic                     reserve_bad_3;
-  power_t                   pl1_room_3;
-  power_t                   pl2_room_3;
-  logic   [FieldChecks-1:0] field_bad_3;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_3       <= 1'b0;
-      min_sum       <= '0;
-      reserve_bad_3 <= 1'b0;
-      pl1_room_3    <= '0;
-      pl2_room_3    <= '0;
-      field_bad_3   <= '0;
-    end else begin
-      valid_3 <= valid_2;
-      if (valid_2) begin
-        min_sum       <= SumW'(quad_sum[0]) + SumW'(quad_sum[1]);
-        reserve_bad_3 <= reserve_bad_2;
-        pl1_room_3    <= pl1_room_2;
-        pl2_room_3    <= pl2_room_2;
-        field_bad_3   <= field_bad_2;
-      end
-    end
-  end
-
-  // RAIL STAGE 1: CORE COUNTS AND RECIPROCALS
+  // PARTITION WALK
   // The shadow set is frozen from the COMMIT write until the result, so the
-  // rail stages read it directly instead of carrying it along.
-  logic   [NUM_PARTS-1:0][   CountW-1:0] part_count;
-  logic   [NUM_RAILS-1:0][CURRENT_W-1:0] current_room;
-  recip_t [NUM_PARTS-1:0]                recip_1;
-  logic   [NUM_RAILS-1:0][CURRENT_W-1:0] current_room_1;
+  // walk reads it directly.
+  power_t part_min;
+  count_t part_cores;
 
   always_comb begin
-    for (int unsigned p = 0; p < NUM_PARTS; p++) begin
-      part_count[p] = '0;
-      for (int unsigned c = 0; c < NUM_CORES; c++) begin
-        part_count[p] = part_count[p] + CountW'(shadow_i.core_part[c] == PART_IDX_W'(p));
+    part_min   = shadow_i.part_enable[part] ? shadow_i.part_min[part] : '0;
+    part_cores = '0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      part_cores = part_cores + count_t'(shadow_i.core_part[c] == part);
+    end
+  end
+
+  logic [FieldChecks-1:0] field_bad_q;
+  logic                   min_cap_q;
+  logic                   rail_bad_q;
+  logic [       SumW-1:0] min_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      field_bad_q <= '0;
+      min_cap_q   <= 1'b0;
+      min_sum_q   <= '0;
+    end else begin
+      if (start_i) begin
+        field_bad_q <= field_bad;
+        min_cap_q   <= 1'b0;
+        min_sum_q   <= '0;
+      end else if (load_step) begin
+        if (shadow_i.part_enable[part] && (part_min > shadow_i.part_cap[part])) begin
+          min_cap_q <= 1'b1;
+        end
+        min_sum_q <= min_sum_q + SumW'(part_min);
       end
     end
-    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-      current_room[r] = (shadow_i.rail_current_limit[r] > shadow_i.rail_margin) ?
-          shadow_i.rail_current_limit[r] - shadow_i.rail_margin : '0;
+  end
+
+  // SHARED MULTIPLIER
+  // Partition steps multiply the minimum by one half of its reciprocal, and
+  // the second core of each rail multiplies the rail's current room by the
+  // nominal voltage.
+  power_t                         factor_q;
+  recip_t                         recip_q;
+  logic   [        POWER_W-1:0]   mul_a;
+  logic   [          HalfW-1:0]   mul_b;
+  logic   [       ProductW-1:0]   product;
+  logic   [      CURRENT_W-1:0]   current_room_q;
+
+  always_comb begin
+    if (core_walk) begin
+      mul_a = POWER_W'(current_room_q);
+      mul_b = HalfW'(shadow_i.rail_nominal_voltage);
+    end else begin
+      mul_a = factor_q;
+      mul_b = low_step ? recip_q[HalfW-1:0] : HalfW'(recip_q[RecipW-1:HalfW]);
+    end
+    product = ProductW'(mul_a) * ProductW'(mul_b);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_step) begin
+      factor_q <= part_min;
+      recip_q  <= RecipTable[part_cores];
+    end
+  end
+
+  // CORE SHARES
+  // floor(min x recip / 2^RecipShift) from the two halves, where the low half
+  // product only reaches the sum through its bits above HalfW.
+  logic   [         ProductW-1:0] low_q;
+  logic   [         ProductW-1:0] high_q;
+  logic   [         HalfSumW-1:0] half_sum;
+  power_t [        NUM_PARTS-1:0] share_q;  // shifted in from the top, partition 0 ends at 0
+
+  assign half_sum = HalfSumW'(high_q) + HalfSumW'(low_q >> HalfW);
+
+  always_ff @(posedge clk_i) begin
+    if (low_step) begin
+      low_q <= product;
+    end
+    if (high_step) begin
+      high_q <= product;
+    end
+    if (share_step) begin
+      share_q <= {power_t'(half_sum >> (RecipShift - HalfW)), share_q[NUM_PARTS-1:1]};
+    end
+  end
+
+  // CORE WALK
+  // Core c's share is picked in walk step c and added in step c + 1. The
+  // rail's current room is taken in its first walk step and its power room
+  // in the second.
+  logic                        rail_start;
+  logic                        room_step;
+  logic                        add_step;
+  logic                        rail_end;
+  logic [PART_IDX_W-1:0]       core_part;
+  power_t                      pick_q;
+  logic [RailSumW-1:0]         rail_sum_q;
+  logic [   RoomW-1:0]         room_q;
+  logic                        rail_over;
+
+  always_comb begin
+    rail_start = core_walk && (core < CoreW'(NUM_CORES))
+               && (core[$clog2(CORES_PER_RAIL)-1:0] == '0);
+    room_step  = core_walk && (core < CoreW'(NUM_CORES))
+               && (core[$clog2(CORES_PER_RAIL)-1:0] == 1);
+    add_step   = core_walk && (core >= CoreW'(1)) && (core <= CoreW'(NUM_CORES));
+    rail_end   = core_walk && (core > CoreW'(CORES_PER_RAIL))
+               && (core[$clog2(CORES_PER_RAIL)-1:0] == 1);
+    core_part  = shadow_i.core_part[core[CoreW-2:0]];
+    rail_over  = rail_end && (rail_sum_q > RailSumW'(room_q));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (core_walk && (core < CoreW'(NUM_CORES))) begin
+      pick_q <= share_q[core_part];
+    end
+    if (rail_start) begin
+      current_room_q <= (shadow_i.rail_current_limit[rail] > shadow_i.rail_margin) ?
+          shadow_i.rail_current_limit[rail] - shadow_i.rail_margin : '0;
+    end
+    if (room_step) begin
+      room_q <= RoomW'(product >> RAIL_POWER_SHIFT);
+    end
+    if (add_step) begin
+      rail_sum_q <= ((core[$clog2(CORES_PER_RAIL)-1:0] == 1) ? '0 : rail_sum_q)
+                  + RailSumW'(pick_q);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      recip_1        <= '0;
-      current_room_1 <= '0;
+      rail_bad_q <= 1'b0;
     end else if (start_i) begin
-      for (int unsigned p = 0; p < NUM_PARTS; p++) begin
-        recip_1[p] <= RecipTable[part_count[p]];
-      end
-      current_room_1 <= current_room;
+      rail_bad_q <= 1'b0;
+    end else if (rail_over) begin
+      rail_bad_q <= 1'b1;
     end
   end
 
-  // RAIL STAGE 2: HALF PRODUCTS AND RAIL ROOM
-  logic [NUM_PARTS-1:0][ LowW-1:0] low_2;
-  logic [NUM_PARTS-1:0][HighW-1:0] high_2;
-  logic [NUM_RAILS-1:0][RoomW-1:0] rail_room_2;
+  // RESULT AND PRIORITY
+  logic                   last_step;
+  logic [FieldChecks-1:0] field_fail;
+  logic                   reserve_bad;
+  logic                   min_sum_bad;
+  logic [            3:0] code;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      low_2       <= '0;
-      high_2      <= '0;
-      rail_room_2 <= '0;
-    end else if (valid_1) begin
-      for (int unsigned p = 0; p < NUM_PARTS; p++) begin
-        low_2[p]  <= LowW'(enabled_min[p]) * LowW'(recip_1[p][RecipLowW-1:0]);
-        high_2[p] <= HighW'(enabled_min[p]) * HighW'(recip_1[p][RecipW-1:RecipLowW]);
-      end
-      for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-        rail_room_2[r] <= RoomW'(((CURRENT_W + VOLTAGE_W)'(current_room_1[r])
-            * (CURRENT_W + VOLTAGE_W)'(shadow_i.rail_nominal_voltage)) >> RAIL_POWER_SHIFT);
-      end
-    end
-  end
-
-  // RAIL STAGE 3: CORE SHARE OF EACH PARTITION
-  logic   [NUM_PARTS-1:0][ProductW-1:0] product;
-  power_t [NUM_PARTS-1:0]               core_share_3;
-  logic   [NUM_RAILS-1:0][   RoomW-1:0] rail_room_3;
-
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PARTS; p++) begin
-      product[p] = (ProductW'(high_2[p]) << RecipLowW) + ProductW'(low_2[p]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      core_share_3 <= '0;
-      rail_room_3  <= '0;
-    end else if (valid_2) begin
-      for (int unsigned p = 0; p < NUM_PARTS; p++) begin
-        core_share_3[p] <= power_t'(product[p] >> RecipShift);
-      end
-      rail_room_3 <= rail_room_2;
-    end
-  end
-
-  // RAIL STAGE 4: RAIL TOTALS AGAINST THE ROOM
-  logic [NUM_RAILS-1:0][RailSumW-1:0] rail_sum;
-  logic [NUM_RAILS-1:0]               rail_bad;
-
-  always_comb begin
-    for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-      rail_sum[r] = '0;
-      for (int unsigned k = 0; k < CORES_PER_RAIL; k++) begin
-        rail_sum[r] = rail_sum[r]
-            + RailSumW'(core_share_3[shadow_i.core_part[r*CORES_PER_RAIL+k]]);
-      end
-      rail_bad[r] = rail_sum[r] > RailSumW'(rail_room_3[r]);
-    end
-  end
-
-  // STAGE 4: COMPARE AND PRIORITY
-  logic       min_sum_bad;
-  logic [3:0] code;
-
-  assign min_sum_bad = (min_sum > SumW'(pl1_room_3)) || (min_sum > SumW'(pl2_room_3));
+  assign last_step = busy_q && (step_q == StepW'(LastStep));
+  assign field_fail = field_bad_q | (FieldChecks'(min_cap_q) << MinCapBit);
+  assign reserve_bad = (shadow_i.reserve >= shadow_i.pl1_limit)
+                     || (shadow_i.reserve >= shadow_i.pl2_limit);
+  assign min_sum_bad = (min_sum_q > SumW'(shadow_i.pl1_limit - shadow_i.reserve))
+                     || (min_sum_q > SumW'(shadow_i.pl2_limit - shadow_i.reserve));
 
   // RESERVE goes first because the rooms have wrapped when it fails
   always_comb begin
-    code = (|rail_bad) ? REJECT_RAIL_MIN : REJECT_NONE;
+    code = (rail_bad_q || rail_over) ? REJECT_RAIL_MIN : REJECT_NONE;
     for (int i = FieldChecks - 1; i >= 0; i--) begin
-      if (field_bad_3[i]) begin
+      if (field_fail[i]) begin
         code = 4'(REJECT_INTERVAL + i);
       end
     end
     if (min_sum_bad) begin
       code = REJECT_MIN_SUM;
     end
-    if (reserve_bad_3) begin
+    if (reserve_bad) begin
       code = REJECT_RESERVE;
     end
   end
@@ -326,8 +341,8 @@ module hrt_config_check
       done_o <= 1'b0;
       code_o <= REJECT_NONE;
     end else begin
-      done_o <= valid_3;
-      if (valid_3) begin
+      done_o <= last_step;
+      if (last_step) begin
         code_o <= code;
       end
     end
@@ -335,23 +350,34 @@ module hrt_config_check
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_one_check_at_a_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_i |-> !(valid_1 || valid_2 || valid_3 || done_o));
+  localparam int unsigned CheckCycles = LastStep + 2;
 
-  a_done_after_four :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> ##4 done_o);
+  function automatic int unsigned cores_of(logic [PART_IDX_W-1:0] p);
+    int unsigned count = 0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      if (shadow_i.core_part[c] == p) count++;
+    end
+    return count;
+  endfunction
+
+  a_one_check_at_a_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !(busy_q || done_o));
+
+  a_done_after_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> ##CheckCycles done_o);
+
+  a_step_in_plan :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> step_q <= StepW'(LastStep));
 
   a_shadow_frozen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (valid_1 || valid_2 || valid_3) |-> $stable(shadow_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> $stable(shadow_i));
 
   // Every core share against a plain division of the minimum by the count
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_share_check
     a_share_exact :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_3 |-> core_share_3[p] == ((part_count[p] == 0) ? '0
-          : enabled_min[p] / POWER_W'(part_count[p])));
+      (busy_q && step_q == StepW'(CoreFirst)) |-> share_q[p] == ((cores_of(p) == 0) ? '0
+          : (shadow_i.part_enable[p] ? shadow_i.part_min[p] : '0) / POWER_W'(cores_of(p))));
   end
 `endif
 

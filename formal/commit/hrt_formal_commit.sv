@@ -68,6 +68,24 @@ module hrt_formal_commit
     end
   end
 
+  // CHECK AGE
+  // Cycles since the last accepted COMMIT write, 1 in w + 1, held at its top
+  localparam int unsigned ResultCycles = 54;  // R - w
+  localparam int unsigned LastStep = ResultCycles - 3;
+  localparam int unsigned AgeW = 7;
+
+  logic [AgeW-1:0] age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else if (u_config.commit_request) begin
+      age_q <= AgeW'(1);
+    end else if (age_q != '0 && age_q != '1) begin
+      age_q <= age_q + AgeW'(1);
+    end
+  end
+
 `ifdef FORMAL
   // INPUT CONSTRAINTS
   // The APB master follows the protocol. After a setup cycle, and after an
@@ -151,11 +169,21 @@ module hrt_formal_commit
     if (rst_ni) begin
       accepted_pending_l : assert (!u_config.accepted || u_config.pending);
       check_pending_l :
-      assert (!(u_config.u_check.valid_1 || u_config.u_check.valid_2 || u_config.u_check.valid_3
-                || u_config.check_done) || (u_config.pending && !u_config.accepted));
-      check_single_l :
-      assert (32'(u_config.u_check.valid_1) + 32'(u_config.u_check.valid_2)
-              + 32'(u_config.u_check.valid_3) + 32'(u_config.check_done) <= 1);
+      assert (!(u_config.u_check.busy_q || u_config.check_done)
+              || (u_config.pending && !u_config.accepted));
+      check_single_l : assert (!(u_config.u_check.busy_q && u_config.check_done));
+      check_busy_l :
+      assert (u_config.u_check.busy_q
+              == (u_config.pending && !u_config.accepted && age_q <= AgeW'(LastStep + 1)));
+      check_step_l :
+      assert (!u_config.u_check.busy_q || 32'(u_config.u_check.step_q) + 1 == 32'(age_q));
+      check_done_l :
+      assert (u_config.check_done
+              == (u_config.pending && !u_config.accepted && age_q == AgeW'(ResultCycles - 1)));
+      check_age_l :
+      assert (!u_config.pending || u_config.accepted
+              || (age_q >= AgeW'(1) && age_q < AgeW'(ResultCycles)));
+      accepted_age_l : assert (!u_config.accepted || age_q >= AgeW'(ResultCycles));
       write_unpending_l :
       assert (!(u_config.shadow_write || u_config.commit_request) || !u_config.pending);
       write_go_l : assert (!u_config.write_go || (access_index_q == 2'd1 && kind_q == KindWrite));
@@ -173,6 +201,10 @@ module hrt_formal_commit
     if (rst_ni && prev_valid_q) begin
       shadow_frozen_a : assert (!pending_prev_q || u_config.shadow == shadow_prev_q);
       active_at_t0_a : assert (t0_prev_q || cfg == active_prev_q);
+    end
+    if (rst_ni) begin
+      reject_at_result_a : assert (!commit_reject || age_q == AgeW'(ResultCycles));
+      applied_after_result_a : assert (!commit_applied || age_q > AgeW'(ResultCycles));
     end
     if (rst_ni && access) begin
       write_in_a1_a : assert (kind_q != KindWrite || apb_rsp.pready == (access_index_q == 2'd1));

@@ -418,7 +418,7 @@ module tb_hrt_config;
 
   // COMMIT CHECK MODEL
   // The result of a commit written in cycle w comes in w + CheckCycles
-  localparam longint CheckCycles = 5;
+  localparam longint CheckCycles = 54;
 
   // Written from the rejection table, first failing rule in table order.
   function automatic int unsigned expected_code();
@@ -1088,6 +1088,7 @@ module tb_hrt_config;
   logic            [31:0] snapshot_new           [int unsigned];  // active set as committed
   int unsigned            window_checks = 0;
   longint unsigned        last_applied_cycle = 0;
+  longint unsigned        last_written_cycle = 0;
   int unsigned            late_boundaries = 0;
 
   // Commits the model's shadow set and follows it to its outcome. Returns the
@@ -1137,6 +1138,7 @@ module tb_hrt_config;
     end
     // The transfer returns at the edge that ends its access cycle
     written = cycle;
+    last_written_cycle = written;
     code = 99;
 
     // Follow until an outcome, at most two intervals plus the check
@@ -1198,6 +1200,7 @@ module tb_hrt_config;
     logic                   err;
     longint unsigned        applied_at;
     longint unsigned        next_boundary;
+    logic            [31:0] status_before;
 
     @(posedge clk iff seq.t0);
     set_reg("INTERVAL", 0, 1024);
@@ -1213,8 +1216,17 @@ module tb_hrt_config;
     set_reg("PART_ENABLE", 0, 8'hFF);
     set_reg("THERMAL_KP", 0, 16'h1234);
 
-    // Status while waiting for the boundary
+    // Status while the check runs, and while waiting for the boundary
+    apb_read(offset_of("COMMIT_STATUS"), status_before, err);
     fork
+      begin
+        repeat (CheckCycles / 2) @(posedge clk);
+        apb_read(offset_of("COMMIT_STATUS"), data, err);
+        if (data !== ((status_before & ~(field_mask["COMMIT_STATUS_PENDING"]
+            | field_mask["COMMIT_STATUS_ACCEPTED"])) | field_mask["COMMIT_STATUS_PENDING"])) begin
+          fail($sformatf("COMMIT_STATUS during the check %08h, before %08h", data, status_before));
+        end
+      end
       begin
         repeat (CheckCycles + 1) @(posedge clk);
         apb_read(offset_of("COMMIT_STATUS"), data, err);
@@ -1267,6 +1279,51 @@ module tb_hrt_config;
            "%0d commits met a boundary inside the check", late_boundaries - late_start));
   endtask
 
+  // Commits aimed so that a boundary falls in w, w + 1, the last cycles of the
+  // check or the result cycle, one of them rejected in the result cycle
+  task automatic case_commit_boundary();
+    int              offsets[7] = '{0, 1, CheckCycles - 2, CheckCycles - 1, CheckCycles,
+                                    CheckCycles, CheckCycles + 1};
+    longint          lead;
+    longint unsigned called;
+    int unsigned     hits = 0;
+    int unsigned     code;
+
+    // Cycles from the call to the write's A1, measured on one commit
+    set_reg("STAGGER", 0, 2);
+    @(posedge clk);
+    called = cycle;
+    commit_and_follow(code, "commit_boundary lead");
+    lead = longint'(last_written_cycle - called);
+
+    foreach (offsets[i]) begin
+      bit              reject = (i == 5);
+      longint unsigned boundary;
+      @(posedge clk iff seq.t0);
+      boundary = cycle + longint'(model_interval);
+      if (reject) set_reg("DROOP_HOLD", 0, 7);
+      else set_reg("STAGGER", 0, 3 + i);
+      while (cycle + 1 < boundary - longint'(offsets[i]) - lead) @(posedge clk);
+      @(posedge clk);
+      called = cycle;
+      commit_and_follow(code, $sformatf("commit_boundary w = T - %0d%s", offsets[i],
+                                        reject ? ", rejected" : ""));
+      if (boundary - last_written_cycle == longint'(offsets[i])) begin
+        hits++;
+      end else begin
+        fail($sformatf("commit_boundary aimed at T - %0d, written at T - %0d", offsets[i],
+                       boundary - last_written_cycle));
+      end
+      lead = longint'(last_written_cycle - called);
+      if (reject) begin
+        last_reject_code = code;
+        restore_shadows();
+      end
+    end
+    result("commit_boundary", $sformatf(
+           "%0d of 7 commits met a boundary at their aimed cycle of the check", hits));
+  endtask
+
   task automatic reject_case(input string what, input int unsigned expected);
     int unsigned        code;
     logic        [31:0] data;
@@ -1291,6 +1348,12 @@ module tb_hrt_config;
   // Directed shadow changes from the reset set, with the code the rules give
   task automatic setup_reject(input int k, output string what, output int unsigned expected);
     int unsigned worst[NUM_STAGES] = '{90, 16, 12, 200, 36, 72};
+    // The rail cases set every rail field, so they hold for any reset values
+    if (k >= 26 && k <= 34) begin
+      for (int r = 0; r < NUM_RAILS; r++) set_reg("RAIL_CURRENT_LIMIT", r, 32'hFFFF);
+      set_reg("RAIL_MARGIN", 0, 0);
+      set_reg("RAIL_NOMINAL_VOLTAGE", 0, 32'h6CD);
+    end
     case (k)
       0: begin
         what = "min_sum_pl1";
@@ -1910,6 +1973,7 @@ module tb_hrt_config;
     case_status_map();
     case_commit_apply();
     case_commit_late();
+    case_commit_boundary();
     case_reject_codes();
     case_shadow_frozen();
     case_seq_chain();
