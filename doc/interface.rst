@@ -952,35 +952,36 @@ w + 1.
 ==============  ====================================================================
 Steps           Work
 ==============  ====================================================================
-0 to 17         Partition walk. Partition p is taken in step 2p: its enabled
-                minimum is added to the sum of minimums and compared with its cap,
-                and its cores are counted. One 20 x 13 multiplier forms the
-                minimum times the low and the high half of the count's reciprocal
-                in steps 2p + 1 and 2p + 2, and the core share is formed in
-                step 2p + 3.
-18 to 51        Core walk. Core c's share is picked in step 18 + c and added to its
-                rail's total in step 19 + c. The multiplier forms rail r's room in
-                step 19 + 8r, and the total of rail r is compared with it in step
-                27 + 8r.
-51              The reason is picked from the registered field compares, the sum of
-                minimums against both limits less the reserve, and the rail
-                compares.
+0 to 16         Partition walk. The cores of partition p are counted in step 2p
+                and the reciprocal of the count is registered. One 20 x 13
+                multiplier forms the enabled minimum times the low half of the
+                reciprocal in step 2p + 1, where the minimum is also added to the
+                total of the reserve and the minimums and compared with its cap. In step 2p + 2 the
+                multiplier forms the high half product plus the upper bits of the
+                low one, which gives the core share.
+17 and 18       Idle.
+19 to 51        Core walk. Core c's share is added to its rail's total in step
+                19 + c. The multiplier forms rail r's room in step 20 + 8r, and the
+                total of rail r is compared with it in step 27 + 8r.
+51              The reason is picked from the registered field compares, the
+                reserve, the total against both limits, and the rail compares.
 ==============  ====================================================================
 
 The check's own result is registered at the end of step 51 (cycle w + 52),
 and the commit state takes it at the end of w + 53, which gives R = w + 54.
 
 The check takes the first failing reason in the order RESERVE, MIN_SUM, then
-codes 3 to 11. RESERVE goes first because the limits less the reserve have
-wrapped when it fails. The sum of the minimums is 23 bits wide, so it cannot
-overflow.
+codes 3 to 11. MIN_SUM is found by adding the enabled minimums to the reserve
+and comparing the total with ``PL1_LIMIT`` and ``PL2_LIMIT``, which is the
+rule of the table whenever RESERVE passes. The total is 24 bits wide, so it
+cannot overflow.
 
 The core share ``floor(PART_MIN / n)`` is formed without a divider, as
 ``(PART_MIN x R(n)) >> 25`` with the constant ``R(n) = ceil(2^25 / n)`` for
 n from 1 to 32. The error ``R(n) x n - 2^25`` is below 32, so for every
 20-bit minimum the scaled product exceeds ``PART_MIN / n`` by less than 1/n
 and the result is exactly ``floor(PART_MIN / n)``. The product is formed from
-its two 13-bit halves of ``R(n)`` and is exact, so the rail rule above is
+the two 13-bit halves of ``R(n)`` without loss, so the rail rule above is
 computed as stated. ``ISSUE_EVENT`` is 4 bits wide and can never exceed 15, so
 code 10 has no hardware compare for it.
 

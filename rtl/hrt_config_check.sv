@@ -18,7 +18,7 @@ module hrt_config_check
     output logic [3:0] code_o
 );
 
-  localparam int unsigned SumW = POWER_W + $clog2(NUM_PARTS);
+  localparam int unsigned SumW = POWER_W + $clog2(NUM_PARTS + 1);  // reserve and eight minimums
   localparam int unsigned FieldChecks = int'(REJECT_RANGE) - int'(REJECT_INTERVAL) + 1;
   localparam int unsigned MinCapBit = int'(REJECT_MIN_CAP) - int'(REJECT_INTERVAL);
   localparam int unsigned WcLimit[NUM_STAGES] = '{
@@ -40,7 +40,7 @@ module hrt_config_check
   localparam int unsigned RecipW = RecipShift + 1;
   localparam int unsigned HalfW = (RecipW + 1) / 2;
   localparam int unsigned ProductW = POWER_W + HalfW;
-  localparam int unsigned HalfSumW = ProductW + 1;
+  localparam int unsigned HalfSumW = ProductW + 1;  // high half product plus an addend
   localparam int unsigned RoomW = CURRENT_W + VOLTAGE_W - RAIL_POWER_SHIFT;
   localparam int unsigned RailSumW = POWER_W + $clog2(CORES_PER_RAIL);
 
@@ -85,16 +85,19 @@ module hrt_config_check
   end
 
   // STEP PLAN
-  // Partition p loads its operands in step 2p, forms the low and high half
-  // products in steps 2p + 1 and 2p + 2 and its core share in step 2p + 3.
-  // The core walk then picks one core's share per step, and each rail's
-  // total is compared with its room one step after its last core is added.
+  // The reciprocal of partition p's core count is registered in step 2p.
+  // The minimum times its low half is formed in step 2p + 1, and in step
+  // 2p + 2 the high half product plus the low one's upper bits gives the core
+  // share. Steps 17 and 18 are idle, which keeps the result cycle fixed at 54
+  // cycles after the COMMIT write. Core c's share is added to its rail's
+  // total in step 19 + c, and each rail's total is compared with its room in
+  // the step after its last core.
   localparam int unsigned StepW = 6;
   localparam int unsigned PartSteps = 2 * NUM_PARTS;
-  localparam int unsigned CoreFirst = PartSteps + 2;
+  localparam int unsigned CoreFirst = PartSteps + 3;
   localparam int unsigned CoreW = $clog2(NUM_CORES) + 1;
-  localparam int unsigned LastCore = NUM_CORES + 1;  // final compare of the last rail
-  localparam int unsigned LastStep = CoreFirst + LastCore;
+  localparam int unsigned RailBits = $clog2(CORES_PER_RAIL);
+  localparam int unsigned LastStep = CoreFirst + NUM_CORES;  // compare of the last rail
 
   logic             busy_q;
   logic [StepW-1:0] step_q;
@@ -114,23 +117,25 @@ module hrt_config_check
     end
   end
 
-  logic                    load_step;
-  logic                    low_step;
-  logic                    high_step;
-  logic                    share_step;
-  logic                    core_walk;
-  logic [       CoreW-1:0] core;  // step less CoreFirst
-  logic [PART_IDX_W-1:0]   part;
-  logic [RAIL_IDX_W-1:0]   rail;
+  logic                  count_step;
+  logic                  low_step;
+  logic                  high_step;
+  logic                  core_walk;
+  logic                  core_add;
+  logic [     CoreW-1:0] core;  // step less CoreFirst
+  logic [PART_IDX_W-1:0] count_part;
+  logic [PART_IDX_W-1:0] part;
+  logic [RAIL_IDX_W-1:0] rail;
 
   always_comb begin
-    part       = step_q[PART_IDX_W:1];
-    load_step  = busy_q && (step_q < StepW'(PartSteps)) && !step_q[0];
+    count_part = step_q[PART_IDX_W:1];
+    part       = PART_IDX_W'((step_q - StepW'(1)) >> 1);
+    count_step = busy_q && (step_q < StepW'(PartSteps)) && !step_q[0];
     low_step   = busy_q && (step_q < StepW'(PartSteps)) && step_q[0];
     high_step  = busy_q && (step_q >= StepW'(2)) && (step_q <= StepW'(PartSteps)) && !step_q[0];
-    share_step = busy_q && (step_q >= StepW'(3)) && (step_q <= StepW'(PartSteps + 1)) && step_q[0];
     core_walk  = busy_q && (step_q >= StepW'(CoreFirst));
     core       = CoreW'(step_q - StepW'(CoreFirst));
+    core_add   = core_walk && (core < CoreW'(NUM_CORES));
     rail       = core[CoreW-2-:RAIL_IDX_W];
   end
 
@@ -174,125 +179,114 @@ module hrt_config_check
     part_min   = shadow_i.part_enable[part] ? shadow_i.part_min[part] : '0;
     part_cores = '0;
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
-      part_cores = part_cores + count_t'(shadow_i.core_part[c] == part);
+      part_cores = part_cores + count_t'(shadow_i.core_part[c] == count_part);
     end
   end
 
   logic [FieldChecks-1:0] field_bad_q;
   logic                   min_cap_q;
   logic                   rail_bad_q;
-  logic [       SumW-1:0] min_sum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       field_bad_q <= '0;
       min_cap_q   <= 1'b0;
-      min_sum_q   <= '0;
     end else begin
       if (start_i) begin
         field_bad_q <= field_bad;
         min_cap_q   <= 1'b0;
-        min_sum_q   <= '0;
-      end else if (load_step) begin
-        if (shadow_i.part_enable[part] && (part_min > shadow_i.part_cap[part])) begin
-          min_cap_q <= 1'b1;
-        end
-        min_sum_q <= min_sum_q + SumW'(part_min);
+      end else if (low_step && shadow_i.part_enable[part]
+                   && (part_min > shadow_i.part_cap[part])) begin
+        min_cap_q <= 1'b1;
       end
+    end
+  end
+
+  // The sum of minimums starts at the reserve, so it is compared with the
+  // limits themselves. A reserve at or above either limit reports RESERVE
+  // first, so the rooms never need to be formed.
+  logic [SumW-1:0] demand_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      demand_q <= SumW'(shadow_i.reserve);
+    end else if (low_step) begin
+      demand_q <= demand_q + SumW'(part_min);
     end
   end
 
   // SHARED MULTIPLIER
   // Partition steps multiply the minimum by one half of its reciprocal, and
   // the second core of each rail multiplies the rail's current room by the
-  // nominal voltage.
-  power_t                         factor_q;
-  recip_t                         recip_q;
-  logic   [        POWER_W-1:0]   mul_a;
-  logic   [          HalfW-1:0]   mul_b;
-  logic   [       ProductW-1:0]   product;
-  logic   [      CURRENT_W-1:0]   current_room_q;
+  // nominal voltage. The high half product takes the low one's upper bits
+  // as an addend, which folds into the multiplier's adder tree.
+  recip_t                      recip_q;
+  logic   [   CURRENT_W-1:0]   current_room_q;
+  logic   [    ProductW-1:0]   low_q;
+  logic   [     POWER_W-1:0]   mul_a;
+  logic   [       HalfW-1:0]   mul_b;
+  logic   [    HalfSumW-1:0]   addend;
+  logic   [    HalfSumW-1:0]   product;
 
   always_comb begin
     if (core_walk) begin
       mul_a = POWER_W'(current_room_q);
       mul_b = HalfW'(shadow_i.rail_nominal_voltage);
     end else begin
-      mul_a = factor_q;
+      mul_a = part_min;
       mul_b = low_step ? recip_q[HalfW-1:0] : HalfW'(recip_q[RecipW-1:HalfW]);
     end
-    product = ProductW'(mul_a) * ProductW'(mul_b);
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (load_step) begin
-      factor_q <= part_min;
-      recip_q  <= RecipTable[part_cores];
-    end
+    addend  = high_step ? HalfSumW'(low_q >> HalfW) : '0;
+    product = HalfSumW'(mul_a) * HalfSumW'(mul_b) + addend;
   end
 
   // CORE SHARES
-  // floor(min x recip / 2^RecipShift) from the two halves, where the low half
-  // product only reaches the sum through its bits above HalfW.
-  logic   [         ProductW-1:0] low_q;
-  logic   [         ProductW-1:0] high_q;
-  logic   [         HalfSumW-1:0] half_sum;
-  power_t [        NUM_PARTS-1:0] share_q;  // shifted in from the top, partition 0 ends at 0
-
-  assign half_sum = HalfSumW'(high_q) + HalfSumW'(low_q >> HalfW);
+  // floor(min x recip / 2^RecipShift), where the low half product only
+  // reaches the result through its bits above HalfW
+  power_t [NUM_PARTS-1:0] share_q;  // shifted in from the top, partition 0 ends at 0
 
   always_ff @(posedge clk_i) begin
+    if (count_step) begin
+      recip_q <= RecipTable[part_cores];
+    end
     if (low_step) begin
-      low_q <= product;
+      low_q <= ProductW'(product);
     end
     if (high_step) begin
-      high_q <= product;
-    end
-    if (share_step) begin
-      share_q <= {power_t'(half_sum >> (RecipShift - HalfW)), share_q[NUM_PARTS-1:1]};
+      share_q <= {power_t'(product >> (RecipShift - HalfW)), share_q[NUM_PARTS-1:1]};
     end
   end
 
   // CORE WALK
-  // Core c's share is picked in walk step c and added in step c + 1. The
-  // rail's current room is taken in its first walk step and its power room
-  // in the second.
-  logic                        rail_start;
-  logic                        room_step;
-  logic                        add_step;
-  logic                        rail_end;
-  logic [PART_IDX_W-1:0]       core_part;
-  power_t                      pick_q;
-  logic [RailSumW-1:0]         rail_sum_q;
-  logic [   RoomW-1:0]         room_q;
-  logic                        rail_over;
+  // The rail's current room is taken with its first core and its power room
+  // with its second.
+  logic                  rail_first;
+  logic                  room_step;
+  logic                  rail_end;
+  logic [ RailSumW-1:0]  rail_sum;
+  logic [ RailSumW-1:0]  rail_sum_q;
+  logic [    RoomW-1:0]  room_q;
+  logic                  rail_over;
 
   always_comb begin
-    rail_start = core_walk && (core < CoreW'(NUM_CORES))
-               && (core[$clog2(CORES_PER_RAIL)-1:0] == '0);
-    room_step  = core_walk && (core < CoreW'(NUM_CORES))
-               && (core[$clog2(CORES_PER_RAIL)-1:0] == 1);
-    add_step   = core_walk && (core >= CoreW'(1)) && (core <= CoreW'(NUM_CORES));
-    rail_end   = core_walk && (core > CoreW'(CORES_PER_RAIL))
-               && (core[$clog2(CORES_PER_RAIL)-1:0] == 1);
-    core_part  = shadow_i.core_part[core[CoreW-2:0]];
+    rail_first = core_add && (core[RailBits-1:0] == '0);
+    room_step  = core_add && (core[RailBits-1:0] == 1);
+    rail_end   = core_walk && (core >= CoreW'(CORES_PER_RAIL)) && (core[RailBits-1:0] == '0);
+    rail_sum   = (rail_first ? '0 : rail_sum_q)
+               + RailSumW'(share_q[shadow_i.core_part[core[CoreW-2:0]]]);
     rail_over  = rail_end && (rail_sum_q > RailSumW'(room_q));
   end
 
   always_ff @(posedge clk_i) begin
-    if (core_walk && (core < CoreW'(NUM_CORES))) begin
-      pick_q <= share_q[core_part];
-    end
-    if (rail_start) begin
+    if (rail_first) begin
       current_room_q <= (shadow_i.rail_current_limit[rail] > shadow_i.rail_margin) ?
           shadow_i.rail_current_limit[rail] - shadow_i.rail_margin : '0;
     end
     if (room_step) begin
       room_q <= RoomW'(product >> RAIL_POWER_SHIFT);
     end
-    if (add_step) begin
-      rail_sum_q <= ((core[$clog2(CORES_PER_RAIL)-1:0] == 1) ? '0 : rail_sum_q)
-                  + RailSumW'(pick_q);
+    if (core_add) begin
+      rail_sum_q <= rail_sum;
     end
   end
 
@@ -317,10 +311,10 @@ module hrt_config_check
   assign field_fail = field_bad_q | (FieldChecks'(min_cap_q) << MinCapBit);
   assign reserve_bad = (shadow_i.reserve >= shadow_i.pl1_limit)
                      || (shadow_i.reserve >= shadow_i.pl2_limit);
-  assign min_sum_bad = (min_sum_q > SumW'(shadow_i.pl1_limit - shadow_i.reserve))
-                     || (min_sum_q > SumW'(shadow_i.pl2_limit - shadow_i.reserve));
+  assign min_sum_bad = (demand_q > SumW'(shadow_i.pl1_limit))
+                     || (demand_q > SumW'(shadow_i.pl2_limit));
 
-  // RESERVE goes first because the rooms have wrapped when it fails
+  // RESERVE goes first because the demand compare assumes it passed
   always_comb begin
     code = (rail_bad_q || rail_over) ? REJECT_RAIL_MIN : REJECT_NONE;
     for (int i = FieldChecks - 1; i >= 0; i--) begin
