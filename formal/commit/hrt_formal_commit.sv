@@ -212,6 +212,32 @@ module hrt_formal_commit
       monitor_answer_a : assert (kind_q != KindMonitor || apb_rsp.pready == answered_q);
     end
   end
+`else
+  // SIMULATION CHECKS
+  shadow_frozen_c :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_config.pending |=> $stable(
+      u_config.shadow
+  ))
+  else $error("shadow set changed while a commit was pending");
+
+  active_at_t0_c :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !t0_i |=> $stable(cfg))
+  else $error("active set changed outside a boundary");
+
+  result_in_time_c :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    u_config.commit_request |-> ##ResultCycles (commit_reject || u_config.accepted))
+  else $error("no commit result 54 cycles after the COMMIT write");
+
+  reject_at_result_c :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_reject |-> age_q == AgeW'(ResultCycles))
+  else $error("commit rejected outside its result cycle");
+
+  applied_after_result_c :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_applied |-> age_q > AgeW'(ResultCycles))
+  else $error("commit applied at a boundary before its result");
 `endif
 
 endmodule
