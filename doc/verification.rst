@@ -697,11 +697,19 @@ sequencer  ``stage_bound_a``,        ``stage_bound_c``,               Every star
                                      (unit)                           watchdog limit plus one
                                                                       cycle, and no stage runs
                                                                       into t0
-commit     ``shadow_frozen_a``       unit assertion                   The shadow set does not
-                                     ``pending |=> $stable(shadow)``  change in the cycle after
-                                                                      one with a commit pending
-commit     ``active_at_t0_a``        unit assertion                   The active set changes only
-                                     ``!t0 |=> $stable(cfg_o)``       at the end of a t0 cycle
+commit     ``shadow_frozen_a``       ``shadow_frozen_c``, unit        The shadow set does not
+                                     assertion                        change in the cycle after
+                                     ``pending |=> $stable(shadow)``  one with a commit pending
+commit     ``active_at_t0_a``        ``active_at_t0_c``, unit         The active set changes only
+                                     assertion                        at the end of a t0 cycle
+                                     ``!t0 |=> $stable(cfg_o)``
+commit     ``reject_at_result_a``    ``reject_at_result_c``,          A rejection comes exactly
+                                     ``result_in_time_c``             54 cycles after its
+                                                                      ``COMMIT`` write, and every
+                                                                      check has its result then
+commit     ``apply_after_result_a``  ``apply_after_result_c``         A commit is applied only at
+                                                                      a boundary after its result
+                                                                      cycle
 commit     ``write_in_a1_a``         ``a_write_ready_in_a1`` (unit)   A write of the port's own
                                                                       range has ``pready`` in A1
 commit     ``read_in_a2_a``          ``a_read_ready_in_a2`` (unit)    A read of the port's own

@@ -204,7 +204,7 @@ module hrt_formal_commit
     end
     if (rst_ni) begin
       reject_at_result_a : assert (!commit_reject || age_q == AgeW'(ResultCycles));
-      applied_after_result_a : assert (!commit_applied || age_q > AgeW'(ResultCycles));
+      apply_after_result_a : assert (!commit_applied || age_q > AgeW'(ResultCycles));
     end
     if (rst_ni && access) begin
       write_in_a1_a : assert (kind_q != KindWrite || apb_rsp.pready == (access_index_q == 2'd1));
@@ -234,7 +234,7 @@ module hrt_formal_commit
     commit_reject |-> age_q == AgeW'(ResultCycles))
   else $error("commit rejected outside its result cycle");
 
-  applied_after_result_c :
+  apply_after_result_c :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     commit_applied |-> age_q > AgeW'(ResultCycles))
   else $error("commit applied at a boundary before its result");
