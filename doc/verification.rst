@@ -910,6 +910,8 @@ sequencer  Abort logic runs while idle                     FAIL,
 commit     Shadow write not refused while pending          FAIL, ``shadow_frozen_a``
 commit     Commit applied without t0                       UNKNOWN,
                                                            ``active_at_t0_a``
+commit     Check one step longer (result in w + 55)        UNKNOWN,
+                                                           ``check_done_l``
 pstate     Request dropped by its timeout                  UNKNOWN,
                                                            ``request_held_a``
 ramp       Trim does not charge a grant to the budget      UNKNOWN, ``books_l``
@@ -1099,7 +1101,7 @@ run and reported, and the script then exits non-zero. A unit's rows are run alon
 ``scripts/mutants_run.py -j 2 -u droop_agent -u actuator``.
 
 A proof resets both designs in the first cycle, either through a wrapper
-(``dv/mutants/check_wrap.sv``, ``dv/mutants/bank_wrap.sv``) or by simulating
+(``dv/mutants/bank_wrap.sv``) or by simulating
 one reset cycle in Yosys and keeping the register values as initial values.
 The mutated register and the valid bits that qualify its reads stay
 unmatched, so eqy proves them by induction from reset within one partition,
@@ -1107,9 +1109,7 @@ and every other register is matched by name and proved on its own. The
 induction depth of such a partition must exceed the cycles from the load of
 the register to its read, 14 for the calibration's 12 stages. The bank wrapper
 registers the bank's outputs so that the valid chain is not cut at an output
-port. The m07 proof leaves every register of the configuration check
-unmatched except the rail stage registers, which are matched so that their
-multipliers stay out of the sequential partition. Run alone, it took 175 s.
+port.
 
 Results
 ~~~~~~~
@@ -1145,7 +1145,7 @@ The survivors of the first run were then handled as follows:
 ==========  ==========================================================================
 Row         Outcome
 ==========  ==========================================================================
-m07         Proved equivalent (``dv/mutants/m07.eqy``)
+m07         Proved equivalent with eqy, before the row left the table
 m20         Killed by the thermal bench case ``thermal_back_to_back``. The row is in
             the abort branch, and the mutant loses a start in the cycle after an
             abort, which is what follows an abort in the boundary cycle.
@@ -1172,9 +1172,16 @@ present P-state and its line was gone. A fourth draw (seed
 ``hirta-pmc mutants 4``, unit ``actuator``, one row) added m35, a datapath row
 in the actuator's output level, which the actuator bench kills.
 
-The state of the 30 rows is: 24 killed (m01 to m03, m06, m08 to m11, m13,
-m16 to m18, m20 to m23, m27 to m31, m33 to m35), 4 proved equivalent (m07,
-m12, m15, m24) and 2 waived (m25, m26).
+Mutant m07 left the table when the commit check became sequential and its
+line was gone, together with its proof and the check wrapper. A fifth draw
+(seed ``hirta-pmc mutants 5``, unit ``configuration``, one row) added m36, a
+datapath row in the shadow read words, which the configuration bench kills.
+On the sequential check m06, m08 and m09 are killed by the configuration
+bench (seed 1).
+
+The state of the 30 rows is: 25 killed (m01 to m03, m06, m08 to m11, m13,
+m16 to m18, m20 to m23, m27 to m31, m33 to m36), 3 proved equivalent (m12,
+m15, m24) and 2 waived (m25, m26).
 
 m11 sets the walk step to all ones on an abort instead of zero. The walk is
 idle until the next start, which clears the step before any valid walk slot,
