@@ -220,13 +220,13 @@ module hrt_config_check
   // the second core of each rail multiplies the rail's current room by the
   // nominal voltage. The high half product takes the low one's upper bits
   // as an addend, which folds into the multiplier's adder tree.
-  recip_t                      recip_q;
-  logic   [   CURRENT_W-1:0]   current_room_q;
-  logic   [    ProductW-1:0]   low_q;
-  logic   [     POWER_W-1:0]   mul_a;
-  logic   [       HalfW-1:0]   mul_b;
-  logic   [    HalfSumW-1:0]   addend;
-  logic   [    HalfSumW-1:0]   product;
+  recip_t                 recip_q;
+  logic   [CURRENT_W-1:0] current_room_q;
+  logic   [ ProductW-1:0] low_q;
+  logic   [  POWER_W-1:0] mul_a;
+  logic   [    HalfW-1:0] mul_b;
+  logic   [ HalfSumW-1:0] addend;
+  logic   [ HalfSumW-1:0] product;
 
   always_comb begin
     if (core_walk) begin
@@ -260,13 +260,13 @@ module hrt_config_check
   // CORE WALK
   // The rail's current room is taken with its first core and its power room
   // with its second.
-  logic                  rail_first;
-  logic                  room_step;
-  logic                  rail_end;
-  logic [ RailSumW-1:0]  rail_sum;
-  logic [ RailSumW-1:0]  rail_sum_q;
-  logic [    RoomW-1:0]  room_q;
-  logic                  rail_over;
+  logic                rail_first;
+  logic                room_step;
+  logic                rail_end;
+  logic [RailSumW-1:0] rail_sum;
+  logic [RailSumW-1:0] rail_sum_q;
+  logic [   RoomW-1:0] room_q;
+  logic                rail_over;
 
   always_comb begin
     rail_first = core_add && (core[RailBits-1:0] == '0);

@@ -84,11 +84,13 @@ module tb_hrt_formal_commit;
     end
 
     if (commits > 20 && rejects > 0 && applies > 0 && late_boundaries > 0) begin
-      $display("RESULT formal_commit_sim PASS (%0d commits, %0d rejected, %0d applied, %0d boundaries inside a check)",
-               commits, rejects, applies, late_boundaries);
+      $display(
+          "RESULT formal_commit_sim PASS (%0d commits, %0d rejected, %0d applied, %0d boundaries inside a check)",
+          commits, rejects, applies, late_boundaries);
     end else begin
-      $display("RESULT formal_commit_sim FAIL (%0d commits, %0d rejected, %0d applied, %0d boundaries inside a check)",
-               commits, rejects, applies, late_boundaries);
+      $display(
+          "RESULT formal_commit_sim FAIL (%0d commits, %0d rejected, %0d applied, %0d boundaries inside a check)",
+          commits, rejects, applies, late_boundaries);
     end
     $finish;
   end
