@@ -32,26 +32,6 @@ sed 's/^module hrt_pmc(/module hrt_pmc_netlist(/' "$build/hrt_pmc_assigns.v" \
 grep -q '^module hrt_pmc_netlist(' "$build/hrt_pmc_netlist.v" \
   || { echo "gate-sim: no module hrt_pmc in $netlist"; exit 1; }
 
-# PROBES
-# The actuator target levels leave the netlist's top as one wire per bit or as
-# one bus, depending on how the flow named them.
-awk '
-  /^module hrt_pmc_netlist\(/ { top = 1 }
-  top && /^endmodule/ { exit }
-  top && $1 == "wire" && $2 ~ /^\\target_level\[[0-9]+\]$/ { bits++ }
-  top && $1 == "wire" && $3 == "target_level;" { bus = 1 }
-  END {
-    if (bits == 128) {
-      printf "    assign target_level_o = {"
-      for (bit = 127; bit >= 0; bit--) printf "u_netlist.\\target_level[%d] %s", bit, (bit ? ", " : "};\n")
-    } else if (bus) {
-      print "    assign target_level_o = u_netlist.target_level;"
-    } else {
-      exit 1
-    }
-  }' "$build/hrt_pmc_netlist.v" > "$build/hrt_pmc_gate_probes.svh" \
-  || { echo "gate-sim: no target_level wires at the top of $netlist"; exit 1; }
-
 # HIERARCHICAL BLOCKS
 # With hier_cells set, every module of at least that many cells and flops is
 # verilated on its own.

@@ -27,12 +27,4 @@ module hrt_pmc
     .irq_o      (irq_o)
   );
 
-  // The P-state test reads the actuator's target levels inside the RTL. The
-  // netlist keeps them as the wires on that actuator port, which
-  // scripts/gate_sim.sh gathers into the include file.
-  if (1) begin : u_actuator
-    level_t [NUM_CORES-1:0] target_level_o;
-`include "hrt_pmc_gate_probes.svh"
-  end
-
 endmodule

@@ -156,6 +156,13 @@ package hrt_ref_pkg;
     int unsigned droop_th2;
     int unsigned droop_hold;
     int unsigned emergency_level;
+    int unsigned cap_tol_shift;
+    int unsigned core_rate_limit;
+    int unsigned stagger;
+    int unsigned pstate_target[NUM_CORES];
+    int unsigned pstate_level;
+    int unsigned pstate_down;
+    int unsigned pstate_up;
   } ref_cfg_t;
 
   function automatic ref_cfg_t ref_reset_cfg();
@@ -191,6 +198,13 @@ package hrt_ref_pkg;
     cfg.droop_th2 = 64;
     cfg.droop_hold = 255;
     cfg.emergency_level = 15;
+    cfg.cap_tol_shift = 3;
+    cfg.core_rate_limit = 4;
+    cfg.stagger = 1;
+    for (int c = 0; c < NUM_CORES; c++) cfg.pstate_target[c] = 0;
+    cfg.pstate_level = 12;
+    cfg.pstate_down = 4;
+    cfg.pstate_up = 4;
     return cfg;
   endfunction
 
@@ -243,6 +257,13 @@ package hrt_ref_pkg;
     else if (word == REG_DROOP_TH2) cfg.droop_th2 = data[7:0];
     else if (word == REG_DROOP_HOLD) cfg.droop_hold = data[7:0];
     else if (word == REG_EMERGENCY_LEVEL) cfg.emergency_level = data[3:0];
+    else if (word == REG_CAP_TOL_SHIFT) cfg.cap_tol_shift = data[2:0];
+    else if (word == REG_CORE_RATE_LIMIT) cfg.core_rate_limit = data[3:0];
+    else if (word == REG_STAGGER) cfg.stagger = data[7:0];
+    else if (in_array(word, REG_PSTATE_TARGET, NUM_CORES, i)) cfg.pstate_target[i] = data[2:0];
+    else if (word == REG_PSTATE_LEVEL) cfg.pstate_level = data[3:0];
+    else if (word == REG_PSTATE_LEVEL + 16'h4) cfg.pstate_down = data[3:0];
+    else if (word == REG_PSTATE_LEVEL + 16'h8) cfg.pstate_up = data[3:0];
   endfunction
 
   // ESTIMATOR
@@ -400,5 +421,6 @@ package hrt_ref_pkg;
   `include "hrt_ref_commit.svh"
   `include "hrt_ref_monitor.svh"
   `include "hrt_ref_droop.svh"
+  `include "hrt_ref_stagex.svh"
 
 endpackage

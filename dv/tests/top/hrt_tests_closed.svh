@@ -135,6 +135,7 @@ task automatic closed_log_count(input logic [7:0] code, input int source, input 
   end
 endtask
 
+`include "hrt_closed_stagex.svh"
 `include "test_closed_main_path.svh"
 `include "test_closed_limit_step.svh"
 `include "test_closed_rail_limit.svh"
@@ -155,6 +156,7 @@ endtask
 `include "test_closed_min_scaled.svh"
 `include "test_closed_thermal.svh"
 `include "test_closed_pstate.svh"
+`include "test_closed_pstate_step.svh"
 `include "test_closed_share_clamps.svh"
 `include "test_closed_load_step.svh"
 
@@ -284,6 +286,24 @@ initial begin : closed_pstate_process
   closed_finished = 1'b1;
 end
 
+initial begin : closed_pstate_ack_grant_process
+  wait (closed_selected == 23);
+  test_closed_pstate_ack_grant();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_pstate_grant_after_up_process
+  wait (closed_selected == 24);
+  test_closed_pstate_grant_after_up();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_pstate_up_levels_process
+  wait (closed_selected == 25);
+  test_closed_pstate_up_levels();
+  closed_finished = 1'b1;
+end
+
 initial begin : closed_share_clamps_process
   wait (closed_selected == 21);
   test_closed_share_clamps();
@@ -321,7 +341,17 @@ task automatic run_closed_test(input string name, output bit found);
     "closed_pstate":             closed_selected = 20;
     "closed_share_clamps":       closed_selected = 21;
     "closed_load_step":          closed_selected = 22;
+    "closed_pstate_ack_grant":   closed_selected = 23;
+    "closed_pstate_grant_after_up": closed_selected = 24;
+    "closed_pstate_up_levels":   closed_selected = 25;
     default: found = 1'b0;
   endcase
-  if (found) wait (closed_finished);
+  if (!found) return;
+  stagex_run = 1'b1;
+  fork
+    stagex_monitor();
+  join_none
+  wait (closed_finished);
+  stagex_run = 1'b0;
+  stagex_report();
 endtask

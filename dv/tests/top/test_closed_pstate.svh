@@ -1,146 +1,224 @@
 // Cores 28 to 31 sit in a disabled partition, so their target level is 15
 // and their P-state steps down. The partition is then enabled, the target
-// levels fall and the P-state steps back toward the firmware target of 0. A
-// model of the policy predicts every request of cores 28 and 29 from their
-// target levels (CORE_LEVEL[11:8]). Core 29 acknowledges late and core 30
-// never does.
+// levels fall and the P-state steps back toward the firmware target of 0. The
+// policy model predicts every request of cores 28 and 29 from the target
+// levels of the stage X model. Core 29 acknowledges late and core 30 never
+// does.
 localparam int unsigned PstateLevel = 12;
 localparam int unsigned PstateDown = 3;
 localparam int unsigned PstateUp = 2;
-localparam int unsigned PstateReliefMargin = 3;
 localparam int unsigned PstateTimeout = 300;
 localparam int unsigned PstateLateAck = 200;
 localparam int unsigned PstatePhaseWindows = 20;
-localparam int PstateModelCores[2] = '{28, 29};
+localparam logic [NUM_CORES-1:0] PstateModelCores = 32'h3000_0000;
 
-// Policy model state per modelled core
-int unsigned pstate_high[2];
-int unsigned pstate_relief[2];
-int unsigned pstate_present[2];
-int unsigned pstate_requests[2];
-int unsigned pstate_down_steps[2];
-int unsigned pstate_up_steps[2];
-bit pstate_window_high[2];
-bit pstate_window_relief[2];
-bit pstate_synced[2];
-bit pstate_run = 1'b0;
+// POLICY MODEL
+// Counts of high and relief windows per core, as far as the stage X model
+// decides them. A window whose target range leaves the answer open makes
+// the counts unknown until the next request restarts them.
+typedef struct {
+  int          core;
+  int unsigned high;
+  int unsigned relief;
+  bit          known;
+  int          expected;  // request due at the last boundary, -1 for none
+  longint      decided;   // that boundary
+  int unsigned predicted;
+  int unsigned requests;
+  int unsigned down_steps;
+  int unsigned up_steps;
+  int unsigned unknown_windows;
+} pstate_policy_t;
+
+bit pstate_policy_run = 1'b0;
+pstate_policy_t pstate_policy[NUM_CORES];
+int unsigned pstate_policy_failures = 0;
 longint pstate_hold_max = 0;
 
-// Decision at boundary T for one core, or -1 for no request
-function automatic int pstate_decide(input int i, input bit pending);
-  int unsigned target;
-  bit down;
-  bit slower;
-  int request;
-  target = 0;
-  if (pending) return -1;
-  down = pstate_high[i] >= ((PstateDown == 0) ? 1 : PstateDown) && pstate_present[i] < 7;
-  slower = target > pstate_present[i];
-  if (down || slower) begin
-    request = down ? int'(pstate_present[i]) + 1 : 0;
-    if (slower && int'(target) > request) request = int'(target);
-    return request;
-  end
-  if (pstate_relief[i] >= ((PstateUp == 0) ? 1 : PstateUp) && pstate_present[i] > target) begin
-    return int'(pstate_present[i]) - 1;
-  end
-  return -1;
+function automatic void pstate_policy_fail(input string message);
+  pstate_policy_failures++;
+  $display("PSTATE %s %s", test_name, message);
+  test_fail(message);
 endfunction
 
-// Checks every cycle: the hold of a request and the model's request at
-// each boundary
-task automatic pstate_monitor();
-  longint last_boundary = -1;
-  longint valid_since[2] = '{-1, -1};
-  int expected[2] = '{-1, -1};
-  logic [2:0] held_target[2];
-  bit was_valid[2] = '{1'b0, 1'b0};
-  bit was_acked[2] = '{1'b0, 1'b0};
+// High and relief of the window that closed at boundary T: 1 or 0 when the
+// model decides it, -1 when it does not
+function automatic void pstate_window(input int core, input longint closing, output int high,
+                                      output int relief);
+  stagex_sequence_t older;
+  stagex_sequence_t newer;
+  longint opening;
+  int first;
+  int last;
+  bit relief_all;
+  bit relief_ends;
+  int unsigned level;
 
-  while (pstate_run) begin
+  high = -1;
+  relief = -1;
+  if (boundary_history.size() < 3) return;
+  opening = boundary_history[boundary_history.size()-2];
+  newer = stagex_find(opening);
+  older = stagex_find(boundary_history[boundary_history.size()-3]);
+  if (!newer.valid || !older.valid || !newer.known[core] || !older.known[core]) return;
+  level = window_set.pstate_level;
+
+  // The older target holds from the opening boundary until this window's
+  // stage X lands, and the newer one from there to the end
+  if (older.target[core].lo >= int'(level) && newer.target[core].lo >= int'(level)) high = 1;
+  else if (older.target[core].hi < int'(level) || newer.target[core].hi < int'(level)) high = 0;
+
+  first = stagex_pstate_at(core, opening);
+  last = stagex_pstate_at(core, closing - 1);
+  relief_all = 1'b1;
+  for (int p = 0; p < 8; p++) begin
+    bit seen;
+    seen = p == first;
+    foreach (stagex_pstate_log[core][i]) begin
+      if (stagex_pstate_log[core][i].pstate == p && stagex_pstate_log[core][i].from > opening
+          && stagex_pstate_log[core][i].from < closing)
+        seen = 1'b1;
+    end
+    if (!seen) continue;
+    relief_all &= ref_pstate_relief(older.target[core].hi, p, level)
+               && ref_pstate_relief(newer.target[core].hi, p, level);
+  end
+  relief_ends = ref_pstate_relief(older.target[core].lo, first, level)
+             && ref_pstate_relief(newer.target[core].lo, last, level);
+  if (relief_all) relief = 1;
+  else if (!relief_ends) relief = 0;
+endfunction
+
+// Boundary T: count the closed window and decide, with the configuration
+// active before any commit applied at T
+function automatic void pstate_decide(inout pstate_policy_t model, input longint boundary);
+  int high;
+  int relief;
+  int present;
+  bit pending;
+  ref_cfg_t set;
+
+  set = window_set;
+  pstate_window(model.core, boundary, high, relief);
+  if (high < 0 || relief < 0) begin
+    model.known = 1'b0;
+    model.unknown_windows++;
+  end
+  model.high = (high == 1) ? ((model.high < 15) ? model.high + 1 : 15) : 0;
+  model.relief = (relief == 1) ? ((model.relief < 15) ? model.relief + 1 : 15) : 0;
+
+  // A commit that moves a policy field at T leaves the decision open
+  if (set.pstate_target[model.core] != window_active.pstate_target[model.core]
+      || set.pstate_down != window_active.pstate_down || set.pstate_up != window_active.pstate_up
+      || set.pstate_level != window_active.pstate_level) begin
+    model.known = 1'b0;
+  end
+
+  present = stagex_pstate_at(model.core, boundary);
+  pending = core_rsp[model.core].pstate_valid === 1'b1;
+  model.expected = -1;
+  model.decided = boundary;
+  if (!model.known || pending) return;
+  model.expected = ref_pstate_request(model.high, model.relief, present,
+                                      set.pstate_target[model.core], set.pstate_down,
+                                      set.pstate_up, int'(core_rsp[model.core].throttle));
+  if (model.expected >= 0) begin
+    model.high = 0;
+    model.relief = 0;
+  end
+endfunction
+
+// Checks every cycle the hold of each request, and in T+1 the model's
+// request at T
+task automatic pstate_policy_monitor(input logic [NUM_CORES-1:0] cores);
+  longint valid_since[NUM_CORES];
+  logic [2:0] held_target[NUM_CORES];
+  bit was_valid[NUM_CORES];
+  bit was_acked[NUM_CORES];
+  longint last_boundary = -1;
+
+  for (int c = 0; c < NUM_CORES; c++) begin
+    pstate_policy[c] = '{c, 0, 0, 1'b0, -1, -1, 0, 0, 0, 0, 0};
+    was_valid[c] = 1'b0;
+    was_acked[c] = 1'b0;
+    valid_since[c] = -1;
+  end
+
+  while (pstate_policy_run) begin
     @(negedge clk);
-    for (int i = 0; i < 2; i++) begin
-      int c;
+
+    // Boundary T: decide for every core
+    if (cycle == boundary_cycle && cycle != last_boundary) begin
+      last_boundary = cycle;
+      for (int c = 0; c < NUM_CORES; c++) if (cores[c]) pstate_decide(pstate_policy[c], cycle);
+    end
+
+    for (int c = 0; c < NUM_CORES; c++) begin
       bit valid;
-      c = PstateModelCores[i];
-      valid = core_rsp[c].pstate_valid;
+      if (!cores[c]) continue;
+      valid = core_rsp[c].pstate_valid === 1'b1;
 
       // Request hold until the acknowledge
-      if (was_valid[i] && valid) begin
-        test_check(core_rsp[c].pstate_target == held_target[i], $sformatf(
-                   "core %0d target moved from %0d to %0d while the request was held", c,
-                   held_target[i], core_rsp[c].pstate_target));
+      if (was_valid[c] && valid) begin
+        if (core_rsp[c].pstate_target != held_target[c]) begin
+          pstate_policy_fail($sformatf("core %0d target moved from %0d to %0d while held", c,
+                                       held_target[c], core_rsp[c].pstate_target));
+        end
+        if (was_acked[c]) pstate_policy_fail($sformatf(
+              "core %0d request still valid after its acknowledge", c));
       end
-      if (was_valid[i] && valid) begin
-        test_check(!was_acked[i], $sformatf("core %0d request still valid after its acknowledge", c));
-      end
-      if (was_valid[i] && !valid) begin
-        test_check(valid_since[i] >= 0, "request fell with no start seen");
-        test_check(was_acked[i], $sformatf("core %0d request fell with no acknowledge", c));
-        if (cycle - valid_since[i] > pstate_hold_max) pstate_hold_max = cycle - valid_since[i];
+      if (was_valid[c] && !valid) begin
+        if (!was_acked[c]) pstate_policy_fail($sformatf(
+              "core %0d request fell with no acknowledge", c));
+        if (cycle - valid_since[c] > pstate_hold_max) pstate_hold_max = cycle - valid_since[c];
       end
 
       // Model: request in T+1 for the decision at T
-      if (cycle == last_boundary + 1 && pstate_synced[i]) begin
-        if (expected[i] >= 0) begin
-          test_check(valid && !was_valid[i] && core_rsp[c].pstate_target == 3'(expected[i]),
-                     $sformatf("core %0d request %0d at boundary %0d, seen valid %0d target %0d",
-                               c, expected[i], boundary_index, valid,
-                               core_rsp[c].pstate_target));
-        end else if (!was_valid[i]) begin
-          test_check(!valid, $sformatf("core %0d request %0d at boundary %0d, model expects none",
-                                       c, core_rsp[c].pstate_target, boundary_index));
+      if (cycle == last_boundary + 1 && pstate_policy[c].decided == last_boundary
+          && pstate_policy[c].known && !was_valid[c]) begin
+        pstate_policy[c].predicted++;
+        if (pstate_policy[c].expected >= 0 && !(valid && core_rsp[c].pstate_target ==
+                                                3'(pstate_policy[c].expected))) begin
+          pstate_policy_fail($sformatf(
+                             "core %0d request %0d at boundary %0d, seen valid %0d target %0d",
+                             c, pstate_policy[c].expected, boundary_index, valid,
+                             core_rsp[c].pstate_target));
+        end
+        if (pstate_policy[c].expected < 0 && valid) begin
+          pstate_policy_fail($sformatf(
+                             "core %0d request %0d at boundary %0d, model expects none (level %0d)",
+                             c, core_rsp[c].pstate_target, boundary_index,
+                             core_rsp[c].throttle));
         end
       end
-      if (valid && !was_valid[i]) begin
-        valid_since[i] = cycle;
-        held_target[i] = core_rsp[c].pstate_target;
-        if (!pstate_synced[i]) begin
-          pstate_synced[i] = 1'b1;
-          pstate_high[i] = 0;
-          pstate_relief[i] = 0;
-        end
-        pstate_requests[i]++;
-        if (int'(held_target[i]) > int'(pstate_present[i])) pstate_down_steps[i]++;
-        else pstate_up_steps[i]++;
-      end
-      if (valid && core_req[c].pstate_ack) pstate_present[i] = held_target[i];
-      was_valid[i] = valid;
-      was_acked[i] = valid && core_req[c].pstate_ack;
-    end
 
-    // Boundary T: close the window, decide, then open the next window
-    if (cycle == boundary_cycle && cycle != last_boundary) begin
-      last_boundary = cycle;
-      for (int i = 0; i < 2; i++) begin
-        pstate_high[i] = pstate_window_high[i] ? ((pstate_high[i] < 15) ? pstate_high[i] + 1 : 15) : 0;
-        pstate_relief[i] = pstate_window_relief[i] ?
-            ((pstate_relief[i] < 15) ? pstate_relief[i] + 1 : 15) : 0;
-        expected[i] = pstate_decide(i, was_valid[i]);
-        if (expected[i] >= 0) begin
-          pstate_high[i] = 0;
-          pstate_relief[i] = 0;
-        end
-        pstate_window_high[i] = 1'b1;
-        pstate_window_relief[i] = 1'b1;
+      // A request restarts both counts, which syncs an unknown model
+      if (valid && !was_valid[c]) begin
+        int present;
+        present = stagex_pstate_at(c, cycle - 1);
+        valid_since[c] = cycle;
+        held_target[c] = core_rsp[c].pstate_target;
+        pstate_policy[c].known = 1'b1;
+        pstate_policy[c].high = 0;
+        pstate_policy[c].relief = 0;
+        pstate_policy[c].requests++;
+        if (int'(held_target[c]) > present) pstate_policy[c].down_steps++;
+        else pstate_policy[c].up_steps++;
       end
-    end
-    // A window is high when the target level stayed at or above the level,
-    // and one of relief when the target's slot rate at the present P-state
-    // reached that of three levels below it one P-state faster
-    for (int i = 0; i < 2; i++) begin
-      int level;
-      int present;
-      level = int'(u_dut.u_actuator.target_level_o[PstateModelCores[i]]);
-      present = int'(pstate_present[i]);
-      if (level < int'(PstateLevel)) pstate_window_high[i] = 1'b0;
-      if ((16 - level) * (8 - present)
-          < (16 + int'(PstateReliefMargin) - int'(PstateLevel)) * (9 - present)) begin
-        pstate_window_relief[i] = 1'b0;
-      end
+      was_valid[c] = valid;
+      was_acked[c] = valid && core_req[c].pstate_ack === 1'b1;
     end
   end
 endtask
+
+function automatic void pstate_policy_report(input int core);
+  measure($sformatf("core%0d_down_steps", core), real'(pstate_policy[core].down_steps), "");
+  measure($sformatf("core%0d_up_steps", core), real'(pstate_policy[core].up_steps), "");
+  measure($sformatf("core%0d_predicted", core), real'(pstate_policy[core].predicted),
+          "boundaries");
+  measure($sformatf("core%0d_unknown_windows", core),
+          real'(pstate_policy[core].unknown_windows), "windows");
+endfunction
 
 task automatic test_closed_pstate();
   logic [31:0] data;
@@ -151,6 +229,7 @@ task automatic test_closed_pstate();
 
   set_watchdog(80_000);
   set_workloads(0, NUM_CORES - 1, WorkLight);
+  stagex_settle_enable = 1'b1;
 
   // Cores 28 to 31 want every slot, so the ramp caps them at full rate and
   // their levels can reach 0 once they have a budget
@@ -172,20 +251,9 @@ task automatic test_closed_pstate();
   reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
   reg_write(16'h1004, 32'(1) << IRQ_PSTATE_TIMEOUT);
 
-  // Present P-state of the modelled cores with no request pending
-  for (int i = 0; i < 2; i++) begin
-    while (core_rsp[PstateModelCores[i]].pstate_valid) @(negedge clk);
-    reg_read(REG_CORE_LEVEL + 16'(4 * PstateModelCores[i]), data);
-    pstate_present[i] = data[14:12];
-    pstate_synced[i] = 1'b0;
-    pstate_requests[i] = 0;
-    pstate_down_steps[i] = 0;
-    pstate_up_steps[i] = 0;
-  end
-  pstate_run = 1'b1;
-
+  pstate_policy_run = 1'b1;
   fork
-    pstate_monitor();
+    pstate_policy_monitor(PstateModelCores);
   join_none
   fork
     begin
@@ -217,15 +285,18 @@ task automatic test_closed_pstate();
       repeat (PstatePhaseWindows) wait_boundary();
     end
   join
-  pstate_run = 1'b0;
+  pstate_policy_run = 1'b0;
 
   // CHECK
-  for (int i = 0; i < 2; i++) begin
-    measure($sformatf("core%0d_down_steps", PstateModelCores[i]), real'(pstate_down_steps[i]), "");
-    measure($sformatf("core%0d_up_steps", PstateModelCores[i]), real'(pstate_up_steps[i]), "");
-    test_check(pstate_synced[i] && pstate_down_steps[i] >= 2 && pstate_up_steps[i] >= 1,
-               $sformatf("core %0d made %0d steps down and %0d up", PstateModelCores[i],
-                         pstate_down_steps[i], pstate_up_steps[i]));
+  for (int c = 0; c < NUM_CORES; c++) begin
+    if (!PstateModelCores[c]) continue;
+    pstate_policy_report(c);
+    test_check(pstate_policy[c].down_steps >= 2 && pstate_policy[c].up_steps >= 1, $sformatf(
+               "core %0d made %0d steps down and %0d up", c, pstate_policy[c].down_steps,
+               pstate_policy[c].up_steps));
+    test_check(pstate_policy[c].predicted >= PstatePhaseWindows, $sformatf(
+               "core %0d: the model predicted %0d boundaries of %0d", c,
+               pstate_policy[c].predicted, 2 * PstatePhaseWindows));
   end
   measure("hold_max", real'(pstate_hold_max), "cycles");
   test_check(pstate_hold_max >= PstateLateAck, $sformatf(

@@ -1,7 +1,8 @@
 // GATE-LEVEL SMOKE TEST
 // Short enough for the synthesized netlist: one droop under the reset hold,
 // one commit of a shorter hold, a full interval sequence timed stage by
-// stage, and a second droop released under the committed hold.
+// stage with its stage X targets, and a second droop released under the
+// committed hold.
 task automatic test_dir_gate_smoke();
   int unsigned worst[NUM_STAGES] = '{
       WC_ESTIMATE,
@@ -53,6 +54,23 @@ task automatic test_dir_gate_smoke();
                ));
   end
   $display("GATE interval count %0d to %0d, stage cycles %p", count_before, count_after, seen);
+
+  // Stage X of that sequence. The reset estimator gives every core a dynamic
+  // figure of 0, so the model's target level is 0 whatever the budget, and no
+  // window is high enough for a P-state step.
+  for (int c = 0; c < NUM_CORES; c++) begin
+    logic [31:0] budget;
+    logic [31:0] level;
+    int expected;
+    dir_read(REG_CORE_BUDGET + 16'(4 * c), budget);
+    dir_read(REG_CORE_LEVEL + 16'(4 * c), level);
+    expected = ref_budget_level(longint'(budget[POWER_W-1:0]), 0, 0, 0, c, 1'b1);
+    test_check(int'(level[11:8]) == expected && level[14:12] == 0, $sformatf(
+               "gate: core %0d target level %0d at P-state %0d, model %0d at P-state 0", c,
+               level[11:8], level[14:12], expected));
+    test_check(core_rsp[c].pstate_valid === 1'b0, $sformatf(
+               "gate: core %0d P-state request with no high window", c));
+  end
 
   // Droop under the committed hold of 8
   dir_record_start();

@@ -1,0 +1,169 @@
+  // STAGE X
+  // Stage E figures are known to the model only within the accuracy that the
+  // specification gives for the estimator, so every level comes as a range.
+  // The raw estimate is within 0.0197 W of the floating-point model, and that
+  // bound is applied to the dynamic and to the leakage part alike.
+  localparam real STAGEX_DYNAMIC_TOL = 0.0197;
+  localparam real STAGEX_LEAK_TOL = 0.0197;
+  localparam longint STAGEX_DPOWER_MAX = (longint'(1) << DPOWER_W) - 1;
+  localparam longint STAGEX_POWER_MAX = (longint'(1) << POWER_W) - 1;
+
+  typedef struct {
+    int lo;
+    int hi;
+  } ref_level_range_t;
+
+  // What stage X reads of one core: leakage in 1/256 W, full-rate dynamic
+  // figure in 1/4096 W and the budget in 1/256 W
+  typedef struct {
+    longint leak_lo;
+    longint leak_hi;
+    longint dyn_lo;
+    longint dyn_hi;
+    longint budget;
+    bit     cap_limited;
+  } ref_stagex_core_t;
+
+  function automatic int unsigned ref_rev4(input int unsigned value);
+    logic [3:0] bits;
+    bits = value[3:0];
+    return {bits[0], bits[1], bits[2], bits[3]};
+  endfunction
+
+  function automatic int unsigned ref_spread(input int unsigned core);
+    return 2 * ref_rev4(core % 16) + 1;
+  endfunction
+
+  // Smallest level whose draw at P-state p fits the budget, 15 when none does
+  function automatic int ref_budget_level(input longint budget, input longint leak,
+                                          input longint dyn_full, input int unsigned pstate,
+                                          input int unsigned core, input bit spread);
+    longint d;
+    longint room;
+    d = dyn_full * longint'(PSTATE_STEPS - pstate);
+    room = 0;
+    if (budget >= leak) begin
+      room = (longint'(1) << 11) * (budget - leak);
+      if (spread) room += (d * longint'(ref_spread(core))) / 32;
+    end
+    for (int level = 0; level < 16; level++) begin
+      if (d * longint'(16 - level) <= room) return level;
+    end
+    return 15;
+  endfunction
+
+  // The level falls as the room grows and rises with the dynamic figure, so
+  // the ends of the range come from the ends of the inputs.
+  function automatic ref_level_range_t ref_budget_range(input ref_stagex_core_t x,
+                                                        input int unsigned pstate,
+                                                        input int unsigned core);
+    ref_level_range_t range;
+    range.lo = ref_budget_level(x.budget, x.leak_lo, x.dyn_lo, pstate, core, 1'b1);
+    range.hi = ref_budget_level(x.budget, x.leak_hi, x.dyn_hi, pstate, core, 1'b1);
+    if (range.hi < range.lo) range.hi = range.lo;
+    return range;
+  endfunction
+
+  function automatic longint clamp_long(input longint value, input longint low,
+                                        input longint high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  // Stage E outputs that stage X reads, from the floating-point dynamic and
+  // leakage figures, the rail's calibration (gain UQ2.14, offset in 1/256 W)
+  // and the exact issued and available counts of the window
+  function automatic ref_stagex_core_t ref_stagex_inputs(
+      input real dynamic_w, input real leak_w, input longint gain, input longint offset,
+      input longint issued, input longint avail, input longint interval,
+      input int unsigned cap_tol_shift, input longint budget);
+    ref_stagex_core_t x;
+    longint ratio;
+    longint factor;
+    real leak_low;
+    real leak_high;
+    real dyn_low;
+    real dyn_high;
+
+    x.cap_limited = avail != 0 && 128 * issued >= 3 * avail - ((3 * avail) >>> cap_tol_shift);
+    ratio = (2 * avail <= interval) ? (longint'(1) << 24) - 1
+          : (interval * (longint'(1) << 23)) / avail;
+    factor = x.cap_limited ? (gain * ratio + (longint'(1) << 13)) >>> 14 : gain * 4;
+
+    // Full-rate dynamic figure
+    dyn_low = (dynamic_w - STAGEX_DYNAMIC_TOL) * 4096.0;
+    dyn_high = (dynamic_w + STAGEX_DYNAMIC_TOL) * 4096.0;
+    if (dyn_low < 0.0) dyn_low = 0.0;
+    x.dyn_lo = clamp_long(longint'($floor(dyn_low * real'(factor) / 65536.0)), 0,
+                          STAGEX_DPOWER_MAX);
+    x.dyn_hi = clamp_long(longint'($ceil(dyn_high * real'(factor) / 65536.0)), 0,
+                          STAGEX_DPOWER_MAX);
+
+    // Calibrated leakage
+    leak_low = (leak_w - STAGEX_LEAK_TOL) * 256.0;
+    leak_high = (leak_w + STAGEX_LEAK_TOL) * 256.0;
+    if (leak_low < 0.0) leak_low = 0.0;
+    x.leak_lo = clamp_long(longint'($floor(real'(gain) * leak_low / 16384.0
+                                           + real'(offset) / 8.0)), 0, STAGEX_POWER_MAX);
+    x.leak_hi = clamp_long(longint'($ceil(real'(gain) * leak_high / 16384.0
+                                          + real'(offset) / 8.0)), 0, STAGEX_POWER_MAX);
+    x.budget = budget;
+    return x;
+  endfunction
+
+  // P-STATE POLICY
+  function automatic bit ref_pstate_high(input int level, input int unsigned pstate_level);
+    return level >= int'(pstate_level);
+  endfunction
+
+  function automatic bit ref_pstate_relief(input int level, input int unsigned pstate,
+                                           input int unsigned pstate_level);
+    return (16 - level) * (8 - int'(pstate)) >= (19 - int'(pstate_level)) * (9 - int'(pstate));
+  endfunction
+
+  // Request at a boundary with no request pending, or -1 for none. A due
+  // step up is withheld at output level 15.
+  function automatic int ref_pstate_request(input int unsigned high_count,
+                                            input int unsigned relief_count,
+                                            input int unsigned present, input int unsigned target,
+                                            input int unsigned down_intervals,
+                                            input int unsigned up_intervals,
+                                            input int unsigned level);
+    bit down;
+    bit slower;
+    int request;
+    down = high_count >= ((down_intervals == 0) ? 1 : down_intervals) && present < 7;
+    slower = target > present;
+    if (down || slower) begin
+      request = down ? int'(present) + 1 : 0;
+      if (slower && int'(target) > request) request = int'(target);
+      return request;
+    end
+    if (relief_count >= ((up_intervals == 0) ? 1 : up_intervals) && present > target
+        && level != 15) begin
+      return int'(present) - 1;
+    end
+    return -1;
+  endfunction
+
+  // LEVELS ACROSS P-STATES
+  // Lowest level whose slots at P-state b fit those of level L at P-state a,
+  // 15 when none does
+  function automatic int ref_level_at(input int level, input int unsigned from_pstate,
+                                      input int unsigned to_pstate);
+    for (int candidate = 0; candidate < 16; candidate++) begin
+      if ((16 - candidate) * (8 - int'(to_pstate)) <= (16 - level) * (8 - int'(from_pstate)))
+        return candidate;
+    end
+    return 15;
+  endfunction
+
+  // Compensating level of a step up from p to p - 1
+  function automatic int ref_step_up_level(input int level, input int unsigned pstate);
+    return 16 - ((16 - level) * (8 - int'(pstate))) / (9 - int'(pstate));
+  endfunction
+
+  function automatic int ref_slots(input int level, input int unsigned pstate);
+    return (16 - level) * (8 - int'(pstate));
+  endfunction

@@ -1,0 +1,357 @@
+// STAGE X MODEL
+// Every closed-loop test runs the stage X model next to it. The model takes
+// the window's issued and available slots from the ports, the estimator
+// inputs from the plant and the mirrors, and the captured budgets, the
+// calibration and the stage timing from the status registers. Its target
+// levels then bound the output level at the ports.
+localparam int unsigned StagexHistory = 8;
+localparam int unsigned StagexSettleWindows = 4;
+localparam longint StagexReadMargin = 24;  // last read ends clear of the boundary read
+localparam longint StagexHotspotRead = 8;
+localparam longint StagexCalRead = 120;  // after stage C of the same sequence
+localparam longint StagexBudgetRead = 330;  // after the worst-case end of stage A
+localparam longint StagexNextDone = 120;  // before the earliest end of the next stage X
+localparam longint StagexAvailMax = (longint'(1) << 23) - 1;
+
+typedef struct {
+  longint from;
+  int     pstate;
+} stagex_pstate_step_t;
+
+typedef struct {
+  bit               valid;
+  longint           boundary;
+  longint           start;  // stage X start S
+  bit               known[NUM_CORES];
+  int               read_pstate[NUM_CORES];
+  ref_level_range_t target[NUM_CORES];
+  ref_stagex_core_t inputs[NUM_CORES];
+} stagex_sequence_t;
+
+bit               stagex_run = 1'b0;
+bit               stagex_settle_enable = 1'b0;  // set by tests with no non-budget level
+stagex_sequence_t stagex_model[StagexHistory];
+
+// Port state, sampled in the second half of every cycle
+longint              stagex_avail_sum[NUM_CORES];
+longint              stagex_avail[NUM_CORES];
+longint              stagex_closed_at = -1;
+int                  stagex_present[NUM_CORES];
+stagex_pstate_step_t stagex_pstate_log[NUM_CORES][$];
+longint              stagex_level_since[NUM_CORES];
+int                  stagex_level_last[NUM_CORES];
+longint              stagex_request_since[NUM_CORES];  // -1 with no request valid
+bit                  stagex_emergency_window = 1'b0;
+bit                  stagex_emergency_last = 1'b0;
+
+// Calibration read in the window before, for the next stage E
+longint              stagex_gain[NUM_RAILS];
+longint              stagex_offset[NUM_RAILS];
+int                  stagex_cal_for = -1;  // boundary index the calibration serves
+
+// Figures
+int unsigned         stagex_sequences = 0;
+int unsigned         stagex_skipped = 0;
+int unsigned         stagex_wide = 0;  // budget levels left open between two or more levels
+longint              stagex_cycle_checks = 0;
+int unsigned         stagex_settle_checks = 0;
+int unsigned         stagex_violations = 0;
+int unsigned         stagex_settle_violations = 0;
+string               stagex_first_violation = "";
+
+function automatic void stagex_clear();
+  for (int c = 0; c < NUM_CORES; c++) begin
+    stagex_avail_sum[c] = 0;
+    stagex_avail[c] = 0;
+    stagex_present[c] = 0;
+    stagex_pstate_log[c].delete();
+    stagex_pstate_log[c].push_back('{-1, 0});
+    stagex_level_since[c] = 0;
+    stagex_level_last[c] = 15;
+    stagex_request_since[c] = -1;
+  end
+  stagex_closed_at = -1;
+  stagex_cal_for = -1;
+  for (int i = 0; i < StagexHistory; i++) stagex_model[i].valid = 1'b0;
+endfunction
+
+initial stagex_clear();
+
+// Present P-state of a core in a cycle
+function automatic int stagex_pstate_at(input int core, input longint at);
+  int pstate = 0;
+  foreach (stagex_pstate_log[core][i]) begin
+    if (stagex_pstate_log[core][i].from <= at) pstate = stagex_pstate_log[core][i].pstate;
+  end
+  return pstate;
+endfunction
+
+// Model of the sequence started at a boundary, or an invalid entry
+function automatic stagex_sequence_t stagex_find(input longint boundary);
+  stagex_sequence_t none;
+  none.valid = 1'b0;
+  for (int i = 0; i < StagexHistory; i++) begin
+    if (stagex_model[i].valid && stagex_model[i].boundary == boundary) return stagex_model[i];
+  end
+  return none;
+endfunction
+
+function automatic void stagex_violation(input string message);
+  stagex_violations++;
+  if (stagex_violations <= 10) $display("STAGEX %s %s", test_name, message);
+  if (stagex_first_violation == "") stagex_first_violation = message;
+endfunction
+
+// PORT SAMPLING
+always @(negedge clk) begin
+  if (!(rst_n === 1'b1 && aligned)) begin
+    stagex_clear();
+  end else if (cycle >= cycle0) begin
+    if (cycle == boundary_cycle && stagex_closed_at != cycle) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        stagex_avail[c] = (stagex_avail_sum[c] > StagexAvailMax) ? StagexAvailMax
+                        : stagex_avail_sum[c];
+        stagex_avail_sum[c] = 0;
+      end
+      stagex_closed_at = cycle;
+      stagex_emergency_last = stagex_emergency_window;
+      stagex_emergency_window = 1'b0;
+    end
+    if (emergency !== 1'b0) stagex_emergency_window = 1'b1;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      int level;
+      level = int'(core_rsp[c].throttle);
+      stagex_avail_sum[c] += longint'(ref_slots(level, stagex_present[c]));
+      if (level != stagex_level_last[c]) stagex_level_since[c] = cycle;
+      stagex_level_last[c] = level;
+      if (core_rsp[c].pstate_valid === 1'b1) begin
+        if (stagex_request_since[c] < 0) stagex_request_since[c] = cycle;
+        if (core_req[c].pstate_ack === 1'b1) begin
+          stagex_present[c] = int'(core_rsp[c].pstate_target);
+          stagex_pstate_log[c].push_back('{cycle + 1, stagex_present[c]});
+          if (stagex_pstate_log[c].size() > 16) void'(stagex_pstate_log[c].pop_front());
+          stagex_request_since[c] = -1;
+        end
+      end else begin
+        stagex_request_since[c] = -1;
+      end
+    end
+  end
+end
+
+// REGISTER READS
+// A read waits for an idle bus and is given up when it could still be on the
+// bus at the boundary, where the boundary check reads INTERVAL_COUNT in an
+// exact cycle.
+task automatic stagex_read(input logic [15:0] addr, output logic [31:0] data, inout bit ok,
+                           input longint limit);
+  data = '0;
+  if (!ok) return;
+  while (u_apb.busy && cycle < limit) @(negedge clk);
+  if (cycle >= limit || !aligned) begin
+    ok = 1'b0;
+    return;
+  end
+  reg_read(addr, data);
+endtask
+
+// One sequence: read its inputs, compute its targets, then bound the output
+// levels from the end of its stage R until the next stage X can land
+task automatic stagex_sequence();
+  longint           base;
+  int               index;
+  ref_cfg_t         win;
+  ref_cfg_t         act;
+  longint           counts        [NUM_CORES][NUM_EVENTS];
+  int unsigned      voltage       [NUM_RAILS];
+  longint           avail         [NUM_CORES];
+  longint           gain          [NUM_RAILS];
+  longint           offset        [NUM_RAILS];
+  int unsigned      temp          [NUM_HOTSPOTS];
+  longint           budget        [NUM_CORES];
+  longint           limit;
+  logic      [31:0] data;
+  bit               ok;
+  stagex_sequence_t model;
+  longint           span_end;
+
+  base = boundary_cycle;
+  index = boundary_index;
+  win = window_set;
+  act = window_active;
+  counts = window_counts;
+  voltage = window_voltage;
+  @(negedge clk);
+  ok = stagex_closed_at == base && stagex_cal_for == index;
+  avail = stagex_avail;
+  gain = stagex_gain;
+  offset = stagex_offset;
+  limit = next_boundary - StagexReadMargin;
+
+  // Hotspot temperatures latched at the boundary
+  wait_until_cycle(base + StagexHotspotRead);
+  for (int k = 0; k < NUM_HOTSPOTS; k++) begin
+    stagex_read(REG_HOTSPOT_TEMP + 16'(4 * k), data, ok, limit);
+    temp[k] = data[TEMP_W-1:0];
+  end
+
+  // Calibration that the next stage E will use
+  begin
+    bit cal_ok = 1'b1;
+    longint next_gain[NUM_RAILS];
+    longint next_offset[NUM_RAILS];
+    wait_until_cycle(base + StagexCalRead);
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      stagex_read(REG_CAL_GAIN + 16'(4 * r), data, cal_ok, limit);
+      next_gain[r] = longint'(data[15:0]);
+      stagex_read(REG_CAL_OFFSET + 16'(4 * r), data, cal_ok, limit);
+      next_offset[r] = longint'($signed(data));
+    end
+    if (cal_ok && boundary_index == index) begin
+      stagex_gain = next_gain;
+      stagex_offset = next_offset;
+      stagex_cal_for = index + 1;
+    end
+  end
+
+  // Stage timing and the captured budgets
+  wait_until_cycle(base + StagexBudgetRead);
+  model.start = base + 1;
+  for (int s = STAGE_ESTIMATE; s <= STAGE_ALLOCATE; s++) begin
+    stagex_read(REG_STAGE_CYCLES + 16'(4 * s), data, ok, limit);
+    model.start += longint'(data[WD_LIMIT_W-1:0]) + 1;
+  end
+  for (int c = 0; c < NUM_CORES; c++) begin
+    stagex_read(REG_CORE_BUDGET + 16'(4 * c), data, ok, limit);
+    budget[c] = longint'(data[POWER_W-1:0]);
+  end
+  if (!ok || boundary_index != index) begin
+    stagex_skipped++;
+    return;
+  end
+
+  // TARGET LEVELS
+  model.valid = 1'b1;
+  model.boundary = base;
+  for (int c = 0; c < NUM_CORES; c++) begin
+    longint core_counts[NUM_EVENTS];
+    longint issued;
+    real dynamic;
+    real leak;
+    longint read_at;
+    bit parked;
+
+    core_counts = counts[c];
+    issued = counts[c][win.issue_event];
+    if (issued > (longint'(1) << COUNT_W) - 1) issued = (longint'(1) << COUNT_W) - 1;
+    dynamic = ref_dynamic(win, core_counts);
+    leak = ref_leakage(act, voltage[c/CORES_PER_RAIL], temp[c/CORES_PER_CLUSTER]);
+    model.inputs[c] = ref_stagex_inputs(dynamic, leak, gain[c/CORES_PER_RAIL],
+                                        offset[c/CORES_PER_RAIL], issued, avail[c],
+                                        longint'(win.interval), act.cap_tol_shift, budget[c]);
+
+    // The P-state read in S + c, unless it moved within two cycles of that
+    read_at = model.start + longint'(c);
+    model.read_pstate[c] = stagex_pstate_at(c, read_at);
+    model.known[c] = stagex_pstate_at(c, read_at - 2) == stagex_pstate_at(c, read_at + 2);
+
+    parked = act.part_enable[act.core_part[c]] == 1'b0;
+    model.target[c] = ref_budget_range(model.inputs[c], model.read_pstate[c], c);
+    if (parked) model.target[c] = '{15, 15};
+    if (model.target[c].hi > model.target[c].lo) stagex_wide++;
+
+    // Thermal, trip, fault and emergency levels only raise a target, and the
+    // model sees them only where a test rules them out
+    if (!stagex_settle_enable || stagex_emergency_last || stagex_emergency_window)
+      model.target[c].hi = 15;
+  end
+  stagex_model[index%StagexHistory] = model;
+  stagex_sequences++;
+
+  // BOUND AT THE PORTS
+  // From the end of stage R every output level stays at or above its target,
+  // which at the present P-state means no more slots than the target had at
+  // the P-state stage X read.
+  wait_until_cycle(model.start + 52);
+  span_end = next_boundary + StagexNextDone;
+  while (cycle < span_end && aligned && boundary_index <= index + 1) begin
+    @(negedge clk);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      int level;
+      int present;
+      if (!model.known[c]) continue;
+      level = int'(core_rsp[c].throttle);
+      present = stagex_present[c];
+      stagex_cycle_checks++;
+      if (ref_slots(level, present) > ref_slots(model.target[c].lo, model.read_pstate[c])) begin
+        stagex_violation($sformatf(
+                         "cycle %0d core %0d level %0d at P-state %0d has %0d slots, target %0d..%0d at P-state %0d of the sequence at %0d allows %0d (budget %0d, leak %0d..%0d, dyn_full %0d..%0d)",
+                         cycle - cycle0, c, level, present, ref_slots(level, present),
+                         model.target[c].lo, model.target[c].hi, model.read_pstate[c],
+                         base - cycle0,
+                         ref_slots(model.target[c].lo, model.read_pstate[c]),
+                         model.inputs[c].budget, model.inputs[c].leak_lo,
+                         model.inputs[c].leak_hi, model.inputs[c].dyn_lo,
+                         model.inputs[c].dyn_hi));
+      end
+    end
+  end
+endtask
+
+// A cap-limited core whose level and P-state held through the last windows,
+// while its target held, has been granted down to that target
+function automatic void stagex_settle(input longint boundary);
+  stagex_sequence_t seen[StagexSettleWindows];
+  longint first;
+  if (!stagex_settle_enable || boundary_history.size() < StagexSettleWindows + 2) return;
+  first = boundary_history[boundary_history.size() - 1 - StagexSettleWindows];
+  for (int k = 0; k < StagexSettleWindows; k++) begin
+    seen[k] = stagex_find(boundary_history[boundary_history.size() - 2 - k]);
+    if (!seen[k].valid) return;
+  end
+  for (int c = 0; c < NUM_CORES; c++) begin
+    bit steady;
+    int level;
+    steady = stagex_level_since[c] <= first && stagex_request_since[c] < 0
+          && stagex_pstate_log[c][$].from <= first;
+    for (int k = 0; k < StagexSettleWindows; k++) begin
+      steady &= seen[k].known[c] && seen[k].inputs[c].cap_limited
+             && seen[k].target[c].hi == seen[0].target[c].hi
+             && seen[k].target[c].lo == seen[0].target[c].lo;
+    end
+    if (!steady) continue;
+    level = int'(core_rsp[c].throttle);
+    stagex_settle_checks++;
+    if (level > seen[0].target[c].hi) begin
+      stagex_settle_violations++;
+      stagex_violation($sformatf(
+                       "boundary %0d core %0d cap-limited at level %0d since cycle %0d, model target %0d..%0d",
+                       boundary - cycle0, c, level, stagex_level_since[c] - cycle0,
+                       seen[0].target[c].lo, seen[0].target[c].hi));
+    end
+  end
+endfunction
+
+task automatic stagex_monitor();
+  while (stagex_run) begin
+    @(boundary_event);
+    if (!stagex_run) break;
+    stagex_settle(boundary_cycle);
+    fork
+      stagex_sequence();
+    join_none
+  end
+endtask
+
+task automatic stagex_report();
+  measure("stagex_sequences", real'(stagex_sequences), "sequences");
+  measure("stagex_skipped", real'(stagex_skipped), "sequences");
+  measure("stagex_open_ranges", real'(stagex_wide), "core targets");
+  measure("stagex_cycle_checks", real'(stagex_cycle_checks), "core cycles");
+  measure("stagex_settle_checks", real'(stagex_settle_checks), "cores");
+  test_check(stagex_sequences > 0 && stagex_cycle_checks > 0,
+             "stage X model: no sequence was modelled");
+  test_check(stagex_violations == 0, $sformatf(
+             "stage X model: %0d violations, first: %s", stagex_violations,
+             stagex_first_violation));
+endtask
