@@ -468,11 +468,102 @@ closed_thermal                 Cluster 0 heated above a 70 C limit must settle w
                                above ``CRITICAL_LIMIT`` must bring every core to the emergency level
                                within 3 cycles of the reading at ``therm_i``.
 closed_pstate                  A model of the P-state policy predicts every request of two parked cores
-                               from their target levels, through steps down and back up. Requests are
-                               held with a stable target until a late acknowledge, and a request never
+                               from the stage X model's target levels, through steps down and back up,
+                               at least 20 of the 40 boundaries per core. Requests are held with a
+                               stable target until a late acknowledge, and a request never
                                acknowledged raises ``PSTATE_TIMEOUT`` after the timeout, stays valid and
                                is logged.
+closed_pstate_ack_grant        Cores 28 to 31 at full demand are parked down to P-state 7, then released
+                               under a 14 W partition cap with ``PSTATE_LEVEL`` 15, one relief window
+                               and ``CORE_RATE_LIMIT`` 15, so a step up is due at every boundary. Each
+                               core acknowledges in its own grant cycle. The grant of that cycle must
+                               lower the level (4 or more of 8 or more such cycles), together with the
+                               step-up checks below.
+closed_pstate_grant_after_up   The same release with the acknowledge two cycles after the request, so
+                               that 8 or more grants land at the new P-state before the next stage X.
+                               Step-up checks below.
+closed_pstate_up_levels        Cores 16 to 31 at full demand and P-state 1 are set to levels 0 to 15 by
+                               sensor faults at ``FAULT_LEVEL`` 1 to 15 with grants off. The firmware
+                               target then drops to 0. Each core steps up once from its own level with
+                               exactly the compensating level in the first cycle of the request, and
+                               the core at level 15 never requests. Step-up checks below.
 =============================  ============================================================================
+
+The step-up checks run every cycle on the cores of the three step-up tests:
+
+- A step up issued at T has its compensating level
+  16 - floor((16 - L)(8 - p)/(9 - p)) in the output in T+1, and none is issued
+  at level 15.
+- The slots at the slot P-state, (16 - L)(8 - s), never rise from one cycle to
+  the next outside the core's grant cycle, so the issue rate cannot grow
+  across a step up.
+- A grant lowers the level by at most ``CORE_RATE_LIMIT`` x 8 slots converted
+  at its slot P-state, and never below the target level of the model
+  converted to that P-state from the P-state stage X read.
+- After a step up and until the next stage X, the slots at the present
+  P-state are at most those of the model's budget level at that P-state.
+
+The issue-rate and level invariants are reported as in every closed-loop test.
+
+Stage X model
+~~~~~~~~~~~~~
+
+Every closed-loop test runs a model of stage X beside it
+(``hrt_closed_stagex.svh``, with the arithmetic in ``hrt_ref_stagex.svh``).
+For each sequence it computes every core's target level with the budget level
+search of the specification, the spread term and the parked rule, from these
+inputs:
+
+==============================  =====================================================================
+Input                           Source
+==============================  =====================================================================
+Issued count                    Plant events at the port, window by window
+Available slots                 (16 - L)(8 - P) summed over the window from ``throttle`` and the
+                                acknowledged P-state at the ports
+Dynamic figure and leakage      Floating-point estimator model on the window counts, the last
+                                regulator voltage and ``HOTSPOT_TEMP``
+Gain and offset                 ``CAL_GAIN`` and ``CAL_OFFSET`` read after stage C of the sequence
+                                before
+Budget                          ``CORE_BUDGET``
+Stage X start S                 ``STAGE_CYCLES`` of stages E to A
+P-state read in S + c           Acknowledges at the ports
+==============================  =====================================================================
+
+The estimator figures are known only to the accuracy that the specification
+gives for the raw estimate, 0.0197 W, and we apply that bound to the dynamic
+and the leakage part separately. Each target is therefore a range, in most
+sequences a single level. The register reads wait for an idle bus and are
+given up 24 cycles before a boundary, so that the boundary read of
+``INTERVAL_COUNT`` keeps its cycle. A sequence whose reads are given up is
+not modelled.
+
+The model checks, in every closed-loop test:
+
+- From S + 52, after the raise of stage R, until 120 cycles after the next
+  boundary, the slots of every core at its present P-state are at most those
+  of the lowest model target at the P-state stage X read. Grants, raises and
+  the step-up compensation all keep this bound.
+- In ``closed_pstate`` and the first two step-up tests, where no thermal, trip,
+  fault or emergency level can raise a target, a cap-limited core whose level,
+  P-state and model target held over 4 windows is at or below the highest
+  model target. This is the settled throttle of a cap-limited core.
+
+A test fails when no sequence was modelled. The ``MEASURE`` lines give the
+sequences modelled and given up, the targets left open between levels, and
+the core cycles and settled cores checked.
+
+We used these readings where the specification is silent:
+
+- ``STAGE_CYCLES`` gives the cycles of each stage, so
+  S = T + 1 + the sum over stages E to A of (cycles + 1), the same reading as
+  the allocation check.
+- The budget level at the present P-state is checked only at or below the
+  P-state stage X read. After a step down the converted floor can leave a core
+  up to the spread term above its budget level at the slower P-state, which the
+  spread term allows.
+- A commit that moves a P-state field at boundary T leaves the decision at T
+  open in the policy model, because "the configuration active in T" does not
+  say whether a commit applied at T counts.
 
 Directed tests
 --------------
@@ -539,8 +630,10 @@ dir_droop_model        Codes that reach every rule of the droop model on the pla
 dir_gate_smoke         The test that ``make gate-sim`` runs on the netlist, short enough for it: a
                        droop released after the reset hold of 255, a commit of a hold of 8, one
                        boundary with ``INTERVAL_COUNT`` moving and every ``STAGE_CYCLES`` figure
-                       above 0 and within its worst case, and a droop released after the
-                       committed hold
+                       above 0 and within its worst case, every ``CORE_LEVEL`` target at the
+                       stage X model's level 0 for a dynamic figure of 0 with no P-state request,
+                       and a droop released after the committed hold. It reads only ports and
+                       registers
 dir_rail_trip_stages   A rail trip in each stage window E to R and in the idle tail after R. One
                        rail at a time runs one guard frame of the power-virus mix at a constant
                        issue rate, and a 517-cycle interval moves the boundary against the

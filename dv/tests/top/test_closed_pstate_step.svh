@@ -190,7 +190,7 @@ task automatic pstate_rule_monitor(input logic [NUM_CORES-1:0] cores);
       end
 
       if (cycle == boundary_cycle) boundary_level[c] = level;
-      if (last_valid[c] && core_req[c].pstate_ack === 1'b1 && target < present)
+      if (valid && core_req[c].pstate_ack === 1'b1 && target < present)
         pstate_rule[c].acked = cycle;
       last_level[c] = level;
       last_slot[c] = slot;
