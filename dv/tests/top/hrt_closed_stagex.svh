@@ -181,7 +181,11 @@ task automatic stagex_sequence();
   act = window_active;
   counts = window_counts;
   voltage = window_voltage;
+
+  // The slots of the window are closed in the second half of the boundary
+  // cycle, by a block that runs on the same edge
   @(negedge clk);
+  #1ps;
   ok = stagex_closed_at == base && stagex_cal_for == index;
   avail = stagex_avail;
   gain = stagex_gain;
@@ -281,7 +285,7 @@ task automatic stagex_sequence();
       int present;
       if (!model.known[c]) continue;
       level = int'(core_rsp[c].throttle);
-      present = stagex_present[c];
+      present = stagex_pstate_at(c, cycle);
       stagex_cycle_checks++;
       if (ref_slots(level, present) > ref_slots(model.target[c].lo, model.read_pstate[c])) begin
         stagex_violation($sformatf(
