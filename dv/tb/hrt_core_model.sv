@@ -11,6 +11,7 @@ module hrt_core_model
     input real temp_i,
     input int workload_i,
     input real rate_i,  // issues per cycle, below 0 keeps the workload's
+    input real mix_scale_i,  // scales events 1 to 14 per issued instruction
     input logic ack_enable_i,
     input logic saturate_events_i,  // every event at 3 counts, unthrottled
     output logic [NUM_EVENTS-1:0][EVENT_W-1:0] events_o,
@@ -98,9 +99,10 @@ module hrt_core_model
       default:  demand_rate = 0.0;
     endcase
     if (rate_i >= 0.0) demand_rate = rate_i;
+    for (int e = 1; e < NUM_EVENTS - 1; e++) event_mix[e] *= mix_scale_i;
   endfunction
 
-  always @(workload_i or rate_i) set_workload(workload_i);
+  always @(workload_i or rate_i or mix_scale_i) set_workload(workload_i);
 
   // ISSUE AND EVENTS
   // The throttle cap and the P-state feed a credit bucket one issue deep

@@ -76,6 +76,7 @@ module hrt_tb;
   // PLANT SETTINGS
   int                     core_workload        [   NUM_CORES];
   real                    core_rate            [   NUM_CORES];
+  real                    core_mix_scale       [   NUM_CORES];
   logic [  NUM_CORES-1:0] core_ack_enable = '1;
   logic [  NUM_CORES-1:0] core_saturate = '0;
   real                    rail_droop           [   NUM_RAILS];
@@ -89,6 +90,7 @@ module hrt_tb;
     for (int c = 0; c < NUM_CORES; c++) begin
       core_workload[c] = 0;
       core_rate[c] = -1.0;
+      core_mix_scale[c] = 1.0;
       code_force[c] = -1;
     end
     for (int r = 0; r < NUM_RAILS; r++) rail_droop[r] = 0.0;
@@ -119,6 +121,7 @@ module hrt_tb;
         .temp_i           (cluster_temp[c/CORES_PER_CLUSTER]),
         .workload_i       (core_workload[c]),
         .rate_i           (core_rate[c]),
+        .mix_scale_i      (core_mix_scale[c]),
         .ack_enable_i     (core_ack_enable[c]),
         .saturate_events_i(core_saturate[c]),
         .events_o         (events),
