@@ -157,6 +157,7 @@ endtask
 `include "test_closed_pstate.svh"
 `include "test_closed_share_clamps.svh"
 `include "test_closed_load_step.svh"
+`include "test_closed_rail_guard.svh"
 
 // TEST PROCESSES
 // Each test runs in a process of its own. Called from one task, every test
@@ -324,4 +325,5 @@ task automatic run_closed_test(input string name, output bit found);
     default: found = 1'b0;
   endcase
   if (found) wait (closed_finished);
+  else run_rail_test(name, found);
 endtask

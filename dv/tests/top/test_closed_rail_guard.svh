@@ -1,0 +1,337 @@
+// RAIL MODEL MIRROR
+// Fields of the rail trip, decoded from the accepted writes at the port and
+// copied to the active set at the boundary that applies a commit. Reset
+// values are those of the register table.
+typedef struct {
+  int unsigned current_limit[NUM_RAILS];
+  int unsigned margin;
+  int unsigned model_a;
+  int unsigned model_b;
+  int unsigned ahead_a;
+  int unsigned ahead_b;
+  int unsigned ahead_shift;
+  int unsigned load_gain;
+  int unsigned load_offset;
+  int unsigned correct_shift;
+  int unsigned bias_shift;
+  int unsigned blame_weight[NUM_EVENTS];
+} rail_cfg_t;
+
+localparam int unsigned RailResetLimit = 8000;  // 125 A
+localparam int unsigned RailResetMargin = 800;
+
+function automatic rail_cfg_t rail_reset_cfg();
+  rail_cfg_t cfg;
+  for (int r = 0; r < NUM_RAILS; r++) cfg.current_limit[r] = RailResetLimit;
+  cfg.margin = RailResetMargin;
+  cfg.model_a = 662;
+  cfg.model_b = 3953;
+  cfg.ahead_a = 10597;
+  cfg.ahead_b = 15812;
+  cfg.ahead_shift = 2;
+  cfg.load_gain = 36295;
+  cfg.load_offset = 361;
+  cfg.correct_shift = 0;
+  cfg.bias_shift = 2;
+  for (int e = 0; e < NUM_EVENTS; e++) cfg.blame_weight[e] = (e == 0) ? 1 : 0;
+  return cfg;
+endfunction
+
+rail_cfg_t rail_shadow = rail_reset_cfg();
+rail_cfg_t rail_active = rail_reset_cfg();
+
+always @(posedge clk) begin
+  if (rst_n !== 1'b1) begin
+    rail_shadow = rail_reset_cfg();
+    rail_active = rail_reset_cfg();
+  end else if (apb_req.psel && apb_req.penable && apb_req.pwrite && apb_rsp.pready === 1'b1
+               && apb_rsp.pslverr === 1'b0 && apb_req.pstrb == 4'hF) begin
+    logic [15:0] word;
+    logic [31:0] data;
+    int unsigned i;
+    word = {apb_req.paddr[15:2], 2'b00};
+    data = apb_req.pwdata;
+    if (in_array(word, REG_RAIL_CURRENT_LIMIT, NUM_RAILS, i)) rail_shadow.current_limit[i] = data[15:0];
+    else if (in_array(word, REG_BLAME_WEIGHT, NUM_EVENTS, i)) rail_shadow.blame_weight[i] = data[3:0];
+    else if (word == REG_RAIL_MARGIN) rail_shadow.margin = data[15:0];
+    else if (word == REG_RAIL_MODEL_A) rail_shadow.model_a = data[15:0];
+    else if (word == REG_RAIL_MODEL_B) rail_shadow.model_b = data[15:0];
+    else if (word == REG_RAIL_AHEAD_A) rail_shadow.ahead_a = data[15:0];
+    else if (word == REG_RAIL_AHEAD_B) rail_shadow.ahead_b = data[15:0];
+    else if (word == REG_RAIL_AHEAD_SHIFT) rail_shadow.ahead_shift = data[1:0];
+    else if (word == REG_RAIL_LOAD_GAIN) rail_shadow.load_gain = data[15:0];
+    else if (word == REG_RAIL_LOAD_OFFSET) rail_shadow.load_offset = data[15:0];
+    else if (word == REG_RAIL_CORRECT_SHIFT) rail_shadow.correct_shift = data[2:0];
+    else if (word == REG_RAIL_BIAS_SHIFT) rail_shadow.bias_shift = data[2:0];
+  end
+end
+
+// RAIL MODEL
+// The second-order prediction of the rail trip, stepped in 32-cycle frames
+// from the events at the ports. The activity of a cycle is taken from the
+// events two cycles before it at the port (the port register and the
+// activity register). The specification leaves that latency to the unit
+// note, so the predicted peak is a report figure, and no check compares it
+// with a trip to the cycle.
+localparam longint RailStateMax = (longint'(1) << 25) - 1;
+localparam longint RailStateMin = -(longint'(1) << 25);
+
+longint rail_current_state[NUM_RAILS];  // I, 8 fraction bits
+longint rail_change_state[NUM_RAILS];  // W
+longint rail_bias_state[NUM_RAILS];  // b
+longint rail_innovation[NUM_RAILS];
+bit     rail_innovation_valid[NUM_RAILS];
+longint rail_load_sum[NUM_RAILS];  // S being summed
+longint rail_load_frame[NUM_RAILS];  // S of the last frame
+longint rail_peak_state[NUM_RAILS];  // P of the last step
+int unsigned rail_activity[NUM_CORES];  // activity of the next cycle
+int unsigned rail_port_activity[NUM_CORES];  // activity of the events at the port
+hrt_vr_sample_t rail_guard_sample[NUM_RAILS];  // guard input of the next cycle
+longint rail_previous_current[NUM_RAILS];  // I before the step of the ended cycle
+bit     rail_sample_over[NUM_RAILS];
+
+// Figures the tests report, cleared with clear_rail_guard_figures
+longint rail_peak_max[NUM_RAILS];
+int unsigned rail_sample_max[NUM_RAILS];
+int unsigned rail_run[NUM_RAILS];  // samples over the limit in a row
+int unsigned rail_run_max[NUM_RAILS];
+int unsigned rail_over_count[NUM_RAILS];
+int unsigned rail_predict_over[NUM_RAILS];  // evaluations with P over the limit
+int unsigned rail_sample_trips[NUM_RAILS];  // evaluations with a sample over the limit
+int unsigned rail_trip_pulses[NUM_RAILS];  // EV_RAIL_TRIP entries seen by the log reader
+int unsigned rail_guard_pulses[NUM_RAILS];
+
+function automatic longint rail_saturate(input longint value);
+  if (value > RailStateMax) return RailStateMax;
+  if (value < RailStateMin) return RailStateMin;
+  return value;
+endfunction
+
+function automatic longint rail_scale(input int unsigned coef, input longint value);
+  return ((value >>> 4) * longint'(coef)) >>> 12;
+endfunction
+
+function automatic void clear_rail_guard_figures();
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    rail_peak_max[r] = RailStateMin;
+    rail_sample_max[r] = 0;
+    rail_run[r] = 0;
+    rail_run_max[r] = 0;
+    rail_over_count[r] = 0;
+    rail_predict_over[r] = 0;
+    rail_sample_trips[r] = 0;
+    rail_trip_pulses[r] = 0;
+    rail_guard_pulses[r] = 0;
+  end
+endfunction
+
+function automatic void rail_model_reset();
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    rail_current_state[r] = 0;
+    rail_change_state[r] = 0;
+    rail_bias_state[r] = 0;
+    rail_innovation[r] = 0;
+    rail_innovation_valid[r] = 1'b0;
+    rail_load_sum[r] = 0;
+    rail_load_frame[r] = 0;
+    rail_peak_state[r] = 0;
+    rail_sample_over[r] = 1'b0;
+    rail_guard_sample[r] = '0;
+    rail_previous_current[r] = 0;
+  end
+  for (int c = 0; c < NUM_CORES; c++) begin
+    rail_activity[c] = 0;
+    rail_port_activity[c] = 0;
+  end
+endfunction
+
+initial begin
+  rail_model_reset();
+  clear_rail_guard_figures();
+end
+
+// One model step and the look-ahead of rail r
+function automatic void rail_model_step(input int r);
+  longint u;
+  longint change;
+  longint current;
+  longint error;
+  longint peak;
+  longint ahead_change;
+  longint ahead_current;
+  error = rail_innovation_valid[r] ? rail_innovation[r] : 0;
+  rail_innovation_valid[r] = 1'b0;
+  u = rail_saturate((rail_load_frame[r] * longint'(rail_active.load_gain)) >>> 5);
+  u = rail_saturate(u + longint'(rail_active.load_offset) * 256);
+  u = rail_saturate(u + rail_bias_state[r]);
+  change = rail_saturate(rail_change_state[r]
+                         + rail_scale(rail_active.model_a, rail_saturate(u - rail_current_state[r])));
+  change = rail_saturate(change - rail_scale(rail_active.model_b, rail_change_state[r]));
+  current = rail_saturate(rail_current_state[r] + change);
+  current = rail_saturate(current + (error >>> rail_active.correct_shift));
+  rail_bias_state[r] = rail_saturate(rail_bias_state[r] + (error >>> rail_active.bias_shift));
+  rail_change_state[r] = change;
+  rail_current_state[r] = current;
+
+  ahead_current = current;
+  ahead_change = rail_saturate(change <<< rail_active.ahead_shift);
+  peak = current;
+  for (int k = 0; k < 8; k++) begin
+    longint next;
+    next = rail_saturate(ahead_change
+                         + rail_scale(rail_active.ahead_a, rail_saturate(u - ahead_current)));
+    next = rail_saturate(next - rail_scale(rail_active.ahead_b, ahead_change));
+    ahead_change = next;
+    ahead_current = rail_saturate(ahead_current + ahead_change);
+    if (ahead_current > peak) peak = ahead_current;
+  end
+  rail_peak_state[r] = peak;
+  if (peak > rail_peak_max[r]) rail_peak_max[r] = peak;
+endfunction
+
+always @(posedge clk) begin
+  if (!(aligned && rst_n === 1'b1) || cycle < cycle0) begin
+    rail_model_reset();
+  end else begin
+    int unsigned phase;
+    phase = int'((cycle - cycle0) % 32);  // DUT cycle that this edge ends
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      longint load;
+      load = 0;
+      for (int i = 0; i < CORES_PER_RAIL; i++) load += longint'(rail_activity[r*CORES_PER_RAIL+i]);
+      if (phase == 31) rail_load_sum[r] = load;
+      else rail_load_sum[r] += load;
+      if (phase == 30) rail_load_frame[r] = rail_load_sum[r];
+
+      // A sample at the guard input in phase 5 corrects the next step
+      if (phase == 5) rail_model_step(r);
+      if (rail_guard_sample[r].valid === 1'b1) begin
+        int unsigned y;
+        y = rail_guard_sample[r].current;
+        if (y > rail_sample_max[r]) rail_sample_max[r] = y;
+        if (y > rail_active.current_limit[r]) begin
+          rail_sample_over[r] = 1'b1;
+          rail_over_count[r]++;
+          rail_run[r]++;
+          if (rail_run[r] > rail_run_max[r]) rail_run_max[r] = rail_run[r];
+        end else begin
+          rail_run[r] = 0;
+        end
+        rail_innovation[r] = longint'(y) * 256 - rail_previous_current[r];
+        rail_innovation_valid[r] = 1'b1;
+      end
+      rail_previous_current[r] = rail_current_state[r];
+
+      if (phase == 31) begin
+        if (rail_peak_state[r] > longint'(rail_active.current_limit[r]) * 256) rail_predict_over[r]++;
+        if (rail_sample_over[r]) rail_sample_trips[r]++;
+        rail_sample_over[r] = 1'b0;
+      end
+      rail_guard_sample[r] = vr[r];
+    end
+
+    for (int c = 0; c < NUM_CORES; c++) begin
+      int unsigned sum;
+      sum = 0;
+      for (int e = 0; e < NUM_EVENTS; e++) begin
+        sum += int'(core_req[c].events[e]) * rail_active.blame_weight[e];
+      end
+      rail_activity[c] = rail_port_activity[c];
+      rail_port_activity[c] = sum;
+    end
+  end
+end
+
+// The active set follows the mirrored commits
+always @(boundary_event) begin
+  if (commit_apply == boundary_cycle) begin
+    if (rail_shadow.load_gain != rail_active.load_gain
+        || rail_shadow.load_offset != rail_active.load_offset) begin
+      for (int r = 0; r < NUM_RAILS; r++) rail_bias_state[r] = 0;
+    end
+    rail_active = rail_shadow;
+  end
+end
+
+// REPORTING
+// Pops every log entry and counts the trip and guard entries of each rail
+task automatic drain_rail_log();
+  logic [31:0] status;
+  logic [31:0] entry;
+  reg_read(REG_LOG_STATUS, status);
+  repeat (int'(status[7:0])) begin
+    reg_read(REG_LOG_DATA_LO, entry);
+    if (entry[23:16] < NUM_RAILS) begin
+      if (entry[31:24] == EV_RAIL_TRIP) rail_trip_pulses[entry[23:16]]++;
+      if (entry[31:24] == EV_RAIL_GUARD) rail_guard_pulses[entry[23:16]]++;
+    end
+    reg_write(REG_LOG_POP, 32'h1);
+  end
+endtask
+
+// Predicted peak, measured peak and the longest run over the limit of every
+// rail. Returns the longest run of all rails.
+function automatic int unsigned report_rail_guard();
+  int unsigned worst;
+  worst = 0;
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    real predicted;
+    predicted = (rail_peak_max[r] == RailStateMin) ? 0.0 :
+        real'(rail_peak_max[r]) / 256.0 / 64.0;
+    measure($sformatf("rail%0d_limit", r), real'(rail_active.current_limit[r]) / 64.0, "A");
+    measure($sformatf("rail%0d_predicted_peak", r), predicted, "A");
+    measure($sformatf("rail%0d_measured_peak", r), real'(rail_sample_max[r]) / 64.0, "A");
+    measure($sformatf("rail%0d_over_run_max", r), real'(rail_run_max[r]), "samples");
+    measure($sformatf("rail%0d_over_samples", r), real'(rail_over_count[r]), "samples");
+    measure($sformatf("rail%0d_predicted_over_frames", r), real'(rail_predict_over[r]), "frames");
+    measure($sformatf("rail%0d_trip_entries", r), real'(rail_trip_pulses[r]), "entries");
+    measure($sformatf("rail%0d_guard_entries", r), real'(rail_guard_pulses[r]), "entries");
+    if (rail_run_max[r] > worst) worst = rail_run_max[r];
+  end
+  return worst;
+endfunction
+
+`include "test_closed_rail_sync_step.svh"
+`include "test_closed_rail_mix_neighbor.svh"
+`include "test_closed_rail_setpoint.svh"
+`include "test_closed_rail_reset_values.svh"
+
+// RAIL TEST PROCESSES
+int rail_selected = -1;
+bit rail_finished = 1'b0;
+
+initial begin : closed_rail_sync_step_process
+  wait (rail_selected == 0);
+  test_closed_rail_sync_step();
+  rail_finished = 1'b1;
+end
+
+initial begin : closed_rail_mix_neighbor_process
+  wait (rail_selected == 1);
+  test_closed_rail_mix_neighbor();
+  rail_finished = 1'b1;
+end
+
+initial begin : closed_rail_setpoint_process
+  wait (rail_selected == 2);
+  test_closed_rail_setpoint();
+  rail_finished = 1'b1;
+end
+
+initial begin : closed_rail_reset_values_process
+  wait (rail_selected == 3);
+  test_closed_rail_reset_values();
+  rail_finished = 1'b1;
+end
+
+task automatic run_rail_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "closed_rail_sync_step":     rail_selected = 0;
+    "closed_rail_mix_neighbor":  rail_selected = 1;
+    "closed_rail_setpoint":      rail_selected = 2;
+    "closed_rail_reset_values":  rail_selected = 3;
+    default: found = 1'b0;
+  endcase
+  if (found) wait (rail_finished);
+endtask

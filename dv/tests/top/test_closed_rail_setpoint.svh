@@ -1,0 +1,138 @@
+// Rail 0 runs heavy work at an issue rate of 2.07 a cycle. Its limit is set
+// from the measured load so that the load sits at 0.7 of it, with a margin
+// of 10%. The eight cores then raise the events of each instruction at the
+// same issue rate, a step to 0.9 of the limit by the plant's event powers,
+// which takes the rail past its setpoint and makes the rail loop bind. The
+// regulator rings above the setpoint for many samples but stays under the
+// limit. No trip may fire on rail 0 (no EV_RAIL_TRIP entry and no RAIL_TRIP
+// status), and package power must settle within 2% of its final value
+// within 20 intervals of the step.
+localparam real SetpointRate = 2.07;
+localparam real SetpointStart = 0.7;  // load before the step, fraction of the limit
+localparam real SetpointTarget = 0.9;  // load after the step
+localparam real SetpointMargin = 0.1;
+localparam int unsigned SetpointWindows = 30;
+localparam int unsigned SetpointFinalWindows = 5;
+
+// Plant current of one core per unit of mix scale at the setpoint rate, from
+// the event powers of the core plant at 0.85 V
+function automatic real setpoint_amps_per_mix();
+  real per_issue;
+  per_issue = PlantEventPower[1] * 0.50 + PlantEventPower[2] * 0.30 + PlantEventPower[3] * 0.15
+            + PlantEventPower[8] * 0.15 + PlantEventPower[9] * 0.05 + PlantEventPower[10] * 0.02
+            + PlantEventPower[11] * 0.10 + PlantEventPower[12] * 0.05
+            + PlantEventPower[13] * 0.01 + PlantEventPower[14] * 0.05;
+  for (int e = 4; e < 8; e++) per_issue += PlantEventPower[e] * 0.05;
+  return per_issue * SetpointRate / PlantVoltage;
+endfunction
+
+task automatic test_closed_rail_setpoint();
+  int unsigned worst;
+  int unsigned limit_code;
+  int unsigned trips;
+  int unsigned bind_windows;
+  int          settle;
+  real         start_amps;
+  real         mix;
+  real         setpoint;
+  real         final_power;
+  real         power[$];
+  logic [31:0] status;
+
+  set_watchdog(160_000);
+  set_workloads(0, 7, WorkHeavy);
+  set_workloads(8, 31, WorkLight);
+  for (int c = 0; c < CORES_PER_RAIL; c++) core_rate[c] = SetpointRate;
+
+  // SETUP
+  write_plant_model(512);
+  write_rail_guard(10.0, 24.0);
+  for (int r = 0; r < NUM_RAILS; r++) reg_write(REG_RAIL_CURRENT_LIMIT + 16'(4 * r), 120 * 64);
+  wait_boundary();
+  commit_or_fail();
+  for (int window = 0; window < 10; window++) wait_boundary();
+
+  // Limit from the measured load
+  start_amps = 0.0;
+  for (int window = 0; window < 4; window++) begin
+    wait_boundary();
+    start_amps += window_rail_power[0] / (real'(window_voltage[0]) / 2048.0) / 4.0;
+  end
+  limit_code = int'(start_amps / SetpointStart * 64.0 + 0.5);
+  setpoint = real'(limit_code) / 64.0 * (1.0 - SetpointMargin);
+  mix = 1.0 + (SetpointTarget - SetpointStart) * real'(limit_code) / 64.0
+      / (real'(CORES_PER_RAIL) * setpoint_amps_per_mix());
+  reg_write(REG_RAIL_CURRENT_LIMIT, limit_code);
+  reg_write(REG_RAIL_MARGIN, int'(real'(limit_code) * SetpointMargin + 0.5));
+  commit_or_fail();
+  for (int window = 0; window < 8; window++) wait_boundary();
+  drain_rail_log();
+  clear_rail_guard_figures();
+  reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_RAIL_TRIP);
+
+  // STEP
+  wait_until_cycle(boundary_cycle + longint'(active_cfg.interval) / 2);
+  for (int c = 0; c < CORES_PER_RAIL; c++) core_mix_scale[c] = mix;
+  trips = 0;
+  bind_windows = 0;
+  for (int window = 0; window < SetpointWindows; window++) begin
+    logic [31:0] budget;
+    real         demand;
+    wait_boundary();
+    power.push_back(window_package_power);
+    reg_read(REG_IRQ_STATUS, status);
+    reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_RAIL_TRIP);
+    if (status[IRQ_RAIL_TRIP]) trips++;
+    drain_rail_log();
+
+    // The rail binds when its budget is below the demand of its cores
+    wait_until_cycle(boundary_cycle + AllocReadDelay);
+    reg_read(REG_RAIL_BUDGET, budget);
+    demand = 0.0;
+    for (int c = 0; c < CORES_PER_RAIL; c++) begin
+      logic [31:0] value;
+      reg_read(REG_CORE_DEMAND + 16'(4 * c), value);
+      demand += real'(value[POWER_W-1:0]) * POWER_LSB;
+    end
+    if (real'(budget[POWER_W-1:0]) * POWER_LSB < demand - 0.05) bind_windows++;
+    $display("SETPOINT window %0d package %0.2f W rail 0 %0.2f W budget %0.2f W demand %0.2f W",
+             boundary_index, window_package_power, window_rail_power[0],
+             real'(budget[POWER_W-1:0]) * POWER_LSB, demand);
+  end
+
+  // Settling against the mean of the last windows
+  final_power = 0.0;
+  for (int window = SetpointWindows - SetpointFinalWindows; window < SetpointWindows; window++) begin
+    final_power += power[window] / real'(SetpointFinalWindows);
+  end
+  settle = SetpointWindows;
+  for (int window = SetpointWindows - 1; window >= 0; window--) begin
+    real error;
+    error = (power[window] - final_power) / final_power;
+    if (error < 0.0) error = -error;
+    if (error > PkgSettleBand) break;
+    settle = window;
+  end
+
+  worst = report_rail_guard();
+  measure("rail0_start_current", start_amps, "A");
+  measure("rail0_setpoint", setpoint, "A");
+  measure("mix_scale_after_step", mix, "");
+  measure("package_settle", real'(settle), "intervals");
+  measure("package_final_power", final_power, "W");
+  measure("rail0_binding_windows", real'(bind_windows), "windows");
+  measure("rail_trip_status_windows", real'(trips), "windows");
+  test_check(real'(rail_sample_max[0]) / 64.0 > setpoint,
+             "no rail 0 sample above the setpoint, so the case was not set up");
+  test_check(rail_sample_max[0] <= rail_active.current_limit[0], $sformatf(
+             "a rail 0 sample reached %0.2f A over the %0.2f A limit, so the case was not set up",
+             real'(rail_sample_max[0]) / 64.0, real'(rail_active.current_limit[0]) / 64.0));
+  test_check(bind_windows >= SetpointWindows / 2, $sformatf(
+             "rail 0 bound in %0d of %0d windows", bind_windows, SetpointWindows));
+  test_check(rail_trip_pulses[0] == 0 && trips == 0, $sformatf(
+             "rail 0 tripped with every sample under its limit (%0d EV_RAIL_TRIP entries, RAIL_TRIP in %0d windows)",
+             rail_trip_pulses[0], trips));
+  test_check(settle <= PkgSettleMax, $sformatf("package power settled after %0d intervals", settle));
+  test_check(worst <= 2, $sformatf("a rail stayed over its current limit for %0d samples", worst));
+  report_invariants();
+endtask
