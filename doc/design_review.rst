@@ -248,3 +248,68 @@ Changed control rules
        only picks the target, PL2 while it is under PL1 and PL1 once it has
        reached it.
      - ``closed_limit_step``, ``closed_load_step``, limit controller unit test
+
+Second round of rule changes
+----------------------------
+
+The changes to the rail guard's response and reset values, the P-state step
+up and the commit check were read against the requirements once more. The
+cases below came out of that reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A sample trip that fires at the rail loop's setpoint. A step from 0.7
+       to 0.9 of the limit with a 10% margin rings above the setpoint for about
+       16 samples, and each of them trips and cuts the load to 0.6. Once the
+       loop holds the setpoint, half the samples lie above it, so a binding
+       rail trips every other sample and never settles.
+     - high
+     - A measured sample trips only when it is over the limit itself, and only
+       once per excursion.
+     - ``closed_rail_setpoint`` (no trip under the limit while the rail loop
+       binds, package settling within 2% in 20 intervals)
+   * - A flagged virus doubles its energy per instruction after the
+       allocation. At the guard levels set from the last window it still draws
+       twice its guaranteed portion, every flagged core already sits at its
+       guard level, and escalation raises the neighbour that is held at its
+       minimum.
+     - high
+     - The guard ranks cores by their live excess, the live load from each
+       core's activity in the rail model against its guaranteed portion.
+       Escalation takes the cores drawing above their portion by that measure
+       to 15 before any core at or below its portion, and the hotspot
+       escalation uses the same order.
+     - ``closed_rail_mix_neighbor`` (neighbour's plant power at or above its
+       minimum), ``closed_virus_neighbor``, ``closed_hotspot_escalation``
+   * - Slots gained at a P-state step up. A step up at level 15 adds slots
+       that no level can take back. A grant of two levels made at a slow
+       P-state and applied after a step up gives twice the slots stage R
+       charged. The core also switches at the acknowledge, one cycle before
+       the compensating level is output.
+     - medium
+     - The compensating level is output before the request is issued, and a
+       step up that would need a level past 15 is not issued. Grants are kept
+       in slots and converted at the core's P-state when they are applied,
+       rounding toward fewer slots.
+     - ``closed_pstate`` and the P-state step-up tests in doc/verification.rst
+   * - A commit written ten cycles before a boundary is still in the
+       sequential check when the boundary comes. Applying the unchecked set
+       there would let a watchdog limit below its stage's worst case abort
+       every sequence.
+     - medium
+     - A boundary applies only a commit whose check has passed. A commit still
+       being checked waits for the next boundary.
+     - The commit-offset test of doc/verification.rst
+   * - The rail model resets to a nominal rail while the rail current limits
+       reset to full scale, so neither the model nor a sample can trip before
+       firmware writes the limits.
+     - low
+     - The current limit and margin of every rail reset to the values of the
+       nominal rail.
+     - ``closed_rail_reset_values``
