@@ -4,7 +4,11 @@
 // (cores 4 to 7) and light work elsewhere. PL1 and PL2 are far above the load.
 // The rail 0 current limit is below the load the hotspot leaves, and the
 // thermal limit is below the temperature the rail leaves, so both limits bind
-// at once. In every window from NeighbourFirstWindow on, the plant power of
+// at once. That temperature moves by a few degrees with the seed, so the test
+// first runs the rail alone with the thermal limit at its reset value, takes
+// the mean HOTSPOT_TEMP of hotspot 0 once the node has settled and commits a
+// thermal limit NeighbourThermalBelow under it. In every window from
+// NeighbourFirstWindow on, the plant power of
 // the neighbour's two cores must stay at or above its minimum. In every window
 // read, its share must be at least its lo, the minimum or its demand when that
 // is lower, and its core budgets must keep lo through the rail cut. At least
@@ -17,7 +21,9 @@
 localparam int unsigned NeighbourWindows = 44;
 localparam int unsigned NeighbourFirstWindow = 14;
 localparam int unsigned NeighbourBothWindows = 20;
-localparam int unsigned NeighbourThermalLimit = 60 * 16;
+localparam int unsigned NeighbourSettleWindows = 24;  // four time constants of the node
+localparam int unsigned NeighbourTempWindows = 4;
+localparam int unsigned NeighbourThermalBelow = 2 * 16;  // 2 C
 localparam int unsigned NeighbourRailLimit = 40 * 64;
 localparam int unsigned NeighbourThermalKp = 'h1000;
 localparam int unsigned NeighbourThermalKi = 'h0400;
@@ -29,6 +35,7 @@ localparam int unsigned NeighbourSplitLoss = 2;  // LSBs, one per core of the sp
 
 // Plant power of the neighbour in every window, read or not
 bit neighbour_tracking = 1'b0;
+int unsigned neighbour_thermal_limit;
 real neighbour_power_low;
 int unsigned neighbour_power_windows;
 
@@ -50,7 +57,7 @@ function automatic int neighbour_hotspot_steps(input int unsigned temp_code);
   longint error;
   longint sum;
   longint out;
-  error = longint'(NeighbourThermalLimit) - longint'(temp_code);
+  error = longint'(neighbour_thermal_limit) - longint'(temp_code);
   sum = neighbour_hotspot_integrator + longint'(NeighbourThermalKi) * error;
   if (sum < 0) sum = 0;
   if (sum > 240 * 4096) sum = 240 * 4096;
@@ -74,8 +81,9 @@ task automatic test_closed_virus_neighbor();
   int unsigned hotspot_windows;
   int unsigned both_windows;
   int unsigned measured;
+  real settled_temp;
 
-  set_watchdog(160_000);
+  set_watchdog(180_000);
   set_workloads(0, 1, WorkVirus);
   set_workloads(2, 3, WorkHeavy);
   set_workloads(4, 7, WorkHeavy);
@@ -90,12 +98,35 @@ task automatic test_closed_virus_neighbor();
   reg_write(REG_PART_ENABLE, 32'h07);
   write_limits(200.0, 250.0);
   reg_write(REG_RAIL_CURRENT_LIMIT, NeighbourRailLimit);
-  reg_write(REG_THERMAL_LIMIT, NeighbourThermalLimit);
   reg_write(NeighbourRegThermalKp, NeighbourThermalKp);
   reg_write(NeighbourRegThermalKi, NeighbourThermalKi);
   wait_boundary();
   commit_or_fail();
+
+  // Temperature the rail leaves
+  settled_temp = 0.0;
+  for (int window = 0; window < NeighbourSettleWindows; window++) begin
+    logic [31:0] data;
+    wait_boundary();
+    if (window < NeighbourSettleWindows - NeighbourTempWindows) continue;
+    reg_read(REG_HOTSPOT_TEMP, data);
+    settled_temp += real'(data[TEMP_W-1:0]) / real'(NeighbourTempWindows);
+  end
+  neighbour_thermal_limit = int'(settled_temp + 0.5) - NeighbourThermalBelow;
+  measure("hotspot0_settled_temp", settled_temp / 16.0, "C");
+  measure("thermal_limit", real'(neighbour_thermal_limit) / 16.0, "C");
+  reg_write(REG_THERMAL_LIMIT, neighbour_thermal_limit);
+  commit_or_fail();
+
+  // The loop ran at the 95 C reset limit until now, so its integrator sits at
+  // the top. Its first run under the new limit is in the sequence of the
+  // applying boundary.
   neighbour_hotspot_integrator = 240 * 4096;
+  begin
+    logic [31:0] data;
+    reg_read(REG_HOTSPOT_TEMP, data);
+    void'(neighbour_hotspot_steps(data[TEMP_W-1:0]));
+  end
   reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
 
   // RUN
