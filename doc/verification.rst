@@ -173,7 +173,9 @@ P-state, and capped at 3. The issued count of any window therefore stays
 within 3 of the integrated cap. A stretched cycle issues nothing. Event 0
 counts issued instructions, events 1 to 14 are drawn per issued instruction
 from the mix with stochastic rounding, and event 15 counts cycles in which
-the core wanted to issue and could not.
+the core wanted to issue and could not. A test can scale the mix of events 1
+to 14 of each core (``core_mix_scale``), which changes the energy per
+instruction at an unchanged issue rate.
 
 The P-state acknowledge is a one-cycle pulse 16 cycles after a valid
 request, and the target becomes the present P-state with it. Acknowledges
@@ -402,7 +404,8 @@ Closed-loop tests
 -----------------
 
 Every closed-loop test runs on seed 1 and uses the 512-cycle interval unless
-it needs time to read the full scoreboard. The estimator scale makes each
+it needs time to read the full scoreboard. The rail tests also run on seeds 2
+and 3 (``make test-seeds SEEDS="2 3"``). The estimator scale makes each
 feature 0.12 times the event's rate per cycle. The weights are 0.7 times the plant's power
 per event over 0.12, which keeps them under 8, and calibration makes up the
 rest. Events 1 and 2 carry offsets of an eighth of the interval, given back
@@ -423,11 +426,52 @@ closed_load_step               Light cores under a 90 W PL1 turn heavy, then a q
 closed_rail_limit              A virus on rail 0 under a 50 A limit. No rail over its limit for more
                                than 2 consecutive samples over 30 intervals.
 closed_virus_neighbor          A virus partition and a neighbour with an 8 W minimum on rail 0 and
-                               hotspot 0, the rail model programmed, both limits binding together in at
-                               least 20 of 30 windows read (a rail trip or the rail 0 budgets cut below
-                               their demands, and steps from a model of the hotspot loop). The
-                               neighbour's plant power at or above its minimum in every window, its
-                               share at or above its lo and its core budgets within 2 LSB of it.
+                               hotspot 0, the rail model programmed. The thermal limit is set 2 C under
+                               the hotspot 0 temperature of a first run with only the rail binding (mean
+                               of ``HOTSPOT_TEMP`` over the last 4 of 24 windows). Both limits binding
+                               together in at least 20 of 30 windows read (a rail trip or the rail 0
+                               budgets cut below their demands, and steps from a model of the hotspot
+                               loop). The neighbour's plant power at or above its minimum in every
+                               window, its share at or above its lo and its core budgets within 2 LSB
+                               of it.
+closed_rail_step               Rail 0 steps from light work to a virus under a 60 A limit, and the step
+                               reaches the rail through the ramp grants. No rail over its limit for more
+                               than 2 consecutive samples over 24 intervals.
+closed_rail_mix                The eight cores of rail 0 move from integer to vector code at an issue
+                               rate of 2.07, about 42 A to 88 A against a 100 A limit and a 10 A margin.
+                               No rail over its limit for more than 2 consecutive samples.
+closed_rail_repeat             Rail 0 alternates between integer and vector code every three intervals.
+                               ``RAIL_BUDGET`` at most the rail power of its sample plus ``RAIL_RISE``
+                               in four reads a window, a trip in each of the six vector blocks, and no
+                               rail over its limit for more than 2 consecutive samples.
+closed_rail_min_commit         Minimums that fit the package limits but not rail 0 rejected with
+                               RAIL_MIN (11), then accepted with one tenant moved to rail 1.
+closed_rail_sync_step          The eight cores of rail 0 issue about 2.9 a cycle with the issue event
+                               only (about 36 A). 256 cycles into a window all eight switch in one
+                               cycle to the full virus mix, about 180 A at the caps they hold, against
+                               a 60 A limit. The rail 0 plant load back under the limit before the next
+                               boundary with no level lowered, an EV_RAIL_TRIP entry for rail 0, and no
+                               rail over its limit for more than 2 consecutive samples.
+closed_rail_mix_neighbor       A virus partition at 0.4 of the virus mix beside a neighbour held at its
+                               8 W minimum by a 40 A limit on rail 0. In mid-window the virus moves to
+                               the full mix at the same issue rate, which doubles its energy per
+                               instruction. The neighbour's plant power at or above its minimum in all
+                               28 windows from 4 before the change, and no rail over its limit for more
+                               than 2 consecutive samples.
+closed_rail_setpoint           Rail 0 runs heavy work at 0.7 of a limit set from its measured load, with
+                               a 10% margin, and steps to 0.9 of the limit by a change of mix at an
+                               issue rate of 2.07. The case must be set up: a sample above the setpoint,
+                               none over the limit, and the rail budget below its cores' demand in at
+                               least 15 of 30 windows. Then no EV_RAIL_TRIP entry for rail 0, no
+                               ``RAIL_TRIP`` status, and package power within 2% of the mean of the
+                               last 5 windows from at most 20 intervals after the step.
+closed_rail_reset_values       A virus on rail 0 with every register of the rail guard at its reset
+                               value (``RAIL_CURRENT_LIMIT`` and ``RAIL_MARGIN`` read back against the
+                               register table). An EV_RAIL_TRIP entry for rail 0 and no rail over its
+                               125 A reset limit for more than 2 consecutive samples over 30 intervals.
+closed_hotspot_escalation      Two tenants with minimums on hotspot 0, which carries 30 C of outside heat
+                               against a 70 C limit. EV_HOTSPOT_GUARD for hotspot 0, ``GUARD_BREAK`` and
+                               ``irq_o`` within 40 windows, and no guard entry before the heat.
 closed_wake_all                32 idle cores wake to a virus at once, then one idle window follows full
                                load. Issue-rate invariant in every window.
 closed_partition_delete        A throttled partition is deleted and one of its cores moved in the same
@@ -473,6 +517,28 @@ closed_pstate                  A model of the P-state policy predicts every requ
                                acknowledged raises ``PSTATE_TIMEOUT`` after the timeout, stays valid and
                                is logged.
 =============================  ============================================================================
+
+The rail tests report, for every rail, the predicted peak of a testbench copy
+of the rail model, the highest sample at the port and the longest run of
+samples over the limit. The copy follows the model step, the correction and
+the look-ahead of the specification in integer arithmetic, from the events
+at the ports and the rail registers as the port wrote them. It takes the
+activity of a cycle from the events at the port two cycles earlier (the port
+register and the activity register). The specification leaves that latency to
+the unit note, so the predicted peak is a report figure and no check compares
+it with a trip.
+
+We read the specification as follows where the rail tests need more than it
+states:
+
+- A trip is visible at the ports as an EV_RAIL_TRIP entry with the rail as
+  its source and as the ``RAIL_TRIP`` status bit. Neither tells a sample trip
+  from a model trip. ``closed_rail_setpoint`` keeps every sample under the
+  limit, so a sample trip cannot fire by the rule, and it fails on any trip
+  of rail 0. A model trip there would show as a predicted peak over the limit
+  in the report.
+- With the rail loop binding, package power has no programmed target, so
+  ``closed_rail_setpoint`` settles against the mean of its last 5 windows.
 
 Directed tests
 --------------
