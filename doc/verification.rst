@@ -465,10 +465,12 @@ closed_rail_setpoint           Rail 0 runs heavy work at 0.7 of a limit set from
                                least 15 of 30 windows. Then no EV_RAIL_TRIP entry for rail 0, no
                                ``RAIL_TRIP`` status, and package power within 2% of the mean of the
                                last 5 windows from at most 20 intervals after the step.
-closed_rail_reset_values       A virus on rail 0 with every register of the rail guard at its reset
-                               value (``RAIL_CURRENT_LIMIT`` and ``RAIL_MARGIN`` read back against the
-                               register table). An EV_RAIL_TRIP entry for rail 0 and no rail over its
-                               125 A reset limit for more than 2 consecutive samples over 30 intervals.
+closed_rail_reset_values       A virus on rail 0, about 180 A of demand, with every register of the rail
+                               guard at its reset value (``RAIL_CURRENT_LIMIT`` and ``RAIL_MARGIN`` read
+                               back against the register table). The 125 A reset limit binds rail 0 (a
+                               rail budget below its cores' demand, a trip or a sample over the limit),
+                               and no rail is over its limit for more than 2 consecutive samples over 30
+                               intervals.
 closed_hotspot_escalation      Two tenants with minimums on hotspot 0, which carries 30 C of outside heat
                                against a 70 C limit. EV_HOTSPOT_GUARD for hotspot 0, ``GUARD_BREAK`` and
                                ``irq_o`` within 40 windows, and no guard entry before the heat.

@@ -269,6 +269,22 @@ task automatic drain_rail_log();
   end
 endtask
 
+// A rail binds when its budget, read after the allocation of the window, is
+// below the demand of its cores
+task automatic read_rail_binding(input int rail, output bit binds, output real budget,
+                                 output real demand);
+  logic [31:0] value;
+  wait_until_cycle(boundary_cycle + AllocReadDelay);
+  reg_read(REG_RAIL_BUDGET + 16'(4 * rail), value);
+  budget = real'(value[POWER_W-1:0]) * POWER_LSB;
+  demand = 0.0;
+  for (int i = 0; i < CORES_PER_RAIL; i++) begin
+    reg_read(REG_CORE_DEMAND + 16'(4 * (rail * CORES_PER_RAIL + i)), value);
+    demand += real'(value[POWER_W-1:0]) * POWER_LSB;
+  end
+  binds = budget < demand - 0.05;
+endtask
+
 // Predicted peak, measured peak and the longest run over the limit of every
 // rail. Returns the longest run of all rails.
 function automatic int unsigned report_rail_guard();

@@ -76,8 +76,9 @@ task automatic test_closed_rail_setpoint();
   trips = 0;
   bind_windows = 0;
   for (int window = 0; window < SetpointWindows; window++) begin
-    logic [31:0] budget;
-    real         demand;
+    bit  binds;
+    real budget;
+    real demand;
     wait_boundary();
     power.push_back(window_package_power);
     reg_read(REG_IRQ_STATUS, status);
@@ -85,19 +86,10 @@ task automatic test_closed_rail_setpoint();
     if (status[IRQ_RAIL_TRIP]) trips++;
     drain_rail_log();
 
-    // The rail binds when its budget is below the demand of its cores
-    wait_until_cycle(boundary_cycle + AllocReadDelay);
-    reg_read(REG_RAIL_BUDGET, budget);
-    demand = 0.0;
-    for (int c = 0; c < CORES_PER_RAIL; c++) begin
-      logic [31:0] value;
-      reg_read(REG_CORE_DEMAND + 16'(4 * c), value);
-      demand += real'(value[POWER_W-1:0]) * POWER_LSB;
-    end
-    if (real'(budget[POWER_W-1:0]) * POWER_LSB < demand - 0.05) bind_windows++;
+    read_rail_binding(0, binds, budget, demand);
+    if (binds) bind_windows++;
     $display("SETPOINT window %0d package %0.2f W rail 0 %0.2f W budget %0.2f W demand %0.2f W",
-             boundary_index, window_package_power, window_rail_power[0],
-             real'(budget[POWER_W-1:0]) * POWER_LSB, demand);
+             boundary_index, window_package_power, window_rail_power[0], budget, demand);
   end
 
   // Settling against the mean of the last windows
