@@ -252,12 +252,12 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x0398  PL1_KI                 1      16    0x0400                   PL1 integral gain, UQ4.12
 0x039C  PL2_KP                 1      16    0                        PL2 proportional gain
 0x03A0  PL2_KI                 1      16    0x0400                   PL2 integral gain
-0x03A4  RAIL_CURRENT_LIMIT     4      16    0xFFFF                   Peak current limit per rail, current code (lock bit 3)
+0x03A4  RAIL_CURRENT_LIMIT     4      16    8000                     Peak current limit per rail, current code (lock bit 3)
 0x03B4  RAIL_KP                1      16    0x0400                   Rail loop proportional gain
 0x03B8  RAIL_KI                1      16    0x0200                   Rail loop integral gain
 0x03BC  RAIL_BUDGET_MAX        1      20    0xFFFFF                  Rail budget ceiling, power format
-0x03C0  TRIP_LEVEL             1      4     10                       First trip level
-0x03C4  TRIP_STEP              1      4     2                        Trip level increase per further over-limit sample
+0x03C0  TRIP_LEVEL             1      4     10                       First escalation level
+0x03C4  TRIP_STEP              1      4     2                        Trip level increase per further escalation
 0x03C8  DROPOUT_TIMEOUT        1      8     192                      Cycles without a sample before a rail drops out
 0x03CC  SENSOR_HOTSPOT         40     3     sensor / 5               Hotspot of each thermal sensor
 0x046C  SENSOR_ENABLE          2      32    all ones                 Sensor enables, sensors 0 to 31 then 32 to 39
@@ -290,15 +290,15 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x0644  PSTATE_DOWN_INTERVALS  1      4     4                        High windows before a step down
 0x0648  PSTATE_UP_INTERVALS    1      4     4                        Relief windows before a step back toward the target
 0x064C  PSTATE_TIMEOUT         1      16    1024                     Cycles without acknowledge before the timeout flag
-0x0650  RAIL_MARGIN            1      16    0                        Rail loop setpoint below each rail limit, current code
+0x0650  RAIL_MARGIN            1      16    800                      Rail loop setpoint below each rail limit, current code
 0x0654  RAIL_NOMINAL_VOLTAGE   1      12    0x6CD                    Nominal rail voltage for the commit check, voltage code
 0x0658  RAIL_MODEL_A           1      16    662                      Model step coefficient A, UQ0.16
 0x065C  RAIL_MODEL_B           1      16    3953                     Model step coefficient B, UQ0.16
 0x0660  RAIL_AHEAD_A           1      16    10597                    Look-ahead step coefficient A, UQ0.16
 0x0664  RAIL_AHEAD_B           1      16    15812                    Look-ahead step coefficient B, UQ0.16
 0x0668  RAIL_AHEAD_SHIFT       1      2     2                        Look-ahead step is 2^n model steps
-0x066C  RAIL_LOAD_GAIN         1      16    0                        Rail current per unit of activity per cycle, UQ8.8 current code
-0x0670  RAIL_LOAD_OFFSET       1      16    0                        Rail current at zero activity, current code
+0x066C  RAIL_LOAD_GAIN         1      16    36295                    Rail current per unit of activity per cycle, UQ8.8 current code
+0x0670  RAIL_LOAD_OFFSET       1      16    361                      Rail current at zero activity, current code
 0x0674  RAIL_CORRECT_SHIFT     1      3     0                        A sample corrects the model current by 2^-n of its error
 0x0678  RAIL_BIAS_SHIFT        1      3     2                        A sample moves the model bias by 2^-n of its error
 0x067C  RAIL_RISE              1      20    0xFFFFF                  Rail budget ceiling above the rail power, power format
@@ -1709,20 +1709,24 @@ Shared-resource order
 A rail and a hotspot are each shared by cores of several partitions. When one
 of them is over its limit, its level goes first to the cores that draw more
 than their guaranteed portions, so that a partition held at its minimum keeps
-it. The first stage of the rail trip and the hotspot levels use the terms
-below. Each is taken from the last completed allocation (``core_alloc_i``) and
-the last stage X (``guard_level_i``).
+it. The rail trip and the hotspot levels use the terms below. Flags,
+guaranteed portions and budgets are taken from the last completed allocation
+(``core_alloc_i``), guard levels from the last stage X (``guard_level_i``), and
+live figures from the rail model (see the rail trip).
 
 ================  ===============================================================
 Term              Definition
 ================  ===============================================================
 Flagged core      ``core_alloc_i[c].above`` is set, so the core's partition is
                   above lo or the core's budget was cut by its rail
-Excess            ``core_alloc_i[c].budget - core_alloc_i[c].guaranteed``, the
+Budget excess     ``core_alloc_i[c].budget - core_alloc_i[c].guaranteed``, the
                   core's budget above its guaranteed portion (never negative,
                   because the guaranteed portion is at most the budget)
-Order             Flagged cores by excess, largest first, with ties going to the
-                  lower core index
+Live excess       The core's live current less its guaranteed portion converted
+                  to current, or 0 when that is negative (defined under the
+                  rail trip)
+Live-above core   A core whose live excess is above 0, so that it draws more
+                  than its guaranteed portion by the live measure
 Guard level       ``guard_level_i[c]``, the level at which the core's
                   guaranteed portion fits
 Keep level        The guard level less one when the core has a guaranteed
@@ -1740,12 +1744,19 @@ g - 1 that limits the demand cap of the non-budget level), so a partition held
 there by a rail or hotspot keeps its minimum in delivered power. A core with no
 guaranteed portion has nothing to keep and may go to its guard level.
 
-A core that is not flagged is left at level 0 by these limits until
-escalation. Every escalation pulses ``rail_guard`` or ``hotspot_guard``, which
-logs EV_RAIL_GUARD or EV_HOTSPOT_GUARD and raises the GUARD_BREAK interrupt,
-because a minimum is then broken. A level from a shared-resource limit never
-caps a core's demand below its guaranteed portion (see the non-budget level of
-the actuator).
+The rail trip ranks flagged cores by live excess and the hotspot levels rank
+them by budget excess, in both cases largest first with ties going to the lower
+core index. The live figure is used where it is available every frame, because
+a core that changed its instruction mix since the allocation is misjudged by
+last window's figures. A core that is not flagged is left at level 0 by these
+limits until escalation.
+
+An escalation raises the live-above cores of the rail or hotspot, up to level
+15, before any other core is raised. Every escalation pulses ``rail_guard`` or
+``hotspot_guard``, which logs EV_RAIL_GUARD or EV_HOTSPOT_GUARD and raises the
+GUARD_BREAK interrupt, because a minimum may then be broken. A level from a
+shared-resource limit never caps a core's demand below its guaranteed portion
+(see the non-budget level of the actuator).
 
 Rail trip
 ~~~~~~~~~
@@ -1757,6 +1768,8 @@ instruction mix at a constant issue rate raises the load with no grant. Each
 rail predicts its regulator current with a discrete second-order model driven
 by the live load of its eight cores, corrects the model with every sample,
 and trips on the highest current the model reaches over the next half ring.
+A sample over the limit trips as well, once per excursion, so that a model
+that is wrong still bounds the current.
 
 Frame
 ^^^^^
@@ -1765,8 +1778,9 @@ The model works in frames of 32 cycles. A phase counter that all rails share
 is 0 in cycle 0 and counts 0 to 31. The load S of a frame is the sum of the
 eight cores' ``activity_i`` values (the per-cycle event counts weighted by
 BLAME_WEIGHT) over the 32 cycles from phase 31 of the frame before to phase 30
-of this one. It is registered in phase 31 and used from phase 0 of the next
-frame.
+of this one. The load S(c) of core c is the same sum over its own
+``activity_i[c]``, so S is the sum of the eight S(c). Both are registered in
+phase 31 and used from phase 0 of the next frame.
 
 Model step
 ^^^^^^^^^^
@@ -1793,7 +1807,7 @@ phase 5. RAIL_LOAD_GAIN is the rail current per unit of activity per cycle and
 RAIL_LOAD_OFFSET the current at zero activity. For a rail that rings with a
 period of T cycles and a damping ratio z, the coefficients of a step of h
 cycles are A = (2 pi h / T)^2 and B = 4 pi z h / T, with h = 32 for the model
-step. The reset values are those of T = 2000 and z = 0.3.
+step.
 
 The model reads RAIL_LOAD_GAIN, RAIL_LOAD_OFFSET, the four coefficients,
 RAIL_CORRECT_SHIFT and RAIL_BIAS_SHIFT from registered copies, and the rail
@@ -1830,12 +1844,61 @@ predicted peak P is the largest of I0 to I8. With the reset shift of 2 the
 look-ahead covers 1024 cycles, about half the ring of a typical rail, where
 the first peak after a step lies.
 
+Live load
+^^^^^^^^^
+
+The trip ranks and counts the rail's cores by their live current, the part of
+the model's drive that comes from their own activity. Currents here are in
+eighths of a current code. For core c of the rail:
+
+  i(c) = floor(S(c) x RAIL_LOAD_GAIN / 2^10) + RAIL_LOAD_OFFSET
+
+  g(c) = floor(``core_alloc_i[c].guaranteed`` x 9638 / 2^12)
+
+  x(c) = i(c) - g(c), or 0 when i(c) is at most g(c)
+
+i(c) is the core's share of the drive u, with RAIL_LOAD_OFFSET split equally
+over the eight cores and the bias left out. g(c) is the guaranteed portion
+converted to current at 0.85 V, the die's nominal voltage (9638 / 2^12 is
+2^3 x 64 / (256 x 0.85) rounded). The constant stands in for a division by
+RAIL_NOMINAL_VOLTAGE. x(c) is the core's live excess, and the core is
+live-above when x(c) is above 0.
+
+The figures of a frame's loads are formed one core a cycle. Core c's
+guaranteed portion is read in phase c + 1 and its x(c) and live-above bit are
+registered at the end of phase c + 3, so all eight hold the figures of one
+frame from phase 11 to phase 3 of the next. RAIL_LOAD_GAIN and
+RAIL_LOAD_OFFSET are the registered copies that the model step uses.
+
+Order and sums
+^^^^^^^^^^^^^^
+
+In phase 11 each core is marked as a candidate when it is flagged and its
+present level, the larger of ``slow_level_i[c]`` and its trip level, is below
+its keep level. Candidates are ordered by x(c), largest first, with ties going
+to the lower core index. For each core, A(c) is the sum of x over the
+candidates ahead of it in that order, formed in phases 12 to 19, and the core's
+threshold is
+
+  T(c) = RAIL_CURRENT_LIMIT[r] x 2^8 + A(c) x 2^5
+
+in the model's current format, with the limit as it stands one cycle before
+the evaluation. A candidate with no candidate ahead of it is the first
+candidate. The candidate marks, the order, A(c) and the live-above bits used at
+an evaluation are those of the same frame.
+
 Trip rule
 ^^^^^^^^^
 
-The trip is evaluated in phase 31. The rail is over when P is above
-RAIL_CURRENT_LIMIT[r] x 2^8, or when a valid sample since the previous
-evaluation had a current above RAIL_CURRENT_LIMIT[r].
+The trip is evaluated in phase 31. The rail is over when the predicted peak P
+is above RAIL_CURRENT_LIMIT[r] x 2^8 or when a sample trip is pending.
+
+A sample trip is armed after reset. A valid sample at the guard input with a
+current y above RAIL_CURRENT_LIMIT[r] sets a pending sample trip with that y
+when the sample trip is armed, and disarms it. A valid sample at or below the
+limit arms it again. A sample in phase 31 counts for the next evaluation. The
+sample trip therefore fires once per excursion over the limit, so it does not
+trip on every other sample of a rail held at its setpoint by the rail loop.
 
 =======================================  ================================================
 Evaluation                               Action
@@ -1847,30 +1910,90 @@ Over, first evaluation after a raise     none, because the frame between does no
 Over, otherwise                          one raise, and ``rail_trip_o[r]`` pulses
 =======================================  ================================================
 
-A raise follows the shared-resource order. Among the rail's flagged cores whose
-present level, the larger of the slow level and the trip level, is below the
-keep level, the one with the largest excess is raised to its keep level.
-Ties go to the lower core index. The choice is made from inputs that are two
-or three cycles old, and a core whose flag has fallen by the evaluation is not
-raised then. When no such core exists, so that every flagged core is at its
-keep level, the raise is an escalation: the first sets the escalation level
-to TRIP_LEVEL, each further one adds TRIP_STEP, saturating at 15, and every core
-of the rail whose trip level is lower is raised to it. Each escalation also
-pulses ``rail_guard_o[r]`` (EV_RAIL_GUARD and GUARD_BREAK), because a minimum
-is then broken.
+A pending sample trip is cleared by every evaluation except the first after a
+raise, so it is never lost to that evaluation.
+
+A raise with at least one candidate is a first-stage raise. It raises every
+candidate c for which one of these holds to its keep level:
+
+- c is the first candidate,
+- T(c) is below P, so the candidates ahead of it do not cover the predicted
+  excess P - RAIL_CURRENT_LIMIT[r] x 2^8,
+- a sample trip is pending and T(c) is below y x 2^8.
+
+A raised core therefore counts as removing its live excess from the predicted
+excess, and cores are raised in order until the excess is covered, all in one
+evaluation. The answer to a step does not grow with the number of cores that
+stepped. A candidate whose flag has fallen by the evaluation is not raised.
+When every core the rule picks has lost its flag, no level changes and the
+next evaluation is not skipped, although ``rail_trip_o[r]`` still pulses.
+
+Escalation
+^^^^^^^^^^
+
+A raise with no candidate is an escalation, which pulses ``rail_guard_o[r]``
+(EV_RAIL_GUARD and GUARD_BREAK). It goes to one of two groups, each with its
+own escalation level. The first escalation of a group sets its level to
+TRIP_LEVEL, and each further one adds TRIP_STEP, saturating at 15.
+
+#. The live-above cores of the rail are raised to the next level of the first
+   group, each only when its trip level is lower.
+#. When the next level of the first group raises none of them (there is no
+   live-above core, or each is at or above that level already), the
+   escalation instead raises every core of the rail whose trip level is lower
+   to the next level of the second group. The first group's level then stays.
+
+Cores drawing above their guaranteed portions by the live measure are thus
+taken up to 15 before a core at or below its guaranteed portion is raised
+past its keep level. Both groups end when the rail is not over.
+
+Timing
+^^^^^^
 
 ``trip_level_o``, ``rail_trip_o`` and ``rail_guard_o`` change in phase 0, the
 cycle after the evaluation. Raises of one rail are therefore at least 64
-cycles apart, and a sample over the limit in cycle t causes a raise by cycle
-t + 66. Releasing the trip level lowers no core by itself. The actuator keeps
-the raised slow level, and the release goes through grants.
+cycles apart. A sample over the limit at the guard input in cycle t, with the
+sample trip armed, causes a raise by cycle t + 65. Releasing the trip level
+lowers no core by itself. The actuator keeps the raised slow level, and the
+release goes through grants.
 
-Note that the first stage relies on the model. With RAIL_LOAD_GAIN at its reset
-value of 0 the prediction does not see the raised levels, and the regulator
-current keeps samples over the limit for hundreds of cycles after the load has
-fallen. Each evaluation that sees such a sample raises one more core, so the
-order can be used up and the rail escalate past the keep level of a neighbour
-that did not need to move. Firmware must program the model before it sets a rail limit that binds.
+A load step that starts in frame F is first seen by the evaluation at the end
+of frame F + 1, with the part of the step that fell in F, and in full by the
+evaluation at the end of F + 2. When the flagged cores below their keep levels
+can cover the predicted excess as counted above, the step is answered by one
+raise, at the end of F + 1 for a step that fills frame F. The next evaluation
+is skipped and the one after it, at the end of F + 3, is the first to see the
+raised levels over a whole frame, so the prediction is safe three evaluations
+after the frame with the step. A step that starts inside frame F may be
+answered in two raises, at the end of F + 1 and F + 3, and is then safe at the
+end of F + 5. When the candidates cannot cover the excess, every further
+escalation adds two evaluations. The first group takes at most
+1 + ceil((15 - TRIP_LEVEL) / TRIP_STEP) escalations to reach 15 (4 with the
+reset values), and the second as many again, so the worst case from a step to
+a safe prediction is 5 + 2 x 2 x 4 = 21 evaluations (672 cycles) with the reset
+values.
+
+Reset values
+^^^^^^^^^^^^
+
+The rail registers reset to a nominal rail of this die, so the rails are
+protected before firmware writes a register. A core draws 0.6 W of leakage at
+0.85 V and 60 degrees C. The standard instruction mix of the testbench plant
+costs 1.883 W per issued instruction, and the vector mix, the heaviest mix of
+ordinary code, 4.223 W.
+
+- RAIL_LOAD_GAIN is the current of one issued instruction of the standard mix,
+  1.883 / 0.85 = 2.215 A or 141.78 codes, so 36295 in UQ8.8. It counts issued
+  instructions because the reset BLAME_WEIGHT does.
+- RAIL_LOAD_OFFSET is the leakage of eight cores, 8 x 0.6 / 0.85 = 5.65 A,
+  so 361.
+- RAIL_CURRENT_LIMIT is eight cores issuing 3 vector instructions a cycle plus
+  their leakage, (8 x 3 x 4.223 + 4.8) / 0.85 = 124.9 A, rounded to 125 A
+  (8000), and RAIL_MARGIN is a tenth of it, 12.5 A (800).
+- The model coefficients are those of the plant's rail, T = 2000 and z = 0.3.
+
+A power virus on a rail with the reset values is bounded by this limit, while
+the heavy and vector workloads of the testbench plant stay below the setpoint.
 
 Dropout
 ~~~~~~~
@@ -2061,15 +2184,20 @@ sixteenths of a level. The hotspot's steps are N = floor((240 - u + 2) / 4),
 from 0 to 60, where one step is one level on one core, so a full shortfall
 gives 15 levels on all four cores. An invalid hotspot's loop is not run.
 
-The steps are placed by the shared-resource order, with flags, excesses and
-keep levels sampled at the start:
+The steps are placed by the shared-resource order, with flags, budget
+excesses, keep levels and live-above bits sampled at the start. The live
+measure of a core is the live-above bit of its rail guard (``live_above_i[c]``,
+set when the core's live current from its own activity in the last frame is
+above its guaranteed portion, see the rail trip).
 
-#. The flagged cores of the hotspot, in order, each take steps up to their
-   keep level until N runs out. Cores that are not flagged take none.
+#. The flagged cores of the hotspot, in order of budget excess, each take steps
+   up to their keep level until N runs out. Cores that are not flagged take
+   none.
 #. Steps left after every flagged core is at its keep level escalate only when
    the hotspot is above THERMAL_LIMIT (``hotspot_temp_o[h]`` greater than the
-   limit). All four cores then take them up to level 15, flagged cores first in
-   the same order and then the others by core index.
+   limit). All four cores then take them up to level 15 in this order: the
+   live-above cores first, then the others, and within each group the flagged
+   cores by budget excess and then the rest by core index.
 
 ``hotspot_guard_o[h]`` pulses with ``done_o`` when steps escalate.
 ``hotspot_over_o[h]`` is set when the hotspot is valid and its temperature is
@@ -2127,7 +2255,8 @@ Case                               What is checked
 ``stale_sensors``                  stale hotspot flagged invalid, recovery on fresh readings
 ``critical_flag``                  rise in t+2, hold, fall on a cool, stale or disabled sensor
 ``hotspot_maximum_and_levels``     hotspot maximum, loop steps, order, guard and escalation rules
-``hotspot_order_and_escalation``   fill order by excess, guards, escalation and its event, stop below the limit
+``hotspot_order_and_escalation``   fill order by excess, guards, escalation and its event, stop below the limit,
+                                   live-above cores first in the escalation
 =================================  ===========================================================
 
 Allocator

@@ -85,15 +85,17 @@ Limit controller (L)
   per rail, which takes the rail's samples, the cores' ``activity`` and slow
   levels, ``core_alloc`` and ``guard_level_i``, and gives the rail budget,
   ``trip_level_o`` (0 for a core that is not tripped), ``rail_trip_o`` and
-  ``rail_guard_o``. Trip levels stay at or below the keep level (``guard_level_i`` less one
-  for a core with a guaranteed portion) except in an escalation, which pulses
-  ``rail_guard_o``.
+  ``rail_guard_o``, and the live-above bit of each core (``live_above_o``) for
+  the thermal limiter. Trip levels stay at or below the keep level
+  (``guard_level_i`` less one for a core with a guaranteed portion) except in
+  an escalation, which pulses ``rail_guard_o``.
 
 Thermal limiter (beside E)
   ``thermal_level_o`` is 0 for a core with no thermal request. The hotspot
   loop's steps go to cores whose ``core_alloc_i.above`` is set, largest excess
   first, up to their keep levels. Only an escalation above the limit passes a
-  keep level, and it pulses ``hotspot_guard_o``. ``hotspot_temp_o`` is latched
+  keep level, live-above cores (``live_above_i``) first, and it pulses
+  ``hotspot_guard_o``. ``hotspot_temp_o`` is latched
   at ``t0``.
 
 Allocator (A)
