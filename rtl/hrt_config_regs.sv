@@ -174,23 +174,24 @@ module hrt_config_regs
     settings.pl1_ki             = 16'h0400;
     settings.pl2_kp             = 16'h0000;
     settings.pl2_ki             = 16'h0400;
-    settings.rail_current_limit = '1;
+    settings.rail_current_limit = {NUM_RAILS{CURRENT_W'(8000)}};  // 125 A
     settings.rail_kp            = 16'h0400;
     settings.rail_ki            = 16'h0200;
     settings.rail_budget_max    = POWER_MAX;
     settings.trip_level         = 4'd10;
     settings.trip_step          = 4'd2;
     settings.dropout_timeout    = 8'd192;
-    settings.rail_margin        = '0;
+    settings.rail_margin        = CURRENT_W'(800);  // 12.5 A
     settings.rail_nominal_voltage = VOLTAGE_W'(12'h6CD);  // 0.85 V
-    // Rail model of a 2,000-cycle ring with damping 0.3
+    // Nominal rail: a 2,000-cycle ring with damping 0.3, 2.215 A per issued
+    // instruction and 5.65 A of leakage
     settings.rail_model_a = 16'd662;
     settings.rail_model_b = 16'd3953;
     settings.rail_ahead_a = 16'd10597;
     settings.rail_ahead_b = 16'd15812;
     settings.rail_ahead_shift = 2'd2;
-    settings.rail_load_gain = '0;
-    settings.rail_load_offset = '0;
+    settings.rail_load_gain = 16'd36295;
+    settings.rail_load_offset = CURRENT_W'(361);
     settings.rail_correct_shift = 3'd0;
     settings.rail_bias_shift = 3'd2;
     settings.rail_rise = POWER_MAX;

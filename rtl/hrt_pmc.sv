@@ -65,6 +65,7 @@ module hrt_pmc
   level_t          [NUM_CORES-1:0]                   trip_level;
   level_t          [NUM_CORES-1:0]                   thermal_level;
   level_t          [NUM_CORES-1:0]                   guard_level;
+  logic            [NUM_CORES-1:0]                   live_above;
   avail_t          [NUM_CORES-1:0]                   avail;
   count_t          [NUM_CORES-1:0]                   issue_live;
   logic [NUM_CORES-1:0][ACTIVITY_W-1:0]              activity;
@@ -260,6 +261,7 @@ module hrt_pmc
     .slow_level_i    (slow_level),
     .activity_i      (activity),
     .trip_level_o    (trip_level),
+    .live_above_o    (live_above),
     .package_budget_o(package_budget),
     .pl1_budget_o    (pl1_budget),
     .pl2_budget_o    (pl2_budget),
@@ -290,6 +292,7 @@ module hrt_pmc
     .therm_i          (therm_i),
     .core_alloc_i     (core_alloc),
     .guard_level_i    (guard_level),
+    .live_above_i     (live_above),
     .thermal_level_o  (thermal_level),
     .critical_o       (critical),
     .hotspot_temp_o   (hotspot_temp),

@@ -27,6 +27,7 @@ module hrt_rail_guard
     input  level_t          [CORES_PER_RAIL-1:0]                 guard_level_i,
     input  level_t          [CORES_PER_RAIL-1:0]                 slow_level_i,
     output level_t          [CORES_PER_RAIL-1:0]                 trip_level_o,
+    output logic            [CORES_PER_RAIL-1:0]                 live_above_o,
     output logic                                                 trip_o,
     output logic                                                 guard_o,
     output logic            [     CURRENT_W-1:0]                 peak_o,
@@ -57,6 +58,20 @@ module hrt_rail_guard
   localparam int unsigned ErrorWidth = POWER_W + 1;
   localparam int unsigned ErrorProductWidth = MarginWidth + VOLTAGE_W + 1;
 
+  // Live figures are in eighths of a current code. The guaranteed portion is
+  // converted at 0.85 V, 2^3 x 64 / (256 x 0.85) in UQ2.12.
+  localparam int unsigned CoreLoadWidth = ACTIVITY_W + FrameShift;
+  localparam int unsigned LiveFrac = 3;
+  localparam int unsigned LiveShift = LoadGainFrac + FrameShift - LiveFrac;
+  localparam int unsigned LiveWidth = CoreLoadWidth + RAIL_COEF_W - LiveShift + 1;
+  localparam int unsigned GuaranteedScale = 9638;
+  localparam int unsigned GuaranteedScaleWidth = 14;
+  localparam int unsigned GuaranteedFrac = 12;
+  localparam int unsigned GuaranteedProductWidth = POWER_W + GuaranteedScaleWidth;
+  localparam int unsigned SumWidth = LiveWidth + LaneWidth;
+  localparam int unsigned SumShift = StateFrac - LiveFrac;
+  localparam int unsigned ThresholdWidth = SumWidth + SumShift + 1;
+
   // Frame phases of the model step and the look-ahead
   localparam int unsigned PhaseProduct = 0;
   localparam int unsigned PhaseDrive = 1;
@@ -68,17 +83,20 @@ module hrt_rail_guard
   localparam int unsigned PhaseAheadLast = PhaseAhead + 3 * AheadSteps;
   localparam int unsigned PhaseEvaluate = FrameCycles - 1;
 
+  // Frame phases of the live figures, one lane a cycle, and of the order
+  localparam int unsigned PhaseExcess = 3;
+  localparam int unsigned PhaseRank = PhaseExcess + CORES_PER_RAIL;
+  localparam int unsigned PhaseSum = PhaseRank + 1;
+  localparam int unsigned PhaseSumLast = PhaseSum + CORES_PER_RAIL - 1;
+
   typedef logic signed [StateWidth-1:0] state_t;
   typedef logic signed [OperandWidth-1:0] operand_t;
   typedef logic signed [CoefProductWidth-1:0] coef_product_t;
   typedef logic [FrameShift-1:0] phase_t;
   typedef logic [LaneWidth-1:0] lane_t;
-
-  typedef struct packed {
-    logic   valid;
-    power_t excess;
-    lane_t  lane;
-  } pick_t;
+  typedef logic [LiveWidth-1:0] live_t;
+  typedef logic [SumWidth-1:0] sum_t;
+  typedef logic [ThresholdWidth-1:0] threshold_t;
 
   localparam state_t StateMax = {1'b0, {(StateWidth - 1) {1'b1}}};
   localparam state_t StateMin = {1'b1, {(StateWidth - 1) {1'b0}}};
@@ -113,11 +131,12 @@ module hrt_rail_guard
     return saturate(wide_t'(product >>> CoefShift));
   endfunction
 
-  function automatic pick_t better(pick_t low, pick_t high);
-    if (high.valid && (!low.valid || high.excess > low.excess)) begin
-      return high;
+  // A current of the model as a threshold operand, 0 when negative
+  function automatic threshold_t reach(state_t value);
+    if (value[StateWidth-1]) begin
+      return '0;
     end
-    return low;
+    return threshold_t'(value);
   endfunction
 
   // FRAME
@@ -136,6 +155,9 @@ module hrt_rail_guard
   logic [ActivitySumWidth-1:0] activity_sum_q;
   logic [       LoadWidth-1:0] load_acc_q;
   logic [       LoadWidth-1:0] frame_load_q;
+  logic [CORES_PER_RAIL-1:0][   ACTIVITY_W-1:0] activity_q;
+  logic [CORES_PER_RAIL-1:0][CoreLoadWidth-1:0] core_acc_q;
+  logic [CORES_PER_RAIL-1:0][CoreLoadWidth-1:0] core_load_q;
 
   always_comb begin
     activity_sum = '0;
@@ -149,13 +171,24 @@ module hrt_rail_guard
       activity_sum_q <= '0;
       load_acc_q     <= '0;
       frame_load_q   <= '0;
+      activity_q     <= '0;
+      core_acc_q     <= '0;
+      core_load_q    <= '0;
     end else begin
       activity_sum_q <= activity_sum;
+      activity_q     <= activity_i;
       if (phase_q == phase_t'(FrameCycles - 1)) begin
         frame_load_q <= load_acc_q + LoadWidth'(activity_sum_q);
         load_acc_q   <= '0;
+        for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+          core_load_q[lane] <= core_acc_q[lane] + CoreLoadWidth'(activity_q[lane]);
+          core_acc_q[lane]  <= '0;
+        end
       end else begin
         load_acc_q <= load_acc_q + LoadWidth'(activity_sum_q);
+        for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+          core_acc_q[lane] <= core_acc_q[lane] + CoreLoadWidth'(activity_q[lane]);
+        end
       end
     end
   end
@@ -170,7 +203,6 @@ module hrt_rail_guard
   state_t                           bias_q;
   state_t                           innovation_q;
   logic                             innovation_valid_q;
-  logic                             sample_over_q;
   coef_product_t                    product_a_q;
   coef_product_t                    product_b_q;
   state_t                           ahead_level_q;
@@ -286,19 +318,12 @@ module hrt_rail_guard
     if (!rst_ni) begin
       innovation_q       <= '0;
       innovation_valid_q <= 1'b0;
-      sample_over_q      <= 1'b0;
     end else begin
       if (sample_valid_i) begin
         innovation_q       <= step3(measured, '0, level_q);
         innovation_valid_q <= 1'b1;
       end else if (phase_q == phase_t'(PhaseLevel)) begin
         innovation_valid_q <= 1'b0;
-      end
-
-      if (sample_valid_i && (sample_current_i > current_limit)) begin
-        sample_over_q <= 1'b1;
-      end else if (phase_q == phase_t'(PhaseEvaluate)) begin
-        sample_over_q <= 1'b0;
       end
     end
   end
@@ -346,103 +371,244 @@ module hrt_rail_guard
     end
   end
 
+  // LIVE EXCESS
+  // One lane a cycle through a shared pair of multipliers: the lane's load
+  // is picked in phase k, multiplied in k + 1, scaled in k + 2 and its excess
+  // registered at the end of k + 3.
+  logic  [      CoreLoadWidth-1:0]                     live_load_q;
+  logic  [   LoadProductWidth-1:0]                     live_product_q;
+  logic  [GuaranteedProductWidth-1:0]                  guaranteed_product_q;
+  live_t                                               live_current_q;
+  live_t                                               guaranteed_current_q;
+  live_t [     CORES_PER_RAIL-1:0]                     excess_q;
+  logic  [     CORES_PER_RAIL-1:0]                     live_above_q;
+  lane_t                                               product_lane;
+  lane_t                                               excess_lane;
+  logic                                                excess_write;
+
+  assign product_lane = lane_t'(phase_q - phase_t'(1));
+  assign excess_lane  = lane_t'(phase_q - phase_t'(PhaseExcess));
+  assign excess_write = (phase_q >= phase_t'(PhaseExcess)) && (phase_q < phase_t'(PhaseRank));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_load_q          <= '0;
+      live_product_q       <= '0;
+      guaranteed_product_q <= '0;
+      live_current_q       <= '0;
+      guaranteed_current_q <= '0;
+      excess_q             <= '0;
+      live_above_q         <= '0;
+    end else begin
+      live_load_q          <= core_load_q[lane_t'(phase_q)];
+      live_product_q       <= LoadProductWidth'(live_load_q) * LoadProductWidth'(load_gain_q);
+      guaranteed_product_q <= GuaranteedProductWidth'(core_alloc_i[product_lane].guaranteed)
+                              * GuaranteedProductWidth'(GuaranteedScale);
+      live_current_q       <= live_t'(live_product_q >> LiveShift) + live_t'(load_offset_q);
+      guaranteed_current_q <= live_t'(guaranteed_product_q >> GuaranteedFrac);
+      if (excess_write) begin
+        live_above_q[excess_lane] <= live_current_q > guaranteed_current_q;
+        excess_q[excess_lane]     <= (live_current_q > guaranteed_current_q) ?
+                                     live_current_q - guaranteed_current_q : '0;
+      end
+    end
+  end
+
+  assign live_above_o = live_above_q;
+
   // SHARED-RESOURCE ORDER
-  // A candidate is a flagged core below its keep level. The choice is
-  // pipelined over two cycles and is at most three cycles old when used.
-  logic  [CORES_PER_RAIL-1:0] candidate_q;
-  power_t [CORES_PER_RAIL-1:0] excess_q;
-  pick_t [1:0]               half_pick_q;
-  // The excess of the final choice is not needed, only its lane
-  /* verilator lint_off UNUSEDSIGNAL */
-  pick_t                     pick;
-  /* verilator lint_on UNUSEDSIGNAL */
-  level_t [CORES_PER_RAIL-1:0] trip_level_q;
-  level_t [CORES_PER_RAIL-1:0] keep;
+  // Candidates are marked and ordered in phase PhaseRank. Each core then sums
+  // the excess of the candidates ahead of it, one candidate a cycle, and its
+  // threshold follows the limit every cycle after that.
+  level_t     [CORES_PER_RAIL-1:0]                     trip_level_q;
+  level_t     [CORES_PER_RAIL-1:0]                     keep;
+  logic       [CORES_PER_RAIL-1:0]                     candidate_q;
+  logic       [CORES_PER_RAIL-1:0]                     first_q;  // no candidate ahead
+  logic       [CORES_PER_RAIL-1:0][CORES_PER_RAIL-1:0] ahead_q;
+  sum_t       [CORES_PER_RAIL-1:0]                     ahead_sum_q;
+  threshold_t [CORES_PER_RAIL-1:0]                     threshold_q;
+  logic       [CORES_PER_RAIL-1:0]                     candidate;
+  logic       [CORES_PER_RAIL-1:0][CORES_PER_RAIL-1:0] ahead;
+  lane_t                                               sum_lane;
+  logic                                                sum_step;
 
   for (genvar lane = 0; lane < CORES_PER_RAIL; lane++) begin : g_keep
     assign keep[lane] = keep_level(guard_level_i[lane], core_alloc_i[lane].guaranteed);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      candidate_q <= '0;
-      excess_q    <= '0;
-      half_pick_q <= '0;
-    end else begin
-      for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
-        automatic level_t present;
-        automatic logic [POWER_W:0] excess;
-        present = (slow_level_i[lane] > trip_level_q[lane]) ? slow_level_i[lane] : trip_level_q[lane];
-        candidate_q[lane] <= core_alloc_i[lane].above && (present < keep[lane]);
-        excess = {1'b0, core_alloc_i[lane].budget} - {1'b0, core_alloc_i[lane].guaranteed};
-        excess_q[lane] <= excess[POWER_W] ? '0 : excess[POWER_W-1:0];
-      end
-      for (int half = 0; half < 2; half++) begin
-        automatic pick_t best;
-        best = '0;
-        for (int k = CORES_PER_RAIL / 2 - 1; k >= 0; k--) begin
-          automatic int lane = half * CORES_PER_RAIL / 2 + k;
-          automatic pick_t entry;
-          entry.valid  = candidate_q[lane];
-          entry.excess = excess_q[lane];
-          entry.lane   = lane_t'(lane);
-          best         = better(entry, best);
-        end
-        half_pick_q[half] <= best;
+  always_comb begin
+    for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+      automatic level_t present;
+      present = (slow_level_i[lane] > trip_level_q[lane]) ? slow_level_i[lane] : trip_level_q[lane];
+      candidate[lane] = core_alloc_i[lane].above && (present < keep[lane]);
+    end
+    for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+      for (int other = 0; other < CORES_PER_RAIL; other++) begin
+        ahead[lane][other] = (other != lane) && candidate[other] &&
+                             ((excess_q[other] > excess_q[lane]) ||
+                              ((excess_q[other] == excess_q[lane]) && (other < lane)));
       end
     end
   end
 
-  assign pick = better(half_pick_q[0], half_pick_q[1]);
-
-  // TRIP
-  logic   evaluate;
-  logic   over;
-  logic   raise;
-  logic   escalating_q;
-  logic   settle_q;
-  level_t escalation_q;
-  logic [LEVEL_W:0] escalation_sum;
-  level_t escalation_next;
-
-  assign evaluate        = (phase_q == phase_t'(PhaseEvaluate));
-  assign over            = (peak_final > limit_state) || sample_over_q;
-  assign raise           = evaluate && over && !settle_q;
-  assign escalation_sum  = {1'b0, escalation_q} + {1'b0, cfg_i.trip_step};
-  assign escalation_next = !escalating_q ? cfg_i.trip_level :
-                           escalation_sum[LEVEL_W] ? level_t'(LEVEL_MAX) :
-                           escalation_sum[LEVEL_W-1:0];
+  assign sum_lane = lane_t'(phase_q - phase_t'(PhaseSum));
+  assign sum_step = (phase_q >= phase_t'(PhaseSum)) && (phase_q <= phase_t'(PhaseSumLast));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trip_level_q <= '0;
-      escalating_q <= 1'b0;
-      escalation_q <= '0;
-      settle_q     <= 1'b0;
-      trip_o       <= 1'b0;
-      guard_o      <= 1'b0;
+      candidate_q <= '0;
+      first_q     <= '0;
+      ahead_q     <= '0;
+      ahead_sum_q <= '0;
+      threshold_q <= '0;
+    end else begin
+      if (phase_q == phase_t'(PhaseRank)) begin
+        candidate_q <= candidate;
+        ahead_q     <= ahead;
+        ahead_sum_q <= '0;
+        for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+          first_q[lane] <= !(|ahead[lane]);
+        end
+      end else if (sum_step) begin
+        for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+          if (ahead_q[lane][sum_lane]) begin
+            ahead_sum_q[lane] <= ahead_sum_q[lane] + sum_t'(excess_q[sum_lane]);
+          end
+        end
+      end
+      for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+        threshold_q[lane] <= (threshold_t'(current_limit) << StateFrac)
+                             + (threshold_t'(ahead_sum_q[lane]) << SumShift);
+      end
+    end
+  end
+
+  // SAMPLE TRIP
+  // Armed after reset and by a sample at or under the limit, so it fires
+  // once per excursion. A settle evaluation leaves it pending.
+  logic                 sample_armed_q;
+  logic                 sample_pending_q;
+  logic [CURRENT_W-1:0] trip_sample_q;
+  logic                 sample_trip;
+  logic                 settle_q;
+
+  assign sample_trip = sample_valid_i && (sample_current_i > current_limit) && sample_armed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_armed_q   <= 1'b1;
+      sample_pending_q <= 1'b0;
+      trip_sample_q    <= '0;
+    end else begin
+      if (sample_valid_i) begin
+        sample_armed_q <= (sample_current_i <= current_limit);
+      end
+      if (sample_trip) begin
+        sample_pending_q <= 1'b1;
+        trip_sample_q    <= sample_current_i;
+      end else if ((phase_q == phase_t'(PhaseEvaluate)) && !settle_q) begin
+        sample_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // TRIP
+  // A candidate is raised while the candidates ahead of it leave part of the
+  // predicted excess, or that of the pending sample, uncovered.
+  logic                      evaluate;
+  logic                      over;
+  logic                      raise;
+  logic                      first_stage;
+  logic   [CORES_PER_RAIL-1:0] selected;
+  logic   [CORES_PER_RAIL-1:0] raised;
+  logic                      escalating_a_q;
+  logic                      escalating_b_q;
+  level_t                    escalation_a_q;
+  level_t                    escalation_b_q;
+  level_t                    escalation_a_next;
+  level_t                    escalation_b_next;
+  logic   [CORES_PER_RAIL-1:0] group_a_lower;
+  logic   [CORES_PER_RAIL-1:0] group_b_lower;
+  threshold_t                sample_reach;
+
+  function automatic level_t next_level(logic escalating, level_t level, level_t first,
+                                        level_t step);
+    logic [LEVEL_W:0] sum;
+    sum = {1'b0, level} + {1'b0, step};
+    if (!escalating) begin
+      return first;
+    end
+    return sum[LEVEL_W] ? level_t'(LEVEL_MAX) : sum[LEVEL_W-1:0];
+  endfunction
+
+  assign evaluate          = (phase_q == phase_t'(PhaseEvaluate));
+  assign over              = (peak_final > limit_state) || sample_pending_q;
+  assign raise             = evaluate && over && !settle_q;
+  assign first_stage       = |candidate_q;
+  assign sample_reach      = threshold_t'(trip_sample_q) << StateFrac;
+  assign escalation_a_next = next_level(escalating_a_q, escalation_a_q, cfg_i.trip_level,
+                                        cfg_i.trip_step);
+  assign escalation_b_next = next_level(escalating_b_q, escalation_b_q, cfg_i.trip_level,
+                                        cfg_i.trip_step);
+
+  always_comb begin
+    for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+      selected[lane] = candidate_q[lane] &&
+                       (first_q[lane] ||
+                        (threshold_q[lane] < reach(ahead_level_q)) ||
+                        (threshold_q[lane] < reach(peak_q)) ||
+                        (sample_pending_q && (threshold_q[lane] < sample_reach)));
+      raised[lane] = selected[lane] && core_alloc_i[lane].above;
+      group_a_lower[lane] = live_above_q[lane] && (trip_level_q[lane] < escalation_a_next);
+      group_b_lower[lane] = trip_level_q[lane] < escalation_b_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trip_level_q   <= '0;
+      escalating_a_q <= 1'b0;
+      escalating_b_q <= 1'b0;
+      escalation_a_q <= '0;
+      escalation_b_q <= '0;
+      settle_q       <= 1'b0;
+      trip_o         <= 1'b0;
+      guard_o        <= 1'b0;
     end else begin
       trip_o  <= raise;
-      guard_o <= raise && !pick.valid;
+      guard_o <= raise && !first_stage;
       if (evaluate && !over) begin
-        trip_level_q <= '0;
-        escalating_q <= 1'b0;
-        escalation_q <= '0;
-        settle_q     <= 1'b0;
+        trip_level_q   <= '0;
+        escalating_a_q <= 1'b0;
+        escalating_b_q <= 1'b0;
+        escalation_a_q <= '0;
+        escalation_b_q <= '0;
+        settle_q       <= 1'b0;
       end else if (evaluate && settle_q) begin
         settle_q <= 1'b0;
-      end else if (raise && pick.valid) begin
-        // A flag that fell since the choice was made waits for the next evaluation
-        if (core_alloc_i[pick.lane].above) begin
-          trip_level_q[pick.lane] <= keep[pick.lane];
-          settle_q                <= 1'b1;
-        end
-      end else if (raise) begin
-        escalating_q <= 1'b1;
-        escalation_q <= escalation_next;
+      end else if (raise && first_stage) begin
+        // A flag that fell since the marks were taken waits for the next evaluation
         for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
-          if (trip_level_q[lane] < escalation_next) begin
-            trip_level_q[lane] <= escalation_next;
+          if (raised[lane]) begin
+            trip_level_q[lane] <= keep[lane];
+          end
+        end
+        settle_q <= |raised;
+      end else if (raise && (|group_a_lower)) begin
+        escalating_a_q <= 1'b1;
+        escalation_a_q <= escalation_a_next;
+        for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+          if (group_a_lower[lane]) begin
+            trip_level_q[lane] <= escalation_a_next;
+          end
+        end
+        settle_q <= 1'b1;
+      end else if (raise) begin
+        escalating_b_q <= 1'b1;
+        escalation_b_q <= escalation_b_next;
+        for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+          if (group_b_lower[lane]) begin
+            trip_level_q[lane] <= escalation_b_next;
           end
         end
         settle_q <= 1'b1;
@@ -571,8 +737,8 @@ module hrt_rail_guard
   // Until escalation, a core is only ever raised to its keep level
   for (genvar lane = 0; lane < CORES_PER_RAIL; lane++) begin : g_lane_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !escalating_q && $changed(trip_level_q[lane]) && trip_level_q[lane] != '0 |->
-        trip_level_q[lane] == $past(keep[lane]) && $past(core_alloc_i[lane].above))
+      !escalating_a_q && !escalating_b_q && $changed(trip_level_q[lane]) && trip_level_q[lane] != '0
+      |-> trip_level_q[lane] == $past(keep[lane]) && $past(core_alloc_i[lane].above))
     else $error("hrt_rail_guard: first stage raised a core past its keep level");
   end
 `endif

@@ -18,6 +18,7 @@ module hrt_thermal_limiter
     input  therm_t                             therm_i,
     input  hrt_core_alloc_t [   NUM_CORES-1:0] core_alloc_i,
     input  level_t          [   NUM_CORES-1:0] guard_level_i,
+    input  logic            [   NUM_CORES-1:0] live_above_i,
     output level_t          [   NUM_CORES-1:0] thermal_level_o,
     output logic                               critical_o,
     output temp_t           [NUM_HOTSPOTS-1:0] hotspot_temp_o,
@@ -229,17 +230,20 @@ module hrt_thermal_limiter
 
   // CORE ORDER
   // Flagged cores come first, by excess from the largest, then the others.
-  // Ties go to the lower core index. The snapshot is taken at the start, so
-  // the order is settled long before the loops finish.
+  // Ties go to the lower core index. Escalation puts the live-above cores
+  // ahead of that order. The snapshot is taken at the start, so the order is
+  // settled long before the loops finish.
   power_t [NUM_CORES-1:0] excess_q;
   logic   [NUM_CORES-1:0] flagged_q;
+  logic   [NUM_CORES-1:0] live_above_q;
   level_t [NUM_CORES-1:0] keep_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      excess_q  <= '0;
-      flagged_q <= '0;
-      keep_q    <= '0;
+      excess_q     <= '0;
+      flagged_q    <= '0;
+      live_above_q <= '0;
+      keep_q       <= '0;
     end else if (stage_start) begin
       for (int core = 0; core < NUM_CORES; core++) begin
         excess_q[core]  <= (core_alloc_i[core].budget > core_alloc_i[core].guaranteed) ?
@@ -247,6 +251,7 @@ module hrt_thermal_limiter
         flagged_q[core] <= core_alloc_i[core].above;
         keep_q[core]    <= keep_level(guard_level_i[core], core_alloc_i[core].guaranteed);
       end
+      live_above_q <= live_above_i;
     end
   end
 
@@ -260,9 +265,18 @@ module hrt_thermal_limiter
     return a < b;
   endfunction
 
+  function automatic logic escalates_before(int unsigned a, int unsigned b);
+    if (live_above_q[a] != live_above_q[b]) begin
+      return live_above_q[a];
+    end
+    return ahead_of(a, b);
+  endfunction
+
   // ahead_q[c][k]: cluster sibling k of core c comes before it
   logic   [   NUM_CORES-1:0][CORES_PER_CLUSTER-1:0] ahead;
   logic   [   NUM_CORES-1:0][CORES_PER_CLUSTER-1:0] ahead_q;
+  logic   [   NUM_CORES-1:0][CORES_PER_CLUSTER-1:0] escalate_ahead;
+  logic   [   NUM_CORES-1:0][CORES_PER_CLUSTER-1:0] escalate_ahead_q;
   step_t  [   NUM_CORES-1:0]                        room_ahead;  // keep levels of flagged cores ahead
   step_t  [   NUM_CORES-1:0]                        room_ahead_q;
   step_t  [NUM_HOTSPOTS-1:0]                        room_total;
@@ -274,6 +288,7 @@ module hrt_thermal_limiter
       room_ahead[core] = '0;
       for (int k = 0; k < CORES_PER_CLUSTER; k++) begin
         ahead[core][k] = (base + k != core) && ahead_of(base + k, core);
+        escalate_ahead[core][k] = (base + k != core) && escalates_before(base + k, core);
         if (ahead_q[core][k] && flagged_q[base+k]) begin
           room_ahead[core] = room_ahead[core] + step_t'(keep_q[base+k]);
         end
@@ -292,20 +307,22 @@ module hrt_thermal_limiter
   // Two registered steps after the snapshot, well inside the loop update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ahead_q      <= '0;
-      room_ahead_q <= '0;
-      room_total_q <= '0;
+      ahead_q          <= '0;
+      escalate_ahead_q <= '0;
+      room_ahead_q     <= '0;
+      room_total_q     <= '0;
     end else begin
-      ahead_q      <= ahead;
-      room_ahead_q <= room_ahead;
-      room_total_q <= room_total;
+      ahead_q          <= ahead;
+      escalate_ahead_q <= escalate_ahead;
+      room_ahead_q     <= room_ahead;
+      room_total_q     <= room_total;
     end
   end
 
   // CORE LEVELS
   // The first pass fills flagged cores up to their keep levels in order.
   // Steps left over escalate only while the hotspot is above its limit, and
-  // then fill every core of the hotspot up to 15 in the same order.
+  // then fill every core of the hotspot up to 15, live-above cores first.
   function automatic level_t fill(step_t steps, step_t ahead_room, level_t room);
     step_t left;
     left = (steps > ahead_room) ? steps - ahead_room : '0;
@@ -335,7 +352,7 @@ module hrt_thermal_limiter
       automatic int unsigned base = h * CORES_PER_CLUSTER;
       automatic step_t taken = '0;
       for (int k = 0; k < CORES_PER_CLUSTER; k++) begin
-        if (ahead_q[core][k]) begin
+        if (escalate_ahead_q[core][k]) begin
           taken = taken + step_t'(level_t'(LevelMax - first_level_q[base+k]));
         end
       end

@@ -94,8 +94,8 @@
     end
     set.ramp_step = 128;
     set.ramp_headroom = 1;
-    for (int r = 0; r < NUM_RAILS; r++) set.rail_current_limit[r] = 'hFFFF;
-    set.rail_margin = 0;
+    for (int r = 0; r < NUM_RAILS; r++) set.rail_current_limit[r] = 8000;
+    set.rail_margin = 800;
     set.rail_nominal_voltage = 'h6CD;
     for (int c = 0; c < NUM_CORES; c++) set.core_part[c] = 0;
     return set;

@@ -177,7 +177,7 @@ package hrt_ref_pkg;
     cfg.pl1_limit = 'hFFFFF;
     cfg.pl2_limit = 'hFFFFF;
     cfg.reserve = 0;
-    for (int r = 0; r < NUM_RAILS; r++) cfg.rail_current_limit[r] = 'hFFFF;
+    for (int r = 0; r < NUM_RAILS; r++) cfg.rail_current_limit[r] = 8000;
     for (int c = 0; c < NUM_CORES; c++) cfg.core_part[c] = 0;
     cfg.part_enable = 'h01;
     for (int p = 0; p < NUM_PARTS; p++) begin

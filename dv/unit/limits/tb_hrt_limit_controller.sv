@@ -27,6 +27,7 @@ module tb_hrt_limit_controller;
   level_t          [NUM_CORES-1:0]                     slow_level;
   logic            [NUM_CORES-1:0][    ACTIVITY_W-1:0] activity;
   level_t          [NUM_CORES-1:0]                     trip_level;
+  logic            [NUM_CORES-1:0]                     live_above;
   power_t                                              package_budget;
   power_t                                              pl1_budget;
   power_t                                              pl2_budget;
@@ -58,6 +59,7 @@ module tb_hrt_limit_controller;
       .slow_level_i    (slow_level),
       .activity_i      (activity),
       .trip_level_o    (trip_level),
+      .live_above_o    (live_above),
       .package_budget_o(package_budget),
       .pl1_budget_o    (pl1_budget),
       .pl2_budget_o    (pl2_budget),

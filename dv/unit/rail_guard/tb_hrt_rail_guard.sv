@@ -27,6 +27,7 @@ module tb_hrt_rail_guard;
   level_t          [CORES_PER_RAIL-1:0]              guard_level;
   level_t          [CORES_PER_RAIL-1:0]              slow_level;
   level_t          [CORES_PER_RAIL-1:0]              trip_level;
+  logic            [CORES_PER_RAIL-1:0]              live_above;
   logic                                              trip;
   logic                                              guard;
   logic            [     CURRENT_W-1:0]              peak;
@@ -51,6 +52,7 @@ module tb_hrt_rail_guard;
       .guard_level_i   (guard_level),
       .slow_level_i    (slow_level),
       .trip_level_o    (trip_level),
+      .live_above_o    (live_above),
       .trip_o          (trip),
       .guard_o         (guard),
       .peak_o          (peak),
@@ -107,6 +109,7 @@ module tb_hrt_rail_guard;
   longint m_acc;
   longint m_prev_sum;  // activity sum of the previous cycle
   longint m_peak_code;
+  longint m_peak_state;
 
   function automatic longint activity_sum();
     longint total = 0;
@@ -144,9 +147,165 @@ module tb_hrt_rail_guard;
       diff = sat(diff - ahead_rate);
       if (ahead_level > peak_state) peak_state = ahead_level;
     end
+    m_peak_state = peak_state;
     if (peak_state < 0) m_peak_code = 0;
     else if ((peak_state >>> StateFrac) > 65535) m_peak_code = 65535;
     else m_peak_code = peak_state >>> StateFrac;
+  endfunction
+
+  // REFERENCE MODEL OF THE TRIP
+  // Live figures in eighths of a current code, thresholds in the model's
+  // current format, as the specification's rail trip defines them.
+  localparam longint GuaranteedScale = 9638;
+
+  longint m_core_acc [CORES_PER_RAIL];
+  longint m_core_prev[CORES_PER_RAIL];
+  longint m_core_load[CORES_PER_RAIL];
+  longint r_excess   [CORES_PER_RAIL];
+  bit     r_above    [CORES_PER_RAIL];
+  bit     r_candidate[CORES_PER_RAIL];
+  bit     r_first    [CORES_PER_RAIL];
+  longint r_ahead_sum[CORES_PER_RAIL];
+  int     r_trip     [CORES_PER_RAIL];
+  bit     r_settle;
+  bit     r_escalating_a;
+  bit     r_escalating_b;
+  int     r_level_a;
+  int     r_level_b;
+  bit     r_armed;
+  bit     r_pending;
+  longint r_sample;
+  bit     r_expect_trip;
+  bit     r_expect_guard;
+  bit     trip_check;
+  int unsigned r_first_raises;  // first-stage raises that changed a level
+  int unsigned r_raised_cores;  // cores raised by them
+
+  function automatic int keep_of(int lane);
+    if (core_alloc[lane].guaranteed == '0 || guard_level[lane] == '0) return int'(guard_level[lane]);
+    return int'(guard_level[lane]) - 1;
+  endfunction
+
+  function automatic void ref_reset();
+    foreach (r_trip[lane]) begin
+      m_core_acc[lane]  = 0;
+      m_core_prev[lane] = 0;
+      m_core_load[lane] = 0;
+      r_excess[lane]    = 0;
+      r_above[lane]     = 0;
+      r_candidate[lane] = 0;
+      r_first[lane]     = 0;
+      r_ahead_sum[lane] = 0;
+      r_trip[lane]      = 0;
+    end
+    r_settle       = 0;
+    r_escalating_a = 0;
+    r_escalating_b = 0;
+    r_level_a      = 0;
+    r_level_b      = 0;
+    r_armed        = 1;
+    r_pending      = 0;
+    r_sample       = 0;
+    r_expect_trip  = 0;
+    r_expect_guard = 0;
+  endfunction
+
+  // Phase 11: live figures of the last frame's loads, candidates and sums
+  function automatic void ref_rank();
+    for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+      longint live;
+      longint guaranteed;
+      int     present;
+      live = ((m_core_load[lane] * longint'(cfg.rail_load_gain)) >>> 10)
+           + longint'(cfg.rail_load_offset);
+      guaranteed = (longint'(core_alloc[lane].guaranteed) * GuaranteedScale) >>> 12;
+      r_above[lane]  = live > guaranteed;
+      r_excess[lane] = r_above[lane] ? live - guaranteed : 0;
+      present = (int'(slow_level[lane]) > r_trip[lane]) ? int'(slow_level[lane]) : r_trip[lane];
+      r_candidate[lane] = core_alloc[lane].above && present < keep_of(lane);
+    end
+    for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+      r_first[lane] = 1;
+      r_ahead_sum[lane] = 0;
+      for (int other = 0; other < CORES_PER_RAIL; other++) begin
+        if (other != lane && r_candidate[other] &&
+            (r_excess[other] > r_excess[lane] ||
+             (r_excess[other] == r_excess[lane] && other < lane))) begin
+          r_first[lane] = 0;
+          r_ahead_sum[lane] += r_excess[other];
+        end
+      end
+    end
+  endfunction
+
+  function automatic int next_level(bit escalating, int level);
+    if (!escalating) return int'(cfg.trip_level);
+    return (level + int'(cfg.trip_step) > 15) ? 15 : level + int'(cfg.trip_step);
+  endfunction
+
+  // Phase 31: the trip rule
+  function automatic void ref_evaluate();
+    bit     over;
+    bit     any_candidate;
+    bit     was_settle;
+    longint limit_state;
+    was_settle = r_settle;
+    limit_state = longint'(cfg.rail_current_limit[1]) <<< StateFrac;
+    over = (m_peak_state > limit_state) || r_pending;
+    r_expect_trip  = 0;
+    r_expect_guard = 0;
+    any_candidate  = 0;
+    foreach (r_candidate[lane]) any_candidate |= r_candidate[lane];
+    if (!over) begin
+      foreach (r_trip[lane]) r_trip[lane] = 0;
+      r_escalating_a = 0;
+      r_escalating_b = 0;
+      r_level_a      = 0;
+      r_level_b      = 0;
+      r_settle       = 0;
+    end else if (r_settle) begin
+      r_settle = 0;
+    end else if (any_candidate) begin
+      int unsigned count;
+      r_expect_trip = 1;
+      count = 0;
+      for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+        longint threshold;
+        threshold = limit_state + (r_ahead_sum[lane] <<< 5);
+        if (r_candidate[lane] && core_alloc[lane].above &&
+            (r_first[lane] || threshold < m_peak_state ||
+             (r_pending && threshold < (r_sample <<< StateFrac)))) begin
+          r_trip[lane] = keep_of(lane);
+          count++;
+        end
+      end
+      r_settle = (count != 0);
+      if (count != 0) begin
+        r_first_raises++;
+        r_raised_cores += count;
+      end
+    end else begin
+      int  next_a;
+      bit  lower_a;
+      r_expect_trip  = 1;
+      r_expect_guard = 1;
+      next_a  = next_level(r_escalating_a, r_level_a);
+      lower_a = 0;
+      foreach (r_trip[lane]) lower_a |= r_above[lane] && r_trip[lane] < next_a;
+      if (lower_a) begin
+        r_escalating_a = 1;
+        r_level_a      = next_a;
+        foreach (r_trip[lane]) if (r_above[lane] && r_trip[lane] < next_a) r_trip[lane] = next_a;
+      end else begin
+        int next_b;
+        next_b         = next_level(r_escalating_b, r_level_b);
+        r_escalating_b = 1;
+        r_level_b      = next_b;
+        foreach (r_trip[lane]) if (r_trip[lane] < next_b) r_trip[lane] = next_b;
+      end
+      r_settle = 1;
+    end
+    if (!was_settle) r_pending = 0;
   endfunction
 
   // The model follows the frame phases of the specification, read from the
@@ -163,6 +322,24 @@ module tb_hrt_rail_guard;
       phase = int'(u_dut.phase_q);
       level_before = m_level;
       if (phase == 5) model_frame(m_frame_load);
+      if (phase == 0 && trip_check) begin
+        for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+          check(int'(trip_level[lane]) == r_trip[lane], $sformatf(
+                "lane %0d trip level %0d expected %0d", lane, trip_level[lane], r_trip[lane]));
+        end
+        check(trip == r_expect_trip && guard == r_expect_guard, $sformatf(
+              "trip %0b guard %0b expected %0b %0b", trip, guard, r_expect_trip, r_expect_guard));
+      end
+      if (phase == 11) begin
+        ref_rank();
+        if (trip_check) begin
+          for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+            check(live_above[lane] == r_above[lane], $sformatf(
+                  "lane %0d live-above %0b expected %0b", lane, live_above[lane], r_above[lane]));
+          end
+        end
+      end
+      if (phase == Frame - 1) ref_evaluate();
       // a new load gain or offset clears the bias at the end of the cycle
       if (cfg.rail_load_gain != m_gain || cfg.rail_load_offset != m_offset) m_bias = 0;
       m_gain   = cfg.rail_load_gain;
@@ -170,14 +347,25 @@ module tb_hrt_rail_guard;
       if (sample_valid) begin
         m_innovation = sat((longint'(sample_current) <<< StateFrac) - level_before);
         m_innovation_valid = 1;
+        if (sample_current > cfg.rail_current_limit[1] && r_armed) begin
+          r_pending = 1;
+          r_sample  = longint'(sample_current);
+        end
+        r_armed = (sample_current <= cfg.rail_current_limit[1]);
       end
       if (phase == Frame - 1) begin
         m_frame_load = m_acc + m_prev_sum;
         m_acc = 0;
+        foreach (m_core_acc[lane]) begin
+          m_core_load[lane] = m_core_acc[lane] + m_core_prev[lane];
+          m_core_acc[lane]  = 0;
+        end
       end else begin
         m_acc += m_prev_sum;
+        foreach (m_core_acc[lane]) m_core_acc[lane] += m_core_prev[lane];
       end
       m_prev_sum = activity_sum();
+      foreach (m_core_prev[lane]) m_core_prev[lane] = longint'(activity[lane]);
     end
   end
 
@@ -257,6 +445,8 @@ module tb_hrt_rail_guard;
     m_frame_load       = 0;
     m_gain             = '0;
     m_offset           = '0;
+    m_peak_state       = 0;
+    ref_reset();
     @(negedge clk);
     rst_n = 1'b1;
     idle(1);
@@ -324,86 +514,200 @@ module tb_hrt_rail_guard;
     report("load_step_ring");
   endtask
 
-  // Every evaluation over the limit raises one flagged core, largest excess
-  // first, to its keep level, then skips one evaluation. The keep level is
-  // one under the guard level for a core with a guaranteed portion and the
-  // guard level for lane 7, which has none. With every flagged core at its
-  // keep level the rail escalates and pulses the guard break.
-  task automatic case_order();
-    int unsigned order[$];
-    int unsigned raised;
-    int unsigned limit;
-    quiet_cores();
-    activity = '0;
-    limit    = cfg.rail_current_limit[1];
-    // excess of lanes: 2 and 5 equal and largest, then 6, 0 unflagged
-    for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
-      core_alloc[lane].budget     = power_t'(10 << POWER_FRAC);
-      core_alloc[lane].guaranteed = power_t'((lane + 2) << POWER_FRAC);
-      core_alloc[lane].above      = 1'b0;
-    end
-    core_alloc[2].guaranteed = power_t'(1 << POWER_FRAC);
-    core_alloc[5].guaranteed = power_t'(1 << POWER_FRAC);
-    core_alloc[0].guaranteed = '0;
-    core_alloc[7].budget = power_t'(1 << POWER_FRAC);
-    core_alloc[7].guaranteed = '0;
-    foreach (order[k]) order.delete(k);
-    for (int lane = 2; lane < CORES_PER_RAIL; lane++) core_alloc[lane].above = 1'b1;
-    for (int lane = 0; lane < CORES_PER_RAIL; lane++) guard_level[lane] = level_t'(9 + lane % 3);
-    slow_level[4] = level_t'(12);  // already past its keep level
-    idle(2 * Frame);
-    check(trip_level == '0, "trip levels prior any over-limit sample");
+  // Waits until the given frame phase, just after its rising edge
+  task automatic to_phase(int unsigned target);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (u_dut.phase_q != 5'(target));
+  endtask
 
-    // hold the rail over its limit with a sample every 64 cycles
-    raised = 0;
-    for (int k = 0; k < 40 && raised == 0; k++) begin
-      level_t [CORES_PER_RAIL-1:0] prior;
-      int unsigned                 breaks;
-      prior  = trip_level;
-      breaks = guard_count;
-      send(limit + 50, 1740);
-      idle(Frame - 2);
-      if (guard_count != breaks) begin
-        raised = 1;
-        continue;
-      end
+  // Flagged cores with a guaranteed portion of the given watts and guard level 10
+  task automatic flag_cores(int unsigned first, int unsigned last, int unsigned budget_watts,
+                            int unsigned guaranteed_watts);
+    for (int lane = first; lane <= last; lane++) begin
+      core_alloc[lane].budget     = power_t'(budget_watts << POWER_FRAC);
+      core_alloc[lane].guaranteed = power_t'(guaranteed_watts << POWER_FRAC);
+      core_alloc[lane].above      = 1'b1;
+      guard_level[lane]           = level_t'(10);
+    end
+  endtask
+
+  // A settled model on a steady load, with the limit out of reach
+  task automatic settle_model();
+    cfg.rail_current_limit[1] = '1;
+    do_reset();
+    trip_check = 1;
+    idle(320 * Frame);
+  endtask
+
+  task automatic set_limit(int unsigned code);
+    to_config_phase();
+    cfg.rail_current_limit[1] = CURRENT_W'(code);
+  endtask
+
+  // All eight cores step in the same frame. One evaluation raises as many of
+  // them as the predicted excess needs, and a raised core falls to the load
+  // of its guaranteed portion, as a core at its keep level would.
+  int unsigned keep_activity;
+  bit          plant_on;
+
+  always @(posedge clk) begin
+    #2;
+    if (plant_on) begin
       for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
-        if (trip_level[lane] != prior[lane] && prior[lane] == '0) begin
-          order.push_back(lane);
-          check(trip_level[lane] == guard_level[lane] - ((lane == 7) ? 0 : 1), $sformatf(
-                "lane %0d raised to %0d, guard %0d", lane, trip_level[lane], guard_level[lane]));
-        end
+        if (trip_level[lane] != '0) activity[lane] = ACTIVITY_W'(keep_activity);
       end
     end
-    check(order.size() == 5, $sformatf("%0d first-stage raises, expected 5", order.size()));
-    if (order.size() == 5) begin
-      check(order[0] == 2 && order[1] == 5 && order[2] == 3 && order[3] == 6 && order[4] == 7,
-            $sformatf("order %p", order));
-    end
-    check(raised == 1, "no escalation after the last flagged core reached its keep level");
-    check(trip_level[0] == cfg.trip_level && trip_level[1] == cfg.trip_level &&
-          trip_level[4] == cfg.trip_level, "first escalation not at TRIP_LEVEL");
+  end
 
-    // the next escalation adds TRIP_STEP
-    begin
+  task automatic case_step_all();
+    int unsigned trips_before;
+    int unsigned guards_before;
+    int unsigned raises_before;
+    int unsigned raised_before;
+    quiet_cores();
+    flag_cores(0, 7, 10, 2);
+    for (int lane = 0; lane < CORES_PER_RAIL; lane++) activity[lane] = ACTIVITY_W'(40);
+    // 40 x 32 x 1676 / 2^10 + 361 = 2456 eighths, a guaranteed 2 W is 1204
+    keep_activity = 16;
+    settle_model();
+    set_limit(80 << CURRENT_FRAC);
+    trips_before = trip_count;
+    idle(4 * Frame);
+    check(trip_count == trips_before, "trip before the step");
+
+    trips_before  = trip_count;
+    guards_before = guard_count;
+    raises_before = r_first_raises;
+    raised_before = r_raised_cores;
+    plant_on      = 1;
+    to_phase(Frame - 1);
+    for (int lane = 0; lane < CORES_PER_RAIL; lane++) activity[lane] = ACTIVITY_W'(100);
+    // the step fills the next frame, which the evaluation a frame later sees
+    idle(2 * Frame + 2);
+    check(trip_count == trips_before + 1, $sformatf(
+          "%0d trips by the first evaluation that sees the step", trip_count - trips_before));
+    check(trip_level[0] == 4'd9 && trip_level[1] == 4'd9 && trip_level[2] == 4'd9 &&
+          trip_level[3] == 4'd0, $sformatf("answer to the step %p", trip_level));
+    idle(20 * Frame);
+    check(trip_count == trips_before + 1 && guard_count == guards_before, $sformatf(
+          "%0d raises and %0d escalations for one step", trip_count - trips_before,
+          guard_count - guards_before));
+    check(r_first_raises == raises_before + 1 && r_raised_cores == raised_before + 3, $sformatf(
+          "reference: %0d raises of %0d cores", r_first_raises - raises_before,
+          r_raised_cores - raised_before));
+    check(peak <= cfg.rail_current_limit[1], $sformatf("prediction %0d still over", peak));
+    plant_on = 0;
+    activity = '0;
+    report("step_all_cores");
+  endtask
+
+  // Lane 3 has the larger budget excess from the allocation but little load.
+  // Lane 5 has the smaller budget excess and changed to a heavy load, so its
+  // live excess is the larger, and it alone is raised for a small excess.
+  task automatic case_rank_live();
+    quiet_cores();
+    flag_cores(3, 3, 12, 2);
+    flag_cores(5, 5, 4, 2);
+    activity    = '0;
+    activity[3] = ACTIVITY_W'(10);
+    activity[5] = ACTIVITY_W'(120);
+    settle_model();
+    // the settled drive is 1212 codes
+    set_limit(1150);
+    idle(Frame);
+    check(trip_level[5] == 4'd9 && trip_level[3] == 4'd0, $sformatf(
+          "first raise %p, expected lane 5 only", trip_level));
+    idle(2 * Frame);
+    check(trip_level[3] == 4'd9, "lane 3 not raised by the next evaluation");
+    set_limit(16'hFFFF);
+    idle(2 * Frame);
+    activity = '0;
+    report("rank_by_live_excess");
+  endtask
+
+  // Every flagged core is at its keep level. Lanes 0 to 3 draw above their
+  // guaranteed portions by the live measure and go up to 15 first, then
+  // lanes 4 to 7, which draw less, follow.
+  task automatic case_escalation_order();
+    int unsigned steps;
+    int          group_a[$];
+    int          group_b[$];
+    quiet_cores();
+    flag_cores(0, 3, 6, 1);
+    flag_cores(4, 7, 6, 4);
+    for (int lane = 0; lane < CORES_PER_RAIL; lane++) slow_level[lane] = level_t'(9);
+    activity = '0;
+    for (int lane = 0; lane < 4; lane++) activity[lane] = ACTIVITY_W'(80);
+    settle_model();
+    set_limit(1000);
+    steps = 0;
+    while (steps < 12) begin
       int unsigned breaks;
       breaks = guard_count;
-      for (int k = 0; k < 6 && guard_count == breaks; k++) begin
-        send(limit + 50, 1740);
-        idle(Frame - 2);
+      idle(Frame);
+      if (guard_count != breaks) begin
+        group_a.push_back(int'(trip_level[0]));
+        group_b.push_back(int'(trip_level[4]));
+        for (int lane = 1; lane < 4; lane++) begin
+          check(trip_level[lane] == trip_level[0] && trip_level[lane+4] == trip_level[4],
+                "levels differ within a group");
+        end
       end
+      steps++;
     end
-    check(trip_level[0] == cfg.trip_level + cfg.trip_step && trip_level[2] == guard_level[2] - 1,
-          "second escalation not at TRIP_LEVEL + TRIP_STEP");
-
-    // release on an evaluation at or under the limit with a low prediction
-    m_level = 0;
-    send(0, 1740);
-    idle(2 * Frame);
-    send(0, 1740);
+    // TRIP_LEVEL 6 and TRIP_STEP 4
+    check(group_a.size() == 6, $sformatf("%0d escalations in 12 frames", group_a.size()));
+    if (group_a.size() == 6) begin
+      check(group_a[0] == 6 && group_a[1] == 10 && group_a[2] == 14 && group_a[3] == 15 &&
+            group_a[4] == 15 && group_a[5] == 15, $sformatf("live-above levels %p", group_a));
+      check(group_b[0] == 0 && group_b[1] == 0 && group_b[2] == 0 && group_b[3] == 0 &&
+            group_b[4] == 6 && group_b[5] == 10, $sformatf("other levels %p", group_b));
+    end
+    set_limit(16'hFFFF);
     idle(2 * Frame);
     check(trip_level == '0, "trip levels not released");
-    report("shared_resource_order");
+    activity = '0;
+    report("escalation_order");
+  endtask
+
+  // With a model that sees no load, samples over the limit trip once per
+  // excursion, and a sample at the limit arms the trip again.
+  task automatic case_sample_trip();
+    int unsigned limit;
+    int unsigned trips;
+    quiet_cores();
+    activity = '0;
+    cfg_default();
+    do_reset();
+    trip_check                = 1;
+    cfg.rail_load_gain        = '0;
+    cfg.rail_load_offset      = '0;
+    cfg.rail_correct_shift    = 3'd7;
+    cfg.rail_bias_shift       = 3'd7;
+    limit                     = cfg.rail_current_limit[1];
+    idle(4 * Frame);
+    trips = trip_count;
+    send(limit + 50, 1740);
+    idle(2 * Frame + 4);
+    check(trip_count == trips + 1, "no trip on the first sample over the limit");
+    for (int k = 0; k < 4; k++) begin
+      send(limit + 60 + k, 1740);
+      idle(2 * Frame - 2);
+    end
+    check(trip_count == trips + 1, $sformatf(
+          "%0d trips in one excursion", trip_count - trips));
+    send(limit, 1740);
+    idle(2 * Frame - 2);
+    check(trip_count == trips + 1, "trip on a sample at the limit");
+    send(limit + 1, 1740);
+    idle(2 * Frame + 4);
+    check(trip_count == trips + 2, "no trip after the trip was armed again");
+    check(peak < limit, "the prediction reached the limit, so the case did not isolate samples");
+    cfg_default();
+    idle(4 * Frame);
+    report("sample_trip_per_excursion");
   endtask
 
   // Pulses come from the evaluation phase only, and a guard break always
@@ -550,9 +854,14 @@ module tb_hrt_rail_guard;
     cfg_default();
     do_reset();
 
+    trip_check   = 1;
+    plant_on     = 0;
     case_prediction();
     case_ring();
-    case_order();
+    case_step_all();
+    case_rank_live();
+    case_escalation_order();
+    case_sample_trip();
     case_loop();
 
     if (failed_cases != 0) begin

@@ -14,6 +14,7 @@ module tb_hrt_thermal_limiter;
   hrt_therm_sample_t                    therm;
   hrt_core_alloc_t   [   NUM_CORES-1:0] core_alloc;
   level_t            [   NUM_CORES-1:0] guard_level;
+  logic              [   NUM_CORES-1:0] live_above;
   level_t            [   NUM_CORES-1:0] thermal_level;
   logic                                 critical;
   temp_t             [NUM_HOTSPOTS-1:0] hotspot_temp;
@@ -30,6 +31,7 @@ module tb_hrt_thermal_limiter;
       .therm_i          (therm),
       .core_alloc_i     (core_alloc),
       .guard_level_i    (guard_level),
+      .live_above_i     (live_above),
       .thermal_level_o  (thermal_level),
       .critical_o       (critical),
       .hotspot_temp_o   (hotspot_temp),
@@ -141,8 +143,9 @@ module tb_hrt_thermal_limiter;
   // Flagged cores first by excess, largest first, then the rest, ties to the
   // lower index. Pass one fills flagged cores up to their keep levels, and
   // steps left over go to every core up to 15 while the hotspot is above its
-  // limit. The keep level is one under the guard level for a core with a
-  // guaranteed portion, and the guard level for a core without.
+  // limit, live-above cores first. The keep level is one under the guard
+  // level for a core with a guaranteed portion, and the guard level for a
+  // core without.
   function automatic longint keep_of(int c);
     if (core_alloc[c].guaranteed == '0 || guard_level[c] == '0) return longint'(guard_level[c]);
     return longint'(guard_level[c]) - 1;
@@ -158,6 +161,11 @@ module tb_hrt_thermal_limiter;
     if (core_alloc[a].above != core_alloc[b].above) return core_alloc[a].above;
     if (core_alloc[a].above && excess_of(a) != excess_of(b)) return excess_of(a) > excess_of(b);
     return a < b;
+  endfunction
+
+  function automatic bit escalates_before(int a, int b);
+    if (live_above[a] != live_above[b]) return live_above[a];
+    return comes_before(a, b);
   endfunction
 
   function automatic void hotspot_levels(input int h, input longint steps, input bit hot,
@@ -185,6 +193,15 @@ module tb_hrt_thermal_limiter;
     end
     escalated = hot && left > 0;
     if (!escalated) return;
+    for (int i = 0; i < CORES_PER_CLUSTER; i++) begin
+      for (int j = i + 1; j < CORES_PER_CLUSTER; j++) begin
+        if (escalates_before(order[j], order[i])) begin
+          int t = order[i];
+          order[i] = order[j];
+          order[j] = t;
+        end
+      end
+    end
     for (int i = 0; i < CORES_PER_CLUSTER; i++) begin
       int     c = order[i];
       longint room = 15 - levels[c%CORES_PER_CLUSTER];
@@ -319,6 +336,7 @@ module tb_hrt_thermal_limiter;
       core_alloc[c].guaranteed = power_t'(guaranteed);
       core_alloc[c].budget     = power_t'(guaranteed + excess);
       guard_level[c]           = level_t'($urandom_range(0, 15));
+      live_above[c]            = 1'($urandom_range(0, 1));
     end
   endtask
 
@@ -460,7 +478,7 @@ module tb_hrt_thermal_limiter;
   // has the largest excess, cores 0 and 3 tie and core 2 is not flagged, so
   // the first pass fills 1, 0, 3 up to their keep levels (15, one under the
   // guards of 6 and 4) before the escalation reaches core 2. Written out
-  // from the rule, not from the model.
+  // from the rule, not from the model. No core is live-above.
   task automatic case_order();
     int unsigned first_escalation;
     cfg_default();
@@ -468,6 +486,7 @@ module tb_hrt_thermal_limiter;
     cfg.thermal_ki = gain_t'(16'h0400);
     core_alloc = '0;
     guard_level = '0;
+    live_above = '0;
     core_alloc[0] = '{budget: power_t'(900), guaranteed: power_t'(400), above: 1'b1};
     core_alloc[1] = '{budget: power_t'(2000), guaranteed: power_t'(0), above: 1'b1};
     core_alloc[2] = '{budget: power_t'(5000), guaranteed: power_t'(5000), above: 1'b0};
@@ -517,6 +536,51 @@ module tb_hrt_thermal_limiter;
     sweep_sensors(70 << TEMP_FRAC, 80 << TEMP_FRAC);
     idle(ScanSettle);
     report("hotspot_order_and_escalation");
+  endtask
+
+  // Hotspot 1 runs hot. Core 4 is flagged with the larger excess but draws
+  // under its guaranteed portion by the live measure, core 6 is not flagged
+  // but draws above it. After the first pass, escalation takes core 6 to 15
+  // before core 4 passes its keep level, and core 5 and 7 last.
+  task automatic case_live_order();
+    int unsigned escalated;
+    cfg_default();
+    cfg.thermal_kp = gain_t'(16'h0000);
+    cfg.thermal_ki = gain_t'(16'h0400);
+    core_alloc  = '0;
+    guard_level = '0;
+    live_above  = '0;
+    core_alloc[4] = '{budget: power_t'(3000), guaranteed: power_t'(1000), above: 1'b1};
+    core_alloc[5] = '{budget: power_t'(1000), guaranteed: power_t'(1000), above: 1'b0};
+    core_alloc[6] = '{budget: power_t'(1000), guaranteed: power_t'(1000), above: 1'b0};
+    core_alloc[7] = '{budget: power_t'(1000), guaranteed: power_t'(1000), above: 1'b0};
+    guard_level[4] = level_t'(8);
+    live_above[6]  = 1'b1;
+    sweep_sensors(70 << TEMP_FRAC, 80 << TEMP_FRAC);
+    idle(ScanSettle);
+    for (int k = 0; k < 20 && thermal_level[7:4] != '0; k++) interval();
+    check(thermal_level[7:4] == '0, "hotspot 1 still throttled after cooling");
+    for (int s = 5; s < 10; s++) send(s, 100 << TEMP_FRAC);
+    idle(ScanSettle);
+    escalated = 0;
+    for (int k = 0; k < 60 && thermal_level[7] != 4'd15; k++) begin
+      interval();
+      if (thermal_level[6] != 0) escalated = 1;
+      if (thermal_level[4] > 7) check(thermal_level[6] == 15, "core 4 past its keep level before core 6 is full");
+      if (thermal_level[5] != 0 || thermal_level[7] != 0) begin
+        check(thermal_level[6] == 15 && thermal_level[4] == 15,
+              "a core under its guaranteed portion raised before the others are at 15");
+      end
+    end
+    check(escalated && thermal_level[7:4] == 16'hFFFF, "escalation did not reach every core");
+    core_alloc  = '0;
+    guard_level = '0;
+    live_above  = '0;
+    cfg_default();
+    sweep_sensors(70 << TEMP_FRAC, 80 << TEMP_FRAC);
+    idle(ScanSettle);
+    for (int k = 0; k < 20 && thermal_level != '0; k++) interval();
+    report("hotspot_live_order");
   endtask
 
   task automatic case_abort();
@@ -606,6 +670,7 @@ module tb_hrt_thermal_limiter;
     therm        = '0;
     core_alloc   = '0;
     guard_level  = '0;
+    live_above   = '0;
     cfg_default();
     rst_n = 1'b0;
     idle(4);
@@ -620,6 +685,7 @@ module tb_hrt_thermal_limiter;
     case_critical();
     case_levels();
     case_order();
+    case_live_order();
     case_abort();
     case_back_to_back();
 
