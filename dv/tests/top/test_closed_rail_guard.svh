@@ -96,6 +96,7 @@ int unsigned rail_sample_max[NUM_RAILS];
 int unsigned rail_run[NUM_RAILS];  // samples over the limit in a row
 int unsigned rail_run_max[NUM_RAILS];
 int unsigned rail_over_count[NUM_RAILS];
+int unsigned rail_above_setpoint[NUM_RAILS];  // samples above the limit less the margin
 int unsigned rail_predict_over[NUM_RAILS];  // evaluations with P over the limit
 int unsigned rail_sample_trips[NUM_RAILS];  // evaluations with a sample over the limit
 int unsigned rail_trip_pulses[NUM_RAILS];  // EV_RAIL_TRIP entries seen by the log reader
@@ -118,6 +119,7 @@ function automatic void clear_rail_guard_figures();
     rail_run[r] = 0;
     rail_run_max[r] = 0;
     rail_over_count[r] = 0;
+    rail_above_setpoint[r] = 0;
     rail_predict_over[r] = 0;
     rail_sample_trips[r] = 0;
     rail_trip_pulses[r] = 0;
@@ -209,6 +211,7 @@ always @(posedge clk) begin
         int unsigned y;
         y = rail_guard_sample[r].current;
         if (y > rail_sample_max[r]) rail_sample_max[r] = y;
+        if (y + rail_active.margin > rail_active.current_limit[r]) rail_above_setpoint[r]++;
         if (y > rail_active.current_limit[r]) begin
           rail_sample_over[r] = 1'b1;
           rail_over_count[r]++;
@@ -299,6 +302,7 @@ function automatic int unsigned report_rail_guard();
     measure($sformatf("rail%0d_measured_peak", r), real'(rail_sample_max[r]) / 64.0, "A");
     measure($sformatf("rail%0d_over_run_max", r), real'(rail_run_max[r]), "samples");
     measure($sformatf("rail%0d_over_samples", r), real'(rail_over_count[r]), "samples");
+    measure($sformatf("rail%0d_above_setpoint_samples", r), real'(rail_above_setpoint[r]), "samples");
     measure($sformatf("rail%0d_predicted_over_frames", r), real'(rail_predict_over[r]), "frames");
     measure($sformatf("rail%0d_trip_entries", r), real'(rail_trip_pulses[r]), "entries");
     measure($sformatf("rail%0d_guard_entries", r), real'(rail_guard_pulses[r]), "entries");
