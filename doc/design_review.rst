@@ -272,8 +272,9 @@ cases below came out of that reading.
      - high
      - A measured sample trips only when it is over the limit itself, and only
        once per excursion.
-     - ``closed_rail_setpoint`` (no trip under the limit while the rail loop
-       binds, package settling within 2% in 20 intervals)
+     - ``closed_rail_setpoint`` (no sample trip while samples ring above the
+       setpoint and the rail loop binds, package settling within 2% in 20
+       intervals)
    * - A flagged virus doubles its energy per instruction after the
        allocation. At the guard levels set from the last window it still draws
        twice its guaranteed portion, every flagged core already sits at its

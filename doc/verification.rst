@@ -459,12 +459,13 @@ closed_rail_mix_neighbor       A virus partition at 0.4 of the virus mix beside 
                                28 windows from 4 before the change, and no rail over its limit for more
                                than 2 consecutive samples.
 closed_rail_setpoint           Rail 0 runs heavy work at 0.7 of a limit set from its measured load, with
-                               a 10% margin, and steps to 0.9 of the limit by a change of mix at an
-                               issue rate of 2.07. The case must be set up: a sample above the setpoint,
-                               none over the limit, and the rail budget below its cores' demand in at
-                               least 15 of 30 windows. Then no EV_RAIL_TRIP entry for rail 0, no
-                               ``RAIL_TRIP`` status, and package power within 2% of the mean of the
-                               last 5 windows from at most 20 intervals after the step.
+                               a 15% margin, and steps to about 0.9 of the limit by a change of mix at
+                               an issue rate of 2.07. The case must be set up: at least 8 samples above
+                               the setpoint, none over the limit, and the rail budget below its cores'
+                               demand in at least 15 of 30 windows. Then every EV_RAIL_TRIP entry of
+                               rail 0 matched by a predicted peak over the limit in the testbench rail
+                               model, and package power within 2% of the mean of the last 5 windows
+                               from at most 20 intervals after the step.
 closed_rail_reset_values       A virus on rail 0, about 180 A of demand, with every register of the rail
                                guard at its reset value (``RAIL_CURRENT_LIMIT`` and ``RAIL_MARGIN`` read
                                back against the register table). The 125 A reset limit binds rail 0 (a
@@ -536,9 +537,14 @@ states:
 - A trip is visible at the ports as an EV_RAIL_TRIP entry with the rail as
   its source and as the ``RAIL_TRIP`` status bit. Neither tells a sample trip
   from a model trip. ``closed_rail_setpoint`` keeps every sample under the
-  limit, so a sample trip cannot fire by the rule, and it fails on any trip
-  of rail 0. A model trip there would show as a predicted peak over the limit
-  in the report.
+  limit, so a sample trip cannot fire by the rule, and it counts a trip as a
+  model trip only when the testbench rail model has its prediction over the
+  limit. A sample trip at the setpoint fires about every other sample and
+  cannot be matched that way.
+- The review case of a trip at the setpoint uses a 10% margin and a step to
+  0.9 of the limit, where the load ends at the setpoint and the rail loop does
+  not bind. ``closed_rail_setpoint`` uses a 15% margin, so that the loop binds
+  after the same step.
 - With the rail loop binding, package power has no programmed target, so
   ``closed_rail_setpoint`` settles against the mean of its last 5 windows.
 
