@@ -10,7 +10,7 @@
 // intervals of the step.
 localparam real SetpointRate = 2.07;
 localparam real SetpointStart = 0.7;  // load before the step, fraction of the limit
-localparam real SetpointTarget = 0.93;  // load after the step by the plant's event powers
+localparam real SetpointTarget = 0.9;  // load after the step by the plant's event powers
 localparam real SetpointMargin = 0.15;
 localparam int unsigned SetpointWindows = 30;
 localparam int unsigned SetpointFinalWindows = 5;
