@@ -463,8 +463,8 @@ closed_rail_setpoint           Rail 0 runs heavy work at 0.7 of a limit set from
                                an issue rate of 2.07. The case must be set up: at least 8 samples above
                                the setpoint, none over the limit, and the rail budget below its cores'
                                demand in at least 15 of 30 windows. Then every EV_RAIL_TRIP entry of
-                               rail 0 matched by a predicted peak over the limit in the testbench rail
-                               model, and package power within 2% of the mean of the last 5 windows
+                               rail 0 matched by a predicted peak within 1% of the limit in the
+                               testbench rail model, and package power within 2% of the mean of the last 5 windows
                                from at most 20 intervals after the step.
 closed_rail_reset_values       A virus on rail 0, about 180 A of demand, with every register of the rail
                                guard at its reset value (``RAIL_CURRENT_LIMIT`` and ``RAIL_MARGIN`` read
@@ -538,8 +538,9 @@ states:
   its source and as the ``RAIL_TRIP`` status bit. Neither tells a sample trip
   from a model trip. ``closed_rail_setpoint`` keeps every sample under the
   limit, so a sample trip cannot fire by the rule, and it counts a trip as a
-  model trip only when the testbench rail model has its prediction over the
-  limit. A sample trip at the setpoint fires about every other sample and
+  model trip only when the testbench rail model has its prediction within 1%
+  of the limit or over it (the 1% covers the activity latency the copy
+  assumes). A sample trip at the setpoint fires about every other sample and
   cannot be matched that way.
 - The review case of a trip at the setpoint uses a 10% margin and a step to
   0.9 of the limit, where the load ends at the setpoint and the rail loop does

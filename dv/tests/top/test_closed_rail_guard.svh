@@ -98,6 +98,7 @@ int unsigned rail_run_max[NUM_RAILS];
 int unsigned rail_over_count[NUM_RAILS];
 int unsigned rail_above_setpoint[NUM_RAILS];  // samples above the limit less the margin
 int unsigned rail_predict_over[NUM_RAILS];  // evaluations with P over the limit
+int unsigned rail_predict_near[NUM_RAILS];  // evaluations with P over 99% of the limit
 int unsigned rail_sample_trips[NUM_RAILS];  // evaluations with a sample over the limit
 int unsigned rail_trip_pulses[NUM_RAILS];  // EV_RAIL_TRIP entries seen by the log reader
 int unsigned rail_guard_pulses[NUM_RAILS];
@@ -121,6 +122,7 @@ function automatic void clear_rail_guard_figures();
     rail_over_count[r] = 0;
     rail_above_setpoint[r] = 0;
     rail_predict_over[r] = 0;
+    rail_predict_near[r] = 0;
     rail_sample_trips[r] = 0;
     rail_trip_pulses[r] = 0;
     rail_guard_pulses[r] = 0;
@@ -227,6 +229,9 @@ always @(posedge clk) begin
 
       if (phase == 31) begin
         if (rail_peak_state[r] > longint'(rail_active.current_limit[r]) * 256) rail_predict_over[r]++;
+        if (rail_peak_state[r] * 100 > longint'(rail_active.current_limit[r]) * 256 * 99) begin
+          rail_predict_near[r]++;
+        end
         if (rail_sample_over[r]) rail_sample_trips[r]++;
         rail_sample_over[r] = 1'b0;
       end

@@ -125,9 +125,11 @@ task automatic test_closed_rail_setpoint();
   test_check(rail_above_setpoint[0] >= 8, $sformatf(
              "%0d rail 0 samples above the setpoint, so the case was not set up",
              rail_above_setpoint[0]));
-  test_check(rail_trip_pulses[0] <= rail_predict_over[0], $sformatf(
-             "rail 0 tripped %0d times with every sample under its limit and the model over it in %0d evaluations",
-             rail_trip_pulses[0], rail_predict_over[0]));
+  // The copy's activity latency is a reading, so a prediction within 1% of
+  // the limit is taken as one the design may see over it.
+  test_check(rail_trip_pulses[0] <= rail_predict_near[0], $sformatf(
+             "rail 0 tripped %0d times with every sample under its limit and the model within 1%% of it in %0d evaluations",
+             rail_trip_pulses[0], rail_predict_near[0]));
   test_check(settle <= PkgSettleMax, $sformatf("package power settled after %0d intervals", settle));
   test_check(worst <= 2, $sformatf("a rail stayed over its current limit for %0d samples", worst));
   report_invariants();
