@@ -159,6 +159,7 @@ endtask
 `include "test_closed_pstate_step.svh"
 `include "test_closed_share_clamps.svh"
 `include "test_closed_load_step.svh"
+`include "test_closed_rail_guard.svh"
 
 // TEST PROCESSES
 // Each test runs in a process of its own. Called from one task, every test
@@ -346,7 +347,10 @@ task automatic run_closed_test(input string name, output bit found);
     "closed_pstate_up_levels":   closed_selected = 25;
     default: found = 1'b0;
   endcase
-  if (!found) return;
+  if (!found) begin
+    run_rail_test(name, found);
+    return;
+  end
   stagex_run = 1'b1;
   fork
     stagex_monitor();
