@@ -580,7 +580,13 @@ estimator       Estimates against a floating-point model over the full coefficie
                 calibration convergence
 limits          Rail power, averages, trip sequence, dropout, package budget and
                 anti-windup
-thermal         Hotspot maximum, invalid and stale sensors, critical flag, levels
+rail_guard      The rail model against an integer model, every trip evaluation against
+                a reference of the trip rule, a step of all eight cores answered in
+                one evaluation, ranking by live excess where the budget excess ranks
+                the other way, escalation order, the sample trip once per excursion,
+                rail loop
+thermal         Hotspot maximum, invalid and stale sensors, critical flag, levels,
+                live-above cores first in the escalation
 allocator       Shares against a real-arithmetic weighted max-min, scaled minimums,
                 split, rail cut, worst-case cycles, 250 random allocations
 ramp            Decreases, reclaim, round-robin grants, allowance, withheld flag,

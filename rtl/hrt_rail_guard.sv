@@ -16,7 +16,7 @@ module hrt_rail_guard
     input  hrt_core_alloc_t [CORES_PER_RAIL-1:0]                 core_alloc_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                                 t0_i,
-    input  logic                                                 sample_valid_i,  // port register
+    input  logic                                                 sample_valid_i,    // port register
     input  logic            [     CURRENT_W-1:0]                 sample_current_i,
     input  logic            [     VOLTAGE_W-1:0]                 sample_voltage_i,
     input  logic                                                 dropout_i,
@@ -151,13 +151,13 @@ module hrt_rail_guard
   end
 
   // LIVE LOAD
-  logic [ActivitySumWidth-1:0] activity_sum;
-  logic [ActivitySumWidth-1:0] activity_sum_q;
-  logic [       LoadWidth-1:0] load_acc_q;
-  logic [       LoadWidth-1:0] frame_load_q;
-  logic [CORES_PER_RAIL-1:0][   ACTIVITY_W-1:0] activity_q;
-  logic [CORES_PER_RAIL-1:0][CoreLoadWidth-1:0] core_acc_q;
-  logic [CORES_PER_RAIL-1:0][CoreLoadWidth-1:0] core_load_q;
+  logic [ActivitySumWidth-1:0]                    activity_sum;
+  logic [ActivitySumWidth-1:0]                    activity_sum_q;
+  logic [       LoadWidth-1:0]                    load_acc_q;
+  logic [       LoadWidth-1:0]                    frame_load_q;
+  logic [  CORES_PER_RAIL-1:0][   ACTIVITY_W-1:0] activity_q;
+  logic [  CORES_PER_RAIL-1:0][CoreLoadWidth-1:0] core_acc_q;
+  logic [  CORES_PER_RAIL-1:0][CoreLoadWidth-1:0] core_load_q;
 
   always_comb begin
     activity_sum = '0;
@@ -194,59 +194,59 @@ module hrt_rail_guard
   end
 
   // MODEL
-  logic          [   CURRENT_W-1:0] current_limit;
+  logic          [       CURRENT_W-1:0] current_limit;
   logic          [LoadProductWidth-1:0] load_product_q;
-  state_t                           drive_q;
-  state_t                           diff_q;
-  state_t                           level_q;
-  state_t                           rate_q;
-  state_t                           bias_q;
-  state_t                           innovation_q;
-  logic                             innovation_valid_q;
-  coef_product_t                    product_a_q;
-  coef_product_t                    product_b_q;
-  state_t                           ahead_level_q;
-  state_t                           ahead_rate_q;
-  state_t                           ahead_diff_q;
-  state_t                           peak_q;
-  logic          [             1:0] ahead_sub_q;
+  state_t                               drive_q;
+  state_t                               diff_q;
+  state_t                               level_q;
+  state_t                               rate_q;
+  state_t                               bias_q;
+  state_t                               innovation_q;
+  logic                                 innovation_valid_q;
+  coef_product_t                        product_a_q;
+  coef_product_t                        product_b_q;
+  state_t                               ahead_level_q;
+  state_t                               ahead_rate_q;
+  state_t                               ahead_diff_q;
+  state_t                               peak_q;
+  logic          [                 1:0] ahead_sub_q;
 
-  logic                             ahead_busy;
-  logic                             model_multiply;
-  logic                             ahead_multiply;
-  operand_t                         operand_a;
-  operand_t                         operand_b;
-  logic          [ RAIL_COEF_W-1:0] load_gain_q;
-  logic          [   CURRENT_W-1:0] load_offset_q;
-  logic          [ RAIL_COEF_W-1:0] coef_a_q;
-  logic          [ RAIL_COEF_W-1:0] coef_b_q;
-  logic          [             2:0] correct_shift_q;
-  logic          [             2:0] bias_shift_q;
-  state_t                           load_current;
-  state_t                           offset_current;
-  state_t                           measured;
-  state_t                           correction;
-  state_t                           bias_step;
-  state_t                           ahead_start_rate;
-  state_t                           peak_final;
-  state_t                           limit_state;
+  logic                                 ahead_busy;
+  logic                                 model_multiply;
+  logic                                 ahead_multiply;
+  operand_t                             operand_a;
+  operand_t                             operand_b;
+  logic          [     RAIL_COEF_W-1:0] load_gain_q;
+  logic          [       CURRENT_W-1:0] load_offset_q;
+  logic          [     RAIL_COEF_W-1:0] coef_a_q;
+  logic          [     RAIL_COEF_W-1:0] coef_b_q;
+  logic          [                 2:0] correct_shift_q;
+  logic          [                 2:0] bias_shift_q;
+  state_t                               load_current;
+  state_t                               offset_current;
+  state_t                               measured;
+  state_t                               correction;
+  state_t                               bias_step;
+  state_t                               ahead_start_rate;
+  state_t                               peak_final;
+  state_t                               limit_state;
 
-  assign current_limit  = cfg_i.rail_current_limit[RailIndex];
-  assign ahead_busy     = (phase_q > phase_t'(PhaseAhead)) && (phase_q <= phase_t'(PhaseAheadLast));
+  assign current_limit = cfg_i.rail_current_limit[RailIndex];
+  assign ahead_busy = (phase_q > phase_t'(PhaseAhead)) && (phase_q <= phase_t'(PhaseAheadLast));
   assign model_multiply = (phase_q == phase_t'(PhaseMultiply));
   assign ahead_multiply = ahead_busy && (ahead_sub_q == 2'd0);
 
-  assign operand_a      = model_multiply ? narrow(diff_q) : narrow(ahead_diff_q);
-  assign operand_b      = model_multiply ? narrow(rate_q) : narrow(ahead_rate_q);
+  assign operand_a = model_multiply ? narrow(diff_q) : narrow(ahead_diff_q);
+  assign operand_b = model_multiply ? narrow(rate_q) : narrow(ahead_rate_q);
 
-  assign load_current   = saturate(wide_t'({1'b0, load_product_q >> LoadShift}));
+  assign load_current = saturate(wide_t'({1'b0, load_product_q >> LoadShift}));
   assign offset_current = state_t'({load_offset_q, {StateFrac{1'b0}}});
-  assign measured       = state_t'({sample_current_i, {StateFrac{1'b0}}});
-  assign correction     = innovation_valid_q ? (innovation_q >>> correct_shift_q) : state_t'(0);
-  assign bias_step      = innovation_valid_q ? (innovation_q >>> bias_shift_q) : state_t'(0);
+  assign measured = state_t'({sample_current_i, {StateFrac{1'b0}}});
+  assign correction = innovation_valid_q ? (innovation_q >>> correct_shift_q) : state_t'(0);
+  assign bias_step = innovation_valid_q ? (innovation_q >>> bias_shift_q) : state_t'(0);
   assign ahead_start_rate = saturate(wide_t'(rate_q) <<< cfg_i.rail_ahead_shift);
-  assign peak_final     = (ahead_level_q > peak_q) ? ahead_level_q : peak_q;
-  assign limit_state    = state_t'({current_limit, {StateFrac{1'b0}}});
+  assign peak_final = (ahead_level_q > peak_q) ? ahead_level_q : peak_q;
+  assign limit_state = state_t'({current_limit, {StateFrac{1'b0}}});
 
   // SETTINGS COPIES
   // The model arithmetic reads registered copies of its settings (the load
@@ -375,16 +375,16 @@ module hrt_rail_guard
   // One lane a cycle through a shared pair of multipliers: the lane's load
   // is picked in phase k, multiplied in k + 1, scaled in k + 2 and its excess
   // registered at the end of k + 3.
-  logic  [      CoreLoadWidth-1:0]                     live_load_q;
-  logic  [   LoadProductWidth-1:0]                     live_product_q;
-  logic  [GuaranteedProductWidth-1:0]                  guaranteed_product_q;
-  live_t                                               live_current_q;
-  live_t                                               guaranteed_current_q;
-  live_t [     CORES_PER_RAIL-1:0]                     excess_q;
-  logic  [     CORES_PER_RAIL-1:0]                     live_above_q;
-  lane_t                                               product_lane;
-  lane_t                                               excess_lane;
-  logic                                                excess_write;
+  logic  [         CoreLoadWidth-1:0] live_load_q;
+  logic  [      LoadProductWidth-1:0] live_product_q;
+  logic  [GuaranteedProductWidth-1:0] guaranteed_product_q;
+  live_t                              live_current_q;
+  live_t                              guaranteed_current_q;
+  live_t [        CORES_PER_RAIL-1:0] excess_q;
+  logic  [        CORES_PER_RAIL-1:0] live_above_q;
+  lane_t                              product_lane;
+  lane_t                              excess_lane;
+  logic                               excess_write;
 
   assign product_lane = lane_t'(phase_q - phase_t'(1));
   assign excess_lane  = lane_t'(phase_q - phase_t'(PhaseExcess));
@@ -400,11 +400,11 @@ module hrt_rail_guard
       excess_q             <= '0;
       live_above_q         <= '0;
     end else begin
-      live_load_q          <= core_load_q[lane_t'(phase_q)];
-      live_product_q       <= LoadProductWidth'(live_load_q) * LoadProductWidth'(load_gain_q);
+      live_load_q <= core_load_q[lane_t'(phase_q)];
+      live_product_q <= LoadProductWidth'(live_load_q) * LoadProductWidth'(load_gain_q);
       guaranteed_product_q <= GuaranteedProductWidth'(core_alloc_i[product_lane].guaranteed)
                               * GuaranteedProductWidth'(GuaranteedScale);
-      live_current_q       <= live_t'(live_product_q >> LiveShift) + live_t'(load_offset_q);
+      live_current_q <= live_t'(live_product_q >> LiveShift) + live_t'(load_offset_q);
       guaranteed_current_q <= live_t'(guaranteed_product_q >> GuaranteedFrac);
       if (excess_write) begin
         live_above_q[excess_lane] <= live_current_q > guaranteed_current_q;
@@ -515,21 +515,21 @@ module hrt_rail_guard
   // TRIP
   // A candidate is raised while the candidates ahead of it leave part of the
   // predicted excess, or that of the pending sample, uncovered.
-  logic                      evaluate;
-  logic                      over;
-  logic                      raise;
-  logic                      first_stage;
-  logic   [CORES_PER_RAIL-1:0] selected;
-  logic   [CORES_PER_RAIL-1:0] raised;
-  logic                      escalating_a_q;
-  logic                      escalating_b_q;
-  level_t                    escalation_a_q;
-  level_t                    escalation_b_q;
-  level_t                    escalation_a_next;
-  level_t                    escalation_b_next;
-  logic   [CORES_PER_RAIL-1:0] group_a_lower;
-  logic   [CORES_PER_RAIL-1:0] group_b_lower;
-  threshold_t                sample_reach;
+  logic                            evaluate;
+  logic                            over;
+  logic                            raise;
+  logic                            first_stage;
+  logic       [CORES_PER_RAIL-1:0] selected;
+  logic       [CORES_PER_RAIL-1:0] raised;
+  logic                            escalating_a_q;
+  logic                            escalating_b_q;
+  level_t                          escalation_a_q;
+  level_t                          escalation_b_q;
+  level_t                          escalation_a_next;
+  level_t                          escalation_b_next;
+  logic       [CORES_PER_RAIL-1:0] group_a_lower;
+  logic       [CORES_PER_RAIL-1:0] group_b_lower;
+  threshold_t                      sample_reach;
 
   function automatic level_t next_level(logic escalating, level_t level, level_t first,
                                         level_t step);
@@ -541,23 +541,24 @@ module hrt_rail_guard
     return sum[LEVEL_W] ? level_t'(LEVEL_MAX) : sum[LEVEL_W-1:0];
   endfunction
 
-  assign evaluate          = (phase_q == phase_t'(PhaseEvaluate));
-  assign over              = (peak_final > limit_state) || sample_pending_q;
-  assign raise             = evaluate && over && !settle_q;
-  assign first_stage       = |candidate_q;
-  assign sample_reach      = threshold_t'(trip_sample_q) << StateFrac;
-  assign escalation_a_next = next_level(escalating_a_q, escalation_a_q, cfg_i.trip_level,
-                                        cfg_i.trip_step);
-  assign escalation_b_next = next_level(escalating_b_q, escalation_b_q, cfg_i.trip_level,
-                                        cfg_i.trip_step);
+  assign evaluate = (phase_q == phase_t'(PhaseEvaluate));
+  assign over = (peak_final > limit_state) || sample_pending_q;
+  assign raise = evaluate && over && !settle_q;
+  assign first_stage = |candidate_q;
+  assign sample_reach = threshold_t'(trip_sample_q) << StateFrac;
+  assign escalation_a_next = next_level(
+      escalating_a_q, escalation_a_q, cfg_i.trip_level, cfg_i.trip_step
+  );
+  assign escalation_b_next = next_level(
+      escalating_b_q, escalation_b_q, cfg_i.trip_level, cfg_i.trip_step
+  );
 
   always_comb begin
     for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
       selected[lane] = candidate_q[lane] &&
-                       (first_q[lane] ||
-                        (threshold_q[lane] < reach(ahead_level_q)) ||
-                        (threshold_q[lane] < reach(peak_q)) ||
-                        (sample_pending_q && (threshold_q[lane] < sample_reach)));
+          (first_q[lane] || (threshold_q[lane] < reach(ahead_level_q)) ||
+           (threshold_q[lane] < reach(peak_q)) ||
+           (sample_pending_q && (threshold_q[lane] < sample_reach)));
       raised[lane] = selected[lane] && core_alloc_i[lane].above;
       group_a_lower[lane] = live_above_q[lane] && (trip_level_q[lane] < escalation_a_next);
       group_b_lower[lane] = trip_level_q[lane] < escalation_b_next;
@@ -635,7 +636,7 @@ module hrt_rail_guard
   logic                                trip_last_q;
   power_t                              rise_q;
   power_t                              budget_max_q;
-  logic        [          POWER_W:0] headroom_q;  // RAIL_BUDGET_MAX - RAIL_RISE, borrow on top
+  logic        [            POWER_W:0] headroom_q;  // RAIL_BUDGET_MAX - RAIL_RISE, borrow on top
   logic                                loop_busy;
   logic                                loop_start;
   logic                                loop_up_en;
@@ -655,7 +656,7 @@ module hrt_rail_guard
       budget_max_q    <= '0;
       headroom_q      <= '0;
     end else begin
-      setpoint_q <= (current_limit > cfg_i.rail_margin) ? current_limit - cfg_i.rail_margin : '0;
+      setpoint_q   <= (current_limit > cfg_i.rail_margin) ? current_limit - cfg_i.rail_margin : '0;
 
       // The clamp min(RAIL_BUDGET_MAX, P + RAIL_RISE) compares P with the
       // registered headroom instead of summing first, so the add and the
@@ -727,8 +728,9 @@ module hrt_rail_guard
   assert property (@(posedge clk_i) disable iff (!rst_ni) guard_o |-> trip_o)
   else $error("hrt_rail_guard: guard break without a trip");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    trip_o |-> $past(phase_q) == phase_t'(PhaseEvaluate))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trip_o |-> $past(
+      phase_q
+  ) == phase_t'(PhaseEvaluate))
   else $error("hrt_rail_guard: trip outside the evaluation phase");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) trip_o |=> !trip_o)
@@ -737,8 +739,13 @@ module hrt_rail_guard
   // Until escalation, a core is only ever raised to its keep level
   for (genvar lane = 0; lane < CORES_PER_RAIL; lane++) begin : g_lane_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !escalating_a_q && !escalating_b_q && $changed(trip_level_q[lane]) && trip_level_q[lane] != '0
-      |-> trip_level_q[lane] == $past(keep[lane]) && $past(core_alloc_i[lane].above))
+      !escalating_a_q && !escalating_b_q && $changed(
+        trip_level_q[lane]
+    ) && trip_level_q[lane] != '0 |-> trip_level_q[lane] == $past(
+        keep[lane]
+    ) && $past(
+        core_alloc_i[lane].above
+    ))
     else $error("hrt_rail_guard: first stage raised a core past its keep level");
   end
 `endif

@@ -1397,11 +1397,12 @@ module tb_hrt_config;
         expected = 0;
         set_reg("FAULT_TIME", 0, 256);
       end
-      // Rail 0 at 2259 current codes and 0x6CD nominal holds 7681 LSB (30 W)
+      // Rail 0 at 2259 current codes, no margin and 0x6CD nominal holds 7681 LSB (30 W)
       26, 27: begin
         what = (k == 26) ? "rail_min" : "rail_min_moved";
         expected = (k == 26) ? 11 : 0;
         set_reg("RAIL_CURRENT_LIMIT", 0, 2259);
+        set_reg("RAIL_MARGIN", 0, 0);
         set_reg("PART_ENABLE", 0, 32'h07);
         for (int c = 0; c < 4; c++) set_reg("CORE_PART", c, 1);
         for (int c = 0; c < 4; c++) set_reg("CORE_PART", (k == 26) ? 4 + c : 8 + c, 2);
@@ -1412,6 +1413,7 @@ module tb_hrt_config;
         what = (k == 28) ? "rail_min_equal" : "rail_min_above";
         expected = (k == 28) ? 0 : 11;
         set_reg("RAIL_CURRENT_LIMIT", 0, 2259);
+        set_reg("RAIL_MARGIN", 0, 0);
         set_reg("PART_ENABLE", 0, 32'h03);
         set_reg("CORE_PART", 0, 1);
         set_reg("PART_MIN", 1, (k == 28) ? 32'd7681 : 32'd7682);
@@ -1422,6 +1424,7 @@ module tb_hrt_config;
         what = (k == 30) ? "rail_min_per_core" : "rail_min_per_core_above";
         expected = (k == 30) ? 0 : 11;
         set_reg("RAIL_CURRENT_LIMIT", 0, 2259);
+        set_reg("RAIL_MARGIN", 0, 0);
         set_reg("PART_ENABLE", 0, 32'h03);
         for (int c = 0; c < 7; c++) set_reg("CORE_PART", c, 1);
         set_reg("CORE_PART", 8, 1);
