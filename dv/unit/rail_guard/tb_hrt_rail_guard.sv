@@ -672,6 +672,38 @@ module tb_hrt_rail_guard;
     report("escalation_order");
   endtask
 
+  // A prediction trip raises every flagged core. The limit then moves above
+  // the prediction, and a sample over it arrives before the settle
+  // evaluation, which must leave the sample trip pending for the evaluation
+  // after it. That one escalates, with no candidate left.
+  task automatic case_sample_in_settle();
+    int unsigned trips;
+    int unsigned guards;
+    quiet_cores();
+    flag_cores(0, 7, 10, 2);
+    for (int lane = 0; lane < CORES_PER_RAIL; lane++) activity[lane] = ACTIVITY_W'(40);
+    settle_model();
+    trips  = trip_count;
+    guards = guard_count;
+    set_limit(1000);
+    idle(4);
+    check(trip_count == trips + 1 && trip_level[7] == 4'd9, "no first-stage raise of every core");
+    cfg.rail_current_limit[1] = CURRENT_W'(6000);
+    send(6100, 1740);
+    idle(Frame);
+    check(trip_count == trips + 1 && trip_level[0] == 4'd9, "settle evaluation acted or released");
+    idle(Frame);
+    check(trip_count == trips + 2 && guard_count == guards + 1, $sformatf(
+          "%0d trips and %0d escalations after the settle evaluation, expected 2 and 1",
+          trip_count - trips, guard_count - guards));
+    check(peak < 6000, "the prediction reached the limit, so the case did not isolate the sample");
+    to_config_phase();
+    cfg_default();
+    idle(4 * Frame);
+    activity = '0;
+    report("sample_trip_kept_over_settle");
+  endtask
+
   // With a model that sees no load, samples over the limit trip once per
   // excursion, and a sample at the limit arms the trip again.
   task automatic case_sample_trip();
@@ -862,6 +894,7 @@ module tb_hrt_rail_guard;
     case_rank_live();
     case_escalation_order();
     case_sample_trip();
+    case_sample_in_settle();
     case_loop();
 
     if (failed_cases != 0) begin
