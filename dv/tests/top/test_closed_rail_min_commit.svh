@@ -1,6 +1,6 @@
 // Minimums of 25 W on cores 0 to 3 and 15 W on cores 4 to 7 fit the package
-// limits but not rail 0, whose 2259-code limit at the nominal 0x6CD holds
-// 30 W. The commit must be rejected with RAIL_MIN (11) and leave the active
+// limits but not rail 0, whose 2259-code limit with no margin at the nominal
+// 0x6CD holds 30 W. The commit must be rejected with RAIL_MIN (11) and leave the active
 // set alone. With the 15 W tenant moved to cores 8 to 11 the same limits must
 // be accepted and applied.
 task automatic test_closed_rail_min_commit();
@@ -18,6 +18,7 @@ task automatic test_closed_rail_min_commit();
   reg_write(REG_PART_ENABLE, 32'h07);
   write_limits(200.0, 250.0);
   reg_write(REG_RAIL_CURRENT_LIMIT, 2259);
+  reg_write(REG_RAIL_MARGIN, 0);
   reg_write(REG_RAIL_NOMINAL_VOLTAGE, 32'h6CD);
   wait_boundary();
   commit_config(1'b0, accepted);
