@@ -1865,7 +1865,7 @@ RAIL_NOMINAL_VOLTAGE. x(c) is the core's live excess, and the core is
 live-above when x(c) is above 0.
 
 The figures of a frame's loads are formed one core a cycle. Core c's
-guaranteed portion is read in phase c + 1 and its x(c) and live-above bit are
+guaranteed portion is read in phase c and its x(c) and live-above bit are
 registered at the end of phase c + 3, so all eight hold the figures of one
 frame from phase 11 to phase 3 of the next. RAIL_LOAD_GAIN and
 RAIL_LOAD_OFFSET are the registered copies that the model step uses.

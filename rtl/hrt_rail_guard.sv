@@ -373,26 +373,27 @@ module hrt_rail_guard
 
   // LIVE EXCESS
   // One lane a cycle through a shared pair of multipliers: the lane's load
-  // is picked in phase k, multiplied in k + 1, scaled in k + 2 and its excess
-  // registered at the end of k + 3.
+  // and guaranteed portion are picked in phase k, multiplied in k + 1, scaled
+  // in k + 2 and its excess registered at the end of k + 3. The guaranteed
+  // portion is registered before its multiply, because the port arrives late.
   logic  [         CoreLoadWidth-1:0] live_load_q;
+  power_t                             guaranteed_pick_q;
   logic  [      LoadProductWidth-1:0] live_product_q;
   logic  [GuaranteedProductWidth-1:0] guaranteed_product_q;
   live_t                              live_current_q;
   live_t                              guaranteed_current_q;
   live_t [        CORES_PER_RAIL-1:0] excess_q;
   logic  [        CORES_PER_RAIL-1:0] live_above_q;
-  lane_t                              product_lane;
   lane_t                              excess_lane;
   logic                               excess_write;
 
-  assign product_lane = lane_t'(phase_q - phase_t'(1));
   assign excess_lane  = lane_t'(phase_q - phase_t'(PhaseExcess));
   assign excess_write = (phase_q >= phase_t'(PhaseExcess)) && (phase_q < phase_t'(PhaseRank));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_load_q          <= '0;
+      guaranteed_pick_q    <= '0;
       live_product_q       <= '0;
       guaranteed_product_q <= '0;
       live_current_q       <= '0;
@@ -402,7 +403,8 @@ module hrt_rail_guard
     end else begin
       live_load_q <= core_load_q[lane_t'(phase_q)];
       live_product_q <= LoadProductWidth'(live_load_q) * LoadProductWidth'(load_gain_q);
-      guaranteed_product_q <= GuaranteedProductWidth'(core_alloc_i[product_lane].guaranteed)
+      guaranteed_pick_q <= core_alloc_i[lane_t'(phase_q)].guaranteed;
+      guaranteed_product_q <= GuaranteedProductWidth'(guaranteed_pick_q)
                               * GuaranteedProductWidth'(GuaranteedScale);
       live_current_q <= live_t'(live_product_q >> LiveShift) + live_t'(load_offset_q);
       guaranteed_current_q <= live_t'(guaranteed_product_q >> GuaranteedFrac);
