@@ -26,7 +26,7 @@ task automatic test_closed_blame_mix();
   longint plant_after;
   real issue_change;
 
-  set_watchdog(80_000);
+  set_watchdog(90_000);
   set_workloads(0, 31, WorkIdle);
   set_workloads(0, 0, WorkHeavy);
   set_workloads(4, 4, WorkHeavy);
@@ -43,7 +43,9 @@ task automatic test_closed_blame_mix();
   for (int e = 0; e < NUM_EVENTS; e++) reg_write(REG_BLAME_WEIGHT + 16'(4 * e), BlameWeights[e]);
   wait_boundary();
   commit_or_fail();
-  for (int window = 0; window < 8; window++) wait_boundary();
+  // Sixteen windows let both cores finish their ramp from reset, so the
+  // window before the switch is not still cap-limited.
+  for (int window = 0; window < 16; window++) wait_boundary();
   plant_before = issued_history[$].issued[0];
   reg_read(REG_CORE_ISSUED, issued_before);
   wait_until_cycle(boundary_cycle + AllocReadDelay);

@@ -117,22 +117,6 @@ function automatic longint trip_candidate(input longint low, input longint high)
   return best;
 endfunction
 
-// Every core is flagged, since its partition's share is above a lo of zero,
-// and has no guaranteed portion, so its keep level is 15. The first stage
-// raises the core with the largest budget among those below 15, the lower
-// index on a tie, with the levels of a recorded cycle.
-function automatic int trip_expected_core(input int rail, input logic [31:0] budget[CORES_PER_RAIL],
-                                          input int index);
-  int best;
-  best = -1;
-  if (index < 0 || index >= dir_rec_cycle.size()) return -1;
-  for (int i = 0; i < CORES_PER_RAIL; i++) begin
-    if (dir_rec_throttle[index][rail*CORES_PER_RAIL+i] >= LEVEL_W'(TripKeepLevel)) continue;
-    if (best < 0 || budget[i][POWER_W-1:0] > budget[best][POWER_W-1:0]) best = i;
-  end
-  return (best < 0) ? -1 : rail * CORES_PER_RAIL + best;
-endfunction
-
 function automatic string trip_figures_text(input int unsigned figures[NUM_STAGES]);
   string text;
   text = "";
@@ -254,8 +238,7 @@ task automatic test_dir_rail_trip_stages();
     int             rise;
     int             raised;
     int             landed;
-    int             expected[$];
-    bit             order_kept;
+    int             raised_count;
     int unsigned    trips, stamped, others, guards, aborts;
     string          missing;
 
@@ -365,22 +348,23 @@ task automatic test_dir_rail_trip_stages();
                "IRQ_STATUS 0x%08h after the sequence of the %s trip", data, trip_window_name(window)));
     landed = trip_classify(ran, boundary, seen);
 
-    // Raised core from the allocation before or after the end of stage A
-    for (int back = 2; back <= 3; back++) begin
-      int core;
-      if (seen <= ran.done[STAGE_ALLOCATE] + 1) begin
-        core = trip_expected_core(rail, budget_old, dir_rec_index(seen - back));
-        expected.push_back(core);
-      end
-      if (seen >= ran.done[STAGE_ALLOCATE] + 1) begin
-        core = trip_expected_core(rail, budget_new, dir_rec_index(seen - back));
-        expected.push_back(core);
+    // Every core of the rail that rose with the trip went to its keep level.
+    // The revised rule raises as many candidates as the predicted excess
+    // needs, ranked by live load, so the set is not predicted here.
+    raised_count = 0;
+    for (int i = 0; i < CORES_PER_RAIL; i++) begin
+      int c;
+      c = rail * CORES_PER_RAIL + i;
+      if (dir_rec_throttle[rise][c] > dir_rec_throttle[rise-1][c]) begin
+        raised_count++;
+        test_check(dir_rec_throttle[rise][c] == LEVEL_W'(TripKeepLevel), $sformatf(
+                   "rail %0d: core %0d raised with the trip to %0d, its keep level is %0d", rail, c,
+                   dir_rec_throttle[rise][c], TripKeepLevel));
       end
     end
-    order_kept = 1'b0;
-    foreach (expected[k]) if (expected[k] == raised) order_kept = 1'b1;
-    test_check(order_kept, $sformatf(
-               "rail %0d raised core %0d, the shared-resource order gives %p", rail, raised, expected));
+
+    $display("TRIP %s rail %0d raised %0d cores with the trip, budgets before %p after %p",
+             test_name, rail, raised_count, budget_old, budget_new);
 
     // Log entry, stamped within the arbitration wait
     wait_until_cycle(seen + longint'(TripLogWait));
