@@ -554,6 +554,12 @@ agent behaves as follows:
 - The sibling requests still work. A faulted core is still stretched and
   throttled when a healthy sibling droops.
 
+The compare of a faulted cycle sets nothing, and this holds for the last
+faulted cycle too. After a clear in cycle k (``fault`` low from k+1),
+``deep`` and ``shallow`` are low in k+1 and the first own raise comes from
+the compare of cycle k+1. A code below ``DROOP_TH2`` at the clear therefore
+gives the own stretch and ``deep`` in k+2 and the siblings' stretch in k+3.
+
 A deep droop that outlasts the fault time keeps its stretch until the hold from
 the last raise before the fault has run. ``FAULT_TIME`` must exceed
 ``DROOP_HOLD``, which the commit check enforces.
@@ -1135,7 +1141,10 @@ Leakage
 ^^^^^^^
 
 Cluster k uses the voltage v of rail k/2 and the temperature t of hotspot k,
-both sampled at start. On each axis the breakpoints are
+both sampled at start. ``rail_voltage_o`` follows the port by two cycles, so
+the window closed at boundary T uses the last valid sample of the rail at
+``vr_i`` in a cycle up to T - 1, and a sample in cycle T counts for the next
+window. On each axis the breakpoints are
 ``base + i * 2^shift`` for i = 0 to 7. With d = v - ``leak_v_base``:
 
 - d < 0 gives index 0 and fraction 0.
@@ -2636,7 +2645,8 @@ On ``droop_i[c].droop_event`` the droop is charged to the partition of the
 rail leader when the leader's rise is above 0, and to the partition of core c
 otherwise. Partitions come from the active ``CORE_PART``. ``blamed_part_o[c]``
 takes the charged partition one cycle after the droop and holds it until the
-next droop of core c.
+next droop of core c. It is 0 from reset until the first droop of core c, so
+the monitor counts the stretched cycles before that droop for partition 0.
 
 Charges are counted per partition and drained one a cycle on ``charge_valid_o``
 and ``charge_part_o``, round robin over partitions from the one after the last
@@ -2781,6 +2791,11 @@ Bit    Name                 Set by
                             shared-resource level set past a keep level
 =====  ===================  ======================================================
 
+``emergency`` is the synchronized ``emergency_i`` (``emergency_o`` of the
+actuator) and ``critical`` is the thermal limiter's flag. A critical reading
+therefore sets CRITICAL and logs EV_CRITICAL, but sets neither EMERGENCY nor
+EV_EMERGENCY, although it brings every core to the emergency level.
+
 Edge detectors reset to 0, so a level that is high when reset ends counts as a
 rising edge.
 
@@ -2883,12 +2898,19 @@ Access                                  ``ready``
 Write, or read of IRQ_STATUS,           Next cycle
 IRQ_ENABLE, LOG_STATUS, LOG_DATA_HI,
 TIMESTAMP, COUNTER_HI, LOG_POP
+Error (another offset, or a write to    Next cycle
+a read-only register)
 LOG_DATA_LO read                        Second cycle
 COUNTER_LO read                         Second cycle, or third when the walk
                                         holds a write slot
 COUNTER_LO read in the first 128        After the clearing walk, at most 131
 cycles after reset                      cycles
 ======================================  ==========================================
+
+A write takes effect at the end of the first cycle of ``valid``, one cycle
+before ``ready``. For an APB write set up in cycle S that is the end of A1, so
+the register holds the new value from S + 2 and ``irq_o`` follows in S + 3.
+An error answered in the next cycle gives an APB access with two wait states.
 
 An APB counter read takes the RAM port between two read-modify-write pairs, so
 it is never held back by more than one write slot.
