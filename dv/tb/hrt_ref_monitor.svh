@@ -18,12 +18,18 @@
   localparam int unsigned CNT_STRETCH = 72;
   localparam int unsigned CNT_PART_DROOP = 104;
   localparam int unsigned CNT_PART_STRETCH = 112;
+  localparam int unsigned REF_BLAME_RESET_PART = 0;  // blamed partition before a core's first droop
 
   // LOG AND WALK FIGURES
   localparam int unsigned LOG_DEPTH = 128;
   localparam int unsigned LOG_WAIT_MAX = 171;
   localparam int unsigned CLEAR_WALK_CYCLES = 128;
   localparam int unsigned WALK_CYCLES = 242;
+
+  // A write lands at the end of A1, cycle S + REF_MON_WRITE_LAND for a
+  // setup in S, and an error is answered in the cycle after A1 as a write is
+  localparam int REF_MON_WRITE_LAND = 1;
+  localparam int unsigned REF_MON_ERROR_WAITS = 2;
 
   // The walk starts two cycles after stage C starts, and stage C starts one
   // cycle after stage E ends, 86 cycles after its start in T + 1.
@@ -62,7 +68,7 @@
       REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_LOG_STATUS, REG_LOG_POP, REG_LOG_DATA_HI, REG_TIMESTAMP:
       return 2;
       REG_LOG_DATA_LO: return 3;
-      default: return 4;  // error answer, no figure given
+      default: return REF_MON_ERROR_WAITS;
     endcase
   endfunction
 

@@ -512,7 +512,7 @@ module hrt_tb;
   // rises, and mon_now is the cycle that ended at the last edge. Read it
   // between edges (after a falling edge) to avoid racing this block.
   localparam int unsigned MonHistory = 4096;
-  localparam int unsigned MonPreBucket = NUM_PARTS;  // stretch before a core's first droop
+  localparam int unsigned MonPreBucket = NUM_PARTS;  // tally of stretch before a core's first droop
 
   typedef struct {
     logic [15:0] addr;
@@ -638,7 +638,12 @@ module hrt_tb;
         if (core_rsp[c].throttle != '0) mon_level_cycles[c]++;
         if (core_rsp[c].stretch === 1'b1) begin
           mon_stretch_cycles[c]++;
-          mon_part_stretch[mon_blamed[c]]++;
+          if (mon_blamed[c] == MonPreBucket) begin
+            mon_part_stretch[REF_BLAME_RESET_PART]++;
+            mon_part_stretch[MonPreBucket]++;
+          end else begin
+            mon_part_stretch[mon_blamed[c]]++;
+          end
         end
       end
 
@@ -713,8 +718,11 @@ module hrt_tb;
         core_energy[c] = 0.0;
       end
       window_package_power = 0.0;
+      // Stage E takes the last sample at the port up to T - 1, which is the
+      // one this edge sees. Read the port here, because the sample block
+      // runs on the same edge in no set order.
       for (int r = 0; r < NUM_RAILS; r++) begin
-        window_voltage[r] = rail_last_voltage[r];
+        window_voltage[r] = (vr[r].valid === 1'b1) ? vr[r].voltage : rail_last_voltage[r];
         window_rail_power[r] = (rail_power_count[r] != 0) ?
             rail_power_sum[r] / real'(rail_power_count[r]) : rail_last_power[r];
         window_package_power += window_rail_power[r];

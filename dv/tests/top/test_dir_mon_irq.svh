@@ -108,8 +108,7 @@ task automatic mon_irq_provoke(input irq_e source);
       mon_irq_set(IRQ_RAIL_TRIP);
     end
     IRQ_CRITICAL: begin
-      // Whether critical also sets EMERGENCY is not stated
-      mon_irq_ignore[IRQ_EMERGENCY] = 1'b1;
+      // A critical reading sets CRITICAL alone, not EMERGENCY
       dir_write(REG_CRITICAL_LIMIT, 32'h100);
       dir_commit_applied("critical limit of 16 C");
       mon_irq_set(IRQ_COMMIT_APPLIED);
@@ -214,10 +213,8 @@ endtask
 
 // Set with the enable clear, enabled, stopped and cleared by W1C. irq_o is
 // registered from status and enable, so a write that lands at the end of
-// cycle S + L shows on irq_o in S + L + 2. The specification does not give
-// L, so the first enable write measures it, and it must lie in the access
-// cycles up to the monitor's answer (1 or 2). Every later write must show
-// the same L.
+// cycle S + L shows on irq_o in S + L + 2. The first enable write measures
+// L against REF_MON_WRITE_LAND (A1), and every later write must show it.
 task automatic mon_irq_case(input irq_e source);
   logic [31:0] mask;
   longint start;
@@ -244,7 +241,7 @@ task automatic mon_irq_case(input irq_e source);
       if (mon_irq_ring[t%MonHistory] === 1'b1) mon_write_land = int'(t - setup - 2);
     end
     measure("write_effect_after_setup", real'(mon_write_land), "cycles");
-    test_check(mon_write_land == 1 || mon_write_land == 2, $sformatf(
+    test_check(mon_write_land == REF_MON_WRITE_LAND, $sformatf(
                "%s: irq_o %s from the enable write's setup, write effect in S + %0d",
                what, mon_irq_trace(setup, setup + 9), mon_write_land));
   end

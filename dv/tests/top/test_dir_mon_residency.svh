@@ -19,46 +19,28 @@ function automatic longint mon_hook_count(input int unsigned index, input longin
   return mon_part_stretch_ring[slot][index-CNT_PART_STRETCH];
 endfunction
 
-// Stretched cycles before a core's first droop go to the reset value of
-// its blamed partition, which is not given. They must all land in one
-// partition, the same on every read.
-task automatic mon_check_residency(input longint boundary, inout int pre_part,
-                                   input string what);
+// Stretched cycles before a core's first droop go to partition 0, the
+// reset value of the blamed partition, and the hook charges them there.
+task automatic mon_check_residency(input longint boundary, input string what);
   for (int unsigned index = CNT_LEVEL; index < NUM_COUNTERS; index++) begin
     longint unsigned value;
     longint slot;
     bit matched;
-    bit took_pre;
     longint nearest;
 
     mon_counter(index, value);
     slot = boundary + longint'(ref_walk_slot(index)) - 1;
     matched = 1'b0;
-    took_pre = 1'b0;
     nearest = -1;
     for (longint t = slot - MonSlotSlack; t <= slot + MonSlotSlack && !matched; t++) begin
       longint hook;
       hook = mon_hook_count(index, t);
       if (nearest < 0) nearest = hook;
-      if (longint'(value) == hook) begin
-        matched = 1'b1;
-      end else if (index >= CNT_PART_STRETCH &&
-                   longint'(value) == hook + mon_part_stretch_ring[t%MonHistory][MonPreBucket]) begin
-        matched  = 1'b1;
-        took_pre = 1'b1;
-      end
+      if (longint'(value) == hook) matched = 1'b1;
     end
     test_check(matched, $sformatf(
                "%s: counter %0d reads %0d, testbench count %0d near its slot in cycle %0d",
                what, index, value, nearest, slot));
-    if (took_pre) begin
-      int part;
-      part = int'(index - CNT_PART_STRETCH);
-      test_check(pre_part < 0 || pre_part == part, $sformatf(
-                 "%s: stretch before the first droops charged to partitions %0d and %0d",
-                 what, pre_part, part));
-      pre_part = part;
-    end
   end
 endtask
 
@@ -66,7 +48,6 @@ task automatic test_dir_mon_residency();
   longint low;
   longint high;
   longint boundary;
-  int pre_part;
   int cores[$];
   longint droops;
 
@@ -89,14 +70,13 @@ task automatic test_dir_mon_residency();
   // Every core droops once, so each has a blamed partition
   mon_all_cores(cores);
   mon_dip(cores, 30, 3);
-  pre_part = -1;
 
   for (int window = 1; window <= 5; window++) begin
     string what;
     boundary += longint'(MonResidencyInterval);
     what = $sformatf("window %0d", window);
     mon_until(boundary + WALK_START + WALK_CYCLES + 40);
-    mon_check_residency(boundary, pre_part, what);
+    mon_check_residency(boundary, what);
 
     // Stimulus away from the next walk
     mon_until(boundary + 1300);
@@ -130,6 +110,5 @@ task automatic test_dir_mon_residency();
   for (int p = 0; p < NUM_PARTS; p++) droops += mon_part_droops[p];
   measure("droops_charged", real'(droops), "droops");
   measure("stretch_before_first_droop", real'(mon_part_stretch[MonPreBucket]), "cycles");
-  measure("stretch_before_first_droop_partition", real'(pre_part), "partition");
-  test_check(pre_part >= 0, "stretch before the first droops charged nowhere");
+  test_check(mon_part_stretch[MonPreBucket] > 0, "no stretch before the first droops");
 endtask
