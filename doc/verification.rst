@@ -70,8 +70,8 @@ between clock edges k and k+1. ``rst_ni`` rises on a falling edge in cycle
 r, so cycle 0 of the block is cycle r + 2 and the first boundary is cycle
 r + 514. Each later boundary comes one mirrored ``INTERVAL`` after the one
 before, where the interval is the one in force after that boundary's commit.
-A commit written in cycle w is applied at the first boundary at or after
-w + 5 when the commit model accepts it.
+A commit written in cycle w is applied at the first boundary at or after its
+result cycle R = w + 54 when the commit model accepts it.
 
 The events of a core are summed as the block samples them. The edge that
 opens a boundary cycle T has just sampled cycle T - 1, and there the counts
@@ -121,9 +121,11 @@ decides every commit from the mirrored shadow set: accept, or the first
 failing rejection code in the order RESERVE, MIN_SUM, then codes 3 to 11.
 For RAIL_MIN it mirrors the rail current limits, ``RAIL_MARGIN``,
 ``RAIL_NOMINAL_VOLTAGE`` and the shadow ``CORE_PART`` map, and truncates each
-minimum per core as the specification does. The cycle of the result, w + 5,
-is given once as ``REF_COMMIT_RESULT`` in the model, and the testbench, the
-droop scoreboard and the directed tests count from it.
+minimum per core as the specification does. The result cycle R = w + 54 is
+given once as ``REF_COMMIT_RESULT`` in the model, and ``ref_commit_applies``
+picks the boundary that applies an accepted commit, the first at or after R.
+The testbench, the droop scoreboard and the directed tests count from these
+two.
 The monitor hands it every ``COMMIT`` write the port accepts, in every test.
 From the verdict and the cycle w of the write the testbench predicts
 ``COMMIT_STATUS`` for any setup cycle, and the monitor compares every read
@@ -133,15 +135,15 @@ of it with that prediction:
 Setup cycle              Predicted ``COMMIT_STATUS``
 =======================  ================================================
 up to w                  the result bits of the previous commit
-w + 1 to w + 4           the same with [0] pending
-from w + 5, rejected     the code in [7:4] and [8], nothing else
-w + 5 to T, accepted     the previous result bits with [0] and [1]
+w + 1 to R - 1           the same with [0] pending and [1] clear
+from R, rejected         the code in [7:4] and [8], nothing else
+R to T, accepted         the previous result bits with [0] and [1]
 from T + 1, accepted     [9] and the previous code in [7:4]
 =======================  ================================================
 
 A shadow or ``COMMIT`` write whose setup cycle falls while a commit is
 predicted pending must be refused with ``pslverr``. ``commit_config`` also
-compares the verdict it reads after w + 5 with the model's. Each rule is
+compares the verdict it reads after R with the model's. Each rule is
 one case of ``ref_commit_fails`` and one entry of the order list, so a new
 code is added there. The model does not cover locks, which refuse a write
 rather than a commit, and it does not time a commit request made while the
@@ -228,7 +230,8 @@ The model in ``hrt_ref_pkg`` evaluates the specification in floating point.
   interpolated bilinearly in the leakage table of the active set, with the
   position on each axis clamped to the table. The estimate is dynamic plus
   leakage, limited to the power format. The voltage is the last
-  regulator sample of the rail before the boundary and the temperature is
+  regulator sample of the rail at the port up to T - 1, which the testbench
+  reads at the port on the edge that ends T - 1, and the temperature is
   ``HOTSPOT_TEMP`` of the core's cluster.
 - Shares. For each enabled partition lo = min(minimum, D) and
   hi = min(cap, D), where D is the sum of ``CORE_DEMAND`` over its cores by
@@ -267,11 +270,13 @@ numbers the DUT's cycles from cycle 0, records every APB transfer with its
 setup cycle and wait states, counts each core's cycles at a throttle above 0
 and with stretch, forms the droop events from the sensor codes at the port
 and charges droops and stretched cycles to the partition the test gives
-each core. It keeps these counts for the last 4,096 cycles, so a counter can
-be compared with the count at its read slot in the walk. With
-``mon_apb_check`` set, an access that goes past its bound fails the test at
-once with the address, the setup cycle and the wait states. The monitor
-tests and ``dir_irq_log`` set it, and the other tests leave it clear.
+each core. Stretched cycles before a core's first droop go to partition 0,
+the reset value of the blamed partition. It keeps these counts for the last
+4,096 cycles, so a counter can be compared with the count at its read slot in
+the walk. With ``mon_apb_check`` set, an access that goes past its bound
+fails the test at once with the address, the setup cycle and the wait states.
+The monitor tests and ``dir_irq_log`` set it, and the other tests leave it
+clear.
 
 The walk moves each cycle counter at its read slot, boundary + 82 + 2i for
 counter i when no counter read is served during it. The tests bracket the
@@ -287,16 +292,12 @@ These stay with directed checks in the tests rather than the model:
   that still has one.
 - The exact cycle of each interrupt set, which is given only for some
   sources. ``irq_o`` is checked to the cycle for the enable and W1C writes
-  and for the set-and-clear races of ``COMMIT_REJECT`` (set in w + 5) and
+  and for the set-and-clear races of ``COMMIT_REJECT`` (set in R) and
   ``RAIL_TRIP`` (set in phase 0 of the rail guard's frame, every second
   frame while the rail stays over its limit).
-- The cycle in which a monitor write takes effect, which the specification
-  does not give. The first enable write of ``dir_mon_irq`` measures it from
-  ``irq_o``. It must fall in A1 or in the cycle of the monitor's answer, and
-  every later write and both races are placed and checked with it.
-- Stretched cycles before a core's first droop, which go to the reset value
-  of its blamed partition. The specification does not give that value, so
-  they must land in one partition, the same on every read.
+- The cycle in which a monitor write takes effect. The first enable write of
+  ``dir_mon_irq`` checks it from ``irq_o`` (the end of A1), and every later
+  write and both races are placed with it.
 
 Droop agents
 ~~~~~~~~~~~~
@@ -316,8 +317,8 @@ only the ports:
 
 - Completed APB writes with ``pslverr`` low are merged into a copy of the
   shadow words by byte strobe. A write of 1 to ``COMMIT`` takes the verdict
-  of the commit model, and an accepted set is applied at the first boundary
-  at or after w + 5, from the following cycle on.
+  of the commit model, and an accepted set is applied at the boundary that
+  ``ref_commit_applies`` picks, from the following cycle on.
 - Boundaries are predicted from the sequencer timing (cycle 512, then
   ``INTERVAL`` on from each boundary). The prediction sits in one function of
   the scoreboard, ``boundary_after``, so a shared prediction can replace it.
@@ -357,10 +358,6 @@ These readings of the specification are built into the model:
   ``FAULT_TIME``, ``STUCK_TIME`` and ``FAULT_CLEAR_TIME`` active in that
   cycle, so a commit can fault a sensor whose count already passed the new
   value.
-- The compare of a faulted cycle sets neither ``deep`` nor ``shallow``, as it
-  raises no own request. After a clear in cycle k the first high ``deep`` is
-  therefore in k+2 together with the own stretch, and the siblings follow in
-  k+3, as for any other droop.
 
 Some of the droop agent is left to directed checks. ``droop_event`` and the
 counts reach the ports only through the event log, the counters and
@@ -511,6 +508,13 @@ dir_commit_random      200 random shadow sets on a fixed seed (``$urandom``), ea
                        every rule. One draw in ten puts a rail limit on, or one code below, the
                        guaranteed power of its rail. Fails when any verdict (accept and codes 1
                        to 11) is never reached
+dir_commit_deferral    A commit written at every offset from 0 to 56 cycles before a boundary,
+                       accepted and rejected. Against the model: ``COMMIT_STATUS`` read at up to
+                       nine cycles around the check's end and the boundary, ``irq_o`` from
+                       ``COMMIT_APPLIED`` in T + 3 or ``COMMIT_REJECT`` in R + 2, a ``DROOP_TH2``
+                       raised by one seen as the stretch of core 5 two cycles after the
+                       applying boundary and not before, and the committed interval in the
+                       boundary timing
 dir_irq_log            Interrupt enable, W1C status, ``irq_o``, a set and a clear in one cycle
 dir_mon_energy         Eight partitions of four cores over six 2,048-cycle windows of random
                        workloads, every energy counter against the model after each walk, core 5
@@ -527,6 +531,14 @@ dir_mon_irq            Every interrupt source the ports can reach set with the e
 dir_mon_read_walk      Counter and log reads through four walks with wait states against the
                        bound, both halves of every read from one value, a counter read in the
                        clearing walk
+dir_mon_errors         Unmapped offsets of the monitor range, read and written, and writes to
+                       its read-only registers: ``pslverr`` with exactly two wait states, and
+                       the enable, status, log head, timestamp and a counter unchanged
+dir_leak_voltage       A new sag of 10 to 40 mV on every regulator sample and a 575-cycle
+                       interval that moves each rail's sample phase against the boundary.
+                       ``CORE_ESTIMATE`` of a voltage-only leakage table against the model with
+                       the last sample up to T - 1, within 2 LSB, until every rail has had a
+                       sample in T - 1 and one in T
 
 dir_droop_model        Codes that reach every rule of the droop model on the plant's noisy codes:
                        each threshold with its hysteresis, the filter, holds ending before and
@@ -1189,7 +1201,3 @@ Not yet covered
   set. The arbiter's order is not given, so the test cannot place it.
 - A log pop and a log write in one cycle.
 - Emergency and critical readings inside each stage window.
-- Leakage is scored with the last regulator voltage before the boundary.
-  The specification does not yet say which voltage sample the estimator
-  takes, so a design that uses another sample can differ when the rail
-  voltage moves within the window.

@@ -32,7 +32,7 @@ module hrt_droop_scoreboard
   ref_commit_set_t check_shadow;  // fields the commit check reads
   ref_droop_cfg_t active;
   bit             commit_waiting = 1'b0;
-  longint         commit_ready = 0;
+  longint         commit_written = 0;  // cycle of the COMMIT write
   longint         next_boundary = RefFirstBoundary;
   logic     [1:0] sync_q = 2'b00;
   int unsigned    edges_in_reset = 0;
@@ -97,8 +97,8 @@ module hrt_droop_scoreboard
 
   // APB SNOOP
   // Completed writes at the port update the shadow words, and a commit
-  // request is checked from the specification and applied at the first
-  // boundary at or after w + REF_COMMIT_RESULT.
+  // request is checked from the specification and applied at the boundary
+  // that ref_commit_applies picks.
   function automatic void snoop_apb();
     logic [15:0] word;
     int unsigned reason;
@@ -115,7 +115,7 @@ module hrt_droop_scoreboard
       if (reason == 0) begin
         commit_words   = shadow_words;
         commit_waiting = 1'b1;
-        commit_ready   = model.cycle + REF_COMMIT_RESULT;
+        commit_written   = model.cycle;
       end
     end
   endfunction
@@ -214,7 +214,7 @@ module hrt_droop_scoreboard
 
       // model.cycle is now t + 1
       if (model.cycle - 1 == next_boundary) begin
-        if (commit_waiting && next_boundary >= commit_ready) apply_commit();
+        if (commit_waiting && ref_commit_applies(commit_written, next_boundary)) apply_commit();
         next_boundary = boundary_after(next_boundary, active);
       end
     end

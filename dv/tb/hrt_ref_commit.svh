@@ -33,9 +33,15 @@
   localparam int unsigned REF_COMMIT_CODES = 11;  // highest rejection code
 
   // The check result of a COMMIT write whose access cycle is w comes in
-  // w + REF_COMMIT_RESULT, and the commit is pending from w + 1 until then.
-  // It is signed so that a sum with a negative offset stays signed.
-  localparam int REF_COMMIT_RESULT = 5;
+  // R = w + REF_COMMIT_RESULT, and the commit is pending from w + 1. It is
+  // signed so that a sum with a negative offset stays signed.
+  localparam int REF_COMMIT_RESULT = 54;
+
+  // An accepted commit is applied at the first boundary at or after R. A
+  // boundary from w to R - 1 leaves it for the next one.
+  function automatic bit ref_commit_applies(input longint written, input longint boundary);
+    return boundary >= written + longint'(REF_COMMIT_RESULT);
+  endfunction
 
   localparam int unsigned REF_STAGE_WORST[NUM_STAGES] = '{
       WC_ESTIMATE,

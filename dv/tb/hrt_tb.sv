@@ -245,7 +245,7 @@ module hrt_tb;
   // COMMIT TRACKING
   // The check mirror follows every write the port accepted. A commit is
   // written in cycle commit_write (w), decided in w + REF_COMMIT_RESULT and,
-  // when accepted, applied at the first boundary at or after that cycle.
+  // when accepted, applied at the boundary ref_commit_applies picks.
   ref_commit_set_t check_shadow;
   ref_commit_set_t check_active;
   ref_commit_set_t check_commit;
@@ -757,7 +757,7 @@ module hrt_tb;
       if (issued_history.size() > 4) void'(issued_history.pop_front());
 
       window_set = active_cfg;
-      if (commit_armed && cycle + 1 >= commit_write + REF_COMMIT_RESULT) begin
+      if (commit_armed && ref_commit_applies(commit_write, cycle + 1)) begin
         active_cfg   = commit_cfg;
         check_active = check_commit;
         commit_armed = 1'b0;

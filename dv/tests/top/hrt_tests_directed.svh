@@ -67,6 +67,7 @@ endfunction
 `include "test_dir_regs.svh"
 `include "test_dir_commit.svh"
 `include "test_dir_commit_random.svh"
+`include "test_dir_commit_deferral.svh"
 `include "test_dir_droop.svh"
 `include "test_dir_emergency.svh"
 `include "test_dir_reset.svh"
@@ -81,6 +82,8 @@ endfunction
 `include "test_dir_droop_model.svh"
 `include "test_dir_rail_trip_stages.svh"
 `include "test_dir_gate.svh"
+`include "test_dir_leak_voltage.svh"
+`include "test_dir_mon_errors.svh"
 
 // TEST PROCESSES
 // Each test runs in its own process, started by the dispatcher, so Verilator
@@ -203,6 +206,24 @@ initial begin : dir_gate_smoke_process
   dir_finished = 1'b1;
 end
 
+initial begin : dir_leak_voltage_process
+  wait (dir_selected == 40);
+  test_dir_leak_voltage();
+  dir_finished = 1'b1;
+end
+
+initial begin : dir_mon_errors_process
+  wait (dir_selected == 41);
+  test_dir_mon_errors();
+  dir_finished = 1'b1;
+end
+
+initial begin : dir_commit_deferral_process
+  wait (dir_selected == 42);
+  test_dir_commit_deferral();
+  dir_finished = 1'b1;
+end
+
 task automatic run_directed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -225,6 +246,9 @@ task automatic run_directed_test(input string name, output bit found);
     "dir_droop_model":       dir_selected = 32;
     "dir_rail_trip_stages":  dir_selected = 14;
     "dir_gate_smoke":        dir_selected = 33;
+    "dir_leak_voltage":      dir_selected = 40;
+    "dir_mon_errors":        dir_selected = 41;
+    "dir_commit_deferral":   dir_selected = 42;
     default:                 found = 1'b0;
   endcase
   if (found) wait (dir_finished);

@@ -301,10 +301,10 @@ task automatic test_dir_commit();
   wait_boundary();
   wait_cycles(4);
   dir_write(ADDR_COMMIT, 32'h1);
-  wait_cycles(40);
+  wait_cycles(REF_COMMIT_RESULT + 4);
   dir_commit_status(status);
   test_check(status[STATUS_PENDING] && status[STATUS_ACCEPTED], $sformatf(
-             "COMMIT_STATUS 0x%08h 40 cycles after a legal commit", status));
+             "COMMIT_STATUS 0x%08h %0d cycles after a legal commit", status, REF_COMMIT_RESULT + 4));
   dir_write_refused(ADDR_COMMIT, 32'h1, "COMMIT write while accepted");
   dir_commit_settle(status);
   test_check(status[STATUS_APPLIED] === 1'b1, $sformatf(

@@ -161,7 +161,7 @@ task automatic test_dir_mon_log();
   access = mon_last().setup + 1;
   mon_expect_event(EV_COMMIT_REJECT, 0, 5, access + REF_COMMIT_RESULT, 0);
   mon_next_group();
-  wait_cycles(20);
+  wait_cycles(REF_COMMIT_RESULT + 20);
   dir_write(ADDR_DROOP_HOLD, 32'd255);
   wait_cycles(300);
 
