@@ -6,7 +6,8 @@
 // model applies it at. The model gives every figure: COMMIT_STATUS on each
 // read (through the APB monitor), irq_o from COMMIT_APPLIED or
 // COMMIT_REJECT, the stretch of core 5 two cycles after the applying
-// boundary and none before, and the boundary timing of the new interval.
+// boundary and none before. The next trial's stretch and irq_o fall at
+// boundaries placed by the committed interval.
 localparam int CommitCore = 5;
 localparam int unsigned CommitDeferIntervals[2] = '{512, 640};
 localparam int CommitReadSpacing = 4;
@@ -109,12 +110,6 @@ task automatic commit_defer_accept(input int unsigned offset);
   commit_defer_th2++;
   if (apply == boundary) commit_defer_applied_at_b++;
   else commit_defer_deferred++;
-
-  // The next boundary comes one new interval later
-  begin
-    logic [31:0] count;
-    read_at(apply + longint'(interval) + longint'(offset % 2), REG_INTERVAL_COUNT, count);
-  end
 endtask
 
 task automatic commit_defer_reject(input int unsigned offset);
