@@ -29,18 +29,29 @@ function automatic longint commit_defer_boundary(input int unsigned offset);
   return boundary;
 endfunction
 
-// Reads COMMIT_STATUS at the wanted setups that the port can serve in turn.
-// The APB monitor compares each read with the model.
-task automatic commit_defer_reads_at(input longint wanted[$]);
-  longint last;
-  wanted.sort();
-  last = cycle + 1;
-  foreach (wanted[i]) begin
+// Reads COMMIT_STATUS at as many wanted setups as the port can serve, taken
+// in priority order from a rotating first pick so that every wanted cycle is
+// read in some trials. The APB monitor compares each read with the model.
+task automatic commit_defer_reads_at(input longint wanted[$], input int unsigned rotate);
+  longint chosen[$];
+  longint earliest;
+  #1ps;
+  earliest = cycle + 1;
+  for (int i = 0; i < wanted.size(); i++) begin
+    longint setup;
+    bit     clear;
+    setup = wanted[(i + rotate) % wanted.size()];
+    clear = setup >= earliest;
+    foreach (chosen[j]) begin
+      if (setup > chosen[j] - CommitReadSpacing && setup < chosen[j] + CommitReadSpacing) clear = 1'b0;
+    end
+    if (clear) chosen.push_back(setup);
+  end
+  chosen.sort();
+  foreach (chosen[i]) begin
     logic [31:0] data;
-    if (wanted[i] < last) continue;
-    read_at(wanted[i], REG_COMMIT_STATUS, data);
+    read_at(chosen[i], REG_COMMIT_STATUS, data);
     commit_defer_reads++;
-    last = wanted[i] + CommitReadSpacing;
   end
 endtask
 
@@ -87,7 +98,7 @@ task automatic commit_defer_accept(input int unsigned offset);
   write_at(written - 1, REG_COMMIT, 32'h1);
   reads = '{written + 1, written + REF_COMMIT_RESULT - 1, written + REF_COMMIT_RESULT,
             boundary - 1, boundary, boundary + 1, apply - 1, apply, apply + 1};
-  commit_defer_reads_at(reads);
+  commit_defer_reads_at(reads, offset);
   test_check(commit_seen && commit_write == written && commit_code == 0, $sformatf(
              "%s: COMMIT write in cycle %0d, verdict %0d", what, commit_write - cycle0,
              commit_code));
@@ -129,7 +140,7 @@ task automatic commit_defer_reject(input int unsigned offset);
   reg_write(REG_DROOP_HOLD, 7);
   write_at(written - 1, REG_COMMIT, 32'h1);
   reads = '{written + 1, result - 1, result, boundary - 1, boundary, boundary + 1, result + 1};
-  commit_defer_reads_at(reads);
+  commit_defer_reads_at(reads, offset);
   test_check(commit_seen && commit_write == written && commit_code == 5, $sformatf(
              "%s: COMMIT write in cycle %0d, verdict %0d", what, commit_write - cycle0,
              commit_code));
