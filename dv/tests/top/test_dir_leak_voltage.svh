@@ -126,8 +126,8 @@ task automatic test_dir_leak_voltage();
   measure("estimates_checked", real'(estimates), "reads");
   measure("estimate_error_max", error_max / POWER_LSB, "LSB");
   for (int r = 0; r < NUM_RAILS; r++) begin
-    measure($sformatf("rail%0d_sample_in_T_minus_1", r), real'(before_boundary[r]), "windows");
-    measure($sformatf("rail%0d_sample_in_T", r), real'(in_boundary[r]), "windows");
+    measure($sformatf("rail%0d_sample_in_T_minus_1", r), real'(before_boundary[r]), "reads");
+    measure($sformatf("rail%0d_sample_in_T", r), real'(in_boundary[r]), "reads");
     test_check(before_boundary[r] > 0 && in_boundary[r] > 0, $sformatf(
                "rail %0d: no window with a sample in T - 1 (%0d) or in T (%0d) in %0d windows", r,
                before_boundary[r], in_boundary[r], windows));

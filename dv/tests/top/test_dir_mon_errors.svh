@@ -90,8 +90,10 @@ task automatic test_dir_mon_errors();
   dir_expect(REG_LOG_DATA_LO, head_low, "log head after refused writes");
   dir_expect(REG_LOG_DATA_HI, head_high, "log head bits 63:32 after refused writes");
   dir_read(REG_TIMESTAMP, data);
-  test_check(data > 32'd1000, $sformatf(
-             "TIMESTAMP %0d after a refused write of all ones", data));
+  @(negedge clk);
+  test_check(longint'(data) >= mon_last().setup - 8 && longint'(data) <= mon_last().setup + 8,
+             $sformatf("TIMESTAMP %0d read in cycle %0d after a refused write of all ones", data,
+                       mon_last().setup));
   mon_counter(CNT_PART_DROOP, droops);
   test_check(droops == 0, $sformatf("droop counter of partition 0 reads %0d with no droop", droops));
   measure("refused_accesses", real'(refused), "accesses");
