@@ -248,7 +248,7 @@ module hrt_tb;
   // COMMIT TRACKING
   // The check mirror follows every write the port accepted. A commit is
   // written in cycle commit_write (w), decided in w + REF_COMMIT_RESULT and,
-  // when accepted, applied at the first boundary at or after that cycle.
+  // when accepted, applied at the boundary ref_commit_applies picks.
   ref_commit_set_t check_shadow;
   ref_commit_set_t check_active;
   ref_commit_set_t check_commit;
@@ -515,7 +515,7 @@ module hrt_tb;
   // rises, and mon_now is the cycle that ended at the last edge. Read it
   // between edges (after a falling edge) to avoid racing this block.
   localparam int unsigned MonHistory = 4096;
-  localparam int unsigned MonPreBucket = NUM_PARTS;  // stretch before a core's first droop
+  localparam int unsigned MonPreBucket = NUM_PARTS;  // tally of stretch before a core's first droop
 
   typedef struct {
     logic [15:0] addr;
@@ -641,7 +641,12 @@ module hrt_tb;
         if (core_rsp[c].throttle != '0) mon_level_cycles[c]++;
         if (core_rsp[c].stretch === 1'b1) begin
           mon_stretch_cycles[c]++;
-          mon_part_stretch[mon_blamed[c]]++;
+          if (mon_blamed[c] == MonPreBucket) begin
+            mon_part_stretch[REF_BLAME_RESET_PART]++;
+            mon_part_stretch[MonPreBucket]++;
+          end else begin
+            mon_part_stretch[mon_blamed[c]]++;
+          end
         end
       end
 
@@ -716,8 +721,11 @@ module hrt_tb;
         core_energy[c] = 0.0;
       end
       window_package_power = 0.0;
+      // Stage E takes the last sample at the port up to T - 1, which is the
+      // one this edge sees. Read the port here, because the sample block
+      // runs on the same edge in no set order.
       for (int r = 0; r < NUM_RAILS; r++) begin
-        window_voltage[r] = rail_last_voltage[r];
+        window_voltage[r] = (vr[r].valid === 1'b1) ? vr[r].voltage : rail_last_voltage[r];
         window_rail_power[r] = (rail_power_count[r] != 0) ?
             rail_power_sum[r] / real'(rail_power_count[r]) : rail_last_power[r];
         window_package_power += window_rail_power[r];
@@ -752,7 +760,7 @@ module hrt_tb;
       if (issued_history.size() > 4) void'(issued_history.pop_front());
 
       window_set = active_cfg;
-      if (commit_armed && cycle + 1 >= commit_write + REF_COMMIT_RESULT) begin
+      if (commit_armed && ref_commit_applies(commit_write, cycle + 1)) begin
         active_cfg   = commit_cfg;
         check_active = check_commit;
         commit_armed = 1'b0;
