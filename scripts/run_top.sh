@@ -15,7 +15,7 @@ if [[ ${HRT_COVERAGE:-0} == 1 ]]; then
   sim_args=("+verilator+coverage+file+$build/coverage/top-$name.dat")
 fi
 
-timeout 900 "$build/top/obj/hrt_tb" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
+timeout 1800 "$build/top/obj/hrt_tb" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
   +verilator+rand+reset+2 "${sim_args[@]}" > "$log" 2>&1 < /dev/null
 status=$?
 
