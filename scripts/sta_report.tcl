@@ -51,6 +51,34 @@ foreach scene {WC BC} {
   }
 }
 
+# WORST SETUP PATHS
+# One line per endpoint for the worst WC setup endpoints: slack, start and end
+# pins, then every cell on the path as instance and library cell.
+set limit [expr { [info exists ::env(HRT_STA_WORST)] ? $::env(HRT_STA_WORST) : 3000 }]
+set out [open $report.worst w]
+set ends [find_timing_paths -path_delay max -scenes WC -sort_by_slack \
+  -group_path_count $limit -endpoint_path_count 1 -slack_max 1e9]
+foreach path_end $ends {
+  set cells [list]
+  set last ""
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    set cell [get_cells -quiet -of_objects $pin]
+    if { $cell eq "" } {
+      continue
+    }
+    set name [get_full_name $cell]
+    if { $name ne $last } {
+      lappend cells "$name:[get_property $cell ref_name]"
+      set last $name
+    }
+  }
+  puts $out [format "path\t%.1f\t%s\t%s\t%s" [get_property $path_end slack] \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]] [join $cells " "]]
+}
+close $out
+
 # ROUTING AND SIZE
 # A signal net with two or more pins and no wire is unrouted.
 set block [ord::get_db_block]

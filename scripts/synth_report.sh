@@ -47,4 +47,73 @@ for scene in WC BC; do
   done
 done
 cat "$work/synth_timing.txt"
+
+# WORST SETUP PATHS
+# The worst WC setup endpoints are grouped by start and end with every index
+# replaced by a star, so that a bus or a replicated block is one group.
+python3 - "$work/synth_timing.txt.worst" "${HRT_PATH_GROUPS:-40}" > "$work/synth_paths.txt" <<'PYTHON' || status=1
+import collections
+import re
+import sys
+
+CLASSES = [("adder", ("FA", "HA", "MAJ")), ("xor", ("XOR", "XNOR")), ("and-or", ("AO", "OA")),
+           ("gate", ("NAND", "NOR", "AND", "OR")), ("inv/buf", ("INV", "BUF", "HB")), ("flop", ("DFF",)),
+           ("RAM", ("fakeram",))]
+
+
+def pattern(name):
+    return re.sub(r"\[[0-9]+\]", "[*]", name.replace("\\", ""))
+
+
+def scope(instance):
+    return instance.rsplit("/", 1)[0] if "/" in instance else "(top)"
+
+
+def logic(cells):
+    inner = cells[1:-1] if len(cells) > 2 else []
+    runs = []
+    for instance, _ in inner:
+        here = pattern(scope(instance))
+        if runs and runs[-1][0] == here:
+            runs[-1][1] += 1
+        else:
+            runs.append([here, 1])
+    kinds = collections.Counter()
+    for _, ref in inner:
+        kinds[next((label for label, heads in CLASSES if ref.startswith(heads)), "other")] += 1
+    mix = ", ".join(f"{label} {count}" for label, count in kinds.most_common())
+    path = " > ".join(f"{name} ({count})" for name, count in runs) or "no cells"
+    return f"{len(inner)} cells ({mix or 'none'}) through {path}"
+
+
+paths = []
+for number, line in enumerate(open(sys.argv[1]), 1):
+    fields = line.rstrip("\n").split("\t")
+    if len(fields) != 5 or fields[0] != "path":
+        sys.exit(f"synth: unparsed line {number} in {sys.argv[1]}")
+    cells = [tuple(item.rsplit(":", 1)) for item in fields[4].split()]
+    paths.append((float(fields[1]), fields[2], fields[3], cells))
+if not paths:
+    sys.exit(f"synth: no paths in {sys.argv[1]}")
+
+groups = collections.OrderedDict()
+for slack, start, end, cells in sorted(paths, key=lambda path: path[0]):
+    key = (pattern(start), pattern(end))
+    if key not in groups:
+        groups[key] = [slack, 0, start, end, cells]
+    groups[key][1] += 1
+
+limit = int(sys.argv[2])
+print(f"worst WC setup endpoints {len(paths)}, slack {min(p[0] for p in paths):.1f} "
+      f"to {max(p[0] for p in paths):.1f} ps, {len(groups)} start and end groups")
+for rank, ((start, end), (slack, count, first_start, first_end, cells)) in enumerate(groups.items(), 1):
+    if rank > limit:
+        break
+    print(f"{rank}. slack {slack:.1f} ps, {count} endpoints")
+    print(f"   start {start}")
+    print(f"   end   {end}")
+    print(f"   worst {first_start} -> {first_end}".replace("\\", ""))
+    print(f"   logic {logic(cells)}")
+PYTHON
+cat "$work/synth_paths.txt"
 exit $status
