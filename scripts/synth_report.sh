@@ -39,6 +39,79 @@ awk '
 ' "$stat" | tee "$work/synth_modules.txt"
 grep -q '^total area' "$work/synth_modules.txt" || { echo "synth: no total area in $stat"; exit 1; }
 
+# HIERARCHY
+# Cells and area of every kept instance with its submodules, and its depth. A
+# module kept for one instance is named after that instance.
+python3 - "$stat" > "$work/synth_tree.txt" <<'PYTHON' || { cat "$work/synth_tree.txt"; exit 1; }
+import re
+import sys
+
+modules = {}
+name = None
+in_subs = False
+top = None
+for line in open(sys.argv[1]):
+    header = re.match(r"^=== (.*) ===$", line)
+    if header:
+        name = header.group(1)
+        in_subs = False
+        if name != "design hierarchy":
+            modules[name] = {"cells": None, "area": None, "subs": []}
+        continue
+    if name is None or name == "design hierarchy":
+        found = re.match(r"^\s+Chip area for top module '\\?(.*)': ([0-9.]+)", line)
+        if found:
+            top = found.group(1)
+        continue
+    module = modules[name]
+    cells = re.match(r"^\s+(\d+)\s+\S+\s+cells$", line)
+    if cells:
+        module["cells"] = int(cells.group(1))
+        continue
+    if re.match(r"^\s+\d+\s+\S+\s+submodules$", line):
+        in_subs = True
+        continue
+    if in_subs:
+        sub = re.match(r"^\s+(\d+)\s+\S+\s+(\S+)$", line)
+        if sub:
+            module["subs"].append((int(sub.group(1)), sub.group(2)))
+            continue
+        in_subs = False
+    area = re.match(r"^\s+Chip area for module '\\?(.*)': ([0-9.]+)", line)
+    if area:
+        module["area"] = float(area.group(2))
+
+for key, module in modules.items():
+    if module["cells"] is None or module["area"] is None:
+        sys.exit(f"synth: no cells or area of {key} in {sys.argv[1]}")
+if top not in modules:
+    sys.exit(f"synth: no top module in {sys.argv[1]}")
+
+
+def total(key):
+    module = modules[key]
+    cells, area = module["cells"], module["area"]
+    for count, sub in module["subs"]:
+        if sub not in modules:
+            sys.exit(f"synth: no statistics of submodule {sub}")
+        sub_cells, sub_area = total(sub)
+        cells += count * sub_cells
+        area += count * sub_area
+    return cells, area
+
+
+def walk(key, depth):
+    for count, sub in modules[key]["subs"]:
+        cells, area = total(sub)
+        print(f"tree {depth} {sub} instances {count} cells {cells} area {area:.1f}")
+        walk(sub, depth + 1)
+
+
+cells, area = total(top)
+print(f"tree 0 {top} instances 1 cells {cells} area {area:.1f}")
+walk(top, 1)
+PYTHON
+
 status=0
 for scene in WC BC; do
   for check in setup hold; do
