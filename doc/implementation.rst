@@ -49,6 +49,114 @@ router DRC count above zero or a negative slack in either corner.
 Full design
 -----------
 
+Synthesis at b74b410
+~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` on the RTL of commit b74b410 ran Yosys for 93 minutes at four
+cores, 4.26 GB at its peak (work folder ``/tmp/physical_full_synth``). A first
+start on the same RTL was stopped by the kernel after 37 minutes, when the
+machine ran out of memory.
+
+=================  ==============================================================
+Figure             Value
+=================  ==============================================================
+Cells              977,713
+Area               124,013.6 um2
+WC setup           -422.8 ps, TNS -16,082.7 ps
+WC hold            -48.9 ps, TNS -30,415.2 ps, before clock tree and hold repair
+BC setup           +946.5 ps, TNS 0
+BC hold            -43.5 ps, TNS -172,486.7 ps, before clock tree and hold repair
+Endpoints          85,920
+=================  ==============================================================
+
+Cells and area of each unit with its submodules, from the hierarchical
+statistics of the same run. The top level holds 5 cells of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells
+     - Area (um2)
+     - Main parts
+   * - ``hrt_sequencer``
+     - 1
+     - 889
+     - 130.3
+     - -
+   * - ``hrt_monitor``
+     - 1
+     - 22,030
+     - 3,566.2
+     - ``hrt_monitor_counters`` 17,622, ``hrt_monitor_log`` 3,503
+   * - ``hrt_droop_agent``
+     - 32
+     - 35,725 (1,116 to 1,129 each)
+     - 4,817.9
+     - -
+   * - ``hrt_thermal_limiter``
+     - 1
+     - 54,696
+     - 7,210.4
+     - 8 x ``hrt_pi_loop`` 2,584
+   * - ``hrt_actuator``
+     - 1
+     - 64,078
+     - 7,626.7
+     - 32 x ``hrt_actuator_pstate`` 563, ``hrt_actuator_search`` 15,032
+   * - ``hrt_ramp_limiter``
+     - 1
+     - 77,752
+     - 9,646.1
+     - ``hrt_ramp_blame`` 19,068
+   * - ``hrt_calibration``
+     - 1
+     - 78,184
+     - 9,809.7
+     - -
+   * - ``hrt_allocator``
+     - 1
+     - 91,201
+     - 11,698.3
+     - ``hrt_allocator_bank`` 20,345, ``hrt_allocator_search`` 13,045, 4 x ``hrt_divider`` 1,335
+   * - ``hrt_limit_controller``
+     - 1
+     - 105,831
+     - 13,487.5
+     - 4 x ``hrt_rail_guard`` 20,262 to 21,021, 2 x ``hrt_pi_loop`` 5,451
+   * - ``hrt_config``
+     - 1
+     - 135,567
+     - 15,571.7
+     - ``hrt_config_regs`` 51,539, ``hrt_config_check`` 48,841
+   * - ``hrt_activity_estimator``
+     - 1
+     - 311,755
+     - 40,448.0
+     - 8 x ``hrt_estimator_counters`` 16,074 to 16,082, 8 x ``hrt_estimator_mac`` 9,021, 8 x ``hrt_estimator_scale`` 7,439 to 7,619, ``hrt_estimator_leakage`` 19,666, ``hrt_estimator_post`` 8,493
+
+Five start and end groups miss WC setup. The worst four are the package
+loops again. A field of the active configuration (bit 1399 for PL1, 1375 for
+PL2) goes through the target select and the ceiling in ``u_limit_controller``
+(29 cells) and through the PI block's output cap (26 cells). The worst path
+has 56 cells, 18 of them adder cells, and arrives at 2,556.8 ps.
+
+==========================================================  ====================================  ============  =========
+Start                                                       End                                   WC slack      Endpoints
+==========================================================  ====================================  ============  =========
+``u_config/u_regs/active_o``                                ``u_pl1_loop/out_max_q``              -422.8 ps     18
+``u_config/u_regs/active_o``                                ``u_pl1_loop/rise_q``                 -389.9 ps     21
+``u_config/u_regs/active_o``                                ``u_pl2_loop/out_max_q``              -237.3 ps     18
+``u_config/u_regs/active_o``                                ``u_pl2_loop/rise_q``                 -223.1 ps     18
+``u_sequencer/seq_o``                                       ``u_actuator/slow_level_o``           -88.5 ps      128
+==========================================================  ====================================  ============  =========
+
+The fifth is new. A sequencer output goes through 26 cells of the actuator's
+slow level logic into every bit of ``slow_level_o``. Every other group has at
+least +220.8 ps, the first of them inside the ramp limiter
+(``clamp_step`` to ``product_whole``).
+
 Earlier run
 ~~~~~~~~~~~
 
@@ -158,7 +266,8 @@ The WC setup misses at unit level are these:
 Layout
 ------
 
-Every run used two cores unless its row says otherwise.
+No layout ran on the RTL of b74b410. The figures below were measured on
+earlier RTL, and every run used two cores.
 
 .. list-table::
    :header-rows: 1
@@ -345,3 +454,9 @@ the Verilator front end from 455 to 193 MB, which scales to about 7.9 GB and
 7.5 GB for the full design. The rewrite has not been shown equivalent to the
 cell models (a Yosys equivalence run proved 459 signals and refuted none
 before its 900 s limit).
+
+Neither check has finished on the netlist of b74b410 (977,713 cells). The
+full synthesis ended 25 minutes before the end of the working window, and
+``make gate-reset GATE_NETLIST=/tmp/physical_full_synth/results/asap7/hrt_pmc/base/1_2_yosys.v``
+was then queued for a heavy-job slot, so it has no result here. ``make
+gate-sim`` was not started.
