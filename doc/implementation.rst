@@ -455,8 +455,20 @@ the Verilator front end from 455 to 193 MB, which scales to about 7.9 GB and
 cell models (a Yosys equivalence run proved 459 signals and refuted none
 before its 900 s limit).
 
-Neither check has finished on the netlist of b74b410 (977,713 cells). The
-full synthesis ended 25 minutes before the end of the working window, and
-``make gate-reset GATE_NETLIST=/tmp/physical_full_synth/results/asap7/hrt_pmc/base/1_2_yosys.v``
-was then queued for a heavy-job slot, so it has no result here. ``make
-gate-sim`` was not started.
+On the netlist of b74b410 (977,713 cells) ``make gate-reset
+GATE_NETLIST=/tmp/physical_full_synth/results/asap7/hrt_pmc/base/1_2_yosys.v``
+passes: every control output is known in each of the 64 cycles after the reset
+release. The script rewrote 892,201 cells as assigns and kept 85,510 flops.
+
+==========================  ==========  ============
+Step                        Time        Peak memory
+==========================  ==========  ============
+Cell rewrite                24 s
+Icarus compile              165 s       9,057 MB
+Simulation                  165 s       3,071 MB
+Whole target                355 s       9,058 MB
+==========================  ==========  ============
+
+The compile peaked 159 MB under the 9 GB cap, so the next growth of the
+netlist needs a larger ``GATE_MEMORY_GB``. ``make gate-sim`` on the same
+netlist was started at the end of the working window and has no result here.
