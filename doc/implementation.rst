@@ -466,7 +466,7 @@ Step                        Time        Peak memory
 Cell rewrite                24 s
 Icarus compile              165 s       9,057 MB
 Simulation                  165 s       3,071 MB
-Whole target                355 s       9,058 MB
+Whole target                355 s       9,057 MB
 ==========================  ==========  ============
 
 The compile peaked 159 MB under the 9 GB cap, so the next growth of the
