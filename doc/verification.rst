@@ -850,7 +850,8 @@ took from 13 s to 83 s, depending on the load. The allocator proof took
 716 s (648 s) within ``make formal`` at a load average near 17.
 ``scripts/formal.sh`` stops a proof after 600 s, or after the ``timeout`` of
 its ``.sby`` file plus 60 s, and counts that as a failure. The allocator asks
-for 1800 s.
+for 3600 s, because in a ``make ci`` run beside the tests and the mutant copies
+it went past 1800 s.
 
 Properties
 ~~~~~~~~~~

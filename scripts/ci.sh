@@ -9,11 +9,11 @@ mkdir -p "$logs"
 rm -f "$logs"/*.log "$logs"/*.status
 
 # SHARE OF THE CORES
-# The tests and their coverage take half the cores and the mutant copies the
-# other half. The proofs run two at a time on top, because the longest of them
-# sets their time and the others are short.
-test_jobs=$(( jobs / 2 > 1 ? jobs / 2 : 1 ))
-mutant_jobs=$(( jobs / 2 > 1 ? jobs / 2 : 1 ))
+# The proofs start at once beside the tests, two at a time, because the
+# allocator proof is the longest single job. The mutant copies follow the
+# tests on every core. Run beside the tests as well, they starved the
+# allocator proof past its time-out.
+test_jobs=$(( jobs > 3 ? jobs - 2 : 1 ))
 formal_jobs=2
 
 target() {
@@ -26,10 +26,12 @@ target() {
 # TARGETS
 target lint make --no-print-directory lint BUILD="$build" &
 target elab make --no-print-directory elab BUILD="$build" &
-target coverage make --no-print-directory coverage BUILD="$build" JOBS="$test_jobs" SEED="$seed" &
 target formal env FORMAL_JOBS="$formal_jobs" JOBS=1 SEED="$seed" \
   make --no-print-directory formal BUILD="$build" &
-target mutants make --no-print-directory mutants BUILD="$build" JOBS="$mutant_jobs" SEED="$seed" &
+(
+  target coverage make --no-print-directory coverage BUILD="$build" JOBS="$test_jobs" SEED="$seed"
+  target mutants make --no-print-directory mutants BUILD="$build" JOBS="$jobs" SEED="$seed"
+) &
 wait
 
 # REPORT

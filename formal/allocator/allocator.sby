@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 4
-timeout 1800
+timeout 3600
 
 [engines]
 smtbmc bitwuzla
