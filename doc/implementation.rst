@@ -263,6 +263,47 @@ The WC setup misses at unit level are these:
 - The limit controller's path is the PL1 target and ceiling path of the full
   design, with the unit's port budget on top.
 
+After the timing fixes
+~~~~~~~~~~~~~~~~~~~~~~
+
+The units below were synthesized alone again after their changes in this
+revision, each on the commit given. The full design was not synthesized
+after these changes.
+
+====================================================  =======  ========  ==================  =======  ========  =======
+Unit (commit)                                         Cells    Area      WC setup (TNS)      WC hold  BC setup  BC hold
+====================================================  =======  ========  ==================  =======  ========  =======
+``hrt_limit_controller`` (8f332a6), targets and       105,858  13,487.1  +77.0               -48.9    +621.8    -40.0
+ceilings registered ahead of the loops
+``hrt_ramp_blame`` (f88e3c1), older window counts     22,205   3,128.0   -110.7 (-1,994.8)   -48.9    +614.1    -40.0
+summed a cycle ahead
+``hrt_ramp_blame`` (f643bd4), ``BLAME_INTERVALS``     23,179   3,234.0   +190.3              -48.9    +650.6    -40.0
+registered
+``hrt_allocator_search`` (3f62cee), weights           12,790   1,700.1   +286.2              -48.9    +784.1    -40.0
+registered at the port
+``hrt_monitor`` (1e6d34c), counters restarted on      21,886   3,536.6   -180.2 (-7,316.8)   -48.9    +589.4    -56.5
+the read slot
+``hrt_monitor`` (e992ce9), energy partition looked    21,787   3,529.1   -152.1 (-529.2)     -48.9    +594.1    -56.5
+up in the read slot
+``hrt_calibration`` (b74b410), before its change      78,672   9,872.5   -63.2 (-338.6)      -36.7    +516.5    -34.3
+``hrt_rail_guard`` (3177253), live-excess response    27,575             -117.3
+``hrt_rail_guard`` (9ae37fc), guaranteed portion      27,766   3,646.1   +195.3              -48.9
+registered ahead of its multiply
+``hrt_actuator`` (4fdb6fd), step-up compensation      66,851             -522.7
+and grants in slots
+``hrt_actuator`` (d8eca2e), each grant case worked    66,955   7,968.9   +107.4 (0)          -48.9              -40.0
+out from registers
+``hrt_config`` (f2c5453), sequential commit check     92,319   10,549.5  +714                -20.6              -28.1
+(the check alone 5,689 cells, 691.4 um2)
+====================================================  =======  ========  ==================  =======  ========  =======
+
+Empty cells were not reported by the run. Every figure is from
+``make synth UNIT=<unit>``. The monitor still misses WC setup on the path from
+the estimate input through the 32-way estimate select and the multiply by the
+interval into the core energy accumulators. The calibration unit (its estimate
+pairs now added behind the port register, a9a107a), the whole ramp limiter and
+the estimator counters were not synthesized after their changes.
+
 Layout
 ------
 
@@ -471,4 +512,7 @@ Whole target                355 s       9,057 MB
 
 The compile peaked 159 MB under the 9 GB cap, so the next growth of the
 netlist needs a larger ``GATE_MEMORY_GB``. ``make gate-sim`` on the same
-netlist was started at the end of the working window and has no result here.
+netlist has no result: its Verilator front end was still running at 6.7 GB
+after 19 minutes when the run was stopped to free memory for the test runs.
+That run used the gate-level test as it stood before it stopped reading the
+actuator's target level from the netlist.

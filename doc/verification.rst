@@ -558,7 +558,7 @@ For each sequence it computes every core's target level with the budget level
 search of the specification, the spread term and the parked rule, from these
 inputs:
 
-==============================  ==============================================================
+==============================  =====================================================================
 Input                           Source
 ==============================  =====================================================================
 Issued count                    Plant events at the port, window by window
@@ -639,6 +639,45 @@ states:
   after the same step.
 - With the rail loop binding, package power has no programmed target, so
   ``closed_rail_setpoint`` settles against the mean of its last 5 windows.
+
+Figures by seed
+~~~~~~~~~~~~~~~
+
+The closed-loop figures below come from one top-level build of this revision
+without coverage. Seed 1 ran every top-level test (``make test``), and seeds 2
+and 3 ran the tests of the table with ``scripts/run_top.sh`` on the same
+binary. The other tests were not run on seeds 2 and 3 on this revision.
+
+==============================  ==========================================  ==============  ==============  ==============
+Test                            Figure                                      Seed 1          Seed 2          Seed 3
+==============================  ==========================================  ==============  ==============  ==============
+closed_limit_step               settled down and up (intervals),            6, 7,           6, 3,           6, 6,
+                                overshoot down and up                       1.66%, 1.98%    1.85%, 1.78%    2.06%, 2.02%
+closed_load_step                settled up and down (intervals),            5, 10,          5, 10,          5, 9,
+                                overshoot up and down                       2.11%, 0.70%    1.81%, 1.11%    1.44%, 2.13%
+closed_rail_limit               longest run over the limit, any rail        0               0               0
+closed_rail_sync_step           measured peak against 60 A, longest run     56.5 A, 0       58.2 A, 0       56.0 A, 0
+closed_rail_mix_neighbor        neighbour's lowest power against 8 W,       9.01 W, 0       8.96 W, 0       9.01 W, 0
+                                longest run
+closed_virus_neighbor           neighbour's lowest power against 8 W,       8.92 W, 30      8.35 W, 2       8.91 W, 30
+                                windows with rail and hotspot binding                       (fails)
+closed_pstate                   steps down and up per core                  7, 7            7, 7            7, 7
+closed_pstate_ack_grant         exact step ups, acknowledge-cycle grants    28, 22          28, 21          28, 22
+                                applied
+closed_pstate_grant_after_up    grants after a step up, at the floor        28, 27          28, 29          28, 27
+closed_pstate_up_levels         exact step ups of 15                        15              15              15
+dir_commit_deferral             applied, deferred, rejected                 3, 54, 57       3, 54, 57       3, 54, 57
+closed_blame_mix                droops charged to the switching and the     1, 0            1, 0            1, 0
+                                steady partition
+dir_rail_trip_stages            result                                      pass            pass            pass
+dir_gate_smoke                  result                                      pass            pass            pass
+==============================  ==========================================  ==============  ==============  ==============
+
+``closed_rail_setpoint`` and ``closed_rail_reset_values`` fail on seed 1 and
+are listed as known failures. On the rail guard's own revision, before the
+other changes of this revision were merged, they failed on seeds 2 and 3 as
+well (package settled in 25 and 30 intervals; 7 consecutive samples over the
+limit on both seeds).
 
 Directed tests
 --------------
