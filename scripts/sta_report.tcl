@@ -63,7 +63,15 @@ foreach path_end $ends {
   set last ""
   foreach point [get_property $path_end points] {
     set pin [get_property $point pin]
-    set cell [get_cells -quiet -of_objects $pin]
+    # A pin on a kept hierarchy boundary belongs to the module instances as
+    # well, so only the leaf cell is listed.
+    set cell ""
+    foreach candidate [get_cells -quiet -of_objects $pin] {
+      if { ![get_property $candidate is_hierarchical] } {
+        set cell $candidate
+        break
+      }
+    }
     if { $cell eq "" } {
       continue
     }
