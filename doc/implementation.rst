@@ -295,14 +295,21 @@ and grants in slots
 out from registers
 ``hrt_config`` (f2c5453), sequential commit check     92,319   10,549.5  +714                -20.6              -28.1
 (the check alone 5,689 cells, 691.4 um2)
+``hrt_ramp_limiter`` (94b89e7), grants in slots      84,574   10,428.1  -533.2              -48.9    +411.5    -40.0
+(TNS -362,443.3 ps)
 ====================================================  =======  ========  ==================  =======  ========  =======
 
 Empty cells were not reported by the run. Every figure is from
 ``make synth UNIT=<unit>``. The monitor still misses WC setup on the path from
 the estimate input through the 32-way estimate select and the multiply by the
-interval into the core energy accumulators. The calibration unit (its estimate
-pairs now added behind the port register, a9a107a), the whole ramp limiter and
-the estimator counters were not synthesized after their changes.
+interval into the core energy accumulators. The ramp limiter misses by
+533.2 ps on paths from ``cfg_i`` and ``seq_i`` into ``slack_term``,
+``clamp_slack``, ``product_whole`` and ``room``, which carry the unit's 889 ps
+input budget. In the full synthesis at the start of this revision the same
+groups, fed by registers, had +220.8 to +264.5 ps, so whether they fail in the
+full design after the grant change is not known. The calibration unit (its
+estimate pairs now added behind the port register, a9a107a) and the estimator
+counters were not synthesized after their changes.
 
 Layout
 ------
