@@ -295,7 +295,7 @@ and grants in slots
 out from registers
 ``hrt_config`` (f2c5453), sequential commit check     92,319   10,549.5  +714                -20.6              -28.1
 (the check alone 5,689 cells, 691.4 um2)
-``hrt_ramp_limiter`` (94b89e7), grants in slots      84,574   10,428.1  -533.2              -48.9    +411.5    -40.0
+``hrt_ramp_limiter`` (94b89e7), grants in slots       84,574   10,428.1  -533.2              -48.9    +411.5    -40.0
 (TNS -362,443.3 ps)
 ====================================================  =======  ========  ==================  =======  ========  =======
 
