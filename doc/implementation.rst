@@ -297,6 +297,8 @@ out from registers
 (the check alone 5,689 cells, 691.4 um2)
 ``hrt_ramp_limiter`` (94b89e7), grants in slots       84,574   10,428.1  -533.2              -48.9    +411.5    -40.0
 (TNS -362,443.3 ps)
+``hrt_thermal_limiter`` (94b89e7), live-above         58,025   7,596.1   +521.9              -48.9    +699.1    -40.0
+escalation order
 ====================================================  =======  ========  ==================  =======  ========  =======
 
 Empty cells were not reported by the run. Every figure is from
