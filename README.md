@@ -144,11 +144,11 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Critical reading to the emergency level | 3 cycles | 3 cycles | `make test` (`closed_thermal`) |
 | Line and branch coverage of the RTL | 90% each | 98.1% of lines and 98.4% of branches, every unit at 90% or above (lowest configuration at 92.9% of lines, thermal limiter at 93.3% of branches) | `make coverage` |
 | Cover points | every one hit | 19 of 19 | `make coverage` |
-| Formal proofs | every proof decided | @@FORMAL@@ | `make formal` |
+| Formal proofs | every proof decided | 8 of 8 proved by k-induction (allocator budget sum at depth 4 at 8 cores, 4 partitions, 2 rails and a 4-bit power in 828 s, commit at depth 2, divider 8, hold 24, monitor 4, P-state 4, ramp 1, sequencer 6) | `make formal` |
 | Mutants | every row killed, proved or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent (m12, m15, m24), 2 waived (m25, m26) | `make mutants` |
 | Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt` | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none, and no warning | none, and no warning | `make elab` |
-| `.ci/run` wall time | about half an hour | @@CITIME@@ | `.ci/run` |
+| `.ci/run` wall time | about half an hour | 42 min 8 s on 8 cores from a clean clone with an empty HOME (commit 740af78): lint 40 s and elab 97 s beside the tests and coverage (17 min) and the proofs (15 min, the allocator proof 828 s of it), then the mutant copies (25 min). After that run only the documents and the synthesis report script changed, which CI does not read | `.ci/run` |
 
 ## Known issues
 
@@ -162,7 +162,7 @@ Control loops and guarantees:
 - `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power settles in 30, 25 and 30 intervals on seeds 1 to 3 against 20 (`make test`), because the rail budget winds down and back over about 16 intervals.
 - From reset the rail loop takes more than a thousand intervals to come down from full scale, and with a small `RAIL_RISE` (8 W) the rail budgets can hold each other down through the package sum (seen in earlier rail tests, which now use 24 W).
 - The rail guard converts guaranteed portions to current at a fixed 0.85 V rather than at `RAIL_NOMINAL_VOLTAGE`, to avoid a divide, so a firmware change of the nominal voltage does not reach the guard's ranking.
-- `closed_virus_neighbor` fails on seed 2 (`make test-seeds`): the thermal limit set 2 C under the settled hotspot holds the virus below its rail limit, so the rail and the hotspot bind together in 2 of 30 windows against the 20 the test needs, while the neighbour keeps 8.35 W against its 8 W minimum; seeds 1 and 3 bind in 30 of 30.
+- `closed_virus_neighbor` fails on seed 2 (run as `make test-seeds` runs it): the thermal limit set 2 C under the settled hotspot holds the virus below its rail limit, so the rail and the hotspot bind together in 2 of 30 windows against the 20 the test needs, while the neighbour keeps 8.35 W against its 8 W minimum; seeds 1 and 3 bind in 30 of 30.
 - A neighbour's share follows the lower of its minimum and its demand, so it falls below the minimum in a window where its estimated demand reads below it (not seen on this revision, lowest share 8.11 W against 8 W in `closed_virus_neighbor`, `make test`).
 - The calibration gain learned from two load levels is a chord of a plant whose gain depends on load (1.384 heavy, 1.414 light on one rail), so it carries that spread (worst gain error 0.0206 against 0.0625, `make test`).
 - With `CAL_SETTLE` above 0, a load that changes by an eighth or more in every window leaves no window to learn from, and the gain and offset hold.
@@ -199,7 +199,8 @@ Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 
 - The full design misses WC setup by 422.8 ps (TNS -16,082.7 ps, `make synth` on the RTL at the start of this revision) on the PL1 and PL2 target and ceiling paths, and by 88.5 ps from the sequencer into the actuator's slow levels; both were fixed in the RTL afterwards (limit controller +77.0 ps and actuator +107.4 ps with `make synth UNIT=`), and the full design was not synthesized again.
 - `hrt_monitor` misses WC setup by 152.1 ps (`make synth UNIT=hrt_monitor`) from the estimate input through the 32-way estimate select and the multiply by the interval into the core energy accumulators, which need a register stage.
-- `hrt_calibration` missed WC setup by 63.2 ps before its add was moved behind the port register (`make synth UNIT=hrt_calibration`), and it and the whole ramp limiter were not synthesized after their changes.
+- `hrt_calibration` missed WC setup by 63.2 ps before its add was moved behind the port register (`make synth UNIT=hrt_calibration`), and was not synthesized after that change.
+- `hrt_ramp_limiter` misses WC setup by 533.2 ps alone (`make synth UNIT=hrt_ramp_limiter`, after the grants in slots) on paths from `cfg_i` and `seq_i` that carry the unit's 889 ps input budget; the same groups had +220.8 to +264.5 ps in the full design at the start of this revision, and the full design was not synthesized after the change.
 - `make pnr UNIT=hrt_droop_agent` fails BC hold by 0.2 ps on `primed_q[1]` after three attempts, with 0 DRC violations and 0 unrouted nets.
 - `make pnr UNIT=hrt_rail_guard` (earlier revision) was stopped in detailed routing with 353 violations, and `make pnr UNIT=hrt_monitor` (earlier revision) missed WC setup by 336.0 ps after the clock tree.
 - No layout ran on this revision; the estimator cluster, package, hotspot, P-state, search, bank and blame slices have synthesis figures only, because the full synthesis and the tests took the machine's memory.
