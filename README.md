@@ -138,7 +138,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | P-state step up adds no issue slots | compensating level from the first cycle of the request, none at level 15, a grant in the acknowledge cycle applied | 28 of 28 step ups exact, 22 acknowledge-cycle grants applied, 15 of 15 levels exact and no request at level 15 | `make test` (`closed_pstate_ack_grant`, `closed_pstate_grant_after_up`, `closed_pstate_up_levels`) |
 | P-state policy against the stage X model | every request predicted | 7 steps down and 7 up per core, 37 boundaries predicted per core, timeout interrupt after 302 cycles | `make test` (`closed_pstate`) |
 | Commit applied at the first boundary after its check | the specification's 54-cycle check | 3 applied, 54 deferred and 57 rejected over every offset from 0 to 56 cycles | `make test` (`dir_commit_deferral`) |
-| Commit check size | a tenth of the parallel check (50,158 cells) | 5,689 cells, 691.4 um2 (11.3%) | `make synth UNIT=hrt_config` |
+| Commit check size | a tenth of the parallel check (50,158 cells) | 5,689 cells, 691.4 um2 (11.3%), on its first sequential version | `make synth UNIT=hrt_config` |
 | Event counters at their largest count at a boundary | count for count | 196,605 counts in two 65,535-cycle windows | `make test` (`closed_counter_wrap`) |
 | Monitor read latency | the specification's bound | `COUNTER_LO` 3 to 4 wait states, `LOG_DATA_LO` 3, errors 2 | `make test` (`dir_mon_read_walk`, `dir_mon_errors`), `make formal` |
 | Critical reading to the emergency level | 3 cycles | 3 cycles | `make test` (`closed_thermal`) |
@@ -193,6 +193,7 @@ Verification:
 - The allocator budget sum is proved only at 8 cores, 4 partitions, 2 rails and a 4-bit power, with the lambda search and the divider lanes cut to their contracts; the 32-core case is argued from the parameterized one.
 - The ramp proof covers the stage R trim, and the trim of the delivered grants at the boundary is checked in simulation only.
 - Mutants m25 and m26 are waived (equivalent by reading, deeper than eqy's induction reaches over the ramp limiter).
+- `.ci/run` takes 42 min 8 s on 8 cores against the half hour it aims at, because the mutant copies (25 min) run after the tests; run beside them in an earlier setup, they pushed the allocator proof past its former 1,800 s time-out.
 - Verilator 5.052 emits no coverage counter for an `if` arm whose body is a function `return`; those arms of the monitor log are excluded and the same arms elsewhere count as unhit.
 
 Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
