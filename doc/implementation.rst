@@ -310,8 +310,11 @@ interval into the core energy accumulators. The ramp limiter misses by
 input budget. In the full synthesis at the start of this revision the same
 groups, fed by registers, had +220.8 to +264.5 ps, so whether they fail in the
 full design after the grant change is not known. The calibration unit (its
-estimate pairs now added behind the port register, a9a107a) and the estimator
-counters were not synthesized after their changes.
+estimate pairs now added behind the port register, a9a107a) synthesized to
+79,012 cells and 9,930.9 um2 on 94b89e7, but ``scripts/synth_report.sh`` stopped
+with "no top module" on its statistics, which list no submodule, so its slack
+was not read and that run counts as failed. The estimator counters were not
+synthesized after their change.
 
 Layout
 ------

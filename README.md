@@ -200,7 +200,7 @@ Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 
 - The full design misses WC setup by 422.8 ps (TNS -16,082.7 ps, `make synth` on the RTL at the start of this revision) on the PL1 and PL2 target and ceiling paths, and by 88.5 ps from the sequencer into the actuator's slow levels; both were fixed in the RTL afterwards (limit controller +77.0 ps and actuator +107.4 ps with `make synth UNIT=`), and the full design was not synthesized again.
 - `hrt_monitor` misses WC setup by 152.1 ps (`make synth UNIT=hrt_monitor`) from the estimate input through the 32-way estimate select and the multiply by the interval into the core energy accumulators, which need a register stage.
-- `hrt_calibration` missed WC setup by 63.2 ps before its add was moved behind the port register (`make synth UNIT=hrt_calibration`), and was not synthesized after that change.
+- `hrt_calibration` missed WC setup by 63.2 ps before its add was moved behind the port register (`make synth UNIT=hrt_calibration`); after it the unit synthesized to 79,012 cells, but `scripts/synth_report.sh` stops with "no top module" on a unit without submodules, so its slack is unknown.
 - `hrt_ramp_limiter` misses WC setup by 533.2 ps alone (`make synth UNIT=hrt_ramp_limiter`, after the grants in slots) on paths from `cfg_i` and `seq_i` that carry the unit's 889 ps input budget; the same groups had +220.8 to +264.5 ps in the full design at the start of this revision, and the full design was not synthesized after the change.
 - `make pnr UNIT=hrt_droop_agent` fails BC hold by 0.2 ps on `primed_q[1]` after three attempts, with 0 DRC violations and 0 unrouted nets.
 - `make pnr UNIT=hrt_rail_guard` (earlier revision) was stopped in detailed routing with 353 violations, and `make pnr UNIT=hrt_monitor` (earlier revision) missed WC setup by 336.0 ps after the clock tree.
