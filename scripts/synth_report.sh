@@ -84,6 +84,9 @@ for line in open(sys.argv[1]):
 for key, module in modules.items():
     if module["cells"] is None or module["area"] is None:
         sys.exit(f"synth: no cells or area of {key} in {sys.argv[1]}")
+# A unit without submodules has no hierarchy section, so its one module is the top
+if top is None and len(modules) == 1:
+    top = next(iter(modules))
 if top not in modules:
     sys.exit(f"synth: no top module in {sys.argv[1]}")
 
