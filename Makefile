@@ -113,8 +113,9 @@ GATE_NETLIST ?= $(HRT_FLOW_FULL)/results/asap7/hrt_pmc/base/1_2_yosys.v
 GATE_TEST ?= dir_gate_smoke
 GATE_MEMORY_GB ?= 9
 GATE_HIER_CELLS ?= 0
+GATE_TOP ?= hrt_pmc
 
-.PHONY: synth pnr gate-sim gate-reset
+.PHONY: synth pnr gate-sim gate-reset gate-build gate-equiv
 synth:
 	$(MAKE) -f syn/syn.mk synth $(if $(UNIT),,UNIT=hrt_pmc HRT_FLOW_WORK=$(HRT_FLOW_FULL))
 
@@ -128,6 +129,13 @@ gate-sim:
 
 gate-reset:
 	scripts/gate_reset.sh $(GATE_NETLIST) $(BUILD)/gate_reset $(GATE_MEMORY_GB)
+
+# GATE_TOP names the netlist's top, so that both also take a unit netlist.
+gate-build:
+	dv/gate/netlist_build.sh $(GATE_NETLIST) $(BUILD)/gate_build/$(GATE_TOP) $(GATE_TOP) $(JOBS) $(GATE_MEMORY_GB)
+
+gate-equiv:
+	dv/gate/assigns_equiv.sh $(GATE_NETLIST) $(BUILD)/gate_equiv/$(GATE_TOP) $(GATE_TOP)
 
 # MUTANTS
 # Mutant copies are built without coverage, which only the test runs collect.

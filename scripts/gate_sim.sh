@@ -34,7 +34,9 @@ grep -q '^module hrt_pmc_netlist(' "$build/hrt_pmc_netlist.v" \
 
 # HIERARCHICAL BLOCKS
 # With hier_cells set, every module of at least that many cells and flops is
-# verilated on its own.
+# verilated on its own. Each of those Verilator runs parses the whole netlist
+# again before it drops the other modules, so none of them needs less memory
+# than the parse of the full design.
 : > "$build/hier.vlt"
 hier_flags=()
 if [[ $hier_cells -gt 0 ]]; then
@@ -54,22 +56,72 @@ fi
 grep -v 'hrt_tb_cover.sv$' dv/tb/hrt_tb.f > "$build/hrt_tb_gate.f"
 grep -q 'hrt_tb.sv$' "$build/hrt_tb_gate.f" || { echo "gate-sim: no testbench in dv/tb/hrt_tb.f"; exit 1; }
 
+# The test lists are copied without the process of every other test, which
+# leaves the other tests uncalled, so Verilator drops them. The testbench
+# alone took 61 s and 1,010 MB to verilate with every test and 11 s and 187 MB
+# with one. The copies come first on the include path.
+lean=$build/tests
+mkdir -p "$lean"
+for list in hrt_tests_closed.svh hrt_tests_directed.svh; do
+  awk -v keep="${test}_process" '
+    skip && /^end$/ { skip = 0; next }
+    skip { next }
+    $1 == "initial" && $2 == "begin" && $3 == ":" && $4 ~ /_process$/ && $4 != keep { skip = 1; next }
+    { print }' "dv/tests/top/$list" > "$lean/$list"
+done
+grep -q "begin : ${test}_process\$" "$lean"/*.svh || { echo "gate-sim: no process for $test in the test lists"; exit 1; }
+
 # BUILD
 # The build and the run each have a virtual memory cap, so that they fail on
-# their own instead of starving the shared machine.
+# their own instead of starving the shared machine. The build is sampled once
+# a minute, so that a run stopped at the cap or by hand shows how far it got.
 limit=$((memory_gb * 1024 * 1024))
 peak() {
   awk '/Maximum resident/ { print int($NF / 1024) }' "$1"
 }
+sample() {
+  local pid=$1 since=$2
+  while kill -0 "$pid" 2> /dev/null; do
+    sleep 60
+    ps -eo pid=,ppid=,rss=,comm= | awk -v top="$pid" -v elapsed=$(($(date +%s) - since)) \
+      -v objects="$(find "$build/obj" -name '*.o' 2> /dev/null | wc -l)" \
+      -v sources="$(find "$build/obj" -name '*.cpp' 2> /dev/null | wc -l)" '
+      { parent[$1] = $2; rss[$1] = $3; name[$1] = $4 }
+      END {
+        for (p in parent) {
+          q = p
+          while ((q in parent) && q != top && q > 1) q = parent[q]
+          if (q != top) continue
+          if (name[p] == "verilator_bin") front += rss[p]
+          if (name[p] == "cc1plus") { compilers++; compile += rss[p] }
+        }
+        printf "%d s: verilator_bin %d MB, %d compilers %d MB, objects %d of %d sources\n",
+          elapsed, front / 1024, compilers, compile / 1024, objects, sources
+      }'
+  done
+}
 
 start=$(date +%s)
-if ! (ulimit -v "$limit" && exec /usr/bin/time -v verilator --binary -j "$jobs" --assert --timing \
-  -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -CFLAGS -O0 \
-  --output-split 3000 --output-split-cfuncs 3000 "${hier_flags[@]}" \
-  -Mdir "$build/obj" -o hrt_tb +incdir+dv/tests/top +incdir+"$build" rtl/hrt_pkg.sv "$root/dv/gate/asap7_flops.v" \
-  "$root/dv/gate/fakeram7_128x64.v" "$build/hrt_pmc_netlist.v" "$root/dv/gate/hrt_pmc_gate.sv" \
-  -f "$build/hrt_tb_gate.f" --top-module hrt_tb) > "$build/build.log" 2>&1; then
+rm -rf "$build/obj"
+: > "$build/progress.log"
+(ulimit -v "$limit" && exec /usr/bin/time -v verilator --binary -j "$jobs" -f "$root/dv/gate/verilator.f" \
+  "${hier_flags[@]}" -Mdir "$build/obj" -o hrt_tb +incdir+"$lean" +incdir+dv/tests/top rtl/hrt_pkg.sv \
+  "$root/dv/gate/asap7_flops.v" "$root/dv/gate/fakeram7_128x64.v" "$build/hrt_pmc_netlist.v" \
+  "$root/dv/gate/hrt_pmc_gate.sv" -f "$build/hrt_tb_gate.f" --top-module hrt_tb) > "$build/build.log" 2>&1 &
+builder=$!
+sample "$builder" "$start" >> "$build/progress.log" &
+sampler=$!
+status=0
+wait "$builder" || status=$?
+kill "$sampler" 2> /dev/null || true
+stats=$(find "$build/obj" -maxdepth 1 -name '*__stats.txt' | head -n 1)
+if [[ -n $stats ]]; then
+  echo "gate-sim: verilator $(awk '/Elapsed time \(sec\), TOTAL/ { print int($NF) }' "$stats") s," \
+    "peak memory $(awk '/Peak Memory Usage/ { print $NF }' "$stats") MB"
+fi
+if [[ $status -ne 0 ]]; then
   grep -v '^\s' "$build/build.log" | grep -v '^-' | tail -n 30
+  tail -n 3 "$build/progress.log"
   echo "gate-sim: build failed after $(($(date +%s) - start)) s, peak memory $(peak "$build/build.log") MB"
   exit 1
 fi
