@@ -21,24 +21,22 @@ for file in "${combinational[@]}"; do
   library+=("$copy")
 done
 
-# Gold reads the cell models, gate the rewrite. Both read the same flop
-# models, so every state element and every net keeps its name and
-# equiv_make pairs them. The SRAM macro is a black box, and expose -evert
-# turns its pins into ports of the same name on both sides. The SAT models of
-# equiv_simple have no asynchronous flops, so async2sync turns the reset and
-# set pins of both sides into the same synchronous logic.
+# Gold reads the cell models and gate the rewrite. The flops and the SRAM
+# macro are black boxes on both sides, and expose -evert turns their pins
+# into ports named after the instance, so the miter compares the logic
+# between the same cut points. A combinational miter that ABC proves
+# unsatisfiable shows that both sides compute the same next state and the
+# same outputs from any state.
 load() {
   local side=$1 design=$2
   shift 2
   cat <<SCRIPT
-read_verilog -lib $gate/fakeram7_128x64.v
-read_verilog $gate/asap7_flops.v $*
+read_verilog -lib $gate/fakeram7_128x64.v $gate/asap7_flops.v
+read_verilog $*
 hierarchy -top $design
-proc
 setattr -mod -unset keep_hierarchy
 flatten
-expose -evert t:fakeram7_128x64
-async2sync
+expose -evert t:fakeram7_128x64 t:DFF*_ASAP7_75t_R
 opt_clean
 rename $design $side
 design -stash $side
@@ -47,27 +45,38 @@ SCRIPT
 
 prove() {
   local name=$1 design=$2 gold=$3 rewritten=$4
-  local log=$build/$name.log
   {
     load gold "$design" "${library[@]}" "$gold"
     load gate "$design" "$rewritten"
     cat <<SCRIPT
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
-equiv_make gold gate equiv
-hierarchy -top equiv
-equiv_simple
-equiv_status -assert
+miter -equiv -flatten gold gate miter
+hierarchy -top miter
+delete t:\$scopeinfo
+techmap
+opt_clean
+aigmap
+write_aiger $build/$name.aig
 SCRIPT
   } > "$build/$name.ys"
   local start status=0
   start=$(date +%s)
-  /usr/bin/time -v yosys -q -l "$log" "$build/$name.ys" > "$build/$name.out" 2>&1 || status=$?
-  local summary
-  summary=$(grep -A1 '^Found [0-9]* \$equiv cells' "$log" | tail -n 1 | sed 's/^ *//')
-  echo "assigns-equiv: $name, ${summary:-no equiv_status summary}, $(($(date +%s) - start)) s," \
-    "peak memory $(awk '/Maximum resident/ { print int($NF / 1024) }' "$build/$name.out") MB"
-  [[ $status -eq 0 ]] && grep -q 'Equivalence successfully proven' "$log"
+  /usr/bin/time -v yosys -q -l "$build/$name.log" "$build/$name.ys" > "$build/$name.out" 2>&1 || status=$?
+  local memory
+  memory=$(awk '/Maximum resident/ { print int($NF / 1024) }' "$build/$name.out")
+  if [[ $status -ne 0 ]]; then
+    grep ERROR "$build/$name.log" | head -n 3
+    echo "assigns-equiv: $name, no miter, peak memory $memory MB"
+    return 1
+  fi
+  yosys-abc -c "read_aiger $build/$name.aig; print_stats; iprove" > "$build/$name.abc" 2>&1 || status=$?
+  local shape verdict
+  shape=$(grep -o 'i/o = *[0-9]*/ *[0-9]*  *lat = *[0-9]*  *and = *[0-9]*' "$build/$name.abc" | tr -s ' ')
+  verdict=$(grep -oE '^(UNSATISFIABLE|SATISFIABLE|UNDECIDED)' "$build/$name.abc" | head -n 1)
+  echo "assigns-equiv: $name, miter ${shape:-unread}, ${verdict:-no verdict}, $(($(date +%s) - start)) s," \
+    "peak memory $memory MB"
+  [[ $status -eq 0 && $verdict == UNSATISFIABLE && $shape == *"/ 1 lat = 0 "* ]]
 }
 
 # EVERY CELL
