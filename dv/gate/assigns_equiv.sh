@@ -44,10 +44,10 @@ SCRIPT
 }
 
 prove() {
-  local name=$1 design=$2 gold=$3 rewritten=$4
+  local name=$1 design=$2 gold=$3 rewritten=$4 renamed=${5:-$2}
   {
     load gold "$design" "${library[@]}" "$gold"
-    load gate "$design" "$rewritten"
+    load gate "$renamed" "$rewritten"
     cat <<SCRIPT
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
@@ -87,8 +87,12 @@ result=0
 prove cells hrt_cell_sample "$build/cell_sample.v" "$build/cell_sample_assigns.v" || result=1
 
 # NETLIST
-python3 "$gate/cell_assigns.py" "$netlist" "$build/netlist_assigns.v" "${combinational[@]}" \
-  --kept-models "$gate/asap7_flops.v,$gate/fakeram7_128x64.v" > "$build/cells.txt"
-echo "assigns-equiv: $top, $(tail -n 1 "$build/cells.txt")"
-prove netlist "$top" "$netlist" "$build/netlist_assigns.v" || result=1
+# The top may be any module of a hierarchical netlist, for example one unit
+# of the full design, whose names the rewrite turns into plain identifiers.
+read -r plain_top modules < <(python3 "$gate/netlist_subtree.py" "$netlist" "$top" "$build/subtree.v")
+[[ -n ${plain_top:-} ]] || { echo "assigns-equiv: no module $top in $netlist"; exit 1; }
+python3 "$gate/cell_assigns.py" "$build/subtree.v" "$build/subtree_assigns.v" "${combinational[@]}" \
+  --kept-models "$gate/asap7_flops.v" > "$build/cells.txt"
+echo "assigns-equiv: $top, $modules, $(tail -n 1 "$build/cells.txt")"
+prove netlist "$top" "$build/subtree.v" "$build/subtree_assigns.v" "$plain_top" || result=1
 exit $result
