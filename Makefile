@@ -130,12 +130,13 @@ gate-sim:
 gate-reset:
 	scripts/gate_reset.sh $(GATE_NETLIST) $(BUILD)/gate_reset $(GATE_MEMORY_GB)
 
-# GATE_TOP names the netlist's top, so that both also take a unit netlist.
+# GATE_TOP picks one module of the netlist and what lies below it, for
+# example a unit of the full design.
 gate-build:
-	dv/gate/netlist_build.sh $(GATE_NETLIST) $(BUILD)/gate_build/$(GATE_TOP) $(GATE_TOP) $(JOBS) $(GATE_MEMORY_GB)
+	dv/gate/netlist_build.sh $(GATE_NETLIST) $(BUILD)/gate_build '$(GATE_TOP)' $(JOBS) $(GATE_MEMORY_GB)
 
 gate-equiv:
-	dv/gate/assigns_equiv.sh $(GATE_NETLIST) $(BUILD)/gate_equiv/$(GATE_TOP) $(GATE_TOP)
+	dv/gate/assigns_equiv.sh $(GATE_NETLIST) $(BUILD)/gate_equiv '$(GATE_TOP)'
 
 # MUTANTS
 # Mutant copies are built without coverage, which only the test runs collect.

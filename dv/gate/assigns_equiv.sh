@@ -9,6 +9,7 @@ gate=$root/dv/gate
 cells=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
 combinational=("$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v)
 test -f "$netlist" || { echo "assigns-equiv: no netlist $netlist"; exit 1; }
+build=$build/$(sed 's/[^A-Za-z0-9_]/_/g' <<< "$top")
 mkdir -p "$build"
 
 # LIBRARY FOR YOSYS

@@ -10,14 +10,18 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 gate=$root/dv/gate
 cells=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
 test -f "$netlist" || { echo "gate-build: no netlist $netlist"; exit 1; }
+build=$build/$(sed 's/[^A-Za-z0-9_]/_/g' <<< "$top")
 mkdir -p "$build"
 
 # CELL MODELS
+# The top may be any module of a hierarchical netlist, for example one unit
+# of the full design, whose names the rewrite turns into plain identifiers.
 start=$(date +%s)
-python3 "$gate/cell_assigns.py" "$netlist" "$build/netlist_assigns.v" \
+read -r plain_top modules < <(python3 "$gate/netlist_subtree.py" "$netlist" "$top" "$build/subtree.v")
+python3 "$gate/cell_assigns.py" "$build/subtree.v" "$build/netlist_assigns.v" \
   "$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v --kept-models "$gate/asap7_flops.v" > "$build/cells.txt"
 awk 'length($0) > 10000 { gsub(/, /, ",\n") } { print }' "$build/netlist_assigns.v" > "$build/netlist.v"
-echo "gate-build: $(tail -n 1 "$build/cells.txt"), $(($(date +%s) - start)) s"
+echo "gate-build: $top, $modules, $(tail -n 1 "$build/cells.txt"), $(($(date +%s) - start)) s"
 
 # VERILATE AND COMPILE
 start=$(date +%s)
@@ -25,8 +29,8 @@ rm -rf "$build/obj"
 status=0
 (ulimit -v $((memory_gb * 1024 * 1024)) && exec /usr/bin/time -v verilator --cc --build -j "$jobs" \
   -f "$gate/verilator.f" -Mdir "$build/obj" "$gate/asap7_flops.v" "$gate/fakeram7_128x64.v" \
-  "$build/netlist.v" --top-module "$top") > "$build/build.log" 2>&1 || status=$?
-stats=$build/obj/V${top}__stats.txt
+  "$build/netlist.v" --top-module "$plain_top") > "$build/build.log" 2>&1 || status=$?
+stats=$build/obj/V${plain_top}__stats.txt
 total=$(($(date +%s) - start))
 peak=$(awk '/Maximum resident/ { print int($NF / 1024) }' "$build/build.log")
 if [[ $status -ne 0 || ! -f $stats ]]; then
