@@ -131,9 +131,11 @@ gate-reset:
 	scripts/gate_reset.sh $(GATE_NETLIST) $(BUILD)/gate_reset $(GATE_MEMORY_GB)
 
 # GATE_TOP picks one module of the netlist and what lies below it, for
-# example a unit of the full design.
+# example a unit of the full design. GATE_VERILATOR_FLAGS adds options to
+# the gate-level ones for a comparison.
 gate-build:
-	dv/gate/netlist_build.sh $(GATE_NETLIST) $(BUILD)/gate_build '$(GATE_TOP)' $(JOBS) $(GATE_MEMORY_GB)
+	dv/gate/netlist_build.sh $(GATE_NETLIST) $(BUILD)/gate_build '$(GATE_TOP)' $(JOBS) $(GATE_MEMORY_GB) \
+	  '$(GATE_VERILATOR_FLAGS)'
 
 gate-equiv:
 	dv/gate/assigns_equiv.sh $(GATE_NETLIST) $(BUILD)/gate_equiv '$(GATE_TOP)'

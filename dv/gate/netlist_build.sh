@@ -6,6 +6,7 @@ build=$2
 top=$3
 jobs=${4:-2}
 memory_gb=${5:-9}
+read -r -a extra <<< "${6:-}"
 root=$(cd "$(dirname "$0")/../.." && pwd)
 gate=$root/dv/gate
 cells=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
@@ -28,7 +29,7 @@ start=$(date +%s)
 rm -rf "$build/obj"
 status=0
 (ulimit -v $((memory_gb * 1024 * 1024)) && exec /usr/bin/time -v verilator --cc --build -j "$jobs" \
-  -f "$gate/verilator.f" -Mdir "$build/obj" "$gate/asap7_flops.v" "$gate/fakeram7_128x64.v" \
+  -f "$gate/verilator.f" "${extra[@]}" -Mdir "$build/obj" "$gate/asap7_flops.v" "$gate/fakeram7_128x64.v" \
   "$build/netlist.v" --top-module "$plain_top") > "$build/build.log" 2>&1 || status=$?
 stats=$build/obj/V${plain_top}__stats.txt
 total=$(($(date +%s) - start))
