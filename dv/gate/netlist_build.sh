@@ -31,10 +31,10 @@ status=0
 (ulimit -v $((memory_gb * 1024 * 1024)) && exec /usr/bin/time -v verilator --cc --build -j "$jobs" \
   -f "$gate/verilator.f" "${extra[@]}" -Mdir "$build/obj" "$gate/asap7_flops.v" "$gate/fakeram7_128x64.v" \
   "$build/netlist.v" --top-module "$plain_top") > "$build/build.log" 2>&1 || status=$?
-stats=$build/obj/V${plain_top}__stats.txt
+stats=$(find "$build/obj" -maxdepth 1 -name '*__stats.txt' | head -n 1)
 total=$(($(date +%s) - start))
 peak=$(awk '/Maximum resident/ { print int($NF / 1024) }' "$build/build.log")
-if [[ $status -ne 0 || ! -f $stats ]]; then
+if [[ $status -ne 0 || -z $stats ]]; then
   grep -v '^\s' "$build/build.log" | grep -v '^-' | tail -n 20
   echo "gate-build: failed after $total s, peak memory $peak MB"
   exit 1
