@@ -488,43 +488,123 @@ an RTL split along functions they already have:
 Gate-level checks
 -----------------
 
-``make gate-sim`` runs the directed test ``dir_gate_smoke`` (a droop, a
-commit and one full interval sequence) on the synthesized netlist in
-Verilator, with the flops modelled in ``dv/gate``. ``make gate-reset``
-simulates the netlist in Icarus from unknown state through reset and checks
-that every control output is known: every throttle, stretch and P-state
-request, PREADY, PSLVERR and the interrupt. Both scripts simulate
-combinational cells as assigns of their library gates
-(``dv/gate/cell_assigns.py``) and run each step under a memory cap
-(``GATE_MEMORY_GB``, 9 GB by default). ``gate-sim`` can verilate the large modules as
-hierarchical blocks (``GATE_HIER_CELLS``).
+``make gate-sim`` runs one top-level test on the synthesized netlist in
+Verilator, by default ``dir_gate_smoke`` (a droop, a commit and one full
+interval sequence). ``make gate-reset`` simulates the netlist in Icarus from
+unknown state through reset and checks that every control output is known in
+each of the 64 cycles after the release: every throttle, stretch and P-state
+request, PREADY, PSLVERR and the interrupt. Both read ``GATE_NETLIST``, run
+outside CI and run every step under a virtual memory cap
+(``GATE_MEMORY_GB``, 9 GB by default).
 
-On the earlier full netlist (865,541 cells) neither check had a result before
-the assigns. Icarus ran out of a 10 GB memory cap while compiling, and
-Verilator was stopped at 8.2 GB, still in its front end. On the 21,362-cell
-rail guard netlist the assigns cut the Icarus compile from 273 to 193 MB and
-the Verilator front end from 455 to 193 MB, which scales to about 7.9 GB and
-7.5 GB for the full design. The rewrite has not been shown equivalent to the
-cell models (a Yosys equivalence run proved 459 signals and refuted none
-before its 900 s limit).
+Cell models
+~~~~~~~~~~~
 
-On the netlist of b74b410 (977,713 cells) ``make gate-reset
-GATE_NETLIST=/tmp/physical_full_synth/results/asap7/hrt_pmc/base/1_2_yosys.v``
-passes: every control output is known in each of the 64 cycles after the reset
-release. The script rewrote 892,201 cells as assigns and kept 85,510 flops.
+Both scripts write every combinational cell as assigns of the gates in its
+ASAP7 model (``dv/gate/cell_assigns.py``), because neither Icarus nor
+Verilator finished an earlier full netlist with one instance per cell. The
+flops stay instances. Icarus reads them from the library with their UDP
+tables and timing checks, and Verilator, which cannot read UDP tables, reads
+the behavioural flops in ``dv/gate/asap7_flops.v``.
+
+``make gate-equiv`` proves the rewrite against the library models, first for
+all 169 combinational cells of the four libraries (171 outputs) and then on
+one netlist, or on one unit of it named by ``GATE_TOP``. Yosys builds a miter
+of the netlist with the cell models against the rewritten netlist, with the
+flops and the SRAM macro as black boxes whose pins become ports on both
+sides, and ABC proves the miter output constant (``iprove``). The proof is
+two-valued. That the assigns keep the X behaviour of the gate primitives
+rests on their shared four-state tables, and the behavioural flops of
+Verilator are not proved against the library flops.
+
+Both proofs pass with ``make gate-equiv`` at db3380e, the second on the first
+rail guard of the full netlist of 39eb107
+(``GATE_TOP='hrt_rail_guard$$hrt_pmc.u_limit_controller.g_rail[0].u_rail_guard'``).
+
+=====================================  ======================  =============  ======  ===========
+Design                                 Cells                   Miter inputs   Time    Peak memory
+=====================================  ======================  =============  ======  ===========
+Every combinational cell, once         169                     604            2 s     63 MB
+Rail guard 0 with its PI loop          25,874 and 2,163 flops  6,727          99 s    1,819 MB
+=====================================  ======================  =============  ======  ===========
+
+ABC reduced both miters to a constant by structural hashing alone. The full
+netlist is not proved as a whole, because Yosys would need about 60 GB for it
+at the rail guard's rate.
+
+A copy of the rewritten cell sample with the AND of ``AND2x2`` turned into an
+OR gave a satisfiable miter, so the check can fail.
+
+Verilator build
+~~~~~~~~~~~~~~~
+
+On the netlist of b74b410 (977,713 cells) the Verilator front end was
+stopped after 19 minutes at 6.7 GB. We changed the build in four ways:
+
+- The testbench is built with the selected test only. ``scripts/gate_sim.sh``
+  copies the two test lists without the process of every other test, so
+  Verilator drops the uncalled tests, and puts the copies first on the
+  include path. The tests themselves are not changed.
+- Lifetime analysis is off (``-fno-life -fno-life-post``). On the testbench it
+  took most of the front-end time and it only removes dead assignments.
+- Output files are split at 20,000 statements instead of 3,000. Every file
+  includes the model header, which grows with the netlist.
+- The options sit in ``dv/gate/verilator.f``, which ``make gate-build`` also
+  uses to verilate and compile one unit of a netlist alone.
+
+Hierarchical blocks (``GATE_HIER_CELLS``) stay off. Verilator 5.052 hands
+every block run the whole file list, so each block run parses the whole
+netlist before it drops the other modules, and none needs less memory than
+the parse of the full design.
+
+``make gate-build`` at 7a74cc2 on the same rail guard of the 39eb107 netlist
+(``JOBS=2``):
+
+=========================  ======  ===========
+Step                       Time    Peak memory
+=========================  ======  ===========
+Cell rewrite               17 s
+Verilator                  28 s    255 MB
+C++ (27 files, ``-O0``)    40 s
+Whole target               68 s    433 MB
+=========================  ======  ===========
+
+At the rail guard's rate the full netlist (35 times its cells) needs about
+8.9 GB and 16 minutes in Verilator and 23 minutes of C++ build at two jobs.
+We did not measure how the front end grows between the unit and the full
+design.
+
+Full netlist
+~~~~~~~~~~~~
+
+The full synthesis of 39eb107 has 977,791 cells. Its netlist is
+``/tmp/full_synth/results/asap7/hrt_pmc/base/1_2_yosys.v``, so both checks
+were run with ``GATE_NETLIST`` set to it.
+
+``make gate-reset GATE_MEMORY_GB=11`` at db3380e passes: every control output
+is known in each of the 64 cycles after the reset release. The script
+rewrote 888,686 cells as assigns and kept 89,105 flops.
 
 ==========================  ==========  ============
 Step                        Time        Peak memory
 ==========================  ==========  ============
-Cell rewrite                24 s
-Icarus compile              165 s       9,057 MB
-Simulation                  165 s       3,071 MB
-Whole target                355 s       9,057 MB
+Cell rewrite                36 s
+Icarus compile              590 s       9,125 MB
+Simulation                  263 s       3,110 MB
+Whole target                891 s       9,125 MB
 ==========================  ==========  ============
 
-The compile peaked 159 MB under the 9 GB cap, so the next growth of the
-netlist needs a larger ``GATE_MEMORY_GB``. ``make gate-sim`` on the same
-netlist has no result: its Verilator front end was still running at 6.7 GB
-after 19 minutes when the run was stopped to free memory for the test runs.
-That run used the gate-level test as it stood before it stopped reading the
-actuator's target level from the netlist.
+The compile needs more than the default cap of 9 GB, so the target must be
+run with ``GATE_MEMORY_GB=11`` or more. Free memory on the machine fell to
+162 MB during the compile, which took 590 s against 165 s on the b74b410
+netlist.
+
+``make gate-sim JOBS=3 GATE_MEMORY_GB=14`` at 7a74cc2 has no result. The
+cell rewrite took 34 s. The Verilator front end held 5,118 MB after the first
+minute and 6,599 MB after the second, and then stayed at 6,603 MB with no
+output file written through the sixth minute, the last sample before these
+notes were committed. The b74b410 run stopped at 6.7 GB after 19 minutes
+looked the same, so one stage of the front end runs long at a flat memory
+size. We did not find which stage it is, because Verilator writes its stage
+figures only at the end. The run was left going, and its samples are in
+``build/gate_sim/progress.log``.

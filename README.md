@@ -101,6 +101,7 @@ test command is `make ci`, which `.ci/run` calls.
 | `make synth [UNIT=<module>]` | synthesis of the full design, or of one unit or slice, with timing at both corners (outside CI) |
 | `make pnr UNIT=<unit>` | one unit or slice through the flow to a routed design, checked by `scripts/pnr_report.sh` (outside CI) |
 | `make gate-sim`, `make gate-reset` | the netlist of `make synth` in Verilator on `dir_gate_smoke`, and in Icarus from unknown state through reset (outside CI) |
+| `make gate-equiv`, `make gate-build` | the proof of the cell rewrite the gate-level checks use, and the Verilator build of one unit of a netlist (outside CI) |
 
 `JOBS` sets the parallel runs and Verilator threads (4 by default), `SEED`
 the seed of every run (1 by default) and `COVERAGE=0` builds the tests
@@ -206,6 +207,6 @@ Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 - `make pnr UNIT=hrt_rail_guard` (earlier revision) was stopped in detailed routing with 353 violations, and `make pnr UNIT=hrt_monitor` (earlier revision) missed WC setup by 336.0 ps after the clock tree.
 - No layout ran on this revision; the estimator cluster, package, hotspot, P-state, search, bank and blame slices have synthesis figures only, because the full synthesis and the tests took the machine's memory.
 - The actuator, allocator, thermal limiter, ramp limiter, limit controller, calibration and configuration units still have logic above 40,000 cells outside any slice and need an RTL split along existing functions before they can be laid out.
-- `make gate-sim` has no result on the full netlist: the Verilator front end was still running at 6.7 GB after 19 minutes and the run was stopped.
-- `make gate-reset` passes on the netlist of the RTL at the start of this revision, but its Icarus compile peaked at 9,057 MB against a 9 GB cap, and it has not run on the final RTL.
+- `make gate-sim` has no result on the full netlist of this revision's RTL: its Verilator front end reached 6.6 GB within two minutes and then ran on at that size with no output through the sixth minute, like the earlier netlist's run that was stopped after 19 minutes.
+- `make gate-reset GATE_MEMORY_GB=11` passes on the full netlist of this revision's RTL (977,791 cells), with its Icarus compile at 9,125 MB, above the default 9 GB cap.
 - Every unit takes the whole configuration struct, so unit dies are set by their port count (3,907 port bits for the droop agent, 8,924 for the monitor).
