@@ -39,16 +39,20 @@ module hrt_estimator_mac
     logic       last;
   } tag_t;
 
-  // STAGE 0: COUNT SELECT AND OFFSET
+  // STAGE 0: COUNT SELECT
+  // The offset is taken off in stage 1, ahead of the multiply, because the
+  // 64-way count select after the walk index fills this stage on its own.
   tag_t                           tag0;
-  logic signed [       DiffW-1:0] diff0;
+  count_t                         count0;
+  count_t                         offset0;
   logic        [ EST_SCALE_W-1:0] scale0;
   logic signed [EST_WEIGHT_W-1:0] weight0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag0    <= '0;
-      diff0   <= '0;
+      count0  <= '0;
+      offset0 <= '0;
       scale0  <= '0;
       weight0 <= '0;
     end else begin
@@ -57,18 +61,22 @@ module hrt_estimator_mac
       tag0.first <= (walk_event_i == '0);
       tag0.last  <= (walk_event_i == EVENT_IDX_W'(NUM_EVENTS - 1));
       if (walk_valid_i) begin
-        diff0   <= $signed({1'b0, count_i[walk_core_i][walk_event_i]}) - $signed({1'b0, offset_i});
+        count0  <= count_i[walk_core_i][walk_event_i];
+        offset0 <= offset_i;
         scale0  <= scale_i;
         weight0 <= weight_i;
       end
     end
   end
 
-  // STAGE 1: SPLIT FEATURE MULTIPLY
+  // STAGE 1: OFFSET AND SPLIT FEATURE MULTIPLY
   tag_t                           tag1;
+  logic signed [       DiffW-1:0] diff;
   logic signed [       PartW-1:0] part_high1;
   logic signed [       PartW-1:0] part_low1;
   logic signed [EST_WEIGHT_W-1:0] weight1;
+
+  assign diff = $signed({1'b0, count0}) - $signed({1'b0, offset0});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -80,8 +88,8 @@ module hrt_estimator_mac
       tag1       <= tag0;
       tag1.valid <= tag0.valid & ~flush_i;
       if (tag0.valid) begin
-        part_high1 <= PartW'(diff0 * $signed({1'b0, scale0[EST_SCALE_W-1:ScaleHalfW]}));
-        part_low1  <= PartW'(diff0 * $signed({1'b0, scale0[ScaleHalfW-1:0]}));
+        part_high1 <= PartW'(diff * $signed({1'b0, scale0[EST_SCALE_W-1:ScaleHalfW]}));
+        part_low1  <= PartW'(diff * $signed({1'b0, scale0[ScaleHalfW-1:0]}));
         weight1    <= weight0;
       end
     end

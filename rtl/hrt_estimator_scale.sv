@@ -81,6 +81,7 @@ module hrt_estimator_scale
   logic         [    RatioW-1:0] quotient;
   logic                          divide_busy;
   logic         [    RatioW-1:0] ratio;
+  gain_t                         gain;
   logic         [ GainPartW-1:0] factor_high;
   logic         [ GainPartW-1:0] factor_low;
   // The rounding remainder below the factor is dropped
@@ -112,10 +113,13 @@ module hrt_estimator_scale
                       + FactorSumW'(1 << (CAL_GAIN_FRAC - 1));
 
   // FACTOR SEQUENCE
+  // The gain is copied during the test steps, which follow the start that
+  // loads it, so the factor multiplies start from a local register.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state       <= ScaleIdle;
       core_sel    <= '0;
+      gain        <= '0;
       factor_high <= '0;
       factor_low  <= '0;
       factor_o    <= '0;
@@ -133,6 +137,7 @@ module hrt_estimator_scale
           state <= ScaleIdle;
         end
         ScaleTest: begin
+          gain <= gain_i;
           if (test_step == '0) begin
             state <= ScaleLaunch;
           end
@@ -142,8 +147,8 @@ module hrt_estimator_scale
         end
         ScaleWait: begin
           if (divide_done || saturate[core_sel]) begin
-            factor_high <= gain_i * ratio[RatioW-1:RatioHalfW];
-            factor_low  <= gain_i * ratio[RatioHalfW-1:0];
+            factor_high <= gain * ratio[RatioW-1:RatioHalfW];
+            factor_low  <= gain * ratio[RatioHalfW-1:0];
             state       <= ScaleFactor;
           end
         end
@@ -151,7 +156,7 @@ module hrt_estimator_scale
           if (cap_limited_o[core_sel]) begin
             factor_o[core_sel] <= factor_sum[CAL_GAIN_FRAC+:FACTOR_W];
           end else begin
-            factor_o[core_sel] <= FACTOR_W'({gain_i, GainToFactor'(0)});
+            factor_o[core_sel] <= FACTOR_W'({gain, GainToFactor'(0)});
           end
           ready_o[core_sel] <= 1'b1;
           core_sel          <= core_sel + 1'b1;
