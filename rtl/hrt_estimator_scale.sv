@@ -40,6 +40,9 @@ module hrt_estimator_scale
 
   // CAP-LIMITED TEST
   // Three registered steps: triple the slots, take off the tolerance, compare.
+  // The tolerance shift is sampled at start with the slots, which is safe
+  // because the active configuration only changes at a boundary.
+  logic [                  2:0]              tol_shift;
   logic [CORES_PER_CLUSTER-1:0][TripleW-1:0] triple;
   logic [CORES_PER_CLUSTER-1:0][TripleW-1:0] threshold;
   logic [CORES_PER_CLUSTER-1:0]              saturate;
@@ -47,6 +50,7 @@ module hrt_estimator_scale
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      tol_shift     <= '0;
       triple        <= '0;
       threshold     <= '0;
       saturate      <= '0;
@@ -54,13 +58,16 @@ module hrt_estimator_scale
       test_step     <= '0;
     end else begin
       test_step <= {test_step[1:0], start_i} & {3{~flush_i}};
+      if (start_i) begin
+        tol_shift <= tol_shift_i;
+      end
       for (int core = 0; core < CORES_PER_CLUSTER; core++) begin
         if (start_i) begin
           triple[core]   <= TripleW'(avail_i[core]) + TripleW'({avail_i[core], 1'b0});
           saturate[core] <= ({1'b0, avail_i[core]} << 1) <= (AVAIL_W + 1)'(interval_i);
         end
         if (test_step[0]) begin
-          threshold[core] <= triple[core] - (triple[core] >> tol_shift_i);
+          threshold[core] <= triple[core] - (triple[core] >> tol_shift);
         end
         if (test_step[1]) begin
           cap_limited_o[core] <= (avail_i[core] != '0)
