@@ -319,8 +319,9 @@ synthesized after their change.
 Layout
 ------
 
-No layout ran on the RTL of b74b410. The figures below were measured on
-earlier RTL, and every run used two cores.
+The runs down to the allocator divider slice were measured on RTL older than
+b74b410 with two cores. The estimator cluster slice ran on main at 39eb107
+with three cores (``HRT_FLOW_CORES=3``).
 
 .. list-table::
    :header-rows: 1
@@ -425,6 +426,47 @@ earlier RTL, and every run used two cores.
      - 2,110 s
      - 3,324 MB
      - pass
+   * - ``make pnr UNIT=hrt_estimator_cluster_slice`` (39eb107)
+     - 32,636 after synthesis, 41,281 after global route
+     - 4,798.0 after global route
+     - WC -12.1 / -12.7 at global route
+     - +10.0 / 0 at global route
+     - 2,176 at 60 percent of the first detailed routing pass
+     -
+     - over 90 min to 15:25, still in detailed routing
+     - 8.6 GB in detailed routing
+     - not finished, fails WC setup at global route
+
+The cluster slice missed WC setup at placement on three paths that start at
+slice ports with the 889 ps unit budget:
+
+- the walk index through the 64-way count select and the offset subtract into
+  ``u_mac/diff0`` (-66.4 ps before the setup repair after the clock tree),
+- the gain into the factor multiplies (``u_scale/factor_high``),
+- the tolerance shift through the variable shift and subtract into
+  ``u_scale/threshold``.
+
+The repairs brought the slice to +1.8 ps after the clock tree and +1.1 ps at
+global route, and the hold buffers inserted after that left the threshold path
+at -12.1 ps. The cause is in the RTL, so the flow setup was not changed. In the
+estimator the walk index and the gain come from its own registers, but the
+tolerance shift is a configuration port. We moved each path behind a register
+without changing the latency of stage E:
+
+- 788d70b registers the selected count and the offset in stage 0 of the MAC
+  and subtracts them in stage 1, ahead of the feature multiply,
+- 788d70b copies the gain into the scale block during the test steps, after
+  the start that loads it,
+- fffe529 samples the tolerance shift at start together with the slots. The
+  active configuration only changes at a boundary, and stage E starts one
+  cycle after it.
+
+``make unit-estimator`` passes on both commits. The cluster slice has not been
+synthesized or laid out on them.
+
+``make pnr UNIT=hrt_actuator_search`` on 39eb107 waited for a machine slot
+from the start of the cluster run and did not start. The allocator search,
+allocator bank and P-state slice were not laid out.
 
 The units and slices of layout are these:
 
@@ -446,7 +488,7 @@ The units and slices of layout are these:
    * - ``hrt_activity_estimator``
      - 1
      - ``hrt_estimator_post``, ``hrt_estimator_leakage``, ``hrt_estimator_cluster_slice`` (one of eight)
-     - post and leakage pass, the cluster slice was not run
+     - post and leakage pass, the cluster slice fails WC setup by 12.1 ps at global route (not finished, RTL changed after it)
    * - ``hrt_monitor``
      - 1
      - whole
