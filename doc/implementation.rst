@@ -447,8 +447,8 @@ slice ports with the 889 ps unit budget:
   ``u_scale/threshold``.
 
 The repairs brought the slice to +1.8 ps after the clock tree and +1.1 ps at
-global route, and the hold buffers inserted after that left the threshold path
-at -12.1 ps. The cause is in the RTL, so the flow setup was not changed. In the
+global route, but after the hold repair (100 buffers) and the incremental
+global route that follow, the threshold path was at -12.1 ps. The cause is in the RTL, so the flow setup was not changed. In the
 estimator the walk index and the gain come from its own registers, but the
 tolerance shift is a configuration port. We moved each path behind a register
 without changing the latency of stage E:
