@@ -431,11 +431,11 @@ with three cores (``HRT_FLOW_CORES=3``).
      - 4,798.0 after global route
      - WC -12.1 / -12.7 at global route
      - +10.0 / 0 at global route
-     - 2,176 at 60 percent of the first detailed routing pass
+     - 6,587 after the first detailed routing pass
      -
-     - over 90 min to 15:25, still in detailed routing
-     - 8.6 GB in detailed routing
-     - not finished, fails WC setup at global route
+     - 6,575 s to the stop
+     - 9,999 MB in detailed routing
+     - not finished, fails WC setup at global route, router stopped by the kernel
 
 The cluster slice missed WC setup at placement on three paths that start at
 slice ports with the 889 ps unit budget:
@@ -461,11 +461,15 @@ without changing the latency of stage E:
   active configuration only changes at a boundary, and stage E starts one
   cycle after it.
 
+The kernel stopped the router for lack of memory 2 minutes into its second
+pass, when the machine was shared with the full synthesis and the other
+builds. A rerun of this size needs about 10 GB free.
+
 ``make unit-estimator`` passes on both commits. The cluster slice has not been
 synthesized or laid out on them.
 
 ``make pnr UNIT=hrt_actuator_search`` on 39eb107 waited for a machine slot
-from the start of the cluster run and did not start. The allocator search,
+for the whole cluster run, and it was withdrawn unstarted. The allocator search,
 allocator bank and P-state slice were not laid out.
 
 The units and slices of layout are these:
