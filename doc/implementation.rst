@@ -434,7 +434,7 @@ with three cores (``HRT_FLOW_CORES=3``).
      - 6,587 after the first detailed routing pass
      -
      - 6,575 s to the stop
-     - 9,999 MB in detailed routing
+     - 9,764 MB in detailed routing
      - not finished, fails WC setup at global route, router stopped by the kernel
 
 The cluster slice missed WC setup at placement on three paths that start at
@@ -463,7 +463,8 @@ without changing the latency of stage E:
 
 The kernel stopped the router for lack of memory 2 minutes into its second
 pass, when the machine was shared with the full synthesis and the other
-builds. A rerun of this size needs about 10 GB free.
+builds. The run had waited for 10 GB of free memory before it started, and
+the router alone reached 9,764 MB.
 
 ``make unit-estimator`` passes on both commits. The cluster slice has not been
 synthesized or laid out on them.

@@ -204,7 +204,7 @@ Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 - `hrt_ramp_limiter` misses WC setup by 533.2 ps alone (`make synth UNIT=hrt_ramp_limiter`, after the grants in slots) on paths from `cfg_i` and `seq_i` that carry the unit's 889 ps input budget; the same groups had +220.8 to +264.5 ps in the full design at the start of this revision, and the full design was not synthesized after the change.
 - `make pnr UNIT=hrt_droop_agent` fails BC hold by 0.2 ps on `primed_q[1]` after three attempts, with 0 DRC violations and 0 unrouted nets.
 - `make pnr UNIT=hrt_rail_guard` (earlier revision) was stopped in detailed routing with 353 violations, and `make pnr UNIT=hrt_monitor` (earlier revision) missed WC setup by 336.0 ps after the clock tree.
-- `make pnr UNIT=hrt_estimator_cluster_slice` on 39eb107 missed WC setup by 12.1 ps at global route on three paths from slice ports, and its router was stopped by the kernel at 10.0 GB in the second detailed routing pass; the paths were moved behind registers afterwards (788d70b, fffe529), which was not laid out again.
+- `make pnr UNIT=hrt_estimator_cluster_slice` on 39eb107 missed WC setup by 12.1 ps at global route on three paths from slice ports, and its router was stopped by the kernel at 9,764 MB in the second detailed routing pass; the paths were moved behind registers afterwards (788d70b, fffe529), which was not laid out again.
 - The package, hotspot, P-state, search, bank and blame slices have synthesis figures only, because the full synthesis and the tests took the machine's memory.
 - The actuator, allocator, thermal limiter, ramp limiter, limit controller, calibration and configuration units still have logic above 40,000 cells outside any slice and need an RTL split along existing functions before they can be laid out.
 - `make gate-sim` has no result on the full netlist: the Verilator front end was still running at 6.7 GB after 19 minutes and the run was stopped.
