@@ -40,6 +40,9 @@ module hrt_estimator_scale
 
   // CAP-LIMITED TEST
   // Three registered steps: triple the slots, take off the tolerance, compare.
+  // The tolerance shift is sampled at start with the slots, which is safe
+  // because the active configuration only changes at a boundary.
+  logic [                  2:0]              tol_shift;
   logic [CORES_PER_CLUSTER-1:0][TripleW-1:0] triple;
   logic [CORES_PER_CLUSTER-1:0][TripleW-1:0] threshold;
   logic [CORES_PER_CLUSTER-1:0]              saturate;
@@ -47,6 +50,7 @@ module hrt_estimator_scale
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      tol_shift     <= '0;
       triple        <= '0;
       threshold     <= '0;
       saturate      <= '0;
@@ -54,13 +58,16 @@ module hrt_estimator_scale
       test_step     <= '0;
     end else begin
       test_step <= {test_step[1:0], start_i} & {3{~flush_i}};
+      if (start_i) begin
+        tol_shift <= tol_shift_i;
+      end
       for (int core = 0; core < CORES_PER_CLUSTER; core++) begin
         if (start_i) begin
           triple[core]   <= TripleW'(avail_i[core]) + TripleW'({avail_i[core], 1'b0});
           saturate[core] <= ({1'b0, avail_i[core]} << 1) <= (AVAIL_W + 1)'(interval_i);
         end
         if (test_step[0]) begin
-          threshold[core] <= triple[core] - (triple[core] >> tol_shift_i);
+          threshold[core] <= triple[core] - (triple[core] >> tol_shift);
         end
         if (test_step[1]) begin
           cap_limited_o[core] <= (avail_i[core] != '0)
@@ -81,6 +88,7 @@ module hrt_estimator_scale
   logic         [    RatioW-1:0] quotient;
   logic                          divide_busy;
   logic         [    RatioW-1:0] ratio;
+  gain_t                         gain;
   logic         [ GainPartW-1:0] factor_high;
   logic         [ GainPartW-1:0] factor_low;
   // The rounding remainder below the factor is dropped
@@ -112,10 +120,13 @@ module hrt_estimator_scale
                       + FactorSumW'(1 << (CAL_GAIN_FRAC - 1));
 
   // FACTOR SEQUENCE
+  // The gain is copied during the test steps, which follow the start that
+  // loads it, so the factor multiplies start from a local register.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state       <= ScaleIdle;
       core_sel    <= '0;
+      gain        <= '0;
       factor_high <= '0;
       factor_low  <= '0;
       factor_o    <= '0;
@@ -133,6 +144,7 @@ module hrt_estimator_scale
           state <= ScaleIdle;
         end
         ScaleTest: begin
+          gain <= gain_i;
           if (test_step == '0) begin
             state <= ScaleLaunch;
           end
@@ -142,8 +154,8 @@ module hrt_estimator_scale
         end
         ScaleWait: begin
           if (divide_done || saturate[core_sel]) begin
-            factor_high <= gain_i * ratio[RatioW-1:RatioHalfW];
-            factor_low  <= gain_i * ratio[RatioHalfW-1:0];
+            factor_high <= gain * ratio[RatioW-1:RatioHalfW];
+            factor_low  <= gain * ratio[RatioHalfW-1:0];
             state       <= ScaleFactor;
           end
         end
@@ -151,7 +163,7 @@ module hrt_estimator_scale
           if (cap_limited_o[core_sel]) begin
             factor_o[core_sel] <= factor_sum[CAL_GAIN_FRAC+:FACTOR_W];
           end else begin
-            factor_o[core_sel] <= FACTOR_W'({gain_i, GainToFactor'(0)});
+            factor_o[core_sel] <= FACTOR_W'({gain, GainToFactor'(0)});
           end
           ready_o[core_sel] <= 1'b1;
           core_sel          <= core_sel + 1'b1;
