@@ -8,6 +8,7 @@ rtl/hrt_rail_guard.sv
 rtl/hrt_droop_agent.sv
 rtl/hrt_actuator_search.sv
 rtl/hrt_actuator_pstate.sv
+rtl/hrt_actuator_levels.sv
 rtl/hrt_actuator.sv
 rtl/hrt_config_regs.sv
 rtl/hrt_config_check.sv

@@ -15,9 +15,12 @@ module hrt_actuator_pstate_slice
     input  logic    [         15:0] timeout_i,
     input  pstate_t [NUM_CORES-1:0] firmware_target_i,
     input  logic    [NUM_CORES-1:0] ack_i,
+    input  logic    [NUM_CORES-1:0] level_full_i,
     output logic    [NUM_CORES-1:0] valid_o,
     output pstate_t [NUM_CORES-1:0] target_o,
     output pstate_t [NUM_CORES-1:0] current_o,
+    output pstate_t [NUM_CORES-1:0] slot_o,
+    output logic    [NUM_CORES-1:0] step_up_o,
     output logic    [NUM_CORES-1:0] timeout_o
 );
 
@@ -33,9 +36,12 @@ module hrt_actuator_pstate_slice
         .timeout_i        (timeout_i),
         .firmware_target_i(firmware_target_i[c]),
         .ack_i            (ack_i[c]),
+        .level_full_i     (level_full_i[c]),
         .valid_o          (valid_o[c]),
         .target_o         (target_o[c]),
         .current_o        (current_o[c]),
+        .slot_o           (slot_o[c]),
+        .step_up_o        (step_up_o[c]),
         .timeout_o        (timeout_o[c])
     );
   end
