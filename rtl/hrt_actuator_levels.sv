@@ -2,40 +2,40 @@
 module hrt_actuator_levels
   import hrt_pkg::*;
 (
-    input  logic                                     clk_i,
+    input  logic                                    clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                     rst_ni,
+    input  logic                                    rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                     t0_i,
-    input  logic                                     emergency_i,
-    input  logic                                     critical_i,
-    input  level_t                                   emergency_level_i,
-    input  level_t                                   droop_level_i,
-    input  level_t                                   fault_level_i,
-    input  logic    [NUM_PARTS-1:0]                  part_enable_i,
-    input  logic    [NUM_CORES-1:0][PART_IDX_W-1:0]  core_part_i,
-    input  logic    [          7:0]                  stagger_i,
-    input  logic    [NUM_CORES-1:0]                  droop_throttle_i,
-    input  logic    [NUM_CORES-1:0]                  droop_fault_i,
-    input  level_t  [NUM_CORES-1:0]                  trip_level_i,
-    input  level_t  [NUM_CORES-1:0]                  thermal_level_i,
-    input  logic                                     raise_valid_i,
-    input  level_t  [NUM_CORES-1:0]                  raise_level_i,
-    input  logic                                     grant_valid_i,
-    input  grant_t  [NUM_CORES-1:0]                  grant_i,
-    input  pstate_t [NUM_CORES-1:0]                  pstate_current_i,
-    input  pstate_t [NUM_CORES-1:0]                  slot_pstate_i,
-    input  logic    [NUM_CORES-1:0]                  step_up_i,
-    input  level_t  [NUM_CORES-1:0]                  target_level_i,
-    input  pstate_t [NUM_CORES-1:0]                  target_pstate_i,
-    input  level_t  [NUM_CORES-1:0]                  guard_level_i,
-    output level_t  [NUM_CORES-1:0]                  level_o,            // slow and output level
-    output level_t  [NUM_CORES-1:0]                  limit_level_o,      // to the stage X search
-    output level_t  [NUM_CORES-1:0]                  nonbudget_level_o,
-    output avail_t  [NUM_CORES-1:0]                  avail_o,
-    output logic    [NUM_CORES-1:0]                  level_full_o,
-    output logic                                     emergency_o
+    input  logic                                    t0_i,
+    input  logic                                    emergency_i,
+    input  logic                                    critical_i,
+    input  level_t                                  emergency_level_i,
+    input  level_t                                  droop_level_i,
+    input  level_t                                  fault_level_i,
+    input  logic    [NUM_PARTS-1:0]                 part_enable_i,
+    input  logic    [NUM_CORES-1:0][PART_IDX_W-1:0] core_part_i,
+    input  logic    [          7:0]                 stagger_i,
+    input  logic    [NUM_CORES-1:0]                 droop_throttle_i,
+    input  logic    [NUM_CORES-1:0]                 droop_fault_i,
+    input  level_t  [NUM_CORES-1:0]                 trip_level_i,
+    input  level_t  [NUM_CORES-1:0]                 thermal_level_i,
+    input  logic                                    raise_valid_i,
+    input  level_t  [NUM_CORES-1:0]                 raise_level_i,
+    input  logic                                    grant_valid_i,
+    input  grant_t  [NUM_CORES-1:0]                 grant_i,
+    input  pstate_t [NUM_CORES-1:0]                 pstate_current_i,
+    input  pstate_t [NUM_CORES-1:0]                 slot_pstate_i,
+    input  logic    [NUM_CORES-1:0]                 step_up_i,
+    input  level_t  [NUM_CORES-1:0]                 target_level_i,
+    input  pstate_t [NUM_CORES-1:0]                 target_pstate_i,
+    input  level_t  [NUM_CORES-1:0]                 guard_level_i,
+    output level_t  [NUM_CORES-1:0]                 level_o,            // slow and output level
+    output level_t  [NUM_CORES-1:0]                 limit_level_o,      // to the stage X search
+    output level_t  [NUM_CORES-1:0]                 nonbudget_level_o,
+    output avail_t  [NUM_CORES-1:0]                 avail_o,
+    output logic    [NUM_CORES-1:0]                 level_full_o,
+    output logic                                    emergency_o
 );
 
   typedef logic [CORE_IDX_W-1:0] core_idx_t;

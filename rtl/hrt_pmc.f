@@ -22,6 +22,7 @@ rtl/hrt_estimator_post.sv
 rtl/hrt_activity_estimator.sv
 rtl/hrt_calibration.sv
 rtl/hrt_limit_controller.sv
+rtl/hrt_thermal_levels.sv
 rtl/hrt_thermal_limiter.sv
 rtl/hrt_allocator_search.sv
 rtl/hrt_allocator_bank.sv
