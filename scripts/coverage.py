@@ -14,7 +14,7 @@ UNITS = [
     ("activity estimator", ["hrt_activity_estimator.sv", "hrt_estimator_*.sv"]),
     ("calibration", ["hrt_calibration.sv"]),
     ("limit controller", ["hrt_limit_controller.sv", "hrt_rail_guard*.sv"]),
-    ("thermal limiter", ["hrt_thermal_limiter.sv"]),
+    ("thermal limiter", ["hrt_thermal_*.sv"]),
     ("allocator", ["hrt_allocator*.sv"]),
     ("actuator", ["hrt_actuator*.sv"]),
     ("ramp limiter", ["hrt_ramp_*.sv"]),

@@ -19,7 +19,7 @@ UNITS = [
     ("activity_estimator", ["rtl/hrt_activity_estimator.sv", "rtl/hrt_estimator_*.sv"], ["estimator"]),
     ("calibration", ["rtl/hrt_calibration.sv"], ["calibration", "estimator"]),
     ("limit_controller", ["rtl/hrt_limit_controller.sv", "rtl/hrt_pi_loop.sv"], ["limits"]),
-    ("thermal_limiter", ["rtl/hrt_thermal_limiter.sv"], ["thermal", "limits"]),
+    ("thermal_limiter", ["rtl/hrt_thermal_*.sv"], ["thermal", "limits"]),
     ("allocator", ["rtl/hrt_allocator*.sv", "rtl/hrt_divider.sv"], ["allocator"]),
     ("ramp_limiter", ["rtl/hrt_ramp_*.sv", "rtl/hrt_ramp_limiter.sv"], ["ramp"]),
     ("monitor", ["rtl/hrt_monitor*.sv"], ["monitor", "dir_reset_values"]),
