@@ -45,12 +45,17 @@ module hrt_actuator
 );
 
   // LEVELS
-  pstate_t [NUM_CORES-1:0] target_pstate;
-  level_t  [NUM_CORES-1:0] limit_level;
-  logic    [NUM_CORES-1:0] droop_throttle;
-  logic    [NUM_CORES-1:0] droop_fault;
-  logic    [NUM_CORES-1:0] step_up;
-  logic    [NUM_CORES-1:0] level_full;
+  pstate_t [NUM_CORES-1:0]      target_pstate;
+  level_t  [NUM_CORES-1:0]      limit_level;
+  logic    [NUM_CORES-1:0]      droop_throttle;
+  logic    [NUM_CORES-1:0]      droop_fault;
+  logic    [NUM_CORES-1:0]      level_full;
+  logic    [NUM_CORES-1:0][3:0] high_run;
+  logic    [NUM_CORES-1:0][3:0] relief_run;
+  // Read only by the assertions, since the levels block decides step ups itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [NUM_CORES-1:0]      step_up;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -81,7 +86,12 @@ module hrt_actuator
       .grant_i          (grant_i),
       .pstate_current_i (pstate_current_o),
       .slot_pstate_i    (slot_pstate_o),
-      .step_up_i        (step_up),
+      .pstate_valid_i   (pstate_valid_o),
+      .high_run_i       (high_run),
+      .relief_run_i     (relief_run),
+      .down_intervals_i (cfg_i.pstate_down_intervals),
+      .up_intervals_i   (cfg_i.pstate_up_intervals),
+      .firmware_target_i(cfg_i.pstate_target),
       .target_level_i   (target_level_o),
       .target_pstate_i  (target_pstate),
       .guard_level_i    (guard_level_o),
@@ -114,6 +124,8 @@ module hrt_actuator
         .current_o        (pstate_current_o[c]),
         .slot_o           (slot_pstate_o[c]),
         .step_up_o        (step_up[c]),
+        .high_run_o       (high_run[c]),
+        .relief_run_o     (relief_run[c]),
         .timeout_o        (pstate_timeout_o[c])
     );
   end
@@ -136,6 +148,10 @@ module hrt_actuator
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  step_up_copy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_levels.step_up == step_up)
+  else $error("levels block and P-state blocks disagree on a step up");
+
   // Stage X worst case, counted from start to done
   logic [7:0] stage_age_q;
   logic       stage_busy_q;

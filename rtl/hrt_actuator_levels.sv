@@ -26,7 +26,12 @@ module hrt_actuator_levels
     input  grant_t  [NUM_CORES-1:0]                 grant_i,
     input  pstate_t [NUM_CORES-1:0]                 pstate_current_i,
     input  pstate_t [NUM_CORES-1:0]                 slot_pstate_i,
-    input  logic    [NUM_CORES-1:0]                 step_up_i,
+    input  logic    [NUM_CORES-1:0]                 pstate_valid_i,
+    input  logic    [NUM_CORES-1:0][           3:0] high_run_i,
+    input  logic    [NUM_CORES-1:0][           3:0] relief_run_i,
+    input  logic    [          3:0]                 down_intervals_i,
+    input  logic    [          3:0]                 up_intervals_i,
+    input  pstate_t [NUM_CORES-1:0]                 firmware_target_i,
     input  level_t  [NUM_CORES-1:0]                 target_level_i,
     input  pstate_t [NUM_CORES-1:0]                 target_pstate_i,
     input  level_t  [NUM_CORES-1:0]                 guard_level_i,
@@ -216,6 +221,36 @@ module hrt_actuator_levels
     end
   end
 
+  // STEP UP
+  // The step-up decision is made again here from the P-state blocks' registered
+  // state. Taking it from their step_up_o would run a path from the configuration
+  // through both blocks into level_q, which neither block alone can time.
+  logic [NUM_CORES-1:0] step_up;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_step
+    // The down request and the target are the P-state block's own
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic    request;
+    pstate_t request_target;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic    request_up;
+
+    hrt_actuator_step u_step (
+        .high_run_i       (high_run_i[c]),
+        .relief_run_i     (relief_run_i[c]),
+        .down_intervals_i (down_intervals_i),
+        .up_intervals_i   (up_intervals_i),
+        .firmware_target_i(firmware_target_i[c]),
+        .current_i        (pstate_current_i[c]),
+        .level_full_i     (level_full_o[c]),
+        .request_o        (request),
+        .request_up_o     (request_up),
+        .request_target_o (request_target)
+    );
+
+    assign step_up[c] = t0_i && !pstate_valid_i[c] && request_up;
+  end
+
   // GRANT CONVERSION
   // At t0 the grant goes to core 0, which may step up in the same cycle, and
   // later grants go to apply_core_q. All three cases are worked out from
@@ -266,11 +301,11 @@ module hrt_actuator_levels
         after_grant = later_granted ? after_grant_of(level_q[c], later_drop, later_floor)
                                     : level_q[c];
       end else if (c == 0) begin
-        granted[c]  = step_up_i[c] ? first_up_granted : first_granted;
-        after_grant = step_up_i[c] ? first_up_level : first_level;
+        granted[c]  = step_up[c] ? first_up_granted : first_granted;
+        after_grant = step_up[c] ? first_up_level : first_level;
       end else begin
         granted[c]  = 1'b0;
-        after_grant = step_up_i[c] ? up_level[c] : level_q[c];
+        after_grant = step_up[c] ? up_level[c] : level_q[c];
       end
       after_raise = raise_valid_i ? max_level(after_grant, raise_level_i[c]) : after_grant;
       level_d[c]  = max_level(after_raise, source_level[c]);
@@ -360,8 +395,8 @@ module hrt_actuator_levels
     if (t0_i) begin
       check_core   = '0;
       check_amount = pending_q[0];
-      check_pstate = step_up_i[0] ? first_up_pstate : slot_pstate_i[0];
-      check_drop   = step_up_i[0] ? first_up_drop : first_drop;
+      check_pstate = step_up[0] ? first_up_pstate : slot_pstate_i[0];
+      check_drop   = step_up[0] ? first_up_drop : first_drop;
     end
   end
 

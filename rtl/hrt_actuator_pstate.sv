@@ -21,10 +21,10 @@ module hrt_actuator_pstate
     output pstate_t        current_o,
     output pstate_t        slot_o,
     output logic           step_up_o,
+    output logic    [ 3:0] high_run_o,
+    output logic    [ 3:0] relief_run_o,
     output logic           timeout_o
 );
-
-  localparam pstate_t Slowest = pstate_t'(PSTATE_STEPS - 1);
 
   typedef logic [3:0] run_t;
   typedef logic [15:0] wait_t;
@@ -67,10 +67,6 @@ module hrt_actuator_pstate
   end
 
   // POLICY AT T0
-  function automatic run_t at_least_one(run_t count);
-    return (count == '0) ? run_t'(1) : count;
-  endfunction
-
   function automatic run_t count_up(run_t count);
     return (count == '1) ? count : count + run_t'(1);
   endfunction
@@ -81,9 +77,6 @@ module hrt_actuator_pstate
   run_t    relief_run;
   logic    valid_q;
   pstate_t target_q;
-  logic    step_down;
-  logic    step_up;
-  logic    firmware_slower;
   logic    request;
   logic    request_up;
   pstate_t request_target;
@@ -91,27 +84,18 @@ module hrt_actuator_pstate
   assign high_run = high_window_q ? count_up(high_run_q) : '0;
   assign relief_run = relief_window_q ? count_up(relief_run_q) : '0;
 
-  assign step_down = (high_run >= at_least_one(down_intervals_i)) && (current_q != Slowest);
-  assign step_up = (relief_run >= at_least_one(up_intervals_i)) && (current_q > firmware_target_i);
-  assign firmware_slower = firmware_target_i > current_q;
-
-  // No level offsets a step up from level 15, so it waits with its counts kept
-  always_comb begin
-    request        = 1'b0;
-    request_up     = 1'b0;
-    request_target = current_q;
-    if (step_down || firmware_slower) begin
-      request        = 1'b1;
-      request_target = current_q + pstate_t'(step_down);
-      if (firmware_slower && firmware_target_i > request_target) begin
-        request_target = firmware_target_i;
-      end
-    end else if (step_up && !level_full_i) begin
-      request        = 1'b1;
-      request_up     = 1'b1;
-      request_target = current_q - pstate_t'(1);
-    end
-  end
+  hrt_actuator_step u_step (
+      .high_run_i       (high_run),
+      .relief_run_i     (relief_run),
+      .down_intervals_i (down_intervals_i),
+      .up_intervals_i   (up_intervals_i),
+      .firmware_target_i(firmware_target_i),
+      .current_i        (current_q),
+      .level_full_i     (level_full_i),
+      .request_o        (request),
+      .request_up_o     (request_up),
+      .request_target_o (request_target)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,8 +144,10 @@ module hrt_actuator_pstate
   assign target_o  = target_q;
   assign current_o = current_q;
   assign timeout_o = timeout_q;
-  assign step_up_o = t0_i && !valid_q && request_up;
-  assign slot_o    = (valid_q && target_q < current_q) ? target_q : current_q;
+  assign step_up_o    = t0_i && !valid_q && request_up;
+  assign slot_o       = (valid_q && target_q < current_q) ? target_q : current_q;
+  assign high_run_o   = high_run;
+  assign relief_run_o = relief_run;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

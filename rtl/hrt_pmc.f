@@ -7,6 +7,7 @@ rtl/hrt_pi_loop.sv
 rtl/hrt_rail_guard.sv
 rtl/hrt_droop_agent.sv
 rtl/hrt_actuator_search.sv
+rtl/hrt_actuator_step.sv
 rtl/hrt_actuator_pstate.sv
 rtl/hrt_actuator_levels.sv
 rtl/hrt_actuator.sv

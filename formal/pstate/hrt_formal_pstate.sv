@@ -21,6 +21,11 @@ module hrt_formal_pstate
   logic    timeout;
   pstate_t slot;
   logic    step_up;
+  // The run counts are for the actuator's levels block
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [3:0] high_run;
+  logic    [3:0] relief_run;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   hrt_actuator_pstate u_pstate (
       .clk_i            (clk_i),
@@ -39,6 +44,8 @@ module hrt_formal_pstate
       .current_o        (current),
       .slot_o           (slot),
       .step_up_o        (step_up),
+      .high_run_o       (high_run),
+      .relief_run_o     (relief_run),
       .timeout_o        (timeout)
   );
 

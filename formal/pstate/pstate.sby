@@ -6,10 +6,11 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -D FORMAL --top hrt_formal_pstate hrt_pkg.sv hrt_actuator_pstate.sv hrt_formal_pstate.sv
+read_slang -D FORMAL --top hrt_formal_pstate hrt_pkg.sv hrt_actuator_step.sv hrt_actuator_pstate.sv hrt_formal_pstate.sv
 prep -top hrt_formal_pstate
 
 [files]
 ../../rtl/hrt_pkg.sv
+../../rtl/hrt_actuator_step.sv
 ../../rtl/hrt_actuator_pstate.sv
 hrt_formal_pstate.sv

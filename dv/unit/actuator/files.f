@@ -1,6 +1,7 @@
 rtl/hrt_pkg.sv
 rtl/hrt_sync.sv
 rtl/hrt_actuator_search.sv
+rtl/hrt_actuator_step.sv
 rtl/hrt_actuator_pstate.sv
 rtl/hrt_actuator_levels.sv
 rtl/hrt_actuator.sv
