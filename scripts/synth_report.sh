@@ -81,6 +81,11 @@ for line in open(sys.argv[1]):
     if area:
         module["area"] = float(area.group(2))
 
+# A wrapper that only instantiates submodules has no cell count line of its own
+for module in modules.values():
+    if module["cells"] is None and module["subs"] and module["area"] == 0.0:
+        module["cells"] = 0
+
 for key, module in modules.items():
     if module["cells"] is None or module["area"] is None:
         sys.exit(f"synth: no cells or area of {key} in {sys.argv[1]}")
