@@ -256,30 +256,34 @@ module hrt_actuator_levels
   // later grants go to apply_core_q. All three cases are worked out from
   // registers, so t0 and the step-up decision, which arrive late from the
   // configuration, only select a result.
-  logic   later_apply;
-  level_t later_floor;
-  level_t later_drop;
-  level_t first_floor;
-  level_t first_drop;
-  level_t first_up_floor;
-  level_t first_up_drop;
-  logic   first_granted;
-  logic   first_up_granted;
-  level_t first_level;
-  level_t first_up_level;
+  logic                   later_apply;
+  level_t [NUM_CORES-1:0] grant_floor;
+  level_t                 later_drop;
+  level_t                 first_drop;
+  level_t                 first_up_floor;
+  level_t                 first_up_drop;
+  logic                   first_granted;
+  logic                   first_up_granted;
+  level_t                 first_level;
+  level_t                 first_up_level;
 
   assign later_apply     = apply_active_q && (apply_wait_q == '0);
   assign first_up_pstate = pstate_current_i[0] - pstate_t'(1);
 
+  // Each core has its own floor, so no select of the target inputs sits
+  // between the search registers and level_q
   always_comb begin
-    later_floor = level_at(target_level_i[apply_core_q], target_pstate_i[apply_core_q],
-                           slot_pstate_i[apply_core_q]);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      grant_floor[c] = level_at(target_level_i[c], target_pstate_i[c], slot_pstate_i[c]);
+    end
+  end
+
+  always_comb begin
     later_drop = grant_levels(applying_q[apply_core_q], slot_pstate_i[apply_core_q]);
 
-    first_floor      = level_at(target_level_i[0], target_pstate_i[0], slot_pstate_i[0]);
     first_drop       = grant_levels(pending_q[0], slot_pstate_i[0]);
-    first_granted    = pending_valid_q && (level_q[0] > first_floor);
-    first_level      = first_granted ? after_grant_of(level_q[0], first_drop, first_floor)
+    first_granted    = pending_valid_q && (level_q[0] > grant_floor[0]);
+    first_level      = first_granted ? after_grant_of(level_q[0], first_drop, grant_floor[0])
                                      : level_q[0];
 
     first_up_floor   = level_at(target_level_i[0], target_pstate_i[0], first_up_pstate);
@@ -293,12 +297,13 @@ module hrt_actuator_levels
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       level_t after_grant;
-      level_t after_raise;
+      level_t lift;
       logic   later_granted;
-      later_granted = later_apply && (apply_core_q == core_idx_t'(c)) && (level_q[c] > later_floor);
+      later_granted = later_apply && (apply_core_q == core_idx_t'(c))
+                   && (level_q[c] > grant_floor[c]);
       if (!t0_i) begin
         granted[c]  = later_granted;
-        after_grant = later_granted ? after_grant_of(level_q[c], later_drop, later_floor)
+        after_grant = later_granted ? after_grant_of(level_q[c], later_drop, grant_floor[c])
                                     : level_q[c];
       end else if (c == 0) begin
         granted[c]  = step_up[c] ? first_up_granted : first_granted;
@@ -307,8 +312,9 @@ module hrt_actuator_levels
         granted[c]  = 1'b0;
         after_grant = step_up[c] ? up_level[c] : level_q[c];
       end
-      after_raise = raise_valid_i ? max_level(after_grant, raise_level_i[c]) : after_grant;
-      level_d[c]  = max_level(after_raise, source_level[c]);
+      // The raise and the sources are combined first, off the late grant path
+      lift       = raise_valid_i ? max_level(raise_level_i[c], source_level[c]) : source_level[c];
+      level_d[c] = max_level(after_grant, lift);
     end
   end
 
