@@ -12,7 +12,8 @@ module hrt_thermal_levels
     input  logic                                                  rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                                                  t0_i,
-    input  logic                                                  start_i,
+    // Stage E start, already qualified by idle_o and the abort
+    input  logic                                                  stage_start_i,
     input  logic                                                  abort_i,
     input  logic            [ NUM_SENSORS-1:0]                    sensor_enable_i,
     input  logic            [ NUM_SENSORS-1:0][HOTSPOT_IDX_W-1:0] sensor_hotspot_i,
@@ -29,8 +30,7 @@ module hrt_thermal_levels
     input  logic            [   NUM_CORES-1:0]                    live_above_i,
     input  logic            [NUM_HOTSPOTS-1:0][HeadroomWidth-1:0] headroom_i,
     input  logic            [NUM_HOTSPOTS-1:0]                    loop_busy_i,
-    output logic            [NUM_HOTSPOTS-1:0]                    loop_start_o,
-    output logic signed     [NUM_HOTSPOTS-1:0][         TEMP_W:0] loop_error_o,
+    output logic                                                  idle_o,
     output level_t          [   NUM_CORES-1:0]                    thermal_level_o,
     output logic                                                  critical_o,
     output temp_t           [NUM_HOTSPOTS-1:0]                    hotspot_temp_o,
@@ -196,20 +196,16 @@ module hrt_thermal_levels
 
   // HOTSPOT STEPS
   therm_state_e                    state_q;
-  logic                            stage_start;
   step_t        [NUM_HOTSPOTS-1:0] hotspot_steps;
   logic         [NUM_HOTSPOTS-1:0] over_q;
   logic         [NUM_HOTSPOTS-1:0] above_limit_q;  // escalation allowed
   logic         [        TEMP_W:0] over_limit;
 
-  assign stage_start = start_i && !abort_i && (state_q == ThermIdle);
-  assign over_limit  = {1'b0, thermal_limit_i} + {1'b0, thermal_margin_i};
+  assign over_limit = {1'b0, thermal_limit_i} + {1'b0, thermal_margin_i};
+  assign idle_o     = state_q == ThermIdle;
 
   for (genvar h = 0; h < NUM_HOTSPOTS; h++) begin : g_hotspot
     logic [HeadroomWidth:0] shortfall;
-
-    assign loop_start_o[h] = stage_start && !hotspot_invalid_o[h];
-    assign loop_error_o[h] = $signed({1'b0, thermal_limit_i}) - $signed({1'b0, hotspot_temp_o[h]});
 
     // One step is one level on one core, so a full shortfall of 240
     // sixteenths is 15 levels on each of the four cores
@@ -233,7 +229,7 @@ module hrt_thermal_levels
       flagged_q    <= '0;
       live_above_q <= '0;
       keep_q       <= '0;
-    end else if (stage_start) begin
+    end else if (stage_start_i) begin
       for (int core = 0; core < NUM_CORES; core++) begin
         excess_q[core]  <= (core_alloc_i[core].budget > core_alloc_i[core].guaranteed) ?
                            core_alloc_i[core].budget - core_alloc_i[core].guaranteed : '0;
@@ -371,7 +367,7 @@ module hrt_thermal_levels
       hotspot_guard_o <= '0;
       unique case (state_q)
         ThermIdle: begin
-          if (stage_start) begin
+          if (stage_start_i) begin
             for (int h = 0; h < NUM_HOTSPOTS; h++) begin
               over_q[h] <= !hotspot_invalid_o[h] && ({1'b0, hotspot_temp_o[h]} > over_limit);
               above_limit_q[h]  <= !hotspot_invalid_o[h] && (hotspot_temp_o[h] > thermal_limit_i);
@@ -430,10 +426,6 @@ module hrt_thermal_levels
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     stage_cycles_q < StageCountWidth'(WC_ESTIMATE))
   else $error("hrt_thermal_levels: thermal stage over WC_ESTIMATE");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_i |-> state_q == ThermIdle)
-  else $error("hrt_thermal_levels: start while the thermal stage is busy");
 
   // Critical follows a hot reading in the next cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -40,6 +40,8 @@ module hrt_thermal_limiter
   localparam headroom_t HeadroomFull = headroom_t'(LEVEL_MAX << HeadroomFrac);
 
   // SENSORS AND LEVELS
+  logic                           idle;
+  logic                           stage_start;
   logic        [NUM_HOTSPOTS-1:0] loop_start;
   temp_error_t [NUM_HOTSPOTS-1:0] loop_error;
   logic        [NUM_HOTSPOTS-1:0] loop_busy;
@@ -51,7 +53,7 @@ module hrt_thermal_limiter
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .t0_i                (seq_i.t0),
-      .start_i             (seq_i.start[STAGE_ESTIMATE]),
+      .stage_start_i       (stage_start),
       .abort_i             (seq_i.abort),
       .sensor_enable_i     (cfg_i.sensor_enable),
       .sensor_hotspot_i    (cfg_i.sensor_hotspot),
@@ -68,8 +70,7 @@ module hrt_thermal_limiter
       .live_above_i        (live_above_i),
       .headroom_i          (headroom),
       .loop_busy_i         (loop_busy),
-      .loop_start_o        (loop_start),
-      .loop_error_o        (loop_error),
+      .idle_o              (idle),
       .thermal_level_o     (thermal_level_o),
       .critical_o          (critical_o),
       .hotspot_temp_o      (hotspot_temp_o),
@@ -80,7 +81,14 @@ module hrt_thermal_limiter
   );
 
   // HOTSPOT LOOPS
+  // The start and the error are formed here rather than in u_levels, so that
+  // neither block has a path from an input straight to an output.
+  assign stage_start = seq_i.start[STAGE_ESTIMATE] && !seq_i.abort && idle;
+
   for (genvar h = 0; h < NUM_HOTSPOTS; h++) begin : g_hotspot
+    assign loop_start[h] = stage_start && !hotspot_invalid_o[h];
+    assign loop_error[h] = $signed({1'b0, cfg_i.thermal_limit}) - $signed({1'b0, hotspot_temp_o[h]});
+
     hrt_pi_loop #(
         .ErrorWidth(TEMP_W + 1),
         .OutWidth  (HeadroomWidth),
@@ -99,5 +107,11 @@ module hrt_thermal_limiter
         .busy_o   (loop_busy[h])
     );
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_i.start[STAGE_ESTIMATE] |-> idle)
+  else $error("hrt_thermal_limiter: start while the thermal stage is busy");
+`endif
 
 endmodule
