@@ -457,8 +457,12 @@ The units and slices of layout are these:
      - the rail guard meets setup at global route and did not finish routing, the package slice is synthesized only
    * - ``hrt_actuator``
      - 1
-     - ``hrt_actuator_search``, ``hrt_actuator_pstate_slice`` (the 32 P-state blocks)
-     - synthesized only, the rest of the unit (22,277 cells) needs an RTL split
+     - ``hrt_actuator_levels``, ``hrt_actuator_search``, ``hrt_actuator_pstate_slice`` (the 32 P-state blocks)
+     - synthesized only
+   * - ``hrt_thermal_limiter``
+     - 1
+     - ``hrt_thermal_levels``, ``hrt_thermal_hotspot_slice`` (the 8 hotspot loops)
+     - synthesized only
    * - ``hrt_allocator``
      - 1
      - ``hrt_allocator_divider_slice`` (the 4 dividers), ``hrt_allocator_search``, ``hrt_allocator_bank``
@@ -470,12 +474,7 @@ unchanged, with the unit's parameters and constant ties.
 The units that still have logic above 40,000 cells outside any submodule need
 an RTL split along functions they already have:
 
-- actuator: a levels block (emergency, fast sources, grant application, slow
-  level and available slots, 22,277 cells) beside the P-state blocks and the
-  search,
 - calibration: one datapath block per rail (about 11,800 cells each),
-- thermal limiter: sensor capture and scan, and the core levels (35,578 cells
-  together),
 - ramp limiter: reclaim and slack, the grant passes and trim, and the
   boundary clamp (46,832 cells together), beside the blame,
 - configuration: the shadow registers, the active and window copies, the

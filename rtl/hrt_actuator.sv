@@ -98,12 +98,21 @@ module hrt_actuator
       .level_o          (slow_level_o),
       .limit_level_o    (limit_level),
       .nonbudget_level_o(nonbudget_level_o),
-      .avail_o          (avail_o),
       .level_full_o     (level_full),
       .emergency_o      (emergency_o)
   );
 
   assign throttle_o = slow_level_o;
+
+  // AVAILABLE SLOTS
+  hrt_actuator_slots u_slots (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .t0_i            (seq_i.t0),
+      .level_i         (slow_level_o),
+      .pstate_current_i(pstate_current_o),
+      .avail_o         (avail_o)
+  );
 
   // P-STATE
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_pstate

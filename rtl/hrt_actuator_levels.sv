@@ -1,4 +1,4 @@
-// Actuator levels: emergency, fast sources, grant application, slow level and slots.
+// Actuator levels: emergency, fast sources, grant application and the slow level.
 module hrt_actuator_levels
   import hrt_pkg::*;
 (
@@ -38,7 +38,6 @@ module hrt_actuator_levels
     output level_t  [NUM_CORES-1:0]                 level_o,            // slow and output level
     output level_t  [NUM_CORES-1:0]                 limit_level_o,      // to the stage X search
     output level_t  [NUM_CORES-1:0]                 nonbudget_level_o,
-    output avail_t  [NUM_CORES-1:0]                 avail_o,
     output logic    [NUM_CORES-1:0]                 level_full_o,
     output logic                                    emergency_o
 );
@@ -333,44 +332,6 @@ module hrt_actuator_levels
       level_full_o[c] = level_q[c] == LevelMax;
     end
   end
-
-  // AVAILABLE SLOTS
-  // The product is registered first, so a t0 capture adds the last cycle of
-  // the old window while the t0 cycle's own slots start the new one.
-  slots_t [NUM_CORES-1:0] slots_q;
-  avail_t [NUM_CORES-1:0] window_q;
-  avail_t [NUM_CORES-1:0] avail_q;
-  logic                   t0_q;
-
-  function automatic avail_t add_saturated(avail_t sum, slots_t slots);
-    logic [AVAIL_W:0] total;
-    total = {1'b0, sum} + (AVAIL_W + 1)'(slots);
-    return total[AVAIL_W] ? '1 : total[AVAIL_W-1:0];
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slots_q  <= '0;
-      window_q <= '0;
-      avail_q  <= '0;
-      t0_q     <= 1'b0;
-    end else begin
-      t0_q <= t0_i;
-      for (int c = 0; c < NUM_CORES; c++) begin
-        slots_q[c] <= slots_of(level_q[c], pstate_current_i[c]);
-        if (t0_q) begin
-          window_q[c] <= avail_t'(slots_q[c]);
-        end else begin
-          window_q[c] <= add_saturated(window_q[c], slots_q[c]);
-        end
-        if (t0_i) begin
-          avail_q[c] <= add_saturated(window_q[c], slots_q[c]);
-        end
-      end
-    end
-  end
-
-  assign avail_o = avail_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -10,6 +10,7 @@ rtl/hrt_actuator_search.sv
 rtl/hrt_actuator_step.sv
 rtl/hrt_actuator_pstate.sv
 rtl/hrt_actuator_levels.sv
+rtl/hrt_actuator_slots.sv
 rtl/hrt_actuator.sv
 rtl/hrt_config_regs.sv
 rtl/hrt_config_check.sv
