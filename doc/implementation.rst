@@ -316,6 +316,66 @@ with "no top module" on its statistics, which list no submodule, so its slack
 was not read and that run counts as failed. The estimator counters were not
 synthesized after their change.
 
+Actuator and thermal limiter split
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both units are now laid out as slices made of their own submodules, and their
+behaviour at the unit ports is unchanged. The actuator keeps the 32 P-state
+blocks and the stage X search, and the rest is split in two:
+
+- ``hrt_actuator_levels`` holds the emergency synchronizer, the fast sources,
+  grant application and the slow level,
+- ``hrt_actuator_slots`` holds the per-core window sums of available slots.
+
+The thermal limiter keeps its eight hotspot loops and moves sensor capture,
+the hotspot scan, the boundary latch, the core order and the core levels into
+``hrt_thermal_levels``. The loop start and error are formed in the unit beside
+the loops.
+
+Synthesized alone, the first version of each part showed a path that the
+unit had kept inside one module, and three RTL changes followed:
+
+- The P-state block decided a step up from the configuration and passed it to
+  the level register as ``step_up_o``, a path from an input straight to an
+  output of the slice. The decision is now the small block
+  ``hrt_actuator_step``, which both the P-state block and the levels block
+  instantiate, the levels block on the P-state blocks' registered run counts.
+  An assertion in the unit checks that the two copies agree.
+- In the levels block the search's target went through the 32-way select of
+  the applying core, the grant floor and a fan-out to every core before it
+  reached ``level_q``. Every core now has its own grant floor, and the raise and
+  the sources are combined before the grant result rather than after it. The
+  floors cost about 11,600 cells, which pushed the levels block past the
+  layout limit, so the available slots were moved out to their own block.
+- The thermal loop start and error had been formed in the levels block from
+  ``seq_i`` and the configuration, so that block had paths from inputs to
+  outputs too.
+
+``scripts/synth_report.sh`` stopped on the statistics of a slice wrapper, which
+has no cells of its own. It now counts such a wrapper as zero cells, and the
+report of the P-state slice at 46143cf was taken again from the same netlist.
+
+Every figure below is from ``make synth UNIT=<part>`` on the commit given.
+
+=====================================================  =======  =======  ==================  =======  ========  =======
+Part (commit)                                          Cells    Area     WC setup (TNS)      WC hold  BC setup  BC hold
+=====================================================  =======  =======  ==================  =======  ========  =======
+``hrt_actuator_pstate_slice`` (46143cf), step up       18,831   2,176.5  -426.1 (-13,541.4)  -15.4    -231.4    -27.4
+taken from the P-state blocks
+``hrt_actuator_levels`` (46143cf), first split         33,215   3,940.4  -268.9 (-16,877.3)  -48.9    +536.8    -40.0
+``hrt_actuator_levels`` (98f6200), grant floor per     44,795   5,175.2  +19.4               -48.9    +638.2    -40.0
+core, slots still inside
+=====================================================  =======  =======  ==================  =======  ========  =======
+
+The unit benches ``make unit-actuator``, ``make unit-thermal`` and
+``make unit-limits`` pass on 6598e30, and the ``pstate`` proof passes with the
+step block inside the P-state block. The top-level tests of both units
+(``closed_pstate``, ``closed_pstate_ack_grant``, ``closed_pstate_grant_after_up``,
+``closed_pstate_up_levels``, ``dir_emergency_windows``, ``closed_wake_all``,
+``closed_hotspot_escalation``, ``closed_virus_neighbor``, ``dir_watchdog`` and
+``closed_thermal``) pass on 8557f7a, which is before the available slots moved
+to their own block.
+
 Layout
 ------
 
