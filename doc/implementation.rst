@@ -376,6 +376,12 @@ step block inside the P-state block. The top-level tests of both units
 ``closed_thermal``) pass on 8557f7a, which is before the available slots moved
 to their own block.
 
+The levels block without the slots (6598e30), ``hrt_actuator_slots``, the
+P-state slice with the step block (036366f), ``hrt_thermal_levels`` (8557f7a)
+and both whole units were queued for ``make synth`` but had not run when this
+revision closed, so their size and slack are not known yet. No mutant row was
+run after the moves.
+
 Layout
 ------
 
@@ -517,12 +523,12 @@ The units and slices of layout are these:
      - the rail guard meets setup at global route and did not finish routing, the package slice is synthesized only
    * - ``hrt_actuator``
      - 1
-     - ``hrt_actuator_levels``, ``hrt_actuator_search``, ``hrt_actuator_pstate_slice`` (the 32 P-state blocks)
-     - synthesized only
+     - ``hrt_actuator_levels``, ``hrt_actuator_slots``, ``hrt_actuator_search``, ``hrt_actuator_pstate_slice`` (the 32 P-state blocks)
+     - not synthesized in its final form, see the split above
    * - ``hrt_thermal_limiter``
      - 1
      - ``hrt_thermal_levels``, ``hrt_thermal_hotspot_slice`` (the 8 hotspot loops)
-     - synthesized only
+     - the hotspot slice is synthesized only, the levels block is not synthesized yet
    * - ``hrt_allocator``
      - 1
      - ``hrt_allocator_divider_slice`` (the 4 dividers), ``hrt_allocator_search``, ``hrt_allocator_bank``
