@@ -332,8 +332,8 @@ the hotspot scan, the boundary latch, the core order and the core levels into
 ``hrt_thermal_levels``. The loop start and error are formed in the unit beside
 the loops.
 
-Synthesized alone, the first version of each part showed a path that the
-unit had kept inside one module, and three RTL changes followed:
+The first version of each actuator part, synthesized alone, showed a path
+that the unit had kept inside one module. Three RTL changes followed:
 
 - The P-state block decided a step up from the configuration and passed it to
   the level register as ``step_up_o``, a path from an input straight to an
@@ -345,11 +345,12 @@ unit had kept inside one module, and three RTL changes followed:
   the applying core, the grant floor and a fan-out to every core before it
   reached ``level_q``. Every core now has its own grant floor, and the raise and
   the sources are combined before the grant result rather than after it. The
-  floors cost about 11,600 cells, which pushed the levels block past the
-  layout limit, so the available slots were moved out to their own block.
-- The thermal loop start and error had been formed in the levels block from
-  ``seq_i`` and the configuration, so that block had paths from inputs to
-  outputs too.
+  floors and the step copies added 11,580 cells, which pushed the levels block
+  past the layout limit, so the available slots were moved out to their own
+  block.
+- The thermal loop start and error were first formed in the levels block from
+  ``seq_i`` and the configuration, which gave that block paths from inputs to
+  outputs as well. They moved to the unit before the block was synthesized.
 
 ``scripts/synth_report.sh`` stopped on the statistics of a slice wrapper, which
 has no cells of its own. It now counts such a wrapper as zero cells, and the
@@ -368,8 +369,8 @@ core, slots still inside
 =====================================================  =======  =======  ==================  =======  ========  =======
 
 The unit benches ``make unit-actuator``, ``make unit-thermal`` and
-``make unit-limits`` pass on 6598e30, and the ``pstate`` proof passes with the
-step block inside the P-state block. The top-level tests of both units
+``make unit-limits`` pass on 6598e30, and ``formal/pstate/pstate.sby`` run
+alone with sby passes with the step block inside the P-state block. The top-level tests of both units
 (``closed_pstate``, ``closed_pstate_ack_grant``, ``closed_pstate_grant_after_up``,
 ``closed_pstate_up_levels``, ``dir_emergency_windows``, ``closed_wake_all``,
 ``closed_hotspot_escalation``, ``closed_virus_neighbor``, ``dir_watchdog`` and
