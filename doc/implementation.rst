@@ -366,7 +366,12 @@ taken from the P-state blocks
 ``hrt_actuator_levels`` (46143cf), first split         33,215   3,940.4  -268.9 (-16,877.3)  -48.9    +536.8    -40.0
 ``hrt_actuator_levels`` (98f6200), grant floor per     44,795   5,175.2  +19.4               -48.9    +638.2    -40.0
 core, slots still inside
+``hrt_actuator_levels`` (6598e30), slots moved out     37,026   3,951.9  +2.6                -20.1    +649.1    -27.7
 =====================================================  =======  =======  ==================  =======  ========  =======
+
+The levels block now fits a layout run and meets WC setup by 2.6 ps, on
+paths from ``slot_pstate_i`` and the search targets through the grant floors
+into ``level_q``, which carry the full 889 ps input budget.
 
 The unit benches ``make unit-actuator``, ``make unit-thermal`` and
 ``make unit-limits`` pass on 6598e30, and ``formal/pstate/pstate.sby`` run
@@ -377,8 +382,7 @@ alone with sby passes with the step block inside the P-state block. The top-leve
 ``closed_thermal``) pass on 8557f7a, which is before the available slots moved
 to their own block.
 
-The levels block without the slots (6598e30), ``hrt_actuator_slots``, the
-P-state slice with the step block (036366f), ``hrt_thermal_levels`` (8557f7a)
+``hrt_actuator_slots``, the P-state slice with the step block (036366f), ``hrt_thermal_levels`` (8557f7a)
 and both whole units were queued for ``make synth`` but had not run when this
 revision closed, so their size and slack are not known yet. No mutant row was
 run after the moves.
@@ -525,7 +529,7 @@ The units and slices of layout are these:
    * - ``hrt_actuator``
      - 1
      - ``hrt_actuator_levels``, ``hrt_actuator_slots``, ``hrt_actuator_search``, ``hrt_actuator_pstate_slice`` (the 32 P-state blocks)
-     - not synthesized in its final form, see the split above
+     - the levels block and the search are synthesized only, the slots block and the P-state slice with the step block are not synthesized yet
    * - ``hrt_thermal_limiter``
      - 1
      - ``hrt_thermal_levels``, ``hrt_thermal_hotspot_slice`` (the 8 hotspot loops)
