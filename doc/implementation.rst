@@ -316,6 +316,77 @@ with "no top module" on its statistics, which list no submodule, so its slack
 was not read and that run counts as failed. The estimator counters were not
 synthesized after their change.
 
+Actuator and thermal limiter split
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both units are now laid out as slices made of their own submodules, and their
+behaviour at the unit ports is unchanged. The actuator keeps the 32 P-state
+blocks and the stage X search, and the rest is split in two:
+
+- ``hrt_actuator_levels`` holds the emergency synchronizer, the fast sources,
+  grant application and the slow level,
+- ``hrt_actuator_slots`` holds the per-core window sums of available slots.
+
+The thermal limiter keeps its eight hotspot loops and moves sensor capture,
+the hotspot scan, the boundary latch, the core order and the core levels into
+``hrt_thermal_levels``. The loop start and error are formed in the unit beside
+the loops.
+
+The first version of each actuator part, synthesized alone, showed a path
+that the unit had kept inside one module. Three RTL changes followed:
+
+- The P-state block decided a step up from the configuration and passed it to
+  the level register as ``step_up_o``, a path from an input straight to an
+  output of the slice. The decision is now the small block
+  ``hrt_actuator_step``, which both the P-state block and the levels block
+  instantiate, the levels block on the P-state blocks' registered run counts.
+  An assertion in the unit checks that the two copies agree.
+- In the levels block the search's target went through the 32-way select of
+  the applying core, the grant floor and a fan-out to every core before it
+  reached ``level_q``. Every core now has its own grant floor, and the raise and
+  the sources are combined before the grant result rather than after it. The
+  floors and the step copies added 11,580 cells, which pushed the levels block
+  past the layout limit, so the available slots were moved out to their own
+  block.
+- The thermal loop start and error were first formed in the levels block from
+  ``seq_i`` and the configuration, which gave that block paths from inputs to
+  outputs as well. They moved to the unit before the block was synthesized.
+
+``scripts/synth_report.sh`` stopped on the statistics of a slice wrapper, which
+has no cells of its own. It now counts such a wrapper as zero cells, and the
+report of the P-state slice at 46143cf was taken again from the same netlist.
+
+Every figure below is from ``make synth UNIT=<part>`` on the commit given.
+
+=====================================================  =======  =======  ==================  =======  ========  =======
+Part (commit)                                          Cells    Area     WC setup (TNS)      WC hold  BC setup  BC hold
+=====================================================  =======  =======  ==================  =======  ========  =======
+``hrt_actuator_pstate_slice`` (46143cf), step up       18,831   2,176.5  -426.1 (-13,541.4)  -15.4    -231.4    -27.4
+taken from the P-state blocks
+``hrt_actuator_levels`` (46143cf), first split         33,215   3,940.4  -268.9 (-16,877.3)  -48.9    +536.8    -40.0
+``hrt_actuator_levels`` (98f6200), grant floor per     44,795   5,175.2  +19.4               -48.9    +638.2    -40.0
+core, slots still inside
+``hrt_actuator_levels`` (6598e30), slots moved out     37,026   3,951.9  +2.6                -20.1    +649.1    -27.7
+=====================================================  =======  =======  ==================  =======  ========  =======
+
+The levels block now fits a layout run and meets WC setup by 2.6 ps, on
+paths from ``slot_pstate_i`` and the search targets through the grant floors
+into ``level_q``, which carry the full 889 ps input budget.
+
+The unit benches ``make unit-actuator``, ``make unit-thermal`` and
+``make unit-limits`` pass on 6598e30, and ``formal/pstate/pstate.sby`` run
+alone with sby passes with the step block inside the P-state block. The top-level tests of both units
+(``closed_pstate``, ``closed_pstate_ack_grant``, ``closed_pstate_grant_after_up``,
+``closed_pstate_up_levels``, ``dir_emergency_windows``, ``closed_wake_all``,
+``closed_hotspot_escalation``, ``closed_virus_neighbor``, ``dir_watchdog`` and
+``closed_thermal``) pass on 8557f7a, which is before the available slots moved
+to their own block.
+
+``hrt_actuator_slots``, the P-state slice with the step block (036366f), ``hrt_thermal_levels`` (8557f7a)
+and both whole units were queued for ``make synth`` but had not run when this
+revision closed, so their size and slack are not known yet. No mutant row was
+run after the moves.
+
 Layout
 ------
 
@@ -504,8 +575,12 @@ The units and slices of layout are these:
      - the rail guard meets setup at global route and did not finish routing, the package slice is synthesized only
    * - ``hrt_actuator``
      - 1
-     - ``hrt_actuator_search``, ``hrt_actuator_pstate_slice`` (the 32 P-state blocks)
-     - synthesized only, the rest of the unit (22,277 cells) needs an RTL split
+     - ``hrt_actuator_levels``, ``hrt_actuator_slots``, ``hrt_actuator_search``, ``hrt_actuator_pstate_slice`` (the 32 P-state blocks)
+     - the levels block and the search are synthesized only, the slots block and the P-state slice with the step block are not synthesized yet
+   * - ``hrt_thermal_limiter``
+     - 1
+     - ``hrt_thermal_levels``, ``hrt_thermal_hotspot_slice`` (the 8 hotspot loops)
+     - the hotspot slice is synthesized only, the levels block is not synthesized yet
    * - ``hrt_allocator``
      - 1
      - ``hrt_allocator_divider_slice`` (the 4 dividers), ``hrt_allocator_search``, ``hrt_allocator_bank``
@@ -517,12 +592,7 @@ unchanged, with the unit's parameters and constant ties.
 The units that still have logic above 40,000 cells outside any submodule need
 an RTL split along functions they already have:
 
-- actuator: a levels block (emergency, fast sources, grant application, slow
-  level and available slots, 22,277 cells) beside the P-state blocks and the
-  search,
 - calibration: one datapath block per rail (about 11,800 cells each),
-- thermal limiter: sensor capture and scan, and the core levels (35,578 cells
-  together),
 - ramp limiter: reclaim and slack, the grant passes and trim, and the
   boundary clamp (46,832 cells together), beside the blame,
 - configuration: the shadow registers, the active and window copies, the

@@ -7,7 +7,10 @@ rtl/hrt_pi_loop.sv
 rtl/hrt_rail_guard.sv
 rtl/hrt_droop_agent.sv
 rtl/hrt_actuator_search.sv
+rtl/hrt_actuator_step.sv
 rtl/hrt_actuator_pstate.sv
+rtl/hrt_actuator_levels.sv
+rtl/hrt_actuator_slots.sv
 rtl/hrt_actuator.sv
 rtl/hrt_config_regs.sv
 rtl/hrt_config_check.sv
@@ -21,6 +24,7 @@ rtl/hrt_estimator_post.sv
 rtl/hrt_activity_estimator.sv
 rtl/hrt_calibration.sv
 rtl/hrt_limit_controller.sv
+rtl/hrt_thermal_levels.sv
 rtl/hrt_thermal_limiter.sv
 rtl/hrt_allocator_search.sv
 rtl/hrt_allocator_bank.sv
