@@ -256,7 +256,7 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x03A4  RAIL_CURRENT_LIMIT     4      16    8000                     Peak current limit per rail, current code (lock bit 3)
 0x03B4  RAIL_KP                1      16    0x0400                   Rail loop proportional gain
 0x03B8  RAIL_KI                1      16    0x0200                   Rail loop integral gain
-0x03BC  RAIL_BUDGET_MAX        1      20    0xFFFFF                  Rail budget ceiling, power format
+0x03BC  RAIL_BUDGET_MAX        1      20    0x06A43                  Rail budget ceiling, power format
 0x03C0  TRIP_LEVEL             1      4     10                       First escalation level
 0x03C4  TRIP_STEP              1      4     2                        Trip level increase per further escalation
 0x03C8  DROPOUT_TIMEOUT        1      8     192                      Cycles without a sample before a rail drops out
@@ -302,7 +302,7 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x0670  RAIL_LOAD_OFFSET       1      16    361                      Rail current at zero activity, current code
 0x0674  RAIL_CORRECT_SHIFT     1      3     0                        A sample corrects the model current by 2^-n of its error
 0x0678  RAIL_BIAS_SHIFT        1      3     2                        A sample moves the model bias by 2^-n of its error
-0x067C  RAIL_RISE              1      20    0xFFFFF                  Rail budget ceiling above the rail power, power format
+0x067C  RAIL_RISE              1      20    0x01A90                  Rail budget ceiling above the rail power, power format
 0x0680  CAL_SETTLE             1      4     5                        Windows skipped from a load change, 0 for none
 ======  =====================  =====  ====  =======================  ================================================================
 
@@ -2084,6 +2084,14 @@ ordinary code, 4.223 W.
   their leakage, (8 x 3 x 4.223 + 4.8) / 0.85 = 124.9 A, rounded to 125 A
   (8000), and RAIL_MARGIN is a tenth of it, 12.5 A (800).
 - The model coefficients are those of the plant's rail, T = 2000 and z = 0.3.
+- RAIL_BUDGET_MAX is the power of the nominal rail at its current limit and
+  the nominal voltage, floor(8000 x 0x6CD / 2^9) = 27203 (106.26 W, 0x06A43),
+  so the rail loop binds a virus from reset.
+- RAIL_RISE is a quarter of that, 6800 (26.56 W, 0x01A90). At the reset
+  RAMP_STEP of 8 instructions a cycle, the ramp limiter lets a rail's power
+  rise by at most 8 x 1.883 = 15.06 W in an interval with the standard mix,
+  and 20.1 W with the ring's overshoot of a third, so the rise does not hold
+  that back (see Loop analysis).
 
 A power virus on a rail with the reset values is bounded by this limit, while
 the heavy and vector workloads of the testbench plant stay below the setpoint.
