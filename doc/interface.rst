@@ -1758,11 +1758,16 @@ The rail loop runs once per valid sample, with the output going to
 ``rail_budget_o[r]``. It does not run while the rail is dropped out, so the
 budget is held. It also skips a sample that arrives while its previous update
 is still running, which can only happen when samples are closer than six
-cycles. The loop's max is min(RAIL_BUDGET_MAX, P + RAIL_RISE), where P is the
-rail power of the same sample, so no update leaves the budget more than
-RAIL_RISE above the power the rail drew. A rail budget that is not cut by the
-rail therefore follows the rail power, and it can rise by at most RAIL_RISE
-over the power of the last interval when the cores take up their grants.
+cycles. P is the rail power of the same sample. The loop's max is:
+
+- min(RAIL_BUDGET_MAX, P + RAIL_RISE) for a sample at or under the setpoint,
+- min(RAIL_BUDGET_MAX, P) for a sample over the setpoint.
+
+No update leaves the budget more than RAIL_RISE above the power the rail
+drew. A rail budget that is not cut by the rail therefore follows the rail
+power, and it can rise by at most RAIL_RISE over the power of the last
+interval when the cores take up their grants. Over the setpoint the budget
+never stays above the measured power.
 
 Upward integration is enabled when all of these hold in the cycle the loop
 starts:
@@ -1779,6 +1784,51 @@ intervals after it the rail runs under its setpoint with its cores held by the
 trip, not by the budget. Without the last condition the integrator would rise
 after every trip. The loop may always integrate downward. Neither ``binding_o``
 nor the package loops take part in the rule.
+
+Loop analysis
+^^^^^^^^^^^^^
+
+The rail budget acts on the rail only where it lies below the power the cores
+would draw without it. The allocator counts a rail as cut when the budget is
+below the summed core demand, which is the full-rate estimate, so a budget can
+be "cut" and still sit above the power the cores draw at their own issue rate.
+A budget in that gap changes nothing at the rail.
+
+With a clamp at P + RAIL_RISE alone, the budget entered a step over the
+setpoint from up to RAIL_RISE above the rail power. The integrator then had to
+cross the gap at RAIL_KI x e per sample before the cores felt any cut. In
+``closed_rail_setpoint`` the budget fell from about 52 W to 27 W over 15
+intervals while the rail drew about 41 W, then cut the cores, and the package
+swung in a 16-interval cycle. The period was set by the size of the gap, not
+by the gains.
+
+The clamp at P for a sample over the setpoint removes the gap. Such a sample
+measures a power above the setpoint power (the setpoint current at the sample's
+voltage), so the clamp alone never takes the budget below the setpoint. The
+integrator and the proportional term take it the rest of the way, and the
+loop then acts as a linear loop on a plant that answers one allocation later.
+
+With N samples in an interval the integrator moves the budget by
+k = N x RAIL_KI / 2^12 times the power error per interval (k = 1 with the reset
+gain and an interval of 512 cycles). A new budget reaches the cores in the
+allocation after the next boundary, and the regulator current follows within
+a few hundred cycles. If a fraction a of the samples of an interval already
+sees the budget of the last boundary and the rest sees the one before it, the
+loop has the characteristic equation
+
+  z^2 - (1 - k x a) x z + k x (1 - a) = 0
+
+and is stable for k x (1 - a) < 1. With k = 1 the poles have a magnitude of
+sqrt(1 - a), 0.71 for a = 0.5. Because N grows with the interval and 1 - a
+shrinks with it, the product stays near RAIL_KI x D / 2^18 for a delay of D
+cycles from the boundary to the new current, so a RAIL_KI chosen for one
+interval holds for longer ones.
+
+RAIL_RISE only bounds how fast the budget follows the rail power up. It must
+be above the largest rise the ramp limiter can give a rail in one interval,
+including the ring of the regulator, or the rail budgets hold each other
+down through the package sum. It should stay well under RAIL_BUDGET_MAX, so
+that a rail recovering from a trip is not handed its full budget at once.
 
 Latencies
 ^^^^^^^^^
