@@ -453,8 +453,8 @@ The units and slices of layout are these:
      - fails WC setup by 336.0 ps after the clock tree (``reg_req_i`` through the counter read decode into ``u_counters/stretch_charged``), stopped there
    * - ``hrt_limit_controller``
      - 1
-     - ``hrt_rail_guard`` (one of four), ``hrt_limit_package_slice`` (the two package loops)
-     - the rail guard meets setup at global route and did not finish routing, the package slice is synthesized only
+     - ``hrt_rail_guard`` (one of four), ``hrt_limit_sample`` (one of four), ``hrt_limit_package`` (package averages and stage L)
+     - the rail guard meets setup at global route and did not finish routing, the sample path and the package block are not yet synthesized
    * - ``hrt_actuator``
      - 1
      - ``hrt_actuator_search``, ``hrt_actuator_pstate_slice`` (the 32 P-state blocks)
@@ -481,9 +481,12 @@ an RTL split along functions they already have:
 - configuration: the shadow registers, the active and window copies, the
   field checks and the rail check (registers 51,415 and check 49,503 cells),
 - allocator: demand capture and bounds, and result collection (53,085 cells
-  together), beside the bank, search and dividers,
-- limit controller: the per-rail sample path, and the package averages with
-  stage L, beside the rail guards.
+  together), beside the bank, search and dividers.
+
+The limit controller has been split along these lines into
+``hrt_limit_sample`` (one per rail) and ``hrt_limit_package`` beside the rail
+guards, so its wrapper holds no logic of its own. ``hrt_limit_package`` contains
+the two package loops of ``hrt_limit_package_slice``.
 
 Gate-level checks
 -----------------

@@ -82,7 +82,9 @@ Limit controller (L)
   Per regulator sample it updates rail power and the package averages. Once
   per interval, at stage L, it updates PL1 and PL2 and forms
   ``package_budget_o``, which is already less the reserve and saturated at
-  zero. The rail loop and the trip of each rail sit in one ``hrt_rail_guard``
+  zero. The sample path of each rail (port register, power, window energy and
+  dropout) is one ``hrt_limit_sample``, and the package averages and stage L
+  are ``hrt_limit_package``. The rail loop and the trip of each rail sit in one ``hrt_rail_guard``
   per rail, which takes the rail's samples, the cores' ``activity`` and slow
   levels, ``core_alloc`` and ``guard_level_i``, and gives the rail budget,
   ``trip_level_o`` (0 for a core that is not tripped), ``rail_trip_o`` and

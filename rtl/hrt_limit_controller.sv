@@ -6,10 +6,7 @@ module hrt_limit_controller
     parameter type vr_sample_t = hrt_vr_sample_t
 ) (
     input  logic                                                clk_i,
-    // The assertions disable on the reset, which Verilator counts as a synchronous use
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                                                rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     // Only the limit fields of the configuration are used here, and pre_t0 is not needed
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                                                cfg_i,
@@ -43,148 +40,31 @@ module hrt_limit_controller
     output logic                                                done_o
 );
 
-  // FORMATS
-  localparam int unsigned ProductWidth = CURRENT_W + VOLTAGE_W;
-  localparam int unsigned ErrorWidth = POWER_W + 1;
-  localparam int unsigned AgeWidth = 9;
-  localparam int unsigned PackageWidth = POWER_W + $clog2(NUM_RAILS);
-  localparam int unsigned EmaFrac = 16;
-  localparam int unsigned EmaWidth = PackageWidth + EmaFrac + 1;
-  localparam int unsigned StageCountWidth = 4;
+  logic       [NUM_RAILS-1:0] rail_power_valid;
+  vr_sample_t [NUM_RAILS-1:0] sample;  // port registers
 
-  localparam logic [1:0] BindPl1 = 2'd0;
-  localparam logic [1:0] BindPl2 = 2'd1;
-  localparam logic [1:0] BindRailSum = 2'd2;
-
-  typedef logic [PackageWidth-1:0] package_t;
-  typedef logic [EmaWidth-1:0] ema_t;
-  typedef logic signed [ErrorWidth-1:0] error_t;
-
-  typedef enum logic [2:0] {
-    LimIdle,
-    LimCeiling,
-    LimStart,
-    LimLoops,
-    LimCompare,
-    LimSelect
-  } lim_state_e;
-
-  logic [          1:0] binding_q;
-  logic [NUM_RAILS-1:0] rail_sample_done;  // power registered this cycle
-
-  // PER-RAIL SAMPLE PATH
+  // PER-RAIL SAMPLE PATH AND RAIL GUARDS
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
     localparam int unsigned FirstCore = r * CORES_PER_RAIL;
 
-    vr_sample_t                       sample_q;
-    logic                             product_valid_q;
-    logic       [   ProductWidth-1:0] power_product_q;
-    logic                             power_valid_q;
-    power_t                           rail_power_q;
-    logic       [      VOLTAGE_W-1:0] rail_voltage_q;
-    logic       [  RAIL_ENERGY_W-1:0] energy_acc_q;
-    logic       [ SAMPLE_COUNT_W-1:0] sample_count_q;
-    logic       [  RAIL_ENERGY_W-1:0] rail_energy_q;
-    logic       [ SAMPLE_COUNT_W-1:0] rail_samples_q;
-    logic                             dropped_seen_q;
-    logic                             rail_dropped_q;
-    logic       [       AgeWidth-1:0] age_q;
-    logic                             dropout_q;
-    logic                             good_seen_q;
+    hrt_limit_sample #(
+        .vr_sample_t(vr_sample_t)
+    ) u_sample (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .t0_i             (seq_i.t0),
+        .dropout_timeout_i(cfg_i.dropout_timeout),
+        .vr_i             (vr_i[r]),
+        .sample_o         (sample[r]),
+        .power_valid_o    (rail_power_valid[r]),
+        .rail_power_o     (rail_power_o[r]),
+        .rail_voltage_o   (rail_voltage_o[r]),
+        .rail_energy_o    (rail_energy_o[r]),
+        .rail_samples_o   (rail_samples_o[r]),
+        .rail_dropped_o   (rail_dropped_o[r]),
+        .dropout_o        (dropout_o[r])
+    );
 
-    logic                             gap_expired;
-    power_t                           sample_power;
-    logic       [    RAIL_ENERGY_W:0] energy_sum;
-    logic       [  RAIL_ENERGY_W-1:0] energy_next;
-    logic       [ SAMPLE_COUNT_W-1:0] count_next;
-
-    assign gap_expired = (age_q >= AgeWidth'(cfg_i.dropout_timeout));
-
-    // Port register
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        sample_q <= '0;
-      end else begin
-        sample_q <= vr_i[r];
-      end
-    end
-
-    // Multiply stage
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        product_valid_q <= 1'b0;
-        power_product_q <= '0;
-        rail_voltage_q  <= '0;
-        power_valid_q   <= 1'b0;
-        rail_power_q    <= '0;
-      end else begin
-        product_valid_q <= sample_q.valid;
-        if (sample_q.valid) begin
-          power_product_q <= sample_q.current * sample_q.voltage;
-          rail_voltage_q  <= sample_q.voltage;
-        end
-
-        power_valid_q <= product_valid_q;
-        if (product_valid_q) begin
-          rail_power_q <= power_t'(power_product_q >> RAIL_POWER_SHIFT);
-        end
-      end
-    end
-
-    // Window energy
-    assign sample_power = power_t'(power_product_q >> RAIL_POWER_SHIFT);
-    assign energy_sum   = {1'b0, energy_acc_q} + (RAIL_ENERGY_W + 1)'(sample_power);
-    assign energy_next  = energy_sum[RAIL_ENERGY_W] ? '1 : energy_sum[RAIL_ENERGY_W-1:0];
-    assign count_next   = (&sample_count_q) ? sample_count_q : sample_count_q + 1'b1;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        energy_acc_q   <= '0;
-        sample_count_q <= '0;
-        rail_energy_q  <= '0;
-        rail_samples_q <= '0;
-        dropped_seen_q <= 1'b0;
-        rail_dropped_q <= 1'b0;
-      end else if (seq_i.t0) begin
-        rail_energy_q  <= energy_acc_q;
-        rail_samples_q <= sample_count_q;
-        rail_dropped_q <= dropped_seen_q;
-        energy_acc_q   <= product_valid_q ? RAIL_ENERGY_W'(sample_power) : '0;
-        sample_count_q <= SAMPLE_COUNT_W'(product_valid_q);
-        dropped_seen_q <= dropout_q;
-      end else begin
-        if (product_valid_q) begin
-          energy_acc_q   <= energy_next;
-          sample_count_q <= count_next;
-        end
-        dropped_seen_q <= dropped_seen_q | dropout_q;
-      end
-    end
-
-    // Dropout and restore
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        age_q       <= '0;
-        dropout_q   <= 1'b0;
-        good_seen_q <= 1'b0;
-      end else if (sample_q.valid) begin
-        age_q <= '0;
-        if (dropout_q) begin
-          good_seen_q <= !good_seen_q;
-          dropout_q   <= !good_seen_q;
-        end
-      end else begin
-        if (!(&age_q)) begin
-          age_q <= age_q + 1'b1;
-        end
-        if (gap_expired) begin
-          dropout_q   <= 1'b1;
-          good_seen_q <= 1'b0;
-        end
-      end
-    end
-
-    // Current guard and rail loop
     /* verilator lint_off PINCONNECTEMPTY */
     hrt_rail_guard #(
         .cfg_t    (cfg_t),
@@ -195,11 +75,11 @@ module hrt_limit_controller
         .cfg_i           (cfg_i),
         .core_alloc_i    (core_alloc_i[FirstCore+:CORES_PER_RAIL]),
         .t0_i            (seq_i.t0),
-        .sample_valid_i  (sample_q.valid),
-        .sample_current_i(sample_q.current),
-        .sample_voltage_i(sample_q.voltage),
-        .dropout_i       (dropout_q),
-        .rail_power_i    (rail_power_q),
+        .sample_valid_i  (sample[r].valid),
+        .sample_current_i(sample[r].current),
+        .sample_voltage_i(sample[r].voltage),
+        .dropout_i       (dropout_o[r]),
+        .rail_power_i    (rail_power_o[r]),
         .withheld_i      (withheld_i),
         .rail_limited_i  (rail_limited_i[r]),
         .activity_i      (activity_i[FirstCore+:CORES_PER_RAIL]),
@@ -213,359 +93,36 @@ module hrt_limit_controller
         .budget_o        (rail_budget_o[r])
     );
     /* verilator lint_on PINCONNECTEMPTY */
-
-    assign rail_sample_done[r] = power_valid_q;
-    assign rail_power_o[r]     = rail_power_q;
-    assign rail_voltage_o[r]   = rail_voltage_q;
-    assign rail_energy_o[r]    = rail_energy_q;
-    assign rail_samples_o[r]   = rail_samples_q;
-    assign rail_dropped_o[r]   = rail_dropped_q;
-    assign dropout_o[r]        = dropout_q;
   end
 
-  // PACKAGE AVERAGES
-  logic     package_valid_q;
-  package_t package_power_q;
-  ema_t     pl1_state_q;
-  ema_t     pl2_state_q;
-  package_t package_sum;
-
-  always_comb begin
-    package_sum = '0;
-    for (int r = 0; r < NUM_RAILS; r++) begin
-      package_sum += dropout_o[r] ? package_t'(rail_estimate_i[r]) : package_t'(rail_power_o[r]);
-    end
-  end
-
-  // One update per cycle that registers any rail sample. The average keeps
-  // EmaFrac fraction bits and moves by state - state/2^k + power/2^k.
-  function automatic ema_t ema_step(ema_t state, package_t power, logic [3:0] shift);
-    ema_t scaled_power;
-    scaled_power = ema_t'(power) << (EmaFrac - 32'(shift));
-    return state - (state >> shift) + scaled_power;
-  endfunction
-
-  function automatic power_t ema_output(logic [EmaWidth-EmaFrac-1:0] whole);
-    if (|whole[EmaWidth-EmaFrac-1:POWER_W]) begin
-      return POWER_MAX;
-    end
-    return whole[POWER_W-1:0];
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      package_valid_q <= 1'b0;
-      package_power_q <= '0;
-      pl1_state_q     <= '0;
-      pl2_state_q     <= '0;
-    end else begin
-      package_valid_q <= |rail_sample_done;
-      if (|rail_sample_done) begin
-        package_power_q <= package_sum;
-      end
-      if (package_valid_q) begin
-        pl1_state_q <= ema_step(pl1_state_q, package_power_q, cfg_i.pl1_shift);
-        pl2_state_q <= ema_step(pl2_state_q, package_power_q, cfg_i.pl2_shift);
-      end
-    end
-  end
-
-  assign pl1_power_o = ema_output(pl1_state_q[EmaWidth-1:EmaFrac]);
-  assign pl2_power_o = ema_output(pl2_state_q[EmaWidth-1:EmaFrac]);
-
-  // STAGE L
-  // Both package loops add a bounded PI trim to a target and work on the
-  // short-window average. The long-window average only picks the PL1 target.
-  localparam int unsigned TrimShift = 2;  // trim within a quarter of the target
-  localparam int unsigned RiseShift = 2;  // permitted rise, a quarter of the target
-  localparam int unsigned SlewShift = 3;  // budget step, an eighth of the target
-  localparam int unsigned ReleaseShift = 4;  // PL1 target released a sixteenth below
-
-  lim_state_e                   state_q;
-  package_t                     rail_sum_q;
-  logic                         pl1_le_pl2_q;
-  logic                         pl2_le_pl1_q;
-  logic                         pl1_le_rail_q;
-  logic                         pl2_le_rail_q;
-  logic                         pl1_min_q;  // PL1 budget was a minimum at the last stage L
-  power_t                       pl1_target_q;  // PL1 target of the last stage L
-  power_t                       pl2_target_q;
-  logic                         pl1_change_q;  // target changed at this stage L
-  logic                         pl2_change_q;
-  power_t                       pl1_ceiling_q;
-  power_t                       pl2_ceiling_q;
-  logic        [           1:0] pl1_forced_q;  // last two budgets not set by the trim
-  logic        [           1:0] pl2_forced_q;
-  power_t                       power_q;  // short-window average at the start
-  logic                         dropout_q;  // a rail was dropped out at the start
-  logic                         pl1_up_en_q;
-  logic                         pl2_up_en_q;
-  logic                         pl1_settled;  // error belongs to the present budget
-  logic                         pl2_settled;
-  gain_t                        pl1_ki;
-  gain_t                        pl2_ki;
-  logic                         pl2_min_q;
-  logic                         stage_start;
-  logic                         loops_start;
-  logic                         pl1_up_en;
-  logic                         pl2_up_en;
-  logic                         pl1_busy;
-  logic                         pl2_busy;
-  power_t                       pl1_loop_out;
-  power_t                       pl2_loop_out;
-  power_t                       pl1_target;
-  logic                         pl1_reached;
-  logic                         pl1_reached_q;  // PL1 target held since the average reached it
-  error_t                       pl1_error;
-  error_t                       pl2_error;
-  package_t                     rail_sum;
-  package_t                     minimum;
-  logic        [           1:0] minimum_term;
-  logic signed [PackageWidth:0] reserve_left;
-
-  // Measured power plus one permitted rise, saturated
-  function automatic power_t add_saturated(power_t value, power_t step);
-    logic [POWER_W:0] sum;
-    sum = {1'b0, value} + {1'b0, step};
-    return sum[POWER_W] ? POWER_MAX : sum[POWER_W-1:0];
-  endfunction
-
-  // Measured power plus the permitted rise, and no more than an eighth of the
-  // target above the last budget. The second term keeps each step of an
-  // approach small against the ring of the power delivery network.
-  function automatic power_t ceiling_of(power_t power, power_t budget, power_t target);
-    power_t rise_limit;
-    power_t slew_limit;
-    rise_limit = add_saturated(power, target >> RiseShift);
-    slew_limit = add_saturated(budget, target >> SlewShift);
-    return (rise_limit < slew_limit) ? rise_limit : slew_limit;
-  endfunction
-
-  assign stage_start = seq_i.start[STAGE_LIMITS] && !seq_i.abort && (state_q == LimIdle);
-  assign loops_start = (state_q == LimStart);
-
-  // Inputs are sampled in the start cycle, the ceilings are registered in
-  // the next one and both loops start in the third. Target, ceiling and the
-  // loops' output clamp do not fit one cycle together.
-
-  // The PL1 target holds once the average has reached PL1 and lets go only a
-  // sixteenth below it. Without the hold, power under a steady load swings
-  // between the two limits as the average crosses PL1 back and forth.
-  assign pl1_reached = (pl1_power_o >= cfg_i.pl1_limit)
-                     || (pl1_reached_q
-                         && pl1_power_o >= cfg_i.pl1_limit - (cfg_i.pl1_limit >> ReleaseShift));
-  assign pl1_target  = (pl1_reached && cfg_i.pl1_limit <= cfg_i.pl2_limit)
-                     ? cfg_i.pl1_limit : cfg_i.pl2_limit;
-  assign pl1_error   = $signed({1'b0, pl1_target_q}) - $signed({1'b0, power_q});
-  assign pl2_error   = $signed({1'b0, pl2_target_q}) - $signed({1'b0, power_q});
-  // A withheld increase stops a trim from winding up, but a loop held below
-  // the power the die draws may still climb back to it.
-  assign pl1_up_en   = pl1_min_q && (!withheld_i || (pl1_budget_o < pl2_power_o));
-  assign pl2_up_en   = pl2_min_q && (!withheld_i || (pl2_budget_o < pl2_power_o));
-
-  // Measured power lags the budget by two intervals. After a budget set by a
-  // new target or by the ceiling, the error still belongs to the budget before
-  // it for two stage L, and the trim skips them, which a zero integral gain
-  // does. It also holds while a rail is dropped out, because the frozen
-  // estimate that stands in for the rail would otherwise steer the real power
-  // by its own error.
-  assign pl1_settled = (pl1_forced_q == '0) && !pl1_change_q && !dropout_q;
-  assign pl2_settled = (pl2_forced_q == '0) && !pl2_change_q && !dropout_q;
-  assign pl1_ki      = pl1_settled ? cfg_i.pl1_ki : '0;
-  assign pl2_ki      = pl2_settled ? cfg_i.pl2_ki : '0;
-
-  always_comb begin
-    rail_sum = '0;
-    for (int r = 0; r < NUM_RAILS; r++) begin
-      rail_sum += package_t'(rail_budget_o[r]);
-    end
-  end
-
-  hrt_pi_loop #(
-      .ErrorWidth (ErrorWidth),
-      .OutWidth   (POWER_W),
-      .ResetOut   (POWER_MAX),
-      .Feedforward(1'b1)
-  ) u_pl1_loop (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (loops_start),
-      .abort_i   (seq_i.abort),
-      .error_i   (pl1_error),
-      .kp_i      (cfg_i.pl1_kp),
-      .ki_i      (pl1_ki),
-      .up_en_i   (pl1_up_en_q),
-      .out_max_i (POWER_MAX),
-      .base_i    (pl1_target_q),
-      .trim_max_i(pl1_target_q >> TrimShift),
-      .ceiling_i (pl1_ceiling_q),
-      .out_o     (pl1_loop_out),
-      .busy_o    (pl1_busy)
+  // PACKAGE AVERAGES AND STAGE L
+  hrt_limit_package u_package (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (seq_i.start[STAGE_LIMITS]),
+      .abort_i           (seq_i.abort),
+      .pl1_limit_i       (cfg_i.pl1_limit),
+      .pl2_limit_i       (cfg_i.pl2_limit),
+      .reserve_i         (cfg_i.reserve),
+      .pl1_shift_i       (cfg_i.pl1_shift),
+      .pl2_shift_i       (cfg_i.pl2_shift),
+      .pl1_kp_i          (cfg_i.pl1_kp),
+      .pl1_ki_i          (cfg_i.pl1_ki),
+      .pl2_kp_i          (cfg_i.pl2_kp),
+      .pl2_ki_i          (cfg_i.pl2_ki),
+      .rail_power_valid_i(rail_power_valid),
+      .rail_power_i      (rail_power_o),
+      .dropout_i         (dropout_o),
+      .rail_estimate_i   (rail_estimate_i),
+      .rail_budget_i     (rail_budget_o),
+      .withheld_i        (withheld_i),
+      .package_budget_o  (package_budget_o),
+      .pl1_budget_o      (pl1_budget_o),
+      .pl2_budget_o      (pl2_budget_o),
+      .pl1_power_o       (pl1_power_o),
+      .pl2_power_o       (pl2_power_o),
+      .binding_o         (binding_o),
+      .done_o            (done_o)
   );
-
-  hrt_pi_loop #(
-      .ErrorWidth (ErrorWidth),
-      .OutWidth   (POWER_W),
-      .ResetOut   (POWER_MAX),
-      .Feedforward(1'b1)
-  ) u_pl2_loop (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (loops_start),
-      .abort_i   (seq_i.abort),
-      .error_i   (pl2_error),
-      .kp_i      (cfg_i.pl2_kp),
-      .ki_i      (pl2_ki),
-      .up_en_i   (pl2_up_en_q),
-      .out_max_i (POWER_MAX),
-      .base_i    (pl2_target_q),
-      .trim_max_i(pl2_target_q >> TrimShift),
-      .ceiling_i (pl2_ceiling_q),
-      .out_o     (pl2_loop_out),
-      .busy_o    (pl2_busy)
-  );
-
-  // Minimum of the three terms, ties to the lower index
-  always_comb begin
-    if (pl1_le_pl2_q && pl1_le_rail_q) begin
-      minimum      = package_t'(pl1_loop_out);
-      minimum_term = BindPl1;
-    end else if (pl2_le_rail_q) begin
-      minimum      = package_t'(pl2_loop_out);
-      minimum_term = BindPl2;
-    end else begin
-      minimum      = rail_sum_q;
-      minimum_term = BindRailSum;
-    end
-    reserve_left = $signed({1'b0, minimum}) - $signed({1'b0, package_t'(cfg_i.reserve)});
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q          <= LimIdle;
-      pl1_reached_q    <= 1'b0;
-      rail_sum_q       <= '0;
-      pl1_le_pl2_q     <= 1'b0;
-      pl2_le_pl1_q     <= 1'b0;
-      pl1_le_rail_q    <= 1'b0;
-      pl2_le_rail_q    <= 1'b0;
-      binding_q        <= BindPl1;
-      pl1_min_q        <= 1'b1;
-      pl1_target_q     <= POWER_MAX;
-      pl2_target_q     <= POWER_MAX;
-      pl1_change_q     <= 1'b1;
-      pl2_change_q     <= 1'b1;
-      pl1_ceiling_q    <= POWER_MAX;
-      pl2_ceiling_q    <= POWER_MAX;
-      pl1_forced_q     <= '1;
-      pl2_forced_q     <= '1;
-      power_q          <= '0;
-      dropout_q        <= 1'b0;
-      pl1_up_en_q      <= 1'b0;
-      pl2_up_en_q      <= 1'b0;
-      pl2_min_q        <= 1'b1;
-      pl1_budget_o     <= POWER_MAX;
-      pl2_budget_o     <= POWER_MAX;
-      package_budget_o <= POWER_MAX;
-      done_o           <= 1'b0;
-    end else begin
-      done_o <= 1'b0;
-      unique case (state_q)
-        LimIdle: begin
-          if (stage_start) begin
-            rail_sum_q    <= rail_sum;
-            pl1_reached_q <= pl1_reached;
-            pl1_target_q  <= pl1_target;
-            pl2_target_q  <= cfg_i.pl2_limit;
-            pl1_change_q  <= pl1_target != pl1_target_q;
-            pl2_change_q  <= cfg_i.pl2_limit != pl2_target_q;
-            power_q       <= pl2_power_o;
-            dropout_q     <= |dropout_o;
-            pl1_up_en_q   <= pl1_up_en;
-            pl2_up_en_q   <= pl2_up_en;
-            state_q       <= LimCeiling;
-          end
-        end
-
-        LimCeiling: begin
-          pl1_ceiling_q <= ceiling_of(power_q, pl1_budget_o, pl1_target_q);
-          pl2_ceiling_q <= ceiling_of(power_q, pl2_budget_o, pl2_target_q);
-          state_q       <= LimStart;
-        end
-
-        LimStart: begin
-          state_q <= LimLoops;
-        end
-
-        LimLoops: begin
-          if (!pl1_busy && !pl2_busy) begin
-            state_q <= LimCompare;
-          end
-        end
-
-        LimCompare: begin
-          pl1_le_pl2_q  <= (pl1_loop_out <= pl2_loop_out);
-          pl2_le_pl1_q  <= (pl2_loop_out <= pl1_loop_out);
-          pl1_le_rail_q <= (package_t'(pl1_loop_out) <= rail_sum_q);
-          pl2_le_rail_q <= (package_t'(pl2_loop_out) <= rail_sum_q);
-          state_q       <= LimSelect;
-        end
-
-        LimSelect: begin
-          pl1_budget_o     <= pl1_loop_out;
-          pl2_budget_o     <= pl2_loop_out;
-          binding_q        <= minimum_term;
-          pl1_min_q        <= pl1_le_pl2_q && pl1_le_rail_q;
-          pl1_forced_q     <= {pl1_forced_q[0], pl1_change_q || (pl1_loop_out >= pl1_ceiling_q)};
-          pl2_forced_q     <= {pl2_forced_q[0], pl2_change_q || (pl2_loop_out >= pl2_ceiling_q)};
-          pl2_min_q        <= pl2_le_pl1_q && pl2_le_rail_q;
-          package_budget_o <= reserve_left[PackageWidth] ? '0 : power_t'(reserve_left);
-          done_o           <= 1'b1;
-          state_q          <= LimIdle;
-        end
-
-        default: state_q <= LimIdle;
-      endcase
-
-      if (seq_i.abort) begin
-        state_q <= LimIdle;
-        done_o  <= 1'b0;
-      end
-    end
-  end
-
-  assign binding_o = binding_q;
-
-  // ASSERTIONS
-`ifndef SYNTHESIS
-  logic [StageCountWidth-1:0] stage_cycles_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_cycles_q <= '0;
-    end else if (state_q == LimIdle) begin
-      stage_cycles_q <= '0;
-    end else if (!(&stage_cycles_q)) begin
-      stage_cycles_q <= stage_cycles_q + 1'b1;
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_cycles_q < StageCountWidth'(WC_LIMITS))
-  else $error("hrt_limit_controller: stage L over WC_LIMITS");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    seq_i.start[STAGE_LIMITS] |-> state_q == LimIdle)
-  else $error("hrt_limit_controller: start while stage L is busy");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> $past(state_q) == LimSelect)
-  else $error("hrt_limit_controller: done without a stage");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    package_budget_o <= pl1_budget_o && package_budget_o <= pl2_budget_o)
-  else $error("hrt_limit_controller: package budget above a package loop");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) binding_q != 2'd3)
-  else $error("hrt_limit_controller: binding code out of range");
-`endif
 
 endmodule

@@ -20,6 +20,8 @@ rtl/hrt_estimator_mac.sv
 rtl/hrt_estimator_post.sv
 rtl/hrt_activity_estimator.sv
 rtl/hrt_calibration.sv
+rtl/hrt_limit_sample.sv
+rtl/hrt_limit_package.sv
 rtl/hrt_limit_controller.sv
 rtl/hrt_thermal_limiter.sv
 rtl/hrt_allocator_search.sv

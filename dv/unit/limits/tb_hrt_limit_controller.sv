@@ -751,8 +751,8 @@ module tb_hrt_limit_controller;
       send(4'hF, watts[k] * 2048 * 64 / (NUM_RAILS * Voltage), Voltage);
       idle(10);
       run_stage(cycles);
-      check(u_dut.pl1_reached_q == held[k], $sformatf(
-            "PL1 target hold %0b after %0d W, expected %0b", u_dut.pl1_reached_q, watts[k],
+      check(u_dut.u_package.pl1_reached_q == held[k], $sformatf(
+            "PL1 target hold %0b after %0d W, expected %0b", u_dut.u_package.pl1_reached_q, watts[k],
             held[k]));
     end
     report("pl1_hold");
@@ -790,11 +790,11 @@ module tb_hrt_limit_controller;
     for (int k = 0; k < 4; k++) begin
       pl1_before  = pl1_budget;
       pl2_before  = pl2_budget;
-      trim1_before = longint'(u_dut.u_pl1_loop.integral_q);
-      trim2_before = longint'(u_dut.u_pl2_loop.integral_q);
+      trim1_before = longint'(u_dut.u_package.u_pl1_loop.integral_q);
+      trim2_before = longint'(u_dut.u_package.u_pl2_loop.integral_q);
       run_stage(cycles);
-      check((longint'(u_dut.u_pl1_loop.integral_q) <= trim1_before || pl1_before < pl2_power) &&
-            (longint'(u_dut.u_pl2_loop.integral_q) <= trim2_before || pl2_before < pl2_power),
+      check((longint'(u_dut.u_package.u_pl1_loop.integral_q) <= trim1_before || pl1_before < pl2_power) &&
+            (longint'(u_dut.u_package.u_pl2_loop.integral_q) <= trim2_before || pl2_before < pl2_power),
             "a package trim rose while withheld");
     end
     // only a loop that was a minimum may integrate upward, and no trim takes
@@ -809,15 +809,15 @@ module tb_hrt_limit_controller;
       for (int r = 0; r < NUM_RAILS; r++) rail_sum += longint'(rail_budget[r]);
       min1 = pl1_budget <= pl2_budget && longint'(pl1_budget) <= rail_sum;
       min2 = pl2_budget <= pl1_budget && longint'(pl2_budget) <= rail_sum;
-      trim1_before = longint'(u_dut.u_pl1_loop.integral_q);
-      trim2_before = longint'(u_dut.u_pl2_loop.integral_q);
+      trim1_before = longint'(u_dut.u_package.u_pl1_loop.integral_q);
+      trim2_before = longint'(u_dut.u_package.u_pl2_loop.integral_q);
       run_stage(cycles);
-      check(min1 || longint'(u_dut.u_pl1_loop.integral_q) <= trim1_before,
+      check(min1 || longint'(u_dut.u_package.u_pl1_loop.integral_q) <= trim1_before,
             "PL1 integrated upward while not the minimum");
-      check(min2 || longint'(u_dut.u_pl2_loop.integral_q) <= trim2_before,
+      check(min2 || longint'(u_dut.u_package.u_pl2_loop.integral_q) <= trim2_before,
             "PL2 integrated upward while not the minimum");
-      check(longint'(u_dut.u_pl2_loop.integral_q) <= trim2_before ||
-            longint'(u_dut.u_pl2_loop.integral_q) <= (power + (target >>> 2) - target) <<< GainFrac,
+      check(longint'(u_dut.u_package.u_pl2_loop.integral_q) <= trim2_before ||
+            longint'(u_dut.u_package.u_pl2_loop.integral_q) <= (power + (target >>> 2) - target) <<< GainFrac,
             "PL2 integrated above the power plus one permitted rise");
       if (k == 5) begin
         // light load again, the trims may not wind up on the gap
