@@ -1824,11 +1824,12 @@ shrinks with it, the product stays near RAIL_KI x D / 2^18 for a delay of D
 cycles from the boundary to the new current, so a RAIL_KI chosen for one
 interval holds for longer ones.
 
-RAIL_RISE only bounds how fast the budget follows the rail power up. It must
-be above the largest rise the ramp limiter can give a rail in one interval,
-including the ring of the regulator, or the rail budgets hold each other
-down through the package sum. It should stay well under RAIL_BUDGET_MAX, so
-that a rail recovering from a trip is not handed its full budget at once.
+RAIL_RISE only bounds how fast the budget follows the rail power up, and it
+takes no part in the loop while the rail is over its setpoint. Too small a
+rise lets the four rail budgets hold the package down through their sum,
+because each can rise by only RAIL_RISE over its rail's power in an interval.
+Too large a rise hands a rail that recovers from a trip most of
+RAIL_BUDGET_MAX at once, and the trip then has to catch the overshoot.
 
 Latencies
 ^^^^^^^^^
@@ -2137,11 +2138,10 @@ ordinary code, 4.223 W.
 - RAIL_BUDGET_MAX is the power of the nominal rail at its current limit and
   the nominal voltage, floor(8000 x 0x6CD / 2^9) = 27203 (106.26 W, 0x06A43),
   so the rail loop binds a virus from reset.
-- RAIL_RISE is a quarter of that, 6800 (26.56 W, 0x01A90). At the reset
-  RAMP_STEP of 8 instructions a cycle, the ramp limiter lets a rail's power
-  rise by at most 8 x 1.883 = 15.06 W in an interval with the standard mix,
-  and 20.1 W with the ring's overshoot of a third, so the rise does not hold
-  that back (see Loop analysis).
+- RAIL_RISE is a quarter of that, 6800 (26.56 W, 0x01A90), the same share
+  of the target that the package loops allow above the measured power. An
+  8 W rise on four rails was seen to hold the package down through the rail
+  sum (see Loop analysis).
 
 A power virus on a rail with the reset values is bounded by this limit, while
 the heavy and vector workloads of the testbench plant stay below the setpoint.
