@@ -112,6 +112,103 @@
     return x;
   endfunction
 
+  // EXACT STAGE E
+  // The estimator's integer equations are fixed to the bit, so the model can
+  // give stage X the exact leakage and dynamic figure it reads. The range form
+  // above stays as a check on the exact form.
+  function automatic longint ref_round_shift(input longint value, input int unsigned shift);
+    return (value + (longint'(1) <<< (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic longint ref_dynamic_code(input ref_cfg_t win,
+                                              input longint counts[NUM_EVENTS]);
+    longint acc;
+    acc = longint'(win.est_bias) * 4096;
+    for (int e = 0; e < NUM_EVENTS; e++) begin
+      longint count;
+      longint feature;
+      count = clamp_long(counts[e], 0, (longint'(1) << COUNT_W) - 1);
+      feature = ref_round_shift((count - longint'(win.est_offset[e]))
+                                * longint'(win.est_scale[e]), 12);
+      feature = clamp_long(feature, -32768, 32767);
+      acc += feature * longint'(win.est_weight[e]);
+    end
+    return clamp_long(ref_round_shift(acc, 12), 0, STAGEX_DPOWER_MAX);
+  endfunction
+
+  // Breakpoint index and fraction in units of 2^-16 on one table axis
+  function automatic void ref_leak_axis(input int unsigned code, input int unsigned base,
+                                        input int unsigned shift, output int index,
+                                        output longint fraction);
+    longint offset;
+    offset = longint'(code) - longint'(base);
+    index = 0;
+    fraction = 0;
+    if (offset < 0) return;
+    if ((offset >> shift) >= LEAK_POINTS - 1) begin
+      index = LEAK_POINTS - 1;
+      return;
+    end
+    index = int'(offset >> shift);
+    fraction = (offset & ((longint'(1) << shift) - 1)) << (16 - shift);
+  endfunction
+
+  function automatic longint ref_leak_code(input ref_cfg_t cfg, input int unsigned voltage_code,
+                                           input int unsigned temp_code);
+    int     vi;
+    int     ti;
+    int     vn;
+    int     tn;
+    longint fv;
+    longint ft;
+    longint row_low;
+    longint row_high;
+    ref_leak_axis(voltage_code, cfg.leak_v_base, cfg.leak_v_shift, vi, fv);
+    ref_leak_axis(temp_code, cfg.leak_t_base, cfg.leak_t_shift, ti, ft);
+    vn = (vi + 1 < LEAK_POINTS) ? vi + 1 : LEAK_POINTS - 1;
+    tn = (ti + 1 < LEAK_POINTS) ? ti + 1 : LEAK_POINTS - 1;
+    row_low = ref_round_shift(
+        longint'(cfg.leak_table[LEAK_POINTS*ti+vi]) * 65536
+        + (longint'(cfg.leak_table[LEAK_POINTS*ti+vn]) - longint'(cfg.leak_table[LEAK_POINTS*ti+vi]))
+        * fv, 12);
+    row_high = ref_round_shift(
+        longint'(cfg.leak_table[LEAK_POINTS*tn+vi]) * 65536
+        + (longint'(cfg.leak_table[LEAK_POINTS*tn+vn]) - longint'(cfg.leak_table[LEAK_POINTS*tn+vi]))
+        * fv, 12);
+    return ref_round_shift(row_low * 65536 + (row_high - row_low) * ft, 20);
+  endfunction
+
+  // Stage X inputs from the exact raw figures, with every range closed
+  function automatic ref_stagex_core_t ref_stagex_exact(
+      input longint dynamic_code, input longint leak_code, input longint gain,
+      input longint offset, input longint issued, input longint avail, input longint interval,
+      input int unsigned cap_tol_shift, input longint budget);
+    ref_stagex_core_t x;
+    longint ratio;
+    longint factor;
+    longint leak_cal;
+    longint dyn_full;
+    x.cap_limited = avail != 0 && 128 * issued >= 3 * avail - ((3 * avail) >>> cap_tol_shift);
+    ratio = (2 * avail <= interval) ? (longint'(1) << 24) - 1
+          : (interval * (longint'(1) << 23)) / avail;
+    factor = x.cap_limited ? (gain * ratio + (longint'(1) << 13)) >>> 14 : gain * 4;
+    dyn_full = clamp_long(ref_round_shift(dynamic_code * factor, 16), 0, STAGEX_DPOWER_MAX);
+    leak_cal = clamp_long(ref_round_shift(gain * leak_code + offset * 2048, 14), 0,
+                          STAGEX_POWER_MAX);
+    x.dyn_lo = dyn_full;
+    x.dyn_hi = dyn_full;
+    x.leak_lo = leak_cal;
+    x.leak_hi = leak_cal;
+    x.budget = budget;
+    return x;
+  endfunction
+
+  function automatic bit ref_stagex_within(input ref_stagex_core_t exact,
+                                           input ref_stagex_core_t range);
+    return exact.dyn_lo >= range.dyn_lo && exact.dyn_hi <= range.dyn_hi
+        && exact.leak_lo >= range.leak_lo && exact.leak_hi <= range.leak_hi;
+  endfunction
+
   // P-STATE POLICY
   function automatic bit ref_pstate_high(input int level, input int unsigned pstate_level);
     return level >= int'(pstate_level);

@@ -25,6 +25,7 @@ typedef struct {
   bit               known[NUM_CORES];
   int               read_pstate[NUM_CORES];
   ref_level_range_t target[NUM_CORES];
+  ref_level_range_t wide[NUM_CORES];  // from the accuracy bound alone
   ref_stagex_core_t inputs[NUM_CORES];
 } stagex_sequence_t;
 
@@ -52,7 +53,9 @@ int                  stagex_cal_for = -1;  // boundary index the calibration ser
 // Figures
 int unsigned         stagex_sequences = 0;
 int unsigned         stagex_skipped = 0;
-int unsigned         stagex_wide = 0;  // budget levels left open between two or more levels
+int unsigned         stagex_wide = 0;  // levels the accuracy bound alone leaves open
+int unsigned         stagex_outside = 0;
+int unsigned         stagex_wide_violations = 0;  // also found by the accuracy bound alone
 longint              stagex_cycle_checks = 0;
 int unsigned         stagex_settle_checks = 0;
 int unsigned         stagex_violations = 0;
@@ -242,6 +245,7 @@ task automatic stagex_sequence();
     longint issued;
     real dynamic;
     real leak;
+    ref_stagex_core_t range;
     longint read_at;
     bit parked;
 
@@ -250,9 +254,24 @@ task automatic stagex_sequence();
     if (issued > (longint'(1) << COUNT_W) - 1) issued = (longint'(1) << COUNT_W) - 1;
     dynamic = ref_dynamic(win, core_counts);
     leak = ref_leakage(act, voltage[c/CORES_PER_RAIL], temp[c/CORES_PER_CLUSTER]);
-    model.inputs[c] = ref_stagex_inputs(dynamic, leak, gain[c/CORES_PER_RAIL],
-                                        offset[c/CORES_PER_RAIL], issued, avail[c],
-                                        longint'(win.interval), act.cap_tol_shift, budget[c]);
+    range = ref_stagex_inputs(dynamic, leak, gain[c/CORES_PER_RAIL], offset[c/CORES_PER_RAIL],
+                              issued, avail[c], longint'(win.interval), act.cap_tol_shift,
+                              budget[c]);
+    model.inputs[c] = ref_stagex_exact(ref_dynamic_code(win, core_counts),
+                                       ref_leak_code(act, voltage[c/CORES_PER_RAIL],
+                                                     temp[c/CORES_PER_CLUSTER]),
+                                       gain[c/CORES_PER_RAIL], offset[c/CORES_PER_RAIL], issued,
+                                       avail[c], longint'(win.interval), act.cap_tol_shift,
+                                       budget[c]);
+
+    // The exact figures must sit inside the accuracy bound of the estimator
+    if (!ref_stagex_within(model.inputs[c], range)) begin
+      stagex_outside++;
+      stagex_violation($sformatf(
+                       "sequence at %0d core %0d exact leak %0d dyn_full %0d outside leak %0d..%0d dyn_full %0d..%0d",
+                       base - cycle0, c, model.inputs[c].leak_lo, model.inputs[c].dyn_lo,
+                       range.leak_lo, range.leak_hi, range.dyn_lo, range.dyn_hi));
+    end
 
     // The P-state read in S + c, unless it moved within two cycles of that
     read_at = model.start + longint'(c);
@@ -261,13 +280,19 @@ task automatic stagex_sequence();
 
     parked = act.part_enable[act.core_part[c]] == 1'b0;
     model.target[c] = ref_budget_range(model.inputs[c], model.read_pstate[c], c);
-    if (parked) model.target[c] = '{15, 15};
-    if (model.target[c].hi > model.target[c].lo) stagex_wide++;
+    model.wide[c] = ref_budget_range(range, model.read_pstate[c], c);
+    if (parked) begin
+      model.target[c] = '{15, 15};
+      model.wide[c] = '{15, 15};
+    end
+    if (model.wide[c].hi > model.wide[c].lo) stagex_wide++;
 
     // Thermal, trip, fault and emergency levels only raise a target, and the
     // model sees them only where a test rules them out
-    if (!stagex_settle_enable || stagex_emergency_last || stagex_emergency_window)
+    if (!stagex_settle_enable || stagex_emergency_last || stagex_emergency_window) begin
       model.target[c].hi = 15;
+      model.wide[c].hi = 15;
+    end
   end
   stagex_model[index%StagexHistory] = model;
   stagex_sequences++;
@@ -287,6 +312,9 @@ task automatic stagex_sequence();
       level = int'(core_rsp[c].throttle);
       present = stagex_pstate_at(c, cycle);
       stagex_cycle_checks++;
+      if (ref_slots(level, present) > ref_slots(model.wide[c].lo, model.read_pstate[c])) begin
+        stagex_wide_violations++;
+      end
       if (ref_slots(level, present) > ref_slots(model.target[c].lo, model.read_pstate[c])) begin
         stagex_violation($sformatf(
                          "cycle %0d core %0d level %0d at P-state %0d has %0d slots, target %0d..%0d at P-state %0d of the sequence at %0d allows %0d (budget %0d, leak %0d..%0d, dyn_full %0d..%0d)",
@@ -326,6 +354,7 @@ function automatic void stagex_settle(input longint boundary);
     if (!steady) continue;
     level = int'(core_rsp[c].throttle);
     stagex_settle_checks++;
+    if (level > seen[0].wide[c].hi) stagex_wide_violations++;
     if (level > seen[0].target[c].hi) begin
       stagex_settle_violations++;
       stagex_violation($sformatf(
@@ -350,7 +379,10 @@ endtask
 task automatic stagex_report();
   measure("stagex_sequences", real'(stagex_sequences), "sequences");
   measure("stagex_skipped", real'(stagex_skipped), "sequences");
+  measure("stagex_targets", real'(stagex_sequences * NUM_CORES), "core targets");
   measure("stagex_open_ranges", real'(stagex_wide), "core targets");
+  measure("stagex_exact_outside", real'(stagex_outside), "core targets");
+  measure("stagex_range_violations", real'(stagex_wide_violations), "checks");
   measure("stagex_cycle_checks", real'(stagex_cycle_checks), "core cycles");
   measure("stagex_settle_checks", real'(stagex_settle_checks), "cores");
   test_check(stagex_sequences > 0 && stagex_cycle_checks > 0,
