@@ -360,3 +360,74 @@ task automatic run_rail_test(input string name, output bit found);
   endcase
   if (found) wait (rail_finished);
 endtask
+
+// LIVE LOAD
+// Frame loads S(c) from the events at the ports, for each port-to-activity
+// latency from 1 to 3 cycles. The specification leaves that latency to the
+// unit note, so the order is taken as known only where every latency agrees.
+localparam int unsigned LiveLatencyMin = 1;
+localparam int unsigned LiveLatencyMax = 3;
+
+int unsigned live_port_activity[NUM_CORES][LiveLatencyMax+1];
+longint      live_load_sum     [NUM_CORES][LiveLatencyMax+1];
+longint      live_load_frame   [NUM_CORES][LiveLatencyMax+1];
+longint      live_load_previous[NUM_CORES][LiveLatencyMax+1];  // the frame before
+
+always @(posedge clk) begin
+  if (!(aligned && rst_n === 1'b1) || cycle < cycle0) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      for (int k = 0; k <= LiveLatencyMax; k++) begin
+        live_port_activity[c][k] = 0;
+        live_load_sum[c][k] = 0;
+        live_load_frame[c][k] = 0;
+        live_load_previous[c][k] = 0;
+      end
+    end
+  end else begin
+    int unsigned phase;
+    phase = int'((cycle - cycle0) % RailFrameCycles);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      int unsigned sum;
+      sum = 0;
+      for (int e = 0; e < NUM_EVENTS; e++) begin
+        sum += int'(core_req[c].events[e]) * rail_active.blame_weight[e];
+      end
+      for (int k = LiveLatencyMax; k > 0; k--) live_port_activity[c][k] = live_port_activity[c][k-1];
+      live_port_activity[c][0] = sum;
+      for (int k = LiveLatencyMin; k <= LiveLatencyMax; k++) begin
+        if (phase == RailFrameCycles - 1) live_load_sum[c][k] = live_port_activity[c][k];
+        else live_load_sum[c][k] += live_port_activity[c][k];
+        if (phase == RailFrameCycles - 2) begin
+          live_load_previous[c][k] = live_load_frame[c][k];
+          live_load_frame[c][k] = live_load_sum[c][k];
+        end
+      end
+    end
+  end
+end
+
+// Live current i(c) in eighths of a current code
+function automatic longint live_current(input longint load);
+  return ((load * longint'(rail_active.load_gain)) >>> 10) + longint'(rail_active.load_offset);
+endfunction
+
+// Lowest and highest live current of a core over the latencies and the last
+// two frames
+function automatic void live_current_range(input int core, output longint low,
+                                           output longint high);
+  low  = -1;
+  high = -1;
+  for (int k = LiveLatencyMin; k <= LiveLatencyMax; k++) begin
+    longint frame[2];
+    frame = '{live_current(live_load_frame[core][k]), live_current(live_load_previous[core][k])};
+    foreach (frame[f]) begin
+      if (low < 0 || frame[f] < low) low = frame[f];
+      if (frame[f] > high) high = frame[f];
+    end
+  end
+endfunction
+
+// Guaranteed portion converted to current at 0.85 V, in eighths of a code
+function automatic longint live_guaranteed(input longint guaranteed);
+  return (guaranteed * 9638) >>> 12;
+endfunction
