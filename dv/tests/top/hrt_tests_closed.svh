@@ -160,6 +160,7 @@ endtask
 `include "test_closed_share_clamps.svh"
 `include "test_closed_load_step.svh"
 `include "test_closed_rail_guard.svh"
+`include "test_closed_hotspot_order.svh"
 
 // TEST PROCESSES
 // Each test runs in a process of its own. Called from one task, every test
@@ -311,6 +312,12 @@ initial begin : closed_share_clamps_process
   closed_finished = 1'b1;
 end
 
+initial begin : closed_hotspot_order_process
+  wait (closed_selected == 26);
+  test_closed_hotspot_order();
+  closed_finished = 1'b1;
+end
+
 initial begin : closed_load_step_process
   wait (closed_selected == 22);
   test_closed_load_step();
@@ -345,6 +352,7 @@ task automatic run_closed_test(input string name, output bit found);
     "closed_pstate_ack_grant":   closed_selected = 23;
     "closed_pstate_grant_after_up": closed_selected = 24;
     "closed_pstate_up_levels":   closed_selected = 25;
+    "closed_hotspot_order":      closed_selected = 26;
     default: found = 1'b0;
   endcase
   if (!found) begin
