@@ -472,6 +472,20 @@ closed_rail_reset_values       A virus on rail 0, about 180 A of demand, with ev
 closed_hotspot_escalation      Two tenants with minimums on hotspot 0, which carries 30 C of outside heat
                                against a 70 C limit. EV_HOTSPOT_GUARD for hotspot 0, ``GUARD_BREAK`` and
                                ``irq_o`` within 40 windows, and no guard entry before the heat.
+closed_hotspot_order           Hotspot 0 carries 30 C of outside heat against a 70 C limit, and two
+                               partitions hold its cores with minimums of 12 W above their demand, so
+                               no core is flagged and every step is an escalation. Cores 0 and 1 run
+                               heavy work except in the last 160 cycles of each window, and cores 2
+                               and 3 only in those cycles, with ``RAIL_LOAD_OFFSET`` doubled. For each
+                               of 40 sequences the premises are checked from the ports: cores 2 and 3
+                               live-above and cores 0 and 1 not (frame loads at latencies 1 to 3 over
+                               the two frames before stage E, against the budget of the allocation
+                               before, which is the guaranteed portion of an unflagged core), and each
+                               share at most its cores' demand. Where they hold and the budget level
+                               of the stage X model is below 15, a target above the budget level on
+                               core 0 or 1 requires level 15 on cores 2 and 3. At least 10 sequences
+                               checked, at least one with hotspot levels on cores 2 or 3 alone, and an
+                               EV_HOTSPOT_GUARD entry for hotspot 0.
 closed_wake_all                32 idle cores wake to a virus at once, then one idle window follows full
                                load. Issue-rate invariant in every window.
 closed_partition_delete        A throttled partition is deleted and one of its cores moved in the same
@@ -533,6 +547,14 @@ closed_pstate_up_levels        Cores 16 to 31 at full demand and P-state 1 are s
                                the core at level 15 never requests. Step-up checks below.
 =============================  ============================================================================
 
+``closed_hotspot_order`` fails for an escalation that follows the budget
+excess and the index without the live-above rule. No core of the hotspot has
+a budget excess, so that order puts the first escalated steps on core 0 while
+cores 2 and 3 are still below 15. The checked sequences rest on
+the exact budget levels of the stage X model, so a target above the budget
+level can only come from the hotspot level in this case (no trip, fault,
+emergency or parked core).
+
 The step-up checks run every cycle on the cores of the three step-up tests:
 
 - A step up issued at T has its compensating level
@@ -564,8 +586,8 @@ Input                           Source
 Issued count                    Plant events at the port, window by window
 Available slots                 (16 - L)(8 - P) summed over the window from ``throttle`` and the
                                 acknowledged P-state at the ports
-Dynamic figure and leakage      Floating-point estimator model on the window counts, the last
-                                regulator voltage and ``HOTSPOT_TEMP``
+Dynamic figure and leakage      Integer stage E equations of the specification on the window
+                                counts, the last regulator voltage and ``HOTSPOT_TEMP``
 Gain and offset                 ``CAL_GAIN`` and ``CAL_OFFSET`` read after stage C of the sequence
                                 before
 Budget                          ``CORE_BUDGET``
@@ -573,28 +595,37 @@ Stage X start S                 ``STAGE_CYCLES`` of stages E to A
 P-state read in S + c           Acknowledges at the ports
 ==============================  =====================================================================
 
-The estimator figures are known only to the accuracy that the specification
-gives for the raw estimate, 0.0197 W, and we apply that bound to the dynamic
-and the leakage part separately. Each target is therefore a range, in most
-sequences a single level. The register reads wait for an idle bus and are
-given up 24 cycles before a boundary, so that the boundary read of
-``INTERVAL_COUNT`` keeps its cycle. A sequence whose reads are given up is
-not modelled.
+The specification fixes stage E to the bit: every intermediate is exact
+except at the roundings it names. The model therefore evaluates the feature,
+accumulator, leakage interpolation, calibration, ratio and factor equations in
+integers, and each target is a single level. The floating-point estimator
+model stays beside it as a check on the model itself. Its figures, widened by
+the 0.0197 W accuracy bound of the raw estimate on the dynamic and the leakage
+part separately, give a range of levels, and the exact leakage and full-rate
+dynamic figure must lie inside that range. A figure outside it counts as a
+violation.
+
+The register reads wait for an idle bus and are given up 24 cycles before a
+boundary, so that the boundary read of ``INTERVAL_COUNT`` keeps its cycle. A
+sequence whose reads are given up is not modelled.
 
 The model checks, in every closed-loop test:
 
 - From S + 52, after the raise of stage R, until 120 cycles after the next
   boundary, the slots of every core at its present P-state are at most those
-  of the lowest model target at the P-state stage X read. Grants, raises and
+  of the model target at the P-state stage X read. Grants, raises and
   the step-up compensation all keep this bound.
 - In ``closed_pstate`` and the first two step-up tests, where no thermal, trip,
   fault or emergency level can raise a target, a cap-limited core whose level,
-  P-state and model target held over 4 windows is at or below the highest
-  model target. This is the settled throttle of a cap-limited core.
+  P-state and model target held over 4 windows is at or below the model
+  target. This is the settled throttle of a cap-limited core.
 
 A test fails when no sequence was modelled. The ``MEASURE`` lines give the
-sequences modelled and given up, the targets left open between levels, and
-the core cycles and settled cores checked.
+sequences modelled and given up, the core targets modelled, the targets that
+the accuracy bound alone would leave open between levels, the exact figures
+found outside that bound, the core cycles and settled cores checked, and the
+checks that the range model alone would also have failed
+(``stagex_range_violations``).
 
 We used these readings where the specification is silent:
 
@@ -608,6 +639,47 @@ We used these readings where the specification is silent:
 - A commit that moves a P-state field at boundary T leaves the decision at T
   open in the policy model, because "the configuration active in T" does not
   say whether a commit applied at T counts.
+
+Planted faults against the model
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Three deliberate test bugs were drawn for the stage X search with the
+candidate rules of ``scripts/mutants_draw.py`` (datapath lines of
+``rtl/hrt_actuator_search.sv``, shuffled on the string "stage x planted
+faults"). They were applied to one copy of the RTL outside the repository,
+each behind its own plusarg (``+hrt_fault1`` to ``+hrt_fault3``), so that one
+build without coverage serves all three and the copy without a plusarg is the
+RTL of this revision. They are not part of the mutant table.
+
+=====  ==========================================================================
+Fault  Change
+=====  ==========================================================================
+1      ``PSTATE_STEPS - p`` turned into ``PSTATE_STEPS + p`` in the dynamic term
+       of the search (line 114)
+2      Guard level stuck at 0 (line 236)
+3      Multiple 9 of the search stuck at 0 (line 192)
+=====  ==========================================================================
+
+The copy was built with ``make top-build COVERAGE=0``, but the build waited
+for a slot of the shared machine past the end of this revision's work, so no
+fault has been run yet. The table gets a result column once each fault has
+run against ``closed_pstate`` (faults 1 and 3) and ``dir_rail_trip_order``
+(fault 2).
+
+Until then the power of the checks to fail is argued:
+
+- The bound compares the output with the exact budget level. A search that
+  returns a lower level than the specification at any P-state (fault 3 is one
+  kind) gives a core more slots than that level allows, which the bound
+  reports in the first cycle after stage R. With the range model a level one
+  below the exact one was still inside the range whenever the range was open.
+- The settle check compares a steady cap-limited core with the exact level.
+  A search that throttles too far at a slower P-state (fault 1) leaves such a
+  core above that level, and the check no longer has the extra level of an
+  open range to absorb it.
+- The exact figures are compared with the floating-point model, so an
+  arithmetic slip in the model itself shows up as ``stagex_exact_outside``
+  rather than as a wrong level.
 
 Rail tests
 ~~~~~~~~~~
@@ -775,7 +847,25 @@ dir_rail_trip_stages   A rail trip in each stage window E to R and in the idle t
                        figures within their worst cases, and no rail over its limit for more
                        than 2 consecutive samples. Fails when a window is not reached in 60
                        intervals
+dir_rail_trip_order    One trip on each rail in each of two rounds, from one guard frame in which
+                       three cores of the rail run the virus mix at 2.4, 1.2 and 0.8 issues a
+                       cycle, the heaviest above a lower-indexed core, beside light work at 0.8.
+                       No partition has a minimum, so the live excess is the live current. The
+                       testbench forms each core's frame load from the events at the ports for
+                       a port-to-activity latency of 1, 2 and 3 cycles, and an order counts as
+                       known only where all three agree. Checked: the heaviest core ahead of
+                       every other at all three latencies, at least one core raised in phase 0
+                       of the planned frame, every raised core at its keep level, no core left
+                       down that is surely ahead of a raised one, one EV_RAIL_TRIP entry within
+                       the arbitration wait and no guard break
 =====================  ============================================================================
+
+``dir_rail_trip_order`` fails for a guard that ranks its candidates by index
+or by budget instead of live excess, because in the first round core 6 of the
+rail and in the second round core 1 leads the live order at every latency
+while a lower-indexed core does not. A guard that raises a core past the
+first candidate whose threshold covers the excess is not caught, because the
+predicted peak is not known to the testbench to the code.
 
 No legal configuration makes the watchdog fire, because every limit is held at
 or above its stage's worst case and the worst cases fit the shortest interval.

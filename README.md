@@ -177,10 +177,9 @@ Control loops and guarantees:
 
 Testbench and simulator:
 
-- `dir_rail_trip_stages` checks that every core raised with a trip goes to its keep level but not which cores the live-excess order picks, which only the rail guard unit bench checks.
-- The stage X model leaves about half of the targets open between two or more levels (864 of 1,312 in `closed_pstate`), so its closed-loop bound is weak, and no planted fault has been run against it.
+- `dir_rail_trip_order` checks which cores a rail trip raises against the live-excess order, and `closed_hotspot_order` that live-above cores are escalated first on a hotspot, but neither has run yet, because their build waited for a slot of the shared machine.
+- The stage X model now evaluates stage E exactly, so every target is one level (the range model left 864 of 1,312 open in `closed_pstate`), but neither the tighter model nor the three faults planted against it has run yet.
 - `closed_rail_setpoint` separates a model trip from a sample trip with a testbench copy of the rail model within 1% of the limit, because no port or register shows the source of a trip.
-- `closed_hotspot_escalation` does not check at the top level that cores above their guaranteed portion by live load are escalated first; the thermal unit bench does.
 - `dir_commit_deferral` has not been run against the earlier five-cycle commit check, so its power to fail there is argued, not shown.
 - Verilator 5.052 can miss a fall of `rst_ni` made by a blocking assignment in a process that a falling clock edge resumed, so the reset tests drop `rst_ni` away from the clock edges while `reset_dut` still asserts it right after a falling edge.
 - The first rising clock edge of a top-level run is not checked by any assertion, because the simulator applies an asynchronous reset only on an edge.
