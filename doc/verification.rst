@@ -849,7 +849,7 @@ dir_rail_trip_stages   A rail trip in each stage window E to R and in the idle t
                        intervals
 dir_rail_trip_order    One trip on each rail in each of two rounds, from one guard frame in which
                        three cores of the rail run the virus mix at 2.4, 1.2 and 0.8 issues a
-                       cycle, the heaviest above a lower-indexed core, beside light work at 0.8.
+                       cycle beside light work at 0.8, with a lighter core below the heaviest.
                        No partition has a minimum, so the live excess is the live current. The
                        testbench forms each core's frame load from the events at the ports for
                        a port-to-activity latency of 1, 2 and 3 cycles, and an order counts as
