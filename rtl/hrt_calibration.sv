@@ -25,61 +25,7 @@ module hrt_calibration
     output logic                                         done_o
 );
 
-  localparam int unsigned PairW = POWER_W + 1;
-  localparam int unsigned SumW = POWER_W + 3;
-  localparam int unsigned SumHalfW = 12;
-  localparam int unsigned GainPartW = GAIN_W + SumHalfW;
-  localparam int unsigned ScaledW = GAIN_W + SumW;
-  localparam int unsigned PredW = ScaledW - CAL_GAIN_FRAC + 2;  // signed, offset added
-  localparam int unsigned EnergyPredW = PredW + SAMPLE_COUNT_W + 1;
-  localparam int unsigned ErrorW = EnergyPredW + 1;
-  localparam int unsigned GapW = PredW + 1;  // signed, mean power less prediction
-  localparam int unsigned DiffW = GapW + 1;
-  localparam int unsigned ShiftW = 6;
-  localparam int unsigned LiftedW = DiffW + CAL_GAIN_FRAC;
-  localparam int unsigned DivisorW = RAIL_ENERGY_W - POWER_W;
   localparam int unsigned Stages = 12;
-  localparam gain_t GainOne = gain_t'(1 << CAL_GAIN_FRAC);
-
-  // Level and reference points of a rail
-  localparam int unsigned PointLevel = 0;
-  localparam int unsigned PointRef = 1;
-  localparam int unsigned Points = 2;
-
-  typedef logic signed [ErrorW-1:0] error_t;
-
-  // LOG2 CEILING
-  // Smallest k with 2^k at or above the value, 0 for 0 and 1.
-  function automatic logic [ShiftW-1:0] ceil_log2(input logic [SumW-1:0] value);
-    logic [  SumW-1:0] below;
-    logic [ShiftW-1:0] result;
-    below  = value - 1'b1;
-    result = '0;
-    if (value > SumW'(1)) begin
-      for (int bit_idx = 0; bit_idx < SumW; bit_idx++) begin
-        if (below[bit_idx]) begin
-          result = ShiftW'(bit_idx + 1);
-        end
-      end
-    end
-    return result;
-  endfunction
-
-  // GAIN PRODUCT
-  // Gain times a rail load in two partial products, summed and rounded a stage later.
-  function automatic logic [2*GainPartW-1:0] gain_parts(input gain_t gain,
-                                                        input logic [SumW-1:0] load);
-    logic [GainPartW-1:0] high;
-    logic [GainPartW-1:0] low;
-    high = gain * load[SumW-1:SumHalfW];
-    low  = gain * load[SumHalfW-1:0];
-    return {high, low};
-  endfunction
-
-  function automatic logic [ScaledW:0] gain_sum(input logic [2*GainPartW-1:0] parts);
-    return (ScaledW + 1)'({parts[2*GainPartW-1:GainPartW], SumHalfW'(0)})
-           + (ScaledW + 1)'(parts[GainPartW-1:0]) + (ScaledW + 1)'(1 << (CAL_GAIN_FRAC - 1));
-  endfunction
 
   // STAGE SEQUENCE
   logic [Stages-1:0] stage;
@@ -99,426 +45,51 @@ module hrt_calibration
     end
   end
 
-  // PER RAIL DATAPATH
-  logic    [NUM_RAILS-1:0] update_next;
-  gain_t   [NUM_RAILS-1:0] gain_next;
-  spower_t [NUM_RAILS-1:0] offset_next;
-  power_t  [NUM_RAILS-1:0] estimate_next;
-
+  // RAIL DATAPATHS
   for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_rail
     localparam int unsigned Base = rail * CORES_PER_RAIL;
 
-    logic        [               3:0][PairW-1:0] pair;
-    logic        [ RAIL_ENERGY_W-1:0]            energy;
-    logic        [SAMPLE_COUNT_W-1:0]            samples;
-    logic                                        enable;
-    logic        [          SumW-1:0]            sum;
-    logic        [        ShiftW-1:0]            sample_log;
-    logic        [   2*GainPartW-1:0]            scaled_parts;
-    logic        [         ScaledW:0]            scaled;
-    logic signed [         PredW-1:0]            predicted;
-    logic signed [   EnergyPredW-1:0]            energy_predicted;
-    error_t                                      error;
-    logic                                        error_negative;
-    logic        [        ErrorW-1:0]            error_magnitude;
-    logic signed [         DiffW-1:0]            difference;
-    logic                                        difference_negative;
-    logic        [         DiffW-1:0]            difference_magnitude;
-    logic        [       LiftedW-1:0]            gain_raw;
-    logic        [        ErrorW-1:0]            offset_raw;
-    gain_t                                       gain_delta;
-    power_t                                      offset_delta;
-    logic                                        gain_down;
-    logic        [     GainPartW-1:0]            shift_high;
-    logic        [     GainPartW-1:0]            shift_low;
-    logic        [         POWER_W:0]            compensation;
-    // The rounding remainder below the compensation is dropped
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic        [       ScaledW-1:0]            shift_sum;
-    /* verilator lint_on UNUSEDSIGNAL */
+    power_t [CORES_PER_RAIL-1:0] estimate;
 
-    // Load history, written at commit
-    logic        [          SumW-1:0]            load_prev;
-    logic                                        prev_valid;
-    logic        [  CAL_SETTLE_W-1:0]            settle;
-    logic        [          SumW-1:0]            level_load;
-    power_t                                      level_power;
-    logic        [               1:0]            level_count;  // kept windows, up to 2
-    logic        [          SumW-1:0]            ref_load;
-    power_t                                      ref_power;
-    logic                                        ref_valid;
-
-    // SAMPLE AND PARTIAL SUMS
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        pair    <= '0;
-        energy  <= '0;
-        samples <= '0;
-        enable  <= 1'b0;
-      end else if (start) begin
-        // Only pairs are added behind the port, the rest in stage 0
-        for (int index = 0; index < 4; index++) begin
-          pair[index] <= PairW'(est_i[Base+2*index].estimate)
-                         + PairW'(est_i[Base+2*index+1].estimate);
-        end
-        energy  <= rail_energy_i[rail];
-        samples <= rail_samples_i[rail];
-        enable  <= !rail_dropped_i[rail] && (rail_samples_i[rail] != '0);
-      end
+    for (genvar core = 0; core < CORES_PER_RAIL; core++) begin : g_core
+      assign estimate[core] = est_i[Base+core].estimate;
     end
 
-    // LEVEL AND REFERENCE GAPS
-    // Mean power less prediction at the level and at the reference, under the
-    // present gain and offset. Both points are held state, so this chain
-    // starts with the stage. An element of a packed array reads as unsigned,
-    // so every signed element is cast back before it is widened.
-    logic        [Points-1:0][SumW-1:0]        point_load;
-    power_t      [Points-1:0]                  point_power;
-    logic        [Points-1:0][2*GainPartW-1:0] point_parts;
-    logic        [Points-1:0][ScaledW:0]       point_scaled;
-    logic signed [Points-1:0][PredW-1:0]       point_predicted;
-    logic signed [Points-1:0][GapW-1:0]        point_gap;
-
-    assign point_load[PointLevel]  = level_load;
-    assign point_load[PointRef]    = ref_load;
-    assign point_power[PointLevel] = level_power;
-    assign point_power[PointRef]   = ref_power;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        point_parts     <= '0;
-        point_scaled    <= '0;
-        point_predicted <= '0;
-        point_gap       <= '0;
-        difference      <= '0;
-      end else begin
-        for (int point = 0; point < Points; point++) begin
-          if (start) begin
-            point_parts[point] <= gain_parts(gain_o[rail], point_load[point]);
-          end
-          if (stage[0]) begin
-            point_scaled[point] <= gain_sum(point_parts[point]);
-          end
-          if (stage[1]) begin
-            point_predicted[point] <= $signed(PredW'(point_scaled[point] >> CAL_GAIN_FRAC))
-                                      + PredW'(offset_o[rail]);
-          end
-          if (stage[2]) begin
-            point_gap[point] <= $signed(GapW'(point_power[point]))
-                                - GapW'($signed(point_predicted[point]));
-          end
-        end
-        if (stage[3]) begin
-          difference <= DiffW'($signed(point_gap[PointLevel]))
-                        - DiffW'($signed(point_gap[PointRef]));
-        end
-      end
-    end
-
-    // RAIL SUM AND PREDICTION
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        sum              <= '0;
-        sample_log       <= '0;
-        scaled_parts     <= '0;
-        scaled           <= '0;
-        predicted        <= '0;
-        energy_predicted <= '0;
-        error            <= '0;
-      end else begin
-        if (stage[0]) begin
-          sum        <= SumW'(pair[0]) + SumW'(pair[1]) + SumW'(pair[2]) + SumW'(pair[3]);
-          sample_log <= ceil_log2(SumW'(samples));
-        end
-        if (stage[1]) begin
-          scaled_parts <= gain_parts(gain_o[rail], sum);
-        end
-        if (stage[2]) begin
-          scaled <= gain_sum(scaled_parts);
-        end
-        if (stage[3]) begin
-          predicted <= $signed(PredW'(scaled >> CAL_GAIN_FRAC)) + PredW'(offset_o[rail]);
-        end
-        if (stage[4]) begin
-          energy_predicted <= predicted * $signed({1'b0, samples});
-        end
-        if (stage[5]) begin
-          error <= ErrorW'($signed({1'b0, energy})) - ErrorW'(energy_predicted);
-        end
-      end
-    end
-
-    // MEAN POWER PER SAMPLE
-    // The quotient is ready in the commit cycle. A window whose mean would not
-    // fit the power format does not enter the level.
-    logic                fits;
-    logic                divide_done;
-    logic [POWER_W-1:0]  mean_power;
-    // The remainder is not used
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [DivisorW-1:0] divide_remainder;
-    logic                divide_busy;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign fits = enable && (energy[RAIL_ENERGY_W-1:POWER_W] < DivisorW'(samples));
-
-    hrt_divider #(
-        .DividendWidth(RAIL_ENERGY_W),
-        .DivisorWidth (DivisorW),
-        .QuotientWidth(POWER_W)
-    ) u_divider (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .start_i    (stage[0] && fits),
-        .dividend_i (energy),
-        .divisor_i  (DivisorW'(samples)),
-        .busy_o     (divide_busy),
-        .done_o     (divide_done),
-        .quotient_o (mean_power),
-        .remainder_o(divide_remainder)
+    hrt_calibration_rail #(
+        .Stages(Stages)
+    ) u_rail (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .start_i          (start),
+        .stage_i          (stage[Stages-2:0]),
+        .commit_i         (commit),
+        .cal_gain_min_i   (cfg_i.cal_gain_min),
+        .cal_gain_max_i   (cfg_i.cal_gain_max),
+        .cal_gain_step_i  (cfg_i.cal_gain_step),
+        .cal_offset_max_i (cfg_i.cal_offset_max),
+        .cal_offset_step_i(cfg_i.cal_offset_step),
+        .cal_settle_i     (cfg_i.cal_settle),
+        .estimate_i       (estimate),
+        .energy_i         (rail_energy_i[rail]),
+        .samples_i        (rail_samples_i[rail]),
+        .dropped_i        (rail_dropped_i[rail]),
+        .gain_o           (gain_o[rail]),
+        .offset_o         (offset_o[rail]),
+        .estimate_o       (rail_estimate_o[rail])
     );
-
-    // LOAD CHANGE AND PAIRING
-    logic [SumW:0]           departure_signed;
-    logic [SumW:0]           change_signed;
-    logic                    departure_negative;
-    logic [SumW-1:0]         departure;
-    logic [SumW-1:0]         change_size;
-    logic [ShiftW-1:0]       departure_log;
-    logic                    paired;
-    logic                    change;
-    logic                    quiet;
-    logic [CAL_SETTLE_W-1:0] settle_next;
-
-    assign departure_signed = {1'b0, level_load} - {1'b0, ref_load};
-    assign change_signed    = {1'b0, sum} - {1'b0, load_prev};
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        departure_negative <= 1'b0;
-        departure          <= '0;
-        change_size        <= '0;
-        departure_log      <= '0;
-        paired             <= 1'b0;
-        change             <= 1'b0;
-        quiet              <= 1'b0;
-        settle_next        <= '0;
-      end else begin
-        if (stage[1]) begin
-          departure_negative <= departure_signed[SumW];
-          departure <= departure_signed[SumW] ? SumW'(-departure_signed) : SumW'(departure_signed);
-          change_size <= change_signed[SumW] ? SumW'(-change_signed) : SumW'(change_signed);
-        end
-        if (stage[2]) begin
-          departure_log <= ceil_log2(departure);
-          paired <= ref_valid && (level_count != '0) && (departure != '0)
-                    && (departure >= (ref_load >> 3));
-          change <= prev_valid && (change_size != '0) && (change_size >= (load_prev >> 3));
-        end
-        if (stage[3]) begin
-          if (change) begin
-            quiet       <= (cfg_i.cal_settle == '0);
-            settle_next <= (cfg_i.cal_settle == '0) ? '0 : cfg_i.cal_settle - 1'b1;
-          end else begin
-            quiet       <= (settle == '0);
-            settle_next <= (settle == '0) ? '0 : settle - 1'b1;
-          end
-        end
-      end
-    end
-
-    // STEP SIZES
-    // The gain step is a quarter to all of the correction that the gap
-    // difference asks for, and the offset step an eighth to a quarter of the
-    // mean error. Both divisions are shifts by the rounded-up logarithm, so
-    // neither step passes its correction.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        error_negative       <= 1'b0;
-        error_magnitude      <= '0;
-        difference_negative  <= 1'b0;
-        difference_magnitude <= '0;
-        gain_raw             <= '0;
-        offset_raw           <= '0;
-        gain_delta           <= '0;
-        offset_delta         <= '0;
-        gain_down            <= 1'b0;
-        shift_high           <= '0;
-        shift_low            <= '0;
-        compensation         <= '0;
-      end else begin
-        if (stage[6]) begin
-          error_negative       <= error < 0;
-          error_magnitude      <= (error < 0) ? ErrorW'(-error) : ErrorW'(error);
-          difference_negative  <= difference < 0;
-          difference_magnitude <= (difference < 0) ? DiffW'(-difference) : DiffW'(difference);
-        end
-        if (stage[7]) begin
-          gain_raw   <= {difference_magnitude, CAL_GAIN_FRAC'(0)} >> departure_log;
-          offset_raw <= (error_magnitude >> sample_log) + ErrorW'(3);
-        end
-        if (stage[8]) begin
-          if (!paired) begin
-            gain_delta <= '0;
-          end else if (gain_raw > LiftedW'(cfg_i.cal_gain_step)) begin
-            gain_delta <= cfg_i.cal_gain_step;
-          end else begin
-            gain_delta <= GAIN_W'(gain_raw);
-          end
-          if ((offset_raw >> 2) > ErrorW'(cfg_i.cal_offset_step)) begin
-            offset_delta <= cfg_i.cal_offset_step;
-          end else begin
-            offset_delta <= POWER_W'(offset_raw >> 2);
-          end
-          gain_down <= difference_negative ^ departure_negative;
-        end
-        if (stage[9]) begin
-          {shift_high, shift_low} <= gain_parts(gain_delta, level_load);
-        end
-        if (stage[10]) begin
-          compensation <= (|shift_sum[ScaledW-1:CAL_GAIN_FRAC+POWER_W+1])
-                          ? '1 : shift_sum[CAL_GAIN_FRAC+:POWER_W+1];
-        end
-      end
-    end
-
-    assign shift_sum = ScaledW'(gain_sum({shift_high, shift_low}));
-
-    // LOAD HISTORY
-    // The level is a running mean of the kept windows since the last load
-    // change, which takes 1, 1/2 and then 1/4 of each new window. The move is
-    // written as ((2^k - 1) x level + new) / 2^k, so that one carry-save sum
-    // and one add fit the commit cycle behind the divider. At a change the
-    // level becomes the reference.
-    logic                keep;
-    logic [SumW+1:0]     level_load_sum;
-    logic [POWER_W+1:0]  level_power_sum;
-
-    assign keep = fits && quiet;
-    assign level_load_sum = (level_count == 2'd2)
-                            ? {1'b0, level_load, 1'b0} + {2'b0, level_load} + {2'b0, sum}
-                            : {2'b0, level_load} + {2'b0, sum};
-    assign level_power_sum = (level_count == 2'd2)
-                             ? {1'b0, level_power, 1'b0} + {2'b0, level_power} + {2'b0, mean_power}
-                             : {2'b0, level_power} + {2'b0, mean_power};
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        load_prev   <= '0;
-        prev_valid  <= 1'b0;
-        settle      <= '0;
-        level_load  <= '0;
-        level_power <= '0;
-        level_count <= '0;
-        ref_load    <= '0;
-        ref_power   <= '0;
-        ref_valid   <= 1'b0;
-      end else if (commit) begin
-        load_prev  <= sum;
-        prev_valid <= 1'b1;
-        settle     <= settle_next;
-        if (change && level_count != '0) begin
-          ref_load  <= level_load;
-          ref_power <= level_power;
-          ref_valid <= 1'b1;
-        end
-        if (keep && (change || level_count == '0)) begin
-          level_load  <= sum;
-          level_power <= mean_power;
-          level_count <= 2'd1;
-        end else if (keep) begin
-          level_load  <= SumW'(level_load_sum >> level_count);
-          level_power <= POWER_W'(level_power_sum >> level_count);
-          level_count <= 2'd2;
-        end else if (change) begin
-          level_count <= '0;
-        end
-      end
-    end
-
-    // CLAMPED UPDATE
-    logic        [ GAIN_W+1:0] gain_moved;
-    logic signed [POWER_W+2:0] offset_step;
-    logic signed [POWER_W+2:0] offset_shift;
-    logic signed [POWER_W+2:0] offset_moved;
-    logic signed [POWER_W+2:0] offset_limit;
-
-
-    assign gain_moved = gain_down ? {2'b0, gain_o[rail]} - {2'b0, gain_delta}
-                                  : {2'b0, gain_o[rail]} + {2'b0, gain_delta};
-    assign offset_step = error_negative ? -$signed(
-        {3'b0, offset_delta}
-    ) : $signed(
-        {3'b0, offset_delta}
-    );
-    assign offset_shift = gain_down ? $signed(
-        {2'b0, compensation}
-    ) : -$signed(
-        {2'b0, compensation}
-    );
-    assign offset_moved = (POWER_W + 3)'(offset_o[rail]) + offset_step + offset_shift;
-    assign offset_limit = $signed({3'b0, cfg_i.cal_offset_max});
-
-    always_comb begin
-      update_next[rail] = enable && quiet;
-
-      if (gain_moved[GAIN_W+1]) begin
-        gain_next[rail] = cfg_i.cal_gain_min;
-      end else if (gain_moved > {2'b0, cfg_i.cal_gain_max}) begin
-        gain_next[rail] = cfg_i.cal_gain_max;
-      end else if (gain_moved < {2'b0, cfg_i.cal_gain_min}) begin
-        gain_next[rail] = cfg_i.cal_gain_min;
-      end else begin
-        gain_next[rail] = GAIN_W'(gain_moved);
-      end
-
-      if (offset_moved > offset_limit) begin
-        offset_next[rail] = spower_t'(offset_limit);
-      end else if (offset_moved < -offset_limit) begin
-        offset_next[rail] = spower_t'(-offset_limit);
-      end else begin
-        offset_next[rail] = spower_t'(offset_moved);
-      end
-
-      if (predicted < 0) begin
-        estimate_next[rail] = '0;
-      end else if (predicted > $signed(PredW'(POWER_MAX))) begin
-        estimate_next[rail] = POWER_MAX;
-      end else begin
-        estimate_next[rail] = POWER_W'(predicted);
-      end
-    end
-
-`ifndef SYNTHESIS
-    // The level takes the quotient of this very stage
-    assert property (@(posedge clk_i) disable iff (!rst_ni) commit && fits |-> divide_done);
-`endif
   end
 
-  // OUTPUTS
+  // DONE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gain_o          <= {NUM_RAILS{GainOne}};
-      offset_o        <= '0;
-      rail_estimate_o <= '0;
-      done_o          <= 1'b0;
-    end else begin
       done_o <= 1'b0;
-      if (commit) begin
-        for (int rail = 0; rail < NUM_RAILS; rail++) begin
-          if (update_next[rail]) begin
-            gain_o[rail]   <= gain_next[rail];
-            offset_o[rail] <= offset_next[rail];
-          end
-          rail_estimate_o[rail] <= estimate_next[rail];
-        end
-        done_o <= 1'b1;
-      end
+    end else begin
+      done_o <= commit;
     end
   end
 
+  // ASSERTIONS
 `ifndef SYNTHESIS
-  // HANDSHAKE
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     start |-> ##[1:WC_CALIBRATE] (done_o || seq_i.abort));
 
@@ -526,39 +97,6 @@ module hrt_calibration
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_i.start[STAGE_CALIBRATE] |-> stage == '0);
-
-  // BOUNDED STEPS
-  for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_step_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni) done_o && $past(
-        cfg_i.cal_gain_min
-    ) <= $past(
-        cfg_i.cal_gain_max
-    ) && $past(
-        gain_o[rail]
-    ) >= $past(
-        cfg_i.cal_gain_min
-    ) && $past(
-        gain_o[rail]
-    ) <= $past(
-        cfg_i.cal_gain_max
-    ) |-> ((gain_o[rail] >= $past(
-        gain_o[rail]
-    )) ? gain_o[rail] - $past(
-        gain_o[rail]
-    ) : $past(
-        gain_o[rail]
-    ) - gain_o[rail]) <= $past(
-        cfg_i.cal_gain_step
-    ));
-
-    assert property (@(posedge clk_i) disable iff (!rst_ni) done_o && !$past(
-        g_rail[rail].enable && g_rail[rail].quiet
-    ) |-> $stable(
-        gain_o[rail]
-    ) && $stable(
-        offset_o[rail]
-    ));
-  end
 `endif
 
 endmodule

@@ -19,6 +19,7 @@ rtl/hrt_estimator_scale.sv
 rtl/hrt_estimator_mac.sv
 rtl/hrt_estimator_post.sv
 rtl/hrt_activity_estimator.sv
+rtl/hrt_calibration_rail.sv
 rtl/hrt_calibration.sv
 rtl/hrt_limit_controller.sv
 rtl/hrt_thermal_limiter.sv

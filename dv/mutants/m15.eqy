@@ -1,13 +1,13 @@
 # Row m15 against the unchanged calibration. scripts/mutants_run.py sets
 # @gold@ to the repository and @gate@ to the mutated copy.
 [gold]
-read_slang @gold@/rtl/hrt_pkg.sv @gold@/rtl/hrt_divider.sv @gold@/rtl/hrt_calibration.sv --top hrt_calibration
+read_slang @gold@/rtl/hrt_pkg.sv @gold@/rtl/hrt_divider.sv @gold@/rtl/hrt_calibration_rail.sv @gold@/rtl/hrt_calibration.sv --top hrt_calibration
 prep -top hrt_calibration
 async2sync
 sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -w hrt_calibration
 
 [gate]
-read_slang @gold@/rtl/hrt_pkg.sv @gold@/rtl/hrt_divider.sv @gate@/rtl/hrt_calibration.sv --top hrt_calibration
+read_slang @gold@/rtl/hrt_pkg.sv @gold@/rtl/hrt_divider.sv @gate@/rtl/hrt_calibration_rail.sv @gold@/rtl/hrt_calibration.sv --top hrt_calibration
 prep -top hrt_calibration
 async2sync
 sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -w hrt_calibration
@@ -27,6 +27,8 @@ gold-nomatch g_rail*enable
 gate-nomatch g_rail*enable
 gold-nomatch stage
 gate-nomatch stage
+gold-nomatch g_rail*stage_i
+gate-nomatch g_rail*stage_i
 
 # Partitions cut at matched registers are the same logic on both sides
 [strategy simple]
