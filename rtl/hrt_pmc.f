@@ -9,6 +9,8 @@ rtl/hrt_droop_agent.sv
 rtl/hrt_actuator_search.sv
 rtl/hrt_actuator_pstate.sv
 rtl/hrt_actuator.sv
+rtl/hrt_config_shadow.sv
+rtl/hrt_config_active.sv
 rtl/hrt_config_regs.sv
 rtl/hrt_config_check.sv
 rtl/hrt_config.sv

@@ -1,4 +1,6 @@
 rtl/hrt_pkg.sv
+rtl/hrt_config_shadow.sv
+rtl/hrt_config_active.sv
 rtl/hrt_config_regs.sv
 rtl/hrt_config_check.sv
 rtl/hrt_config.sv
