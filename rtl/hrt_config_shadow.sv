@@ -4,7 +4,7 @@ module hrt_config_shadow
 #(
     parameter type cfg_t = hrt_cfg_t,
     parameter cfg_t Reset = cfg_t'('0),
-    parameter int unsigned ShadowWords = 352,
+    parameter int unsigned ShadowWords = 353,
     parameter int unsigned IndexW = $clog2(ShadowWords)
 ) (
     input  logic                                   clk_i,

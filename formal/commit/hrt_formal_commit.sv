@@ -167,27 +167,30 @@ module hrt_formal_commit
   // follow the phase of the transfer seen at the port.
   always_comb begin
     if (rst_ni) begin
-      accepted_pending_l : assert (!u_config.accepted || u_config.pending);
+      accepted_pending_l : assert (!u_config.u_port.accepted || u_config.pending);
       check_pending_l :
       assert (!(u_config.u_check.busy_q || u_config.check_done)
-              || (u_config.pending && !u_config.accepted));
+              || (u_config.pending && !u_config.u_port.accepted));
       check_single_l : assert (!(u_config.u_check.busy_q && u_config.check_done));
       check_busy_l :
       assert (u_config.u_check.busy_q
-              == (u_config.pending && !u_config.accepted && age_q <= AgeW'(LastStep + 1)));
+              == (u_config.pending && !u_config.u_port.accepted && age_q <= AgeW'(LastStep + 1)));
       check_step_l :
       assert (!u_config.u_check.busy_q || 32'(u_config.u_check.step_q) + 1 == 32'(age_q));
       check_done_l :
       assert (u_config.check_done
-              == (u_config.pending && !u_config.accepted && age_q == AgeW'(ResultCycles - 1)));
+              == (u_config.pending && !u_config.u_port.accepted
+                  && age_q == AgeW'(ResultCycles - 1)));
       check_age_l :
-      assert (!u_config.pending || u_config.accepted
+      assert (!u_config.pending || u_config.u_port.accepted
               || (age_q >= AgeW'(1) && age_q < AgeW'(ResultCycles)));
-      accepted_age_l : assert (!u_config.accepted || age_q >= AgeW'(ResultCycles));
+      accepted_age_l : assert (!u_config.u_port.accepted || age_q >= AgeW'(ResultCycles));
       write_unpending_l :
       assert (!(u_config.shadow_write || u_config.commit_request) || !u_config.pending);
-      write_go_l : assert (!u_config.write_go || (access_index_q == 2'd1 && kind_q == KindWrite));
-      read_go_l : assert (u_config.read_go == (access_index_q == 2'd1 && kind_q == KindRead));
+      write_go_l :
+      assert (!u_config.u_port.write_go || (access_index_q == 2'd1 && kind_q == KindWrite));
+      read_go_l :
+      assert (u_config.u_port.read_go == (access_index_q == 2'd1 && kind_q == KindRead));
       monitor_valid_l :
       assert (mon_req.valid == (access_index_q != 2'd0 && kind_q == KindMonitor && !answered_q));
       idle_ready_l : assert (access_index_q != 2'd0 || !apb_rsp.pready);
@@ -226,7 +229,7 @@ module hrt_formal_commit
 
   result_in_time_c :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    u_config.commit_request |-> ##ResultCycles (commit_reject || u_config.accepted))
+    u_config.commit_request |-> ##ResultCycles (commit_reject || u_config.u_port.accepted))
   else $error("no commit result 54 cycles after the COMMIT write");
 
   reject_at_result_c :

@@ -118,7 +118,9 @@ module tb_hrt_formal_commit;
       if (u_harness.u_config.commit_request) commits++;
       if (u_harness.commit_reject) rejects++;
       if (u_harness.commit_applied) applies++;
-      if (t0 && u_harness.u_config.pending && !u_harness.u_config.accepted) late_boundaries++;
+      if (t0 && u_harness.u_config.pending && !u_harness.u_config.u_port.accepted) begin
+        late_boundaries++;
+      end
     end
   end
 
