@@ -316,6 +316,47 @@ with "no top module" on its statistics, which list no submodule, so its slack
 was not read and that run counts as failed. The estimator counters were not
 synthesized after their change.
 
+Calibration and configuration split
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We split both units into blocks for layout. Each split only moves logic, so
+the ports of both units behave exactly as before, cycle for cycle.
+
+The calibration unit keeps the stage chain and ``done_o``. Each of its four
+``hrt_calibration_rail`` blocks holds one rail's partial sums, prediction,
+divider, load history and clamped update, together with the rail's gain,
+offset and estimate registers. A rail block takes only the six calibration
+fields of the configuration.
+
+The configuration unit is now four blocks:
+
+- ``hrt_config_port``, the APB4 slave with the address decode, the read map,
+  the commit state and the locks,
+- ``hrt_config_shadow``, the shadow set with its write decode and read words,
+- ``hrt_config_active``, the active and window copies,
+- ``hrt_config_check``, the sequential commit check, which is unchanged.
+
+``hrt_config_regs`` holds the reset values and passes them to the shadow and
+active blocks as a parameter. The field checks and the rail check stay in
+one block, because the sequential check is far below the layout limit.
+
+The split blocks have not been synthesized. The runs of ``make synth
+UNIT=hrt_calibration`` (before and after the split),
+``make synth UNIT=hrt_calibration_rail`` and ``make synth UNIT=hrt_config``
+waited for a memory slot and did not start on this revision. The WC setup
+slack of the calibration unit is therefore still unknown, and no timing change
+was made to its RTL. From the unit totals (79,012 cells at 94b89e7 and 92,319
+at f2c5453, the registers about 51,400 and the check 5,689 of them) we expect
+about 19,750 cells per rail block and about 35,200 cells in
+``hrt_config_port``. How the register cells divide between the shadow and
+active blocks has not been measured.
+
+Both splits pass their benches unchanged: ``make unit-estimator`` with its
+four calibration cases on fdbfafd, and ``make unit-config`` with 21 cases on
+22238fe. On 22238fe the commit proof (``formal/commit``, as ``make formal``
+runs it) still passes by k-induction at depth 2, and its simulation bench
+passes with 4,485 commits, 105 of them applied.
+
 Layout
 ------
 
@@ -463,6 +504,14 @@ The units and slices of layout are these:
      - 1
      - ``hrt_allocator_divider_slice`` (the 4 dividers), ``hrt_allocator_search``, ``hrt_allocator_bank``
      - the divider slice passes, the search and bank are synthesized only, the rest of the unit (53,085 cells) needs an RTL split
+   * - ``hrt_calibration``
+     - 1
+     - ``hrt_calibration_rail`` (one of four)
+     - not synthesized yet, the stage chain and ``done_o`` stay in the unit
+   * - ``hrt_config``
+     - 1
+     - ``hrt_config_port``, ``hrt_config_shadow``, ``hrt_config_active``, ``hrt_config_check``
+     - not synthesized yet, the unit itself holds only the connections
 
 The slice wrappers in ``syn/slices/`` instantiate the unit's own submodules
 unchanged, with the unit's parameters and constant ties.
@@ -473,13 +522,10 @@ an RTL split along functions they already have:
 - actuator: a levels block (emergency, fast sources, grant application, slow
   level and available slots, 22,277 cells) beside the P-state blocks and the
   search,
-- calibration: one datapath block per rail (about 11,800 cells each),
 - thermal limiter: sensor capture and scan, and the core levels (35,578 cells
   together),
 - ramp limiter: reclaim and slack, the grant passes and trim, and the
   boundary clamp (46,832 cells together), beside the blame,
-- configuration: the shadow registers, the active and window copies, the
-  field checks and the rail check (registers 51,415 and check 49,503 cells),
 - allocator: demand capture and bounds, and result collection (53,085 cells
   together), beside the bank, search and dividers,
 - limit controller: the per-rail sample path, and the package averages with
