@@ -340,16 +340,33 @@ The configuration unit is now four blocks:
 active blocks as a parameter. The field checks and the rail check stay in
 one block, because the sequential check is far below the layout limit.
 
-The split blocks have not been synthesized. The runs of ``make synth
-UNIT=hrt_calibration`` (before and after the split),
-``make synth UNIT=hrt_calibration_rail`` and ``make synth UNIT=hrt_config``
-waited for a memory slot and did not start on this revision. The WC setup
-slack of the calibration unit is therefore still unknown, and no timing change
-was made to its RTL. From the unit totals (79,012 cells at 94b89e7 and 92,319
-at f2c5453, the registers about 51,400 and the check 5,689 of them) we expect
-about 19,750 cells per rail block and about 35,200 cells in
-``hrt_config_port``. How the register cells divide between the shadow and
-active blocks has not been measured.
+``make synth UNIT=hrt_config`` on 22238fe gives the figures below, with the
+sizes of the blocks from the hierarchical statistics of the same run. Its
+report step printed the timing and the block sizes, and then stopped with "no
+cells or area of hrt_config", because the unit's top module now holds no
+cells. That step counts as failed until ``scripts/synth_report.sh``
+reads a module without cells.
+
+=======================  =======  ========  ========  =======  ========  =======
+Module                   Cells    Area      WC setup  WC hold  BC setup  BC hold
+=======================  =======  ========  ========  =======  ========  =======
+``hrt_config``           92,206   10,508.3  +560.1    -20.6    +779.1    -28.1
+``hrt_config_port``      35,191   3,191.7
+``hrt_config_shadow``    29,879   3,450.9
+``hrt_config_active``    21,606   3,203.6
+``hrt_config_check``     5,530    662.1
+=======================  =======  ========  ========  =======  ========  =======
+
+Every block is below 40,000 cells. The worst WC setup path is inside the
+commit check, from ``step_q`` into ``low_q``. The blocks were not synthesized
+alone, so their own port budgets have not been timed.
+
+The calibration runs did not start on this revision. ``make synth
+UNIT=hrt_calibration`` (before and after the split) and ``make synth
+UNIT=hrt_calibration_rail`` waited for a memory slot until the end. The WC
+setup slack of the calibration unit is therefore still unknown, and no timing
+change was made to its RTL. From the unit total (79,012 cells at 94b89e7) we
+expect about 19,750 cells per rail block.
 
 Both splits pass their benches unchanged: ``make unit-estimator`` with its
 four calibration cases on fdbfafd, and ``make unit-config`` with 21 cases on
@@ -511,7 +528,7 @@ The units and slices of layout are these:
    * - ``hrt_config``
      - 1
      - ``hrt_config_port``, ``hrt_config_shadow``, ``hrt_config_active``, ``hrt_config_check``
-     - not synthesized yet, the unit itself holds only the connections
+     - synthesized only, every block below 40,000 cells (port 35,191), the unit itself holds only the connections
 
 The slice wrappers in ``syn/slices/`` instantiate the unit's own submodules
 unchanged, with the unit's parameters and constant ties.
