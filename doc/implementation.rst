@@ -374,10 +374,9 @@ four calibration cases on fdbfafd, and ``make unit-config`` with 21 cases on
 runs it) still passes by k-induction at depth 2, and its simulation bench
 passes with 4,485 commits, 105 of them applied.
 On the same RTL the top-level tests ``dir_reset_values``, ``dir_reg_rw``,
-``dir_pslverr``, ``dir_commit``, ``dir_commit_random``,
+``dir_pslverr``, ``dir_commit``, ``dir_commit_random``, ``dir_commit_deferral``,
 ``closed_interval_commit``, ``closed_calibration`` and
-``closed_rail_min_commit`` pass on seed 1 (``make top``). ``dir_commit_deferral``
-had not finished when these notes were written. The mutant rows that moved
+``closed_rail_min_commit`` pass on seed 1 (``make top``). The mutant rows that moved
 (m15, m16 and m36) have not been run on the new files.
 
 Layout
