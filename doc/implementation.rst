@@ -387,6 +387,69 @@ and both whole units were queued for ``make synth`` but had not run when this
 revision closed, so their size and slack are not known yet. No mutant row was
 run after the moves.
 
+Calibration and configuration split
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We split both units into blocks for layout. Each split only moves logic, so
+the ports of both units behave exactly as before, cycle for cycle.
+
+The calibration unit keeps the stage chain and ``done_o``. Each of its four
+``hrt_calibration_rail`` blocks holds one rail's partial sums, prediction,
+divider, load history and clamped update, together with the rail's gain,
+offset and estimate registers. A rail block takes only the six calibration
+fields of the configuration.
+
+The configuration unit is now four blocks:
+
+- ``hrt_config_port``, the APB4 slave with the address decode, the read map,
+  the commit state and the locks,
+- ``hrt_config_shadow``, the shadow set with its write decode and read words,
+- ``hrt_config_active``, the active and window copies,
+- ``hrt_config_check``, the sequential commit check, which is unchanged.
+
+``hrt_config_regs`` holds the reset values and passes them to the shadow and
+active blocks as a parameter. The field checks and the rail check stay in
+one block, because the sequential check is far below the layout limit.
+
+``make synth UNIT=hrt_config`` on 22238fe gives the figures below, with the
+sizes of the blocks from the hierarchical statistics of the same run. Its
+report step printed the timing and the block sizes, and then stopped with "no
+cells or area of hrt_config", because the unit's top module now holds no
+cells. That step counts as failed until ``scripts/synth_report.sh``
+reads a module without cells.
+
+=======================  =======  ========  ========  =======  ========  =======
+Module                   Cells    Area      WC setup  WC hold  BC setup  BC hold
+=======================  =======  ========  ========  =======  ========  =======
+``hrt_config``           92,206   10,508.3  +560.1    -20.6    +779.1    -28.1
+``hrt_config_port``      35,191   3,191.7
+``hrt_config_shadow``    29,879   3,450.9
+``hrt_config_active``    21,606   3,203.6
+``hrt_config_check``     5,530    662.1
+=======================  =======  ========  ========  =======  ========  =======
+
+Every block is below 40,000 cells. The worst WC setup path is inside the
+commit check, from ``step_q`` into ``low_q``. The blocks were not synthesized
+alone, so their own port budgets have not been timed.
+
+The calibration runs did not start on this revision. ``make synth
+UNIT=hrt_calibration`` (before and after the split) and ``make synth
+UNIT=hrt_calibration_rail`` waited for a memory slot until the end. The WC
+setup slack of the calibration unit is therefore still unknown, and no timing
+change was made to its RTL. From the unit total (79,012 cells at 94b89e7) we
+expect about 19,750 cells per rail block.
+
+Both splits pass their benches unchanged: ``make unit-estimator`` with its
+four calibration cases on fdbfafd, and ``make unit-config`` with 21 cases on
+22238fe. On 22238fe the commit proof (``formal/commit``, as ``make formal``
+runs it) still passes by k-induction at depth 2, and its simulation bench
+passes with 4,485 commits, 105 of them applied.
+On the same RTL the top-level tests ``dir_reset_values``, ``dir_reg_rw``,
+``dir_pslverr``, ``dir_commit``, ``dir_commit_random``, ``dir_commit_deferral``,
+``closed_interval_commit``, ``closed_calibration`` and
+``closed_rail_min_commit`` pass on seed 1 (``make top``). The mutant rows that moved
+(m15, m16 and m36) have not been run on the new files.
+
 Layout
 ------
 
@@ -585,6 +648,14 @@ The units and slices of layout are these:
      - 1
      - ``hrt_allocator_divider_slice`` (the 4 dividers), ``hrt_allocator_search``, ``hrt_allocator_bank``
      - the divider slice passes, the search and bank are synthesized only, the rest of the unit (53,085 cells) needs an RTL split
+   * - ``hrt_calibration``
+     - 1
+     - ``hrt_calibration_rail`` (one of four)
+     - not synthesized yet, the stage chain and ``done_o`` stay in the unit
+   * - ``hrt_config``
+     - 1
+     - ``hrt_config_port``, ``hrt_config_shadow``, ``hrt_config_active``, ``hrt_config_check``
+     - synthesized only, every block below 40,000 cells (port 35,191), the unit itself holds only the connections
 
 The slice wrappers in ``syn/slices/`` instantiate the unit's own submodules
 unchanged, with the unit's parameters and constant ties.
@@ -592,11 +663,8 @@ unchanged, with the unit's parameters and constant ties.
 The units that still have logic above 40,000 cells outside any submodule need
 an RTL split along functions they already have:
 
-- calibration: one datapath block per rail (about 11,800 cells each),
 - ramp limiter: reclaim and slack, the grant passes and trim, and the
   boundary clamp (46,832 cells together), beside the blame,
-- configuration: the shadow registers, the active and window copies, the
-  field checks and the rail check (registers 51,415 and check 49,503 cells),
 - allocator: demand capture and bounds, and result collection (53,085 cells
   together), beside the bank, search and dividers.
 

@@ -12,8 +12,11 @@ rtl/hrt_actuator_pstate.sv
 rtl/hrt_actuator_levels.sv
 rtl/hrt_actuator_slots.sv
 rtl/hrt_actuator.sv
+rtl/hrt_config_shadow.sv
+rtl/hrt_config_active.sv
 rtl/hrt_config_regs.sv
 rtl/hrt_config_check.sv
+rtl/hrt_config_port.sv
 rtl/hrt_config.sv
 rtl/hrt_sequencer.sv
 rtl/hrt_estimator_counters.sv
@@ -22,6 +25,7 @@ rtl/hrt_estimator_scale.sv
 rtl/hrt_estimator_mac.sv
 rtl/hrt_estimator_post.sv
 rtl/hrt_activity_estimator.sv
+rtl/hrt_calibration_rail.sv
 rtl/hrt_calibration.sv
 rtl/hrt_limit_sample.sv
 rtl/hrt_limit_package.sv
