@@ -202,9 +202,34 @@ module hrt_monitor_counters
   // ENERGY
   // One multiplier forms estimate x interval for the core about to be read,
   // and partition sums collect them by the window set's map.
-  logic [  EnergyW-1:0]                  core_energy;
+  logic [EnergyW-1:0] core_energy;
   logic [NUM_PARTS-1:0][PartEnergyW-1:0] part_energy;
-  logic [ PART_IDX_W-1:0]                energy_part;  // partition of the core in the read slot
+  logic [PART_IDX_W-1:0] energy_part;  // partition of the core in the read slot
+  logic [CORE_IDX_W-1:0] energy_core;  // core of the next read slot
+  power_t energy_estimate;
+  interval_t energy_interval;
+
+  always_comb begin
+    unique case (state)
+      WALK_READ:  energy_core = index[CORE_IDX_W-1:0];
+      WALK_WRITE: energy_core = index[CORE_IDX_W-1:0] + 1'b1;
+      default:    energy_core = '0;
+    endcase
+  end
+
+  // The estimate is selected one slot ahead and the interval registered, so
+  // the multiply starts from flops rather than from the port. This is exact
+  // because est_i and win_i hold still from stage C to the next boundary, and
+  // a walk started by an abort adds no energy.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      energy_estimate <= '0;
+      energy_interval <= '0;
+    end else begin
+      energy_estimate <= est_i[energy_core].estimate;
+      energy_interval <= win_i.interval;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,7 +237,7 @@ module hrt_monitor_counters
       part_energy <= '0;
       energy_part <= '0;
     end else begin
-      core_energy <= EnergyW'(est_i[index[CORE_IDX_W-1:0]].estimate) * EnergyW'(win_i.interval);
+      core_energy <= EnergyW'(energy_estimate) * EnergyW'(energy_interval);
       // The write slot follows the read slot of the same index, so the map is
       // looked up one cycle early to keep it out of the partition add.
       energy_part <= win_i.core_part[index[CORE_IDX_W-1:0]];
