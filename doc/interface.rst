@@ -2643,8 +2643,11 @@ The ramp limiter keeps the rise of the total issue rate within ``RAMP_STEP``
 per interval. It lowers caps in stage R, computes the grants for the next
 window, clamps every cap to its recent usage just before the boundary and hands
 the trimmed grants to the actuator. It also keeps the droop blame and the
-partition penalties. The unit is ``hrt_ramp_limiter`` with the blame logic in
-``hrt_ramp_blame``.
+partition penalties. The unit is ``hrt_ramp_limiter``, which holds the stage R
+sequence and contains four blocks: ``hrt_ramp_reclaim`` (usage, cap decreases
+and the slack budget of stage R), ``hrt_ramp_grant`` (room, the two passes and
+the trim), ``hrt_ramp_clamp`` (the boundary clamp, the trip hold and the
+delivery) and ``hrt_ramp_blame`` (the droop blame and the penalties).
 
 Caps are counted in sixteenths of a core's peak issue rate. A core at slow level
 L has a cap of 16 - L, so caps run from 1 to 16. A core at P-state p can issue
@@ -2742,7 +2745,8 @@ Event                  Cycle after the start pulse
 ``done_o``             59
 =====================  =====================================================
 
-Both move out by up to 4 cycles when the boundary clamp holds the multipliers.
+Both move out by up to 4 cycles when the boundary clamp multiplies, because
+stage R waits for it.
 The unit asserts that ``done_o`` comes within ``WC_RAMP`` (72) cycles.
 
 An ``abort`` returns stage R to idle with no ``done_o``. Cap decreases already

@@ -25,7 +25,11 @@ rtl/hrt_thermal_limiter.sv
 rtl/hrt_allocator_search.sv
 rtl/hrt_allocator_bank.sv
 rtl/hrt_allocator.sv
+rtl/hrt_ramp_pkg.sv
 rtl/hrt_ramp_blame.sv
+rtl/hrt_ramp_reclaim.sv
+rtl/hrt_ramp_grant.sv
+rtl/hrt_ramp_clamp.sv
 rtl/hrt_ramp_limiter.sv
 rtl/hrt_monitor_log.sv
 rtl/hrt_monitor_counters.sv

@@ -94,9 +94,9 @@ module hrt_formal_ramp
   always_comb begin
     trimming = (state == StatePass2) || (state == StateDrain);
     if (state == StateDrain) begin
-      trimmed_pairs = u_ramp.pair_busy ? (PairW + 1)'(Pairs - 1) : (PairW + 1)'(Pairs);
+      trimmed_pairs = u_ramp.u_grant.pair_busy ? (PairW + 1)'(Pairs - 1) : (PairW + 1)'(Pairs);
     end else begin
-      trimmed_pairs = {1'b0, u_ramp.pair_step} - (PairW + 1)'(u_ramp.pair_busy);
+      trimmed_pairs = {1'b0, u_ramp.u_grant.pair_step} - (PairW + 1)'(u_ramp.u_grant.pair_busy);
     end
   end
 
@@ -110,12 +110,12 @@ module hrt_formal_ramp
   sum_t   [ NUM_CORES-1:0] reach;  // prefix plus own grant
 
   always_comb begin
-    first_core = {u_ramp.rotate, 1'b0};
+    first_core = {u_ramp.u_grant.rotate, 1'b0};
     last_core  = first_core - CORE_IDX_W'(1);
     for (int core = 0; core < NUM_CORES; core++) begin
       order[core]   = {1'b0, CORE_IDX_W'(core) - first_core};
       trimmed[core] = order[core] < order_t'({trimmed_pairs, 1'b0});
-      reach[core]   = sum_t'(u_ramp.prefix[core]) + sum_t'(u_ramp.grant[core]);
+      reach[core]   = sum_t'(u_ramp.u_grant.prefix[core]) + sum_t'(u_ramp.u_grant.grant[core]);
     end
   end
 
@@ -138,16 +138,19 @@ module hrt_formal_ramp
   // cycle behind pass 2, and keeps a running total and the budget left.
   always_comb begin
     if (rst_ni) begin
-      busy_state_l : assert (!u_ramp.pair_busy || trimming || state == StateIdle);
+      busy_state_l : assert (!u_ramp.u_grant.pair_busy || trimming || state == StateIdle);
     end
     if (rst_ni && trimming) begin
-      drain_step_l : assert (state != StateDrain || u_ramp.pair_step == '0);
-      busy_l : assert (state != StatePass2 || u_ramp.pair_busy == (u_ramp.pair_step != '0));
+      drain_step_l : assert (state != StateDrain || u_ramp.u_grant.pair_step == '0);
+      busy_l :
+      assert (state != StatePass2 || u_ramp.u_grant.pair_busy == (u_ramp.u_grant.pair_step != '0));
       trim_pair_l :
-      assert (!u_ramp.pair_busy || u_ramp.trim_pair == u_ramp.rotate + pair_t'(trimmed_pairs));
+      assert (!u_ramp.u_grant.pair_busy
+              || u_ramp.u_grant.trim_pair == u_ramp.u_grant.rotate + pair_t'(trimmed_pairs));
       books_l :
-      assert (sum_t'(u_ramp.budget_left) + sum_t'(u_ramp.granted_sum) == sum_t'(pool_budget_q));
-      none_trimmed_l : assert (trimmed_pairs != '0 || u_ramp.granted_sum == '0);
+      assert (sum_t'(u_ramp.u_grant.budget_left) + sum_t'(u_ramp.u_grant.granted_sum)
+              == sum_t'(pool_budget_q));
+      none_trimmed_l : assert (trimmed_pairs != '0 || u_ramp.u_grant.granted_sum == '0);
     end
   end
 
@@ -159,13 +162,13 @@ module hrt_formal_ramp
     always_comb begin
       if (rst_ni && trimming && trimmed[core]) begin
         if (core == first_core) begin
-          first_prefix_l : assert (u_ramp.prefix[core] == '0);
+          first_prefix_l : assert (u_ramp.u_grant.prefix[core] == '0);
         end else begin
-          chain_l : assert (sum_t'(u_ramp.prefix[core]) == reach[Before]);
+          chain_l : assert (sum_t'(u_ramp.u_grant.prefix[core]) == reach[Before]);
         end
-        reach_l : assert (reach[core] <= sum_t'(u_ramp.granted_sum));
+        reach_l : assert (reach[core] <= sum_t'(u_ramp.u_grant.granted_sum));
         if (order[core] + order_t'(1) == order_t'({trimmed_pairs, 1'b0})) begin
-          last_l : assert (reach[core] == sum_t'(u_ramp.granted_sum));
+          last_l : assert (reach[core] == sum_t'(u_ramp.u_grant.granted_sum));
         end
       end
     end
