@@ -76,8 +76,6 @@ module hrt_ramp_clamp
   // SCALE MULTIPLES
   // Every digit multiple of the scale is registered, so the multiply is a
   // table look-up per 4-bit digit of the count and an add of five terms.
-  // Group 0 takes its count straight from the port, which leaves no time
-  // for a full multiplier.
   typedef logic [RATE_SCALE_W+Digit-1:0] multiple_t;
 
   multiple_t [DigitValues-1:0] multiple;
@@ -92,43 +90,46 @@ module hrt_ramp_clamp
     end
   end
 
-  function automatic product_t scaled(input count_t count);
-    logic     [Digits*Digit-1:0]               digits;
-    logic     [      Digits-1:0][ProductW-1:0] term;
-    logic     [    ProductW-1:0]               full;
-    product_t                                  result;
-    digits = (Digits * Digit)'(count);
-    for (int digit = 0; digit < Digits; digit++) begin
-      term[digit] = ProductW'(multiple[digits[Digit*digit+:Digit]]) << (Digit * digit);
-    end
-    full            = (term[0] + term[1]) + (term[2] + term[3]) + term[4];
-    result.whole    = full[ProductW-1:RATE_SCALE_FRAC];
-    result.sticky   = |full[RATE_SCALE_FRAC-1:0];
-    result.fraction = full[RATE_SCALE_FRAC-1-:ExcessFrac];
-    return result;
-  endfunction
-
   // USAGE
-  // Group 0 is multiplied at step 0, and groups 1 to 3 from the copy of the
+  // Group 0 is looked up at step 0, and groups 1 to 3 from the copy of the
   // counts taken there. Boundaries are far more than three cycles apart, so
-  // the step register alone picks the operand.
-  count_t   [NUM_CORES-1:0] live_count;
-  product_t [    Lanes-1:0] product;
+  // the step register alone picks the operand. The looked-up terms are
+  // registered and added after the register, because group 0 takes its count
+  // straight from the port and the add does not fit behind the port budget.
+  count_t    [NUM_CORES-1:0]             live_count;
+  multiple_t [    Lanes-1:0][Digits-1:0] digit_term;
+  product_t  [    Lanes-1:0]             product;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_count <= '0;
-      product    <= '0;
+      digit_term <= '0;
     end else begin
       if (seq_i.pre_t0) begin
         live_count <= issue_live_i;
       end
       if (seq_i.pre_t0 || busy_o) begin
         for (int lane = 0; lane < Lanes; lane++) begin
-          product[lane] <= scaled(
-              busy_o ? live_count[lane*Groups+int'(clamp_group)] : issue_live_i[lane*Groups]);
+          automatic logic [Digits*Digit-1:0] digits;
+          digits = (Digits * Digit)'(busy_o ? live_count[lane*Groups+int'(clamp_group)]
+                                            : issue_live_i[lane*Groups]);
+          for (int digit = 0; digit < Digits; digit++) begin
+            digit_term[lane][digit] <= multiple[digits[Digit*digit+:Digit]];
+          end
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      automatic logic [ProductW-1:0] full = '0;
+      for (int digit = 0; digit < Digits; digit++) begin
+        full += ProductW'(digit_term[lane][digit]) << (Digit * digit);
+      end
+      product[lane].whole    = full[ProductW-1:RATE_SCALE_FRAC];
+      product[lane].sticky   = |full[RATE_SCALE_FRAC-1:0];
+      product[lane].fraction = full[RATE_SCALE_FRAC-1-:ExcessFrac];
     end
   end
 
