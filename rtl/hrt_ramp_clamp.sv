@@ -41,25 +41,19 @@ module hrt_ramp_clamp
   // The fields are registered on entry to keep the port out of the reclaim
   // compare. This is exact because the active set changes only at a
   // boundary, and the clamp runs in the eight cycles before one.
-  settings_t settings;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settings <= '0;
-    end else begin
-      settings <= settings_i;
-    end
-  end
+  settings_t                  settings;
 
   // CLAMP STEPS
   // Timing relative to the pre_t0 cycle (step 0)
-  logic [ClampSteps-1:0] clamp_step;
-  logic [           1:0] clamp_group;
+  logic      [ClampSteps-1:0] clamp_step;
+  logic      [           1:0] clamp_group;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      settings   <= '0;
       clamp_step <= '0;
     end else begin
+      settings   <= settings_i;
       clamp_step <= {clamp_step[ClampSteps-2:0], seq_i.pre_t0};
     end
   end

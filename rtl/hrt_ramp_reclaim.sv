@@ -29,30 +29,23 @@ module hrt_ramp_reclaim
   // The fields are registered on entry to keep the port out of the reclaim
   // compare. This is exact because the active and window sets change only at
   // a boundary, and stage R never starts within a cycle of one.
-  settings_t settings;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settings <= '0;
-    end else begin
-      settings <= settings_i;
-    end
-  end
+  settings_t                 settings;
 
   // USAGE
   // The counts are registered ahead of the multiply, so the usage of the
   // last group lands in the idle cycle before the caps step.
-  count_t   [    Lanes-1:0] count;
-  logic     [          1:0] count_group;
-  logic                     count_valid;
-  product_t [    Lanes-1:0] product;
-  logic     [          1:0] product_group;
-  logic                     product_valid;
-  cap_t     [NUM_CORES-1:0] usage;
-  excess_t  [NUM_CORES-1:0] excess;
+  count_t    [    Lanes-1:0] count;
+  logic      [          1:0] count_group;
+  logic                      count_valid;
+  product_t  [    Lanes-1:0] product;
+  logic      [          1:0] product_group;
+  logic                      product_valid;
+  cap_t      [NUM_CORES-1:0] usage;
+  excess_t   [NUM_CORES-1:0] excess;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      settings      <= '0;
       count         <= '0;
       count_group   <= '0;
       count_valid   <= 1'b0;
@@ -60,6 +53,7 @@ module hrt_ramp_reclaim
       product_group <= '0;
       product_valid <= 1'b0;
     end else begin
+      settings      <= settings_i;
       count_valid   <= multiply_i;
       product_valid <= count_valid;
       if (multiply_i) begin
