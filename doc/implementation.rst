@@ -299,22 +299,92 @@ out from registers
 (TNS -362,443.3 ps)
 ``hrt_thermal_limiter`` (94b89e7), live-above         58,025   7,596.1   +521.9              -48.9    +699.1    -40.0
 escalation order
+``hrt_monitor`` (e594340), estimate selected a slot   21,670   3,523.4   +404.0 (0)          -48.9    +775.7    -56.5
+ahead and the interval registered
 ====================================================  =======  ========  ==================  =======  ========  =======
 
 Empty cells were not reported by the run. Every figure is from
-``make synth UNIT=<unit>``. The monitor still misses WC setup on the path from
-the estimate input through the 32-way estimate select and the multiply by the
-interval into the core energy accumulators. The ramp limiter misses by
-533.2 ps on paths from ``cfg_i`` and ``seq_i`` into ``slack_term``,
-``clamp_slack``, ``product_whole`` and ``room``, which carry the unit's 889 ps
-input budget. In the full synthesis at the start of this revision the same
-groups, fed by registers, had +220.8 to +264.5 ps, so whether they fail in the
-full design after the grant change is not known. The calibration unit (its
-estimate pairs now added behind the port register, a9a107a) synthesized to
-79,012 cells and 9,930.9 um2 on 94b89e7, but ``scripts/synth_report.sh`` stopped
-with "no top module" on its statistics, which list no submodule, so its slack
-was not read and that run counts as failed. The estimator counters were not
-synthesized after their change.
+``make synth UNIT=<unit>``. The calibration unit (its estimate pairs now added
+behind the port register, a9a107a) synthesized to 79,012 cells and
+9,930.9 um2 on 94b89e7, but ``scripts/synth_report.sh`` stopped with "no top
+module" on its statistics, which list no submodule, so its slack was not read
+and that run counts as failed. The estimator counters were not synthesized
+after their change.
+
+Monitor energy path and ramp limiter split
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The monitor missed WC setup by 152.1 ps from ``est_i`` through the 32-way
+estimate select and the multiply by the interval into ``core_energy``. The
+counters now register the estimate of the core in the next read slot and the
+window set's interval, and the multiply starts from those flops. Both inputs
+hold still from stage C to the next boundary, and a walk started by an abort
+adds no energy, so the counters and the read latency are unchanged.
+
+Runs of ``make synth UNIT=hrt_monitor`` and ``make synth
+UNIT=hrt_ramp_limiter`` at 39eb107 gave the same figures as the rows of
+e992ce9 and 94b89e7 above. The ramp limiter (84,574 cells with the blame)
+missed by 533.2 ps on paths from ``cfg_i`` and ``seq_i`` into ``slack_term``,
+``clamp_slack``, ``product_whole`` and ``room``. It is now split along its functions, with the
+stage R sequence left in ``hrt_ramp_limiter``:
+
+- ``hrt_ramp_reclaim``: the stage R usage, the cap decreases and the slack
+  budget,
+- ``hrt_ramp_grant``: room, pass 1, the pool, pass 2 and the trim,
+- ``hrt_ramp_clamp``: the boundary clamp, the trip hold and the delivery,
+- ``hrt_ramp_blame``, unchanged.
+
+Each block is synthesized alone with every port on the unit budget, so each
+registers what it takes from a port before a long path. The behaviour at the
+unit's ports is cycle-exact, and the timing tables of the specification are
+unchanged:
+
+- The ramp headroom, step and rate scales are registered in the reclaim and
+  clamp blocks, and the partition map and enables in the grant block. The
+  active and window sets change only at a boundary, and neither stage R nor
+  the clamp reads them within a cycle of one.
+- Stage R registers its counts ahead of its own multipliers. The usage of the
+  last group lands in the idle cycle before the caps step, so the raise stays
+  at cycle 8 and the done at cycle 59.
+- The stage R slack is charged one cycle after the caps step from the
+  registered levels and P-states. The sum is first read in the pool step, 33
+  cycles after the caps step.
+- Room is taken from the slow and target levels alone, because a cap-limited
+  core is never reclaimed.
+- The clamp has its own multipliers, which were shared with stage R. Group 0
+  is multiplied from ``issue_live_i`` in the ``pre_t0`` cycle, which leaves
+  no time for a full multiplier after the port budget, so the clamp keeps a
+  registered table of the 16 digit multiples of the active scale and adds
+  five looked-up terms.
+- Each clamp group is charged in the cycle after its clamp from registered
+  levels, P-states and usage, and the last group goes straight into the total
+  at t0 - 3, in time for the delivery.
+- The reclaim and clamp blocks each register their own raise level, and the
+  unit's ``raise_level_o`` is the higher of the two.
+
+Figures of the split from ``make synth UNIT=<block>``:
+
+=======================================================  =======  ========  ==================  =======  ========  =======
+Block (commit)                                           Cells    Area      WC setup (TNS)      WC hold  BC setup  BC hold
+=======================================================  =======  ========  ==================  =======  ========  =======
+``hrt_ramp_reclaim`` (e594340)                           32,774   3,842.7   +434.0 (0)          -48.9    +784.2    -40.0
+``hrt_ramp_grant`` (e594340)                             13,507   1,593.8   +441.4 (0)          -48.9    +663.3    -40.0
+``hrt_ramp_clamp`` (e594340), digit terms added ahead    33,549   3,756.7   -220.1 (-6,776.4)   -48.9    +544.7    -40.0
+of the product register
+=======================================================  =======  ========  ==================  =======  ========  =======
+
+At e594340 the clamp missed by 220.1 ps from ``issue_live_i`` through the
+look-up and the five-term add into the product registers. Every other group
+of the clamp had at least +109.9 ps. The looked-up terms are now registered
+and added after the register (d224125).
+
+The clamp after that change (d224125) and the whole unit after the split
+were queued for synthesis but had not run when this revision closed, because
+the machine's synthesis slots were taken, so both have no figures yet. The
+three blocks at e594340 and the blame (22,617 cells in the run at 39eb107)
+add up to 102,447 cells before the unit's own sequence logic, against 84,574
+for the whole unit before the split. The growth comes from the clamp's own
+multipliers and from the registered settings and staging in each block.
 
 Layout
 ------
@@ -463,6 +533,10 @@ The units and slices of layout are these:
      - 1
      - ``hrt_allocator_divider_slice`` (the 4 dividers), ``hrt_allocator_search``, ``hrt_allocator_bank``
      - the divider slice passes, the search and bank are synthesized only, the rest of the unit (53,085 cells) needs an RTL split
+   * - ``hrt_ramp_limiter``
+     - 1
+     - ``hrt_ramp_reclaim``, ``hrt_ramp_grant``, ``hrt_ramp_clamp``, ``hrt_ramp_blame``
+     - synthesized only, every block under 40,000 cells, the clamp's last timing fix not yet synthesized
 
 The slice wrappers in ``syn/slices/`` instantiate the unit's own submodules
 unchanged, with the unit's parameters and constant ties.
@@ -476,8 +550,6 @@ an RTL split along functions they already have:
 - calibration: one datapath block per rail (about 11,800 cells each),
 - thermal limiter: sensor capture and scan, and the core levels (35,578 cells
   together),
-- ramp limiter: reclaim and slack, the grant passes and trim, and the
-  boundary clamp (46,832 cells together), beside the blame,
 - configuration: the shadow registers, the active and window copies, the
   field checks and the rail check (registers 51,415 and check 49,503 cells),
 - allocator: demand capture and bounds, and result collection (53,085 cells
