@@ -371,6 +371,8 @@ Block (commit)                                           Cells    Area      WC s
 ``hrt_ramp_grant`` (e594340)                             13,507   1,593.8   +441.4 (0)          -48.9    +663.3    -40.0
 ``hrt_ramp_clamp`` (e594340), digit terms added ahead    33,549   3,756.7   -220.1 (-6,776.4)   -48.9    +544.7    -40.0
 of the product register
+``hrt_ramp_clamp`` (d224125), terms registered and      35,412   4,118.8   +72.5 (0)           -48.9    +480.7    -40.0
+added after the register
 =======================================================  =======  ========  ==================  =======  ========  =======
 
 At e594340 the clamp missed by 220.1 ps from ``issue_live_i`` through the
@@ -378,12 +380,14 @@ look-up and the five-term add into the product registers. Every other group
 of the clamp had at least +109.9 ps. The looked-up terms are now registered
 and added after the register (d224125).
 
-The clamp after that change (d224125) and the whole unit after the split
-were queued for synthesis but had not run when this revision closed, because
-the machine's synthesis slots were taken, so both have no figures yet. The
-three blocks at e594340 and the blame (22,617 cells in the run at 39eb107)
-add up to 102,447 cells before the unit's own sequence logic, against 84,574
-for the whole unit before the split. The growth comes from the clamp's own
+After that change every block meets WC setup alone. The worst clamp path is
+now ``prefix_i`` through the boundary trim and the slot multiply into
+``grant_o`` (+72.5 ps). The whole unit after the split was queued for
+synthesis but had not run when this revision closed, because the machine's
+synthesis slots were taken, so it has no figures yet. The three blocks
+(the clamp at d224125) and the blame (22,617 cells in the run at 39eb107) add
+up to 104,310 cells before the unit's own sequence logic, against 84,574 for
+the whole unit before the split. The growth comes from the clamp's own
 multipliers and from the registered settings and staging in each block.
 
 Layout
@@ -536,7 +540,7 @@ The units and slices of layout are these:
    * - ``hrt_ramp_limiter``
      - 1
      - ``hrt_ramp_reclaim``, ``hrt_ramp_grant``, ``hrt_ramp_clamp``, ``hrt_ramp_blame``
-     - synthesized only, every block under 40,000 cells, the clamp's last timing fix not yet synthesized
+     - synthesized only, every block under 40,000 cells and meeting WC setup alone
 
 The slice wrappers in ``syn/slices/`` instantiate the unit's own submodules
 unchanged, with the unit's parameters and constant ties.
