@@ -24,6 +24,9 @@ rtl/hrt_limit_controller.sv
 rtl/hrt_thermal_limiter.sv
 rtl/hrt_allocator_search.sv
 rtl/hrt_allocator_bank.sv
+rtl/hrt_allocator_demand.sv
+rtl/hrt_allocator_multiply.sv
+rtl/hrt_allocator_collect.sv
 rtl/hrt_allocator.sv
 rtl/hrt_ramp_blame.sv
 rtl/hrt_ramp_limiter.sv
