@@ -135,31 +135,24 @@ module hrt_allocator_multiply
     else $fatal(1, "hrt_allocator_multiply: the cores per rail must equal NumParts");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {
-        scale_job_i,
-        guard_factor_job_i,
-        share_factor_job_i,
-        guard_core_job_i,
-        budget_core_job_i,
-        rail_cut_job_i
-      }
-  ));
+  logic [5:0] job_select;
+
+  assign job_select = {
+    scale_job_i,
+    guard_factor_job_i,
+    share_factor_job_i,
+    guard_core_job_i,
+    budget_core_job_i,
+    rail_cut_job_i
+  };
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(job_select));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_i |-> job_select != '0);
 
   // Only the core jobs are summed
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue_valid_i && issue_sum_i |-> guard_core_job_i || budget_core_job_i);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_i |-> $onehot(
-      {
-        scale_job_i,
-        guard_factor_job_i,
-        share_factor_job_i,
-        guard_core_job_i,
-        budget_core_job_i,
-        rail_cut_job_i
-      }
-  ));
 `endif
 
 endmodule
