@@ -299,6 +299,10 @@ out from registers
 (TNS -362,443.3 ps)
 ``hrt_thermal_limiter`` (94b89e7), live-above         58,025   7,596.1   +521.9              -48.9    +699.1    -40.0
 escalation order
+``hrt_allocator_demand`` (79c6e39), demand lanes,     17,452   2,284.0   +309.7              -9.0     +784.1    -25.0
+bounds and reciprocals
+``hrt_allocator_collect`` (79c6e39), shares, core     28,924   3,716.1   +495.8              -20.1    +734.6    -27.7
+budgets, rail cut and outputs
 ====================================================  =======  ========  ==================  =======  ========  =======
 
 Empty cells were not reported by the run. Every figure is from
@@ -315,6 +319,20 @@ estimate pairs now added behind the port register, a9a107a) synthesized to
 with "no top module" on its statistics, which list no submodule, so its slack
 was not read and that run counts as failed. The estimator counters were not
 synthesized after their change.
+
+The allocator was split for layout into the demand block
+(``hrt_allocator_demand``), the bank behind its operand select
+(``hrt_allocator_multiply``) and the collection block
+(``hrt_allocator_collect``). Its ports keep the same cycles (``make
+unit-allocator`` passes unchanged, 172 cycles in the search case). The operand
+select was placed with the bank's operand registers rather than in the
+collection block, because a path from a block input through the select to a
+block output would carry both unit port budgets, which add up to the whole
+period. The demand and collection blocks hold 46,376 cells together.
+``hrt_allocator_multiply`` and the whole unit were not synthesized after the
+split. The allocator proof (``formal/allocator``, with its bindings moved to
+the new blocks) was run once on 79c6e39. Its base case passed and its induction
+was still open at the 3,600 s limit, so the proof counts as failed there.
 
 Layout
 ------
@@ -461,8 +479,8 @@ The units and slices of layout are these:
      - synthesized only, the rest of the unit (22,277 cells) needs an RTL split
    * - ``hrt_allocator``
      - 1
-     - ``hrt_allocator_divider_slice`` (the 4 dividers), ``hrt_allocator_search``, ``hrt_allocator_bank``
-     - the divider slice passes, the search and bank are synthesized only, the rest of the unit (53,085 cells) needs an RTL split
+     - ``hrt_allocator_divider_slice`` (the 4 dividers), ``hrt_allocator_search``, ``hrt_allocator_multiply`` (the bank and its operand select), ``hrt_allocator_demand``, ``hrt_allocator_collect``
+     - the divider slice passes, the search, demand and collection blocks are synthesized only, the multiply block is not synthesized yet, and the sequence, the budget capture and the divider operand select stay in the unit top
 
 The slice wrappers in ``syn/slices/`` instantiate the unit's own submodules
 unchanged, with the unit's parameters and constant ties.
@@ -480,8 +498,6 @@ an RTL split along functions they already have:
   boundary clamp (46,832 cells together), beside the blame,
 - configuration: the shadow registers, the active and window copies, the
   field checks and the rail check (registers 51,415 and check 49,503 cells),
-- allocator: demand capture and bounds, and result collection (53,085 cells
-  together), beside the bank, search and dividers,
 - limit controller: the per-rail sample path, and the package averages with
   stage L, beside the rail guards.
 
