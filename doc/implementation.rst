@@ -49,6 +49,103 @@ router DRC count above zero or a negative slack in either corner.
 Full design
 -----------
 
+Synthesis at 39eb107
+~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` on the RTL of commit 39eb107 ran Yosys for 113 minutes at four
+cores, 4.5 GB at its peak, on a machine shared with other builds (work folder
+``/tmp/full_synth``). This RTL carries the registered package loop targets,
+the ramp blame sums, the allocator search weights and the rail guard's
+guaranteed portion, and it meets WC setup in the full design. The unit splits
+and timing fixes that came after it were not synthesized as a full design.
+
+=================  ==============================================================
+Figure             Value
+=================  ==============================================================
+Cells              977,793
+Area               124,796.3 um2
+WC setup           +185.8 ps, TNS 0
+WC hold            -48.9 ps, TNS -31,665.8 ps, before clock tree and hold repair
+BC setup           +1,027.9 ps, TNS 0
+BC hold            -43.5 ps, TNS -179,482.0 ps, before clock tree and hold repair
+Endpoints          89,507
+=================  ==============================================================
+
+Cells and area of each unit with its submodules, from the hierarchical
+statistics of the same run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells
+     - Area (um2)
+     - Main parts
+   * - ``hrt_sequencer``
+     - 1
+     - 889
+     - 130.3
+     - -
+   * - ``hrt_monitor``
+     - 1
+     - 21,848
+     - 3,546.4
+     - ``hrt_monitor_counters`` 17,440, ``hrt_monitor_log`` 3,503
+   * - ``hrt_droop_agent``
+     - 32
+     - 35,725 (1,116 to 1,129 each)
+     - 4,818.0
+     - -
+   * - ``hrt_thermal_limiter``
+     - 1
+     - 55,839
+     - 7,347.9
+     - 8 x ``hrt_pi_loop`` 2,584
+   * - ``hrt_actuator``
+     - 1
+     - 66,436
+     - 7,907.6
+     - 32 x ``hrt_actuator_pstate`` 564, ``hrt_actuator_search`` 15,340
+   * - ``hrt_calibration``
+     - 1
+     - 78,950
+     - 9,909.4
+     - -
+   * - ``hrt_ramp_limiter``
+     - 1
+     - 84,983
+     - 10,486.8
+     - ``hrt_ramp_blame`` 23,332
+   * - ``hrt_allocator``
+     - 1
+     - 91,918
+     - 11,794.4
+     - ``hrt_allocator_bank`` 20,345, ``hrt_allocator_search`` 12,931, 4 x ``hrt_divider`` 1,335
+   * - ``hrt_config``
+     - 1
+     - 92,192
+     - 10,527.2
+     - ``hrt_config_regs`` 51,482, ``hrt_config_check`` 5,523
+   * - ``hrt_limit_controller``
+     - 1
+     - 137,392
+     - 17,828.4
+     - 4 x ``hrt_rail_guard`` 28,031 to 28,819, 2 x ``hrt_pi_loop`` 5,451
+   * - ``hrt_activity_estimator``
+     - 1
+     - 311,616
+     - 40,499.2
+     - 8 x ``hrt_estimator_counters`` 16,050 to 16,111, 8 x ``hrt_estimator_mac`` 9,021, 8 x ``hrt_estimator_scale`` 7,439 to 7,619, ``hrt_estimator_leakage`` 19,666, ``hrt_estimator_post`` 8,493
+
+The worst WC setup paths all pass. The worst group (+185.8 ps, 240 endpoints)
+starts at the P-state registers of the actuator and runs through 7 cells of
+the P-state block and 32 of the ramp limiter into ``slack_term``. The next are
+the same start into ``clamp_slack`` (+191.0 ps), into the actuator's
+``slow_level_o`` (+271.3 ps) and into ``room`` (+299.2 ps), and the window
+interval into the monitor's core energy (+310.8 ps). The ramp limiter and
+monitor changes after this run take these paths from registers.
+
 Synthesis at b74b410
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -375,7 +472,7 @@ Block (commit)                                           Cells    Area      WC s
 ``hrt_ramp_grant`` (e594340)                             13,507   1,593.8   +441.4 (0)          -48.9    +663.3    -40.0
 ``hrt_ramp_clamp`` (e594340), digit terms added ahead    33,549   3,756.7   -220.1 (-6,776.4)   -48.9    +544.7    -40.0
 of the product register
-``hrt_ramp_clamp`` (d224125), terms registered and      35,412   4,118.8   +72.5 (0)           -48.9    +480.7    -40.0
+``hrt_ramp_clamp`` (d224125), terms registered and       35,412   4,118.8   +72.5 (0)           -48.9    +480.7    -40.0
 added after the register
 =======================================================  =======  ========  ==================  =======  ========  =======
 
