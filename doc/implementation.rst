@@ -607,12 +607,12 @@ Every block is below 40,000 cells. The worst WC setup path is inside the
 commit check, from ``step_q`` into ``low_q``. The blocks were not synthesized
 alone, so their own port budgets have not been timed.
 
-The calibration runs did not start on this revision. ``make synth
-UNIT=hrt_calibration`` (before and after the split) and ``make synth
-UNIT=hrt_calibration_rail`` waited for a memory slot until the end. The WC
-setup slack of the calibration unit is therefore still unknown, and no timing
-change was made to its RTL. From the unit total (79,012 cells at 94b89e7) we
-expect about 19,750 cells per rail block.
+``make synth UNIT=hrt_calibration`` after the split, on the calibration RTL
+of fdbfafd, gave 79,991 cells and 10,055.4 um2 with WC setup +173.7 ps, WC
+hold -36.7 ps, BC setup +521.4 ps and BC hold -34.3 ps. Each rail block is
+about 20,000 cells (20,021 for rail 3). The unit before the split and the rail
+block alone were not synthesized on this revision, so the rail block's own
+port budgets have not been timed.
 
 Both splits pass their benches unchanged: ``make unit-estimator`` with its
 four calibration cases on fdbfafd, and ``make unit-config`` with 21 cases on
@@ -634,8 +634,10 @@ select was placed with the bank's operand registers rather than in the
 collection block, because a path from a block input through the select to a
 block output would carry both unit port budgets, which add up to the whole
 period. The demand and collection blocks hold 46,376 cells together.
-``hrt_allocator_multiply`` and the whole unit were not synthesized after the
-split. The allocator proof (``formal/allocator``, with its bindings moved to
+``make synth UNIT=hrt_allocator_multiply`` on 79c6e39 gave 31,271 cells
+(the bank 20,459 and the select 10,812) and 3,611.0 um2, with WC setup
++441.2 ps, WC hold -48.9 ps, BC setup +765.1 ps and BC hold -40.0 ps. The
+whole unit was not synthesized after the split. The allocator proof (``formal/allocator``, with its bindings moved to
 the new blocks) was run once on 79c6e39. Its base case passed and its induction
 was still open at the 3,600 s limit, so the proof counts as failed there.
 
@@ -836,11 +838,11 @@ The units and slices of layout are these:
    * - ``hrt_allocator``
      - 1
      - ``hrt_allocator_divider_slice`` (the 4 dividers), ``hrt_allocator_search``, ``hrt_allocator_multiply`` (the bank and its operand select), ``hrt_allocator_demand``, ``hrt_allocator_collect``
-     - the divider slice passes, the search, demand and collection blocks are synthesized only, the multiply block is not synthesized yet, and the sequence, the budget capture and the divider operand select stay in the unit top
+     - the divider slice passes, the search, demand, multiply and collection blocks are synthesized only, and the sequence, the budget capture and the divider operand select stay in the unit top
    * - ``hrt_calibration``
      - 1
      - ``hrt_calibration_rail`` (one of four)
-     - not synthesized yet, the stage chain and ``done_o`` stay in the unit
+     - synthesized only as part of the unit (rail block about 20,000 cells), the stage chain and ``done_o`` stay in the unit
    * - ``hrt_config``
      - 1
      - ``hrt_config_port``, ``hrt_config_shadow``, ``hrt_config_active``, ``hrt_config_check``
