@@ -985,5 +985,11 @@ output file written through the sixth minute, the last sample before these
 notes were committed. The b74b410 run stopped at 6.7 GB after 19 minutes
 looked the same, so one stage of the front end runs long at a flat memory
 size. We did not find which stage it is, because Verilator writes its stage
-figures only at the end. The run was left going, and its samples are in
-``build/gate_sim/progress.log``.
+figures only at the end. That run ended when its shell was closed after
+428 s, with no result.
+
+A third run, ``make gate-sim JOBS=2 GATE_MEMORY_GB=14`` on the same netlist
+with the scripts of this revision, reached 6,604 MB in the front end within
+five minutes and stayed there with no output file through minute 20, when it
+was stopped to leave the machine to the test runs. The gate-level test of the
+full netlist therefore has no result.

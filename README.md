@@ -149,6 +149,8 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Mutants | every row killed, proved or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent (m12, m15, m24), 2 waived (m25, m26) | `make mutants` |
 | Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt` | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none, and no warning | none, and no warning | `make elab` |
+| Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +185.8 ps, BC +1,027.9 ps, 977,793 cells and 124,796.3 um2 on commit 39eb107 (hold is repaired only in layout) | `make synth` |
+| Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 39eb107 | `make gate-reset GATE_MEMORY_GB=11` |
 | `.ci/run` wall time | about half an hour | 42 min 8 s on 8 cores from a clean clone with an empty HOME (commit 740af78): lint 40 s and elab 97 s beside the tests and coverage (17 min) and the proofs (15 min, the allocator proof 828 s of it), then the mutant copies (25 min). After that run only the documents and the synthesis report script changed, which CI does not read | `.ci/run` |
 
 ## Known issues
@@ -198,15 +200,12 @@ Verification:
 
 Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 
-- The full design misses WC setup by 422.8 ps (TNS -16,082.7 ps, `make synth` on the RTL at the start of this revision) on the PL1 and PL2 target and ceiling paths, and by 88.5 ps from the sequencer into the actuator's slow levels; both were fixed in the RTL afterwards (limit controller +77.0 ps and actuator +107.4 ps with `make synth UNIT=`), and the full design was not synthesized again.
-- `hrt_monitor` misses WC setup by 152.1 ps (`make synth UNIT=hrt_monitor`) from the estimate input through the 32-way estimate select and the multiply by the interval into the core energy accumulators, which need a register stage.
-- `hrt_calibration` missed WC setup by 63.2 ps before its add was moved behind the port register (`make synth UNIT=hrt_calibration`); after it the unit synthesized to 79,012 cells, but `scripts/synth_report.sh` stops with "no top module" on a unit without submodules, so its slack is unknown.
-- `hrt_ramp_limiter` misses WC setup by 533.2 ps alone (`make synth UNIT=hrt_ramp_limiter`, after the grants in slots) on paths from `cfg_i` and `seq_i` that carry the unit's 889 ps input budget; the same groups had +220.8 to +264.5 ps in the full design at the start of this revision, and the full design was not synthesized after the change.
+- The full design meets WC setup at synthesis on commit 39eb107 (+185.8 ps, 977,793 cells, `make synth`), but the unit splits and timing changes after it were not synthesized as a full design, because one full run takes about two hours on this machine.
+- The whole ramp limiter, actuator and thermal limiter after their splits, `hrt_actuator_slots`, `hrt_thermal_levels`, the P-state slice with its step block, `hrt_limit_sample` and `hrt_limit_package` have no synthesis figures yet (`make synth UNIT=`), because their runs waited for memory behind the full synthesis and the tests; every other new block meets WC setup alone, `hrt_actuator_levels` by only 2.6 ps.
 - `make pnr UNIT=hrt_droop_agent` fails BC hold by 0.2 ps on `primed_q[1]` after three attempts, with 0 DRC violations and 0 unrouted nets.
-- `make pnr UNIT=hrt_rail_guard` (earlier revision) was stopped in detailed routing with 353 violations, and `make pnr UNIT=hrt_monitor` (earlier revision) missed WC setup by 336.0 ps after the clock tree.
-- `make pnr UNIT=hrt_estimator_cluster_slice` on 39eb107 missed WC setup by 12.1 ps at global route on three paths from slice ports, and its router was stopped by the kernel at 9,764 MB in the second detailed routing pass; the paths were moved behind registers afterwards (788d70b, fffe529), which was not laid out again.
-- The package, hotspot, P-state, search, bank and blame slices have synthesis figures only, because the full synthesis and the tests took the machine's memory.
-- The actuator, allocator, thermal limiter, ramp limiter, limit controller, calibration and configuration units still have logic above 40,000 cells outside any slice and need an RTL split along existing functions before they can be laid out.
-- `make gate-sim` has no result on the full netlist of this revision's RTL: its Verilator front end reached 6.6 GB within two minutes and then ran on at that size with no output through the sixth minute, like the earlier netlist's run that was stopped after 19 minutes.
-- `make gate-reset GATE_MEMORY_GB=11` passes on the full netlist of this revision's RTL (977,791 cells), with its Icarus compile at 9,125 MB, above the default 9 GB cap.
+- `make pnr UNIT=hrt_estimator_cluster_slice` on 39eb107 missed WC setup by 12.1 ps at global route on three paths from slice ports, and its router was stopped by the kernel at 9,764 MB in the second detailed routing pass; the paths were moved behind registers afterwards, and the slice was not laid out again.
+- `make pnr UNIT=hrt_rail_guard` (earlier revision) was stopped in detailed routing with 353 violations, and `make pnr UNIT=hrt_monitor` (earlier revision) missed WC setup by 336.0 ps after the clock tree; neither was laid out again after its timing fix.
+- Every other unit and slice has synthesis figures only and no layout, because each run of 15,000 to 33,000 cells takes one to two hours and up to 10 GB on this shared machine; the layout table in `doc/implementation.rst` lists them.
+- `make gate-sim` has no result on the full netlist of 39eb107: its Verilator front end held 6.6 GB with no output for 20 minutes and was stopped, as in two earlier runs (6 and 19 minutes).
+- `make gate-reset GATE_MEMORY_GB=11` passes on the full netlist of 39eb107 (977,791 cells), with its Icarus compile at 9,125 MB, above the default 9 GB cap.
 - Every unit takes the whole configuration struct, so unit dies are set by their port count (3,907 port bits for the droop agent, 8,924 for the monitor).
