@@ -256,7 +256,7 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x03A4  RAIL_CURRENT_LIMIT     4      16    8000                     Peak current limit per rail, current code (lock bit 3)
 0x03B4  RAIL_KP                1      16    0x0400                   Rail loop proportional gain
 0x03B8  RAIL_KI                1      16    0x0200                   Rail loop integral gain
-0x03BC  RAIL_BUDGET_MAX        1      20    0x06A43                  Rail budget ceiling, power format
+0x03BC  RAIL_BUDGET_MAX        1      20    0xFFFFF                  Rail budget ceiling, power format
 0x03C0  TRIP_LEVEL             1      4     10                       First escalation level
 0x03C4  TRIP_STEP              1      4     2                        Trip level increase per further escalation
 0x03C8  DROPOUT_TIMEOUT        1      8     192                      Cycles without a sample before a rail drops out
@@ -302,7 +302,7 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x0670  RAIL_LOAD_OFFSET       1      16    361                      Rail current at zero activity, current code
 0x0674  RAIL_CORRECT_SHIFT     1      3     0                        A sample corrects the model current by 2^-n of its error
 0x0678  RAIL_BIAS_SHIFT        1      3     2                        A sample moves the model bias by 2^-n of its error
-0x067C  RAIL_RISE              1      20    0x01A90                  Rail budget ceiling above the rail power, power format
+0x067C  RAIL_RISE              1      20    0xFFFFF                  Rail budget ceiling above the rail power, power format
 0x0680  CAL_SETTLE             1      4     5                        Windows skipped from a load change, 0 for none
 ======  =====================  =====  ====  =======================  ================================================================
 
@@ -1758,16 +1758,11 @@ The rail loop runs once per valid sample, with the output going to
 ``rail_budget_o[r]``. It does not run while the rail is dropped out, so the
 budget is held. It also skips a sample that arrives while its previous update
 is still running, which can only happen when samples are closer than six
-cycles. P is the rail power of the same sample. The loop's max is:
-
-- min(RAIL_BUDGET_MAX, P + RAIL_RISE) for a sample at or under the setpoint,
-- min(RAIL_BUDGET_MAX, P) for a sample over the setpoint.
-
-No update leaves the budget more than RAIL_RISE above the power the rail
-drew. A rail budget that is not cut by the rail therefore follows the rail
-power, and it can rise by at most RAIL_RISE over the power of the last
-interval when the cores take up their grants. Over the setpoint the budget
-never stays above the measured power.
+cycles. The loop's max is min(RAIL_BUDGET_MAX, P + RAIL_RISE), where P is the
+rail power of the same sample, so no update leaves the budget more than
+RAIL_RISE above the power the rail drew. A rail budget that is not cut by the
+rail therefore follows the rail power, and it can rise by at most RAIL_RISE
+over the power of the last interval when the cores take up their grants.
 
 Upward integration is enabled when all of these hold in the cycle the loop
 starts:
@@ -1784,52 +1779,6 @@ intervals after it the rail runs under its setpoint with its cores held by the
 trip, not by the budget. Without the last condition the integrator would rise
 after every trip. The loop may always integrate downward. Neither ``binding_o``
 nor the package loops take part in the rule.
-
-Loop analysis
-^^^^^^^^^^^^^
-
-The rail budget acts on the rail only where it lies below the power the cores
-would draw without it. The allocator counts a rail as cut when the budget is
-below the summed core demand, which is the full-rate estimate, so a budget can
-be "cut" and still sit above the power the cores draw at their own issue rate.
-A budget in that gap changes nothing at the rail.
-
-With a clamp at P + RAIL_RISE alone, the budget entered a step over the
-setpoint from up to RAIL_RISE above the rail power. The integrator then had to
-cross the gap at RAIL_KI x e per sample before the cores felt any cut. In
-``closed_rail_setpoint`` the budget fell from about 52 W to 27 W over 15
-intervals while the rail drew about 41 W, then cut the cores, and the package
-swung in a 16-interval cycle. The period was set by the size of the gap, not
-by the gains.
-
-The clamp at P for a sample over the setpoint removes the gap. Such a sample
-measures a power above the setpoint power (the setpoint current at the sample's
-voltage), so the clamp alone never takes the budget below the setpoint. The
-integrator and the proportional term take it the rest of the way, and the
-loop then acts as a linear loop on a plant that answers one allocation later.
-
-With N samples in an interval the integrator moves the budget by
-k = N x RAIL_KI / 2^12 times the power error per interval (k = 1 with the reset
-gain and an interval of 512 cycles). A new budget reaches the cores in the
-allocation after the next boundary, and the regulator current follows within
-a few hundred cycles. If a fraction a of the samples of an interval already
-sees the budget of the last boundary and the rest sees the one before it, the
-loop has the characteristic equation
-
-  z^2 - (1 - k x a) x z + k x (1 - a) = 0
-
-and is stable for k x (1 - a) < 1. With k = 1 the poles have a magnitude of
-sqrt(1 - a), 0.71 for a = 0.5. Because N grows with the interval and 1 - a
-shrinks with it, the product stays near RAIL_KI x D / 2^18 for a delay of D
-cycles from the boundary to the new current, so a RAIL_KI chosen for one
-interval holds for longer ones.
-
-RAIL_RISE only bounds how fast the budget follows the rail power up, and it
-takes no part in the loop while the rail is over its setpoint. Too small a
-rise lets the four rail budgets hold the package down through their sum,
-because each can rise by only RAIL_RISE over its rail's power in an interval.
-Too large a rise hands a rail that recovers from a trip most of
-RAIL_BUDGET_MAX at once, and the trip then has to catch the overshoot.
 
 Latencies
 ^^^^^^^^^
@@ -2135,13 +2084,6 @@ ordinary code, 4.223 W.
   their leakage, (8 x 3 x 4.223 + 4.8) / 0.85 = 124.9 A, rounded to 125 A
   (8000), and RAIL_MARGIN is a tenth of it, 12.5 A (800).
 - The model coefficients are those of the plant's rail, T = 2000 and z = 0.3.
-- RAIL_BUDGET_MAX is the power of the nominal rail at its current limit and
-  the nominal voltage, floor(8000 x 0x6CD / 2^9) = 27203 (106.26 W, 0x06A43),
-  so the rail loop binds a virus from reset.
-- RAIL_RISE is a quarter of that, 6800 (26.56 W, 0x01A90), the same share
-  of the target that the package loops allow above the measured power. An
-  8 W rise on four rails was seen to hold the package down through the rail
-  sum (see Loop analysis).
 
 A power virus on a rail with the reset values is bounded by this limit, while
 the heavy and vector workloads of the testbench plant stay below the setpoint.

@@ -69,7 +69,7 @@ module hrt_config_regs
     settings.rail_current_limit = {NUM_RAILS{CURRENT_W'(8000)}};  // 125 A
     settings.rail_kp            = 16'h0400;
     settings.rail_ki            = 16'h0200;
-    settings.rail_budget_max    = power_t'(20'h06A43);  // 106.26 W, 125 A at 0.85 V
+    settings.rail_budget_max    = POWER_MAX;
     settings.trip_level         = 4'd10;
     settings.trip_step          = 4'd2;
     settings.dropout_timeout    = 8'd192;
@@ -86,7 +86,7 @@ module hrt_config_regs
     settings.rail_load_offset = CURRENT_W'(361);
     settings.rail_correct_shift = 3'd0;
     settings.rail_bias_shift = 3'd2;
-    settings.rail_rise = power_t'(20'h01A90);  // 26.56 W, a quarter of the nominal rail
+    settings.rail_rise = POWER_MAX;
 
     for (int unsigned i = 0; i < NUM_SENSORS; i++) begin
       settings.sensor_hotspot[i] = HOTSPOT_IDX_W'(i / 5);

@@ -625,11 +625,6 @@ module hrt_rail_guard
   // The setpoint sits RAIL_MARGIN under the limit. The error is the margin
   // to it in power terms, (setpoint - current) x voltage shifted into the
   // power format, and fits 21 bits.
-  //
-  // A sample over the setpoint clamps the budget at the power it measured,
-  // without the rise. A budget left above the power the cores draw cuts
-  // nothing, and the integrator would otherwise wind down through that gap
-  // for many intervals before the cores felt it, then overshoot.
   logic signed [      MarginWidth-1:0] margin_q;
   logic        [        VOLTAGE_W-1:0] voltage_q;
   logic                                margin_valid_q;
@@ -671,9 +666,7 @@ module hrt_rail_guard
       rise_q       <= cfg_i.rail_rise;
       budget_max_q <= cfg_i.rail_budget_max;
       headroom_q   <= {1'b0, cfg_i.rail_budget_max} - {1'b0, cfg_i.rail_rise};
-      if (margin_q[MarginWidth-1]) begin
-        clamp_q <= (rail_power_i < budget_max_q) ? rail_power_i : budget_max_q;
-      end else if (!headroom_q[POWER_W] && (rail_power_i < headroom_q[POWER_W-1:0])) begin
+      if (!headroom_q[POWER_W] && (rail_power_i < headroom_q[POWER_W-1:0])) begin
         clamp_q <= rail_power_i + rise_q;
       end else begin
         clamp_q <= budget_max_q;

@@ -130,7 +130,7 @@ function automatic void dir_build_regmap();
   dir_add("RAIL_CURRENT_LIMIT", 16'h03A4, 4, 16, 8000, 3);
   dir_add("RAIL_KP", 16'h03B4, 1, 16, 32'h0400);
   dir_add("RAIL_KI", 16'h03B8, 1, 16, 32'h0200);
-  dir_add("RAIL_BUDGET_MAX", 16'h03BC, 1, 20, 32'h06A43);
+  dir_add("RAIL_BUDGET_MAX", 16'h03BC, 1, 20, 32'hFFFFF);
   dir_add("TRIP_LEVEL", 16'h03C0, 1, 4, 10);
   dir_add("TRIP_STEP", 16'h03C4, 1, 4, 2);
   dir_add("DROPOUT_TIMEOUT", 16'h03C8, 1, 8, 192);
@@ -179,7 +179,7 @@ function automatic void dir_build_regmap();
   dir_add("RAIL_LOAD_OFFSET", REG_RAIL_LOAD_OFFSET, 1, 16, 361);
   dir_add("RAIL_CORRECT_SHIFT", REG_RAIL_CORRECT_SHIFT, 1, 3, 0);
   dir_add("RAIL_BIAS_SHIFT", REG_RAIL_BIAS_SHIFT, 1, 3, 2);
-  dir_add("RAIL_RISE", REG_RAIL_RISE, 1, 20, 32'h01A90);
+  dir_add("RAIL_RISE", REG_RAIL_RISE, 1, 20, 32'hFFFFF);
   dir_add("CAL_SETTLE", REG_CAL_SETTLE, 1, 4, 5);
 endfunction
 

@@ -783,8 +783,7 @@ module tb_hrt_rail_guard;
     setpoint = longint'(cfg.rail_current_limit[1]) - longint'(cfg.rail_margin);
     if (setpoint < 0) setpoint = 0;
     error = ((setpoint - longint'(current)) * 1740) >>> RAIL_POWER_SHIFT;
-    reach = longint'(rail_power);
-    if (longint'(current) <= setpoint) reach += longint'(cfg.rail_rise);
+    reach = longint'(rail_power) + longint'(cfg.rail_rise);
     if (reach > longint'(cfg.rail_budget_max)) reach = longint'(cfg.rail_budget_max);
     expected = pi_step(error, up_en, reach);
     send(current, 1740);
@@ -803,9 +802,9 @@ module tb_hrt_rail_guard;
     t0 = 1'b0;
   endtask
 
-  // Setpoint under the limit, clamp at the rail power plus the rise (at the
-  // rail power alone over the setpoint), and upward integration only for a
-  // rail cut with no trip in this interval or the one prior.
+  // Setpoint under the limit, clamp at the rail power plus the rise, and
+  // upward integration only for a rail cut with no trip in this interval
+  // or the one prior.
   task automatic case_loop();
     int unsigned limit;
     quiet_cores();
