@@ -660,9 +660,8 @@ Fault  Change
 3      Multiple 9 of the search stuck at 0 (line 192)
 =====  ==========================================================================
 
-The copy was built with ``make top-build COVERAGE=0``, but the build waited
-for a slot of the shared machine past the end of this revision's work, so no
-fault has been run yet. The table gets a result column once each fault has
+The copy was to be built with ``make top-build COVERAGE=0``, but the build
+was stopped before it finished, so no fault has been run yet. The table gets a result column once each fault has
 run against ``closed_pstate`` (faults 1 and 3) and ``dir_rail_trip_order``
 (fault 2).
 
@@ -866,6 +865,16 @@ rail and in the second round core 1 leads the live order at every latency
 while a lower-indexed core does not. A guard that raises a core past the
 first candidate whose threshold covers the excess is not caught, because the
 predicted peak is not known to the testbench to the code.
+
+On seed 1 (``make test``) ``dir_rail_trip_order`` fails in its first round.
+The trip on rail 0 is logged in cycle 6912, 62 cycles after the step to the
+virus mix, with cores 6, 3 and 1 leading the live current at every latency,
+but no core of the rail rises in cycle 6913, where the test expects the first
+raise of the planned frame. It is listed in ``dv/known_failures.txt`` until it
+is settled whether the expected cycle or the guard is wrong.
+``closed_hotspot_order`` passes on seed 1 with 33 of its 40 sequences checked,
+7 of them with hotspot levels on the live-above cores alone. Neither test has
+run on seeds 2 and 3.
 
 No legal configuration makes the watchdog fire, because every limit is held at
 or above its stage's worst case and the worst cases fit the shortest interval.

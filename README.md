@@ -180,8 +180,8 @@ Control loops and guarantees:
 
 Testbench and simulator:
 
-- `dir_rail_trip_order` checks which cores a rail trip raises against the live-excess order, and `closed_hotspot_order` that live-above cores are escalated first on a hotspot, but neither has run yet, because their build waited for a slot of the shared machine.
-- The stage X model now evaluates stage E exactly, so every target is one level (the range model left 864 of 1,312 open in `closed_pstate`), but neither the tighter model nor the three faults planted against it has run yet.
+- `dir_rail_trip_order` fails (seed 1, `make test`): after a virus-mix step on three cores of rail 0 the trip is logged in cycle 6912, but no core of the rail rises in the next cycle, where the test expects the first raise of the planned frame; which of the two is wrong has not been settled. `closed_hotspot_order` passes (33 sequences checked, 7 with levels on the live-above cores alone).
+- The stage X model now evaluates stage E exactly and passes in the 25 tests that use it (0 exact figures outside the accuracy bound, `make test`), but the three faults planted against it in a copy of the RTL have not run, because their build was stopped before it finished.
 - `closed_rail_setpoint` separates a model trip from a sample trip with a testbench copy of the rail model within 1% of the limit, because no port or register shows the source of a trip.
 - `dir_commit_deferral` has not been run against the earlier five-cycle commit check, so its power to fail there is argued, not shown.
 - Verilator 5.052 can miss a fall of `rst_ni` made by a blocking assignment in a process that a falling clock edge resumed, so the reset tests drop `rst_ni` away from the clock edges while `reset_dut` still asserts it right after a falling edge.
