@@ -161,8 +161,8 @@ they run and are reported but do not fail `make test`.
 
 Control loops and guarantees:
 
-- `closed_rail_reset_values` fails: with every rail register at reset, rail 0 stays over its 125 A limit for 7 consecutive samples (peak 147.4 A, seeds 1 to 3, `make test`), because `RAIL_BUDGET_MAX` and `RAIL_RISE` reset to full scale and the rail loop never binds, so trips and grants cycle. Resetting both to the nominal rail (106.26 W and 26.56 W) left the test at 7 samples and broke `closed_wake_all`, whose 32-core virus the rail loop then held below its ramp check, so that change was taken out.
-- `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power settles in 30, 25 and 30 intervals on seeds 1 to 3 against 20 (`make test`), because the rail budget winds down and back over about 16 intervals. Clamping the budget at the measured power for a sample over the setpoint left it at 30 intervals on seed 1 (`make test`), so that change was taken out with the reset values.
+- `closed_rail_reset_values` fails: with every rail register at reset, rail 0 stays over its 125 A limit for 7 consecutive samples (peak 147.4 A, seeds 1 to 3, `make test`), because `RAIL_BUDGET_MAX` and `RAIL_RISE` reset to full scale and the rail loop never binds, so trips and grants cycle. Resetting both to the nominal rail (106.26 W and 26.56 W), together with the setpoint clamp below, left the test at 7 samples and made `closed_wake_all` (issue rate 148.1 against more than 200 sixteenths) and `dir_mon_irq` fail, and both passed again without the two changes, so they were taken out; which of the two broke them was not isolated.
+- `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power settles in 30, 25 and 30 intervals on seeds 1 to 3 against 20 (`make test`), because the rail budget winds down and back over about 16 intervals. Clamping the budget at the measured power for a sample over the setpoint left it at 30 intervals on seed 1 (`make test`), and it was taken out with the reset values above.
 - From reset the rail loop takes more than a thousand intervals to come down from full scale, and with a small `RAIL_RISE` (8 W) the rail budgets can hold each other down through the package sum (seen in earlier rail tests, which now use 24 W).
 - The rail guard converts guaranteed portions to current at a fixed 0.85 V rather than at `RAIL_NOMINAL_VOLTAGE`, to avoid a divide, so a firmware change of the nominal voltage does not reach the guard's ranking.
 - `closed_virus_neighbor` fails on seed 2 (run as `make test-seeds` runs it): the thermal limit set 2 C under the settled hotspot holds the virus below its rail limit, so the rail and the hotspot bind together in 2 of 30 windows against the 20 the test needs, while the neighbour keeps 8.35 W against its 8 W minimum; seeds 1 and 3 bind in 30 of 30.
