@@ -398,10 +398,6 @@ out from registers
 escalation order
 ``hrt_monitor`` (e594340), estimate selected a slot   21,670   3,523.4   +404.0 (0)          -48.9    +775.7    -56.5
 ahead and the interval registered
-``hrt_allocator_demand`` (79c6e39), demand lanes,     17,452   2,284.0   +309.7              -9.0     +784.1    -25.0
-bounds and reciprocals
-``hrt_allocator_collect`` (79c6e39), shares, core     28,924   3,716.1   +495.8              -20.1    +734.6    -27.7
-budgets, rail cut and outputs
 ====================================================  =======  ========  ==================  =======  ========  =======
 
 Empty cells were not reported by the run. Every figure is from
@@ -625,21 +621,15 @@ On the same RTL the top-level tests ``dir_reset_values``, ``dir_reg_rw``,
 ``closed_rail_min_commit`` pass on seed 1 (``make top``). The mutant rows that moved
 (m15, m16 and m36) have not been run on the new files.
 
-The allocator was split for layout into the demand block
-(``hrt_allocator_demand``), the bank behind its operand select
-(``hrt_allocator_multiply``) and the collection block
-(``hrt_allocator_collect``). Its ports keep the same cycles (``make
-unit-allocator`` passes unchanged, 172 cycles in the search case). The operand
-select was placed with the bank's operand registers rather than in the
-collection block, because a path from a block input through the select to a
-block output would carry both unit port budgets, which add up to the whole
-period. The demand and collection blocks hold 46,376 cells together.
-``make synth UNIT=hrt_allocator_multiply`` on 79c6e39 gave 31,271 cells
-(the bank 20,459 and the select 10,812) and 3,611.0 um2, with WC setup
-+441.2 ps, WC hold -48.9 ps, BC setup +765.1 ps and BC hold -40.0 ps. The
-whole unit was not synthesized after the split. The allocator proof (``formal/allocator``, with its bindings moved to
-the new blocks) was run once on 79c6e39. Its base case passed and its induction
-was still open at the 3,600 s limit, so the proof counts as failed there.
+An allocator split for layout was built and taken out again. It moved the
+demand lanes and bounds (``hrt_allocator_demand``, 17,452 cells, WC setup
++309.7 ps), the bank with its operand select (``hrt_allocator_multiply``,
+31,271 cells, +441.2 ps) and the result collection (``hrt_allocator_collect``,
+28,924 cells, +495.8 ps) into submodules, each measured with ``make synth
+UNIT=<block>``, and ``make unit-allocator`` passed unchanged. With its bindings
+moved to the new blocks, the allocator proof did not finish in 3,600 s, once
+alone and once in ``.ci/run``, against 828 s before, so the split waits until
+the proof is decided on it.
 
 Layout
 ------
@@ -837,8 +827,8 @@ The units and slices of layout are these:
      - the hotspot slice is synthesized only, the levels block is not synthesized yet
    * - ``hrt_allocator``
      - 1
-     - ``hrt_allocator_divider_slice`` (the 4 dividers), ``hrt_allocator_search``, ``hrt_allocator_multiply`` (the bank and its operand select), ``hrt_allocator_demand``, ``hrt_allocator_collect``
-     - the divider slice passes, the search, demand, multiply and collection blocks are synthesized only, and the sequence, the budget capture and the divider operand select stay in the unit top
+     - ``hrt_allocator_divider_slice`` (the 4 dividers), ``hrt_allocator_search``, ``hrt_allocator_bank``
+     - the divider slice passes, the search and bank are synthesized only, the rest of the unit (53,085 cells) needs an RTL split
    * - ``hrt_calibration``
      - 1
      - ``hrt_calibration_rail`` (one of four)
@@ -858,8 +848,10 @@ unchanged, with the unit's parameters and constant ties.
 The units that still have logic above 40,000 cells outside any submodule need
 an RTL split along functions they already have:
 
-Every unit that had logic above 40,000 cells outside any submodule is now
-split along functions it already had. The limit controller is split into
+- allocator: demand capture and bounds, and result collection (53,085 cells
+  together), beside the bank, search and dividers.
+
+The limit controller has been split along these lines into
 ``hrt_limit_sample`` (one per rail) and ``hrt_limit_package`` beside the rail
 guards, so its wrapper holds no logic of its own. ``hrt_limit_package`` contains
 the two package loops of ``hrt_limit_package_slice``.

@@ -2365,21 +2365,15 @@ arithmetic is unsigned fixed point in the power format (1/256 W per LSB), and
 every quotient and product rounds down, so no result can exceed the budget it
 was cut from.
 
-The sequence, the budget capture and the divider operand select sit in
-``hrt_allocator`` itself. The datapath has five parts:
+The datapath has four parts:
 
-- a demand block (``hrt_allocator_demand``) with one accumulator lane per rail,
-  the bounds, the normalized demands and their reciprocals
+- a demand accumulator with one lane per rail
 - a lambda search (``hrt_allocator_search``) with eight weight multipliers, a
   clamp stage, an adder tree and a budget compare, each stage registered and
   the weights registered ahead of the multipliers
 - four ``hrt_divider`` lanes for the reciprocals and ratios
 - a bank of eight registered 20 x 20 multipliers with a lane adder tree
-  (``hrt_allocator_bank``) for the split, the rail sums and the rail cut, behind
-  the operand select of each job (``hrt_allocator_multiply``)
-- a collection block (``hrt_allocator_collect``) that holds the scaled
-  minimums, the shares and factors, the core budgets and guaranteed portions,
-  the rail sums and cut, and the output registers
+  (``hrt_allocator_bank``) for the split, the rail sums and the rail cut
 
 Ports
 ~~~~~

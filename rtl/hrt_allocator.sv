@@ -33,7 +33,9 @@ module hrt_allocator
 
   // SIZES
   localparam int unsigned CoresPerRail = NumCores / NumRails;
+  localparam int unsigned PartIdxW = $clog2(NumParts);
   localparam int unsigned RailIdxW = $clog2(NumRails);
+  localparam int unsigned SumLanes = 4;  // inputs of the lane combine, unused ones stay at zero
 
   typedef logic [PowerW-1:0] power_t;
 
@@ -62,6 +64,7 @@ module hrt_allocator
   typedef logic [QuotientW-1:0] quotient_t;
   typedef logic [FactorW-1:0] factor_t;
   typedef logic [RailSumW-1:0] rail_sum_t;
+  typedef logic [OperandW-1:0] operand_t;
   typedef logic [ProductW-1:0] product_t;
   typedef logic [CountW-1:0] count_t;
   typedef logic [RailIdxW-1:0] rail_idx_t;
@@ -121,48 +124,77 @@ module hrt_allocator
     end
   end
 
-  // PARTITION DEMAND AND BOUNDS
-  power_t    [NumCores-1:0]             core_demand;
-  power_t    [NumParts-1:0]             lo;
-  power_t    [NumParts-1:0]             hi;
-  demand_t   [NumParts-1:0]             norm;
-  logic      [NumParts-1:0][ShiftW-1:0] zeros;
-  quotient_t [NumParts-1:0]             recip;
-  quotient_t [NumRails-1:0]             div_quotient;
-  logic      [NumRails-1:0]             div_done;
+  // PARTITION DEMAND
+  // One accumulator set per rail takes one core of that rail each cycle, and
+  // the four sets are added in two further cycles.
+  demand_t [SumLanes-1:0][NumParts-1:0] lane_sum_q;
+  demand_t [NumParts-1:0]               demand_q;
 
-  always_comb begin
-    for (int c = 0; c < NumCores; c++) begin
-      core_demand[c] = est_i[c].demand;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_sum_q <= '0;
+      demand_q   <= '0;
+    end else if (start) begin
+      lane_sum_q <= '0;
+    end else if (state_q == AllocAccum) begin
+      for (int r = 0; r < NumRails; r++) begin
+        automatic int unsigned core = r * CoresPerRail + int'(count_q);
+        automatic logic [PartIdxW-1:0] part = cfg_i.core_part[core];
+        if (cfg_i.part_enable[part]) begin
+          lane_sum_q[r][part] <= lane_sum_q[r][part] + demand_t'(est_i[core].demand);
+        end
+      end
+    end else if (state_q == AllocCombine) begin
+      for (int p = 0; p < NumParts; p++) begin
+        if (count_q == '0) begin
+          lane_sum_q[0][p] <= lane_sum_q[0][p] + lane_sum_q[1][p];
+          lane_sum_q[2][p] <= lane_sum_q[2][p] + lane_sum_q[3][p];
+        end else begin
+          demand_q[p] <= lane_sum_q[0][p] + lane_sum_q[2][p];
+        end
+      end
     end
   end
 
-  hrt_allocator_demand #(
-      .NumCores(NumCores),
-      .NumParts(NumParts),
-      .NumRails(NumRails),
-      .PowerW  (PowerW)
-  ) u_demand (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (start),
-      .accumulate_i (state_q == AllocAccum),
-      .combine_i    (state_q == AllocCombine),
-      .bounds_i     (state_q == AllocBounds),
-      .recip_write_i(state_q == AllocRecip && div_done[0]),
-      .count_i      (count_q),
-      .core_part_i  (cfg_i.core_part),
-      .part_enable_i(cfg_i.part_enable),
-      .part_min_i   (cfg_i.part_min),
-      .part_cap_i   (cfg_i.part_cap),
-      .demand_i     (core_demand),
-      .quotient_i   (div_quotient),
-      .lo_o         (lo),
-      .hi_o         (hi),
-      .norm_o       (norm),
-      .zeros_o      (zeros),
-      .recip_o      (recip)
-  );
+  // BOUNDS AND NORMALIZED DEMAND
+  power_t  [NumParts-1:0]             lo_q;
+  power_t  [NumParts-1:0]             hi_q;
+  demand_t [NumParts-1:0]             norm_q;
+  logic    [NumParts-1:0][ShiftW-1:0] zeros_q;  // leading zeros of the demand
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lo_q    <= '0;
+      hi_q    <= '0;
+      norm_q  <= '0;
+      zeros_q <= '0;
+    end else if (state_q == AllocBounds) begin
+      for (int p = 0; p < NumParts; p++) begin
+        automatic demand_t minimum = demand_t'(cfg_i.part_min[p]);
+        automatic demand_t cap = demand_t'(cfg_i.part_cap[p]);
+        automatic demand_t demand = demand_q[p];
+        automatic logic [ShiftW-1:0] zeros = ShiftW'(DemandW);
+
+        // lo is also held at or below hi when the minimum sits above the cap
+        hi_q[p] <= power_t'((cap < demand) ? cap : demand);
+        if (minimum <= cap && minimum <= demand) begin
+          lo_q[p] <= power_t'(minimum);
+        end else if (cap <= demand) begin
+          lo_q[p] <= power_t'(cap);
+        end else begin
+          lo_q[p] <= power_t'(demand);
+        end
+
+        for (int b = 0; b < DemandW; b++) begin
+          if (demand[b]) begin
+            zeros = ShiftW'(DemandW - 1 - b);
+          end
+        end
+        zeros_q[p] <= zeros;
+        norm_q[p]  <= demand << zeros;
+      end
+    end
+  end
 
   // LAMBDA SEARCH
   logic                  search_start;
@@ -185,8 +217,8 @@ module hrt_allocator
       .start_i     (search_start),
       .abort_i     (abort),
       .weight_i    (cfg_i.part_weight),
-      .lo_i        (lo),
-      .hi_i        (hi),
+      .lo_i        (lo_q),
+      .hi_i        (hi_q),
       .budget_i    (package_q),
       .mode_valid_o(search_mode_valid),
       .scaled_o    (search_scaled),
@@ -209,16 +241,18 @@ module hrt_allocator
   // DIVIDER LANES
   // Lane l takes the reciprocals of partitions l and l + NumRails, lane 0 also
   // the minimum scale, and lane r the cut ratio of rail r.
-  logic [NumRails-1:0]                div_start;
-  logic [NumRails-1:0][DividendW-1:0] div_dividend;
-  logic [NumRails-1:0][  DemandW-1:0] div_divisor;
+  logic      [NumRails-1:0]                div_start;
+  logic      [NumRails-1:0][DividendW-1:0] div_dividend;
+  logic      [NumRails-1:0][  DemandW-1:0] div_divisor;
   // The other lanes finish with lane 0, so only the assertions read their done and busy
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumRails-1:0]                div_busy;
+  logic      [NumRails-1:0]                div_busy;
+  logic      [NumRails-1:0]                div_done;
   /* verilator lint_on UNUSEDSIGNAL */
+  quotient_t [NumRails-1:0]                div_quotient;
 
-  logic [NumRails-1:0][DividendW-1:0] rail_dividend;
-  logic [NumRails-1:0][  DemandW-1:0] rail_divisor;
+  logic      [NumRails-1:0][DividendW-1:0] rail_dividend_q;
+  logic      [NumRails-1:0][  DemandW-1:0] rail_divisor_q;
 
   always_comb begin
     div_start    = '0;
@@ -228,7 +262,7 @@ module hrt_allocator
       AllocRecip: begin
         for (int l = 0; l < NumRails; l++) begin
           div_dividend[l] = RecipDividend;
-          div_divisor[l]  = (count_q == '0) ? norm[l] : norm[l+NumRails];
+          div_divisor[l]  = (count_q == '0) ? norm_q[l] : norm_q[l+NumRails];
           div_start[l]    = (count_q == '0) || (count_q == count_t'(1) && div_done[0]);
         end
       end
@@ -238,8 +272,8 @@ module hrt_allocator
         div_start[0]    = count_q == '0;
       end
       AllocRailDiv: begin
-        div_dividend = rail_dividend;
-        div_divisor  = rail_divisor;
+        div_dividend = rail_dividend_q;
+        div_divisor  = rail_divisor_q;
         div_start    = {NumRails{count_q == '0}};
       end
       default: ;
@@ -267,9 +301,36 @@ module hrt_allocator
     /* verilator lint_on PINCONNECTEMPTY */
   end
 
+  // Reciprocals and ratios
+  quotient_t [NumParts-1:0] recip_q;
+  quotient_t                scale_q;
+  quotient_t [NumRails-1:0] rail_ratio_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recip_q      <= '0;
+      scale_q      <= '0;
+      rail_ratio_q <= '0;
+    end else if (div_done[0]) begin
+      unique case (state_q)
+        AllocRecip: begin
+          for (int l = 0; l < NumRails; l++) begin
+            automatic int unsigned part = (count_q == count_t'(1)) ? l : l + NumRails;
+            recip_q[part] <= (demand_q[part] == '0) ? '0 : div_quotient[l];
+          end
+        end
+        AllocScaleDiv: scale_q <= div_quotient[0];
+        AllocRailDiv: rail_ratio_q <= div_quotient;
+        default: ;
+      endcase
+    end
+  end
+
   // MULTIPLIER BANK
   logic                     issue_valid;
   job_e                     issue_job;
+  operand_t  [   Lanes-1:0] issue_a;
+  operand_t  [   Lanes-1:0] issue_b;
   count_t                   issue_count;
 
   logic                     product_valid;
@@ -279,147 +340,252 @@ module hrt_allocator
   product_t  [   Lanes-1:0] product;
   logic                     sum_valid;
   logic      [    TagW-1:0] sum_tag;
-  job_e                     sum_job;
   rail_sum_t                sum;
   logic                     bank_busy;
 
-  quotient_t                scale;
-  power_t    [NumParts-1:0] lo_eff;
-  power_t    [NumParts-1:0] share;
-  factor_t   [NumParts-1:0] guard_factor;
-  factor_t   [NumParts-1:0] share_factor;
-  power_t    [NumCores-1:0] guard;
-  power_t    [NumCores-1:0] budget;
-  logic      [NumRails-1:0] deep;
-  quotient_t [NumRails-1:0] rail_ratio;
+  // Working values
+  power_t    [NumParts-1:0] lo_eff_q;  // lo, or lo scaled to the budget
+  factor_t   [NumParts-1:0] guard_factor_q;
+  factor_t   [NumParts-1:0] share_factor_q;
+  power_t    [NumParts-1:0] share_q;
+  logic      [NumParts-1:0] above_part_q;
+  power_t    [NumCores-1:0] budget_q;
+  power_t    [NumCores-1:0] guard_q;
+  logic      [NumCores-1:0] cut_q;
+  logic      [NumRails-1:0] over_q;
+  logic      [NumRails-1:0] deep_q;  // rail budget below the guaranteed sum
+  logic                     scaled_q;
 
   always_comb begin
     issue_valid = 1'b0;
     issue_job   = JobScale;
     issue_count = '0;
+    issue_a     = '0;
+    issue_b     = '0;
     unique case (state_q)
-      AllocScaleMul, AllocGuardMul, AllocShareMul: begin
+      AllocScaleMul: begin
         issue_valid = count_q == '0;
+        issue_job   = JobScale;
         issue_count = count_t'(1);
-        if (state_q == AllocGuardMul) begin
-          issue_job = JobGuardFactor;
-        end else if (state_q == AllocShareMul) begin
-          issue_job = JobShareFactor;
+        for (int p = 0; p < NumParts; p++) begin
+          issue_a[p] = lo_q[p];
+          issue_b[p] = scale_q;
+        end
+      end
+      AllocGuardMul: begin
+        issue_valid = count_q == '0;
+        issue_job   = JobGuardFactor;
+        issue_count = count_t'(1);
+        for (int p = 0; p < NumParts; p++) begin
+          issue_a[p] = lo_eff_q[p];
+          issue_b[p] = recip_q[p];
+        end
+      end
+      AllocShareMul: begin
+        issue_valid = count_q == '0;
+        issue_job   = JobShareFactor;
+        issue_count = count_t'(1);
+        for (int p = 0; p < NumParts; p++) begin
+          issue_a[p] = share_q[p];
+          issue_b[p] = recip_q[p];
         end
       end
       AllocGuardCore, AllocBudgetCore: begin
         issue_valid = count_q < count_t'(NumRails);
         issue_job   = (state_q == AllocGuardCore) ? JobGuardCore : JobBudgetCore;
         issue_count = count_t'(NumRails);
+        for (int k = 0; k < Lanes; k++) begin
+          automatic int unsigned core = int'(count_q[RailIdxW-1:0]) * CoresPerRail + k;
+          automatic logic [PartIdxW-1:0] part = cfg_i.core_part[core];
+          issue_a[k] = est_i[core].demand;
+          issue_b[k] = (state_q == AllocGuardCore) ? operand_t'(guard_factor_q[part])
+                                                   : operand_t'(share_factor_q[part]);
+        end
       end
       AllocRailCut: begin
         issue_valid = count_q < count_t'(NumRails);
         issue_job   = JobRailCut;
         issue_count = count_t'(NumRails);
+        for (int k = 0; k < Lanes; k++) begin
+          automatic int unsigned rail = int'(count_q[RailIdxW-1:0]);
+          automatic int unsigned core = rail * CoresPerRail + k;
+          issue_a[k] = deep_q[rail] ? guard_q[core] : budget_q[core] - guard_q[core];
+          issue_b[k] = rail_ratio_q[rail];
+        end
       end
       default: ;
     endcase
   end
 
-  hrt_allocator_multiply #(
-      .NumCores(NumCores),
-      .NumParts(NumParts),
-      .NumRails(NumRails),
-      .PowerW  (PowerW)
-  ) u_multiply (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .abort_i           (abort),
-      .issue_valid_i     (issue_valid),
-      .issue_tag_i       ({issue_job, count_q[RailIdxW-1:0]}),
-      .issue_sum_i       (issue_job == JobGuardCore || issue_job == JobBudgetCore),
-      .issue_rail_i      (count_q[RailIdxW-1:0]),
-      .scale_job_i       (state_q == AllocScaleMul),
-      .guard_factor_job_i(state_q == AllocGuardMul),
-      .share_factor_job_i(state_q == AllocShareMul),
-      .guard_core_job_i  (state_q == AllocGuardCore),
-      .budget_core_job_i (state_q == AllocBudgetCore),
-      .rail_cut_job_i    (state_q == AllocRailCut),
-      .core_part_i       (cfg_i.core_part),
-      .demand_i          (core_demand),
-      .lo_i              (lo),
-      .recip_i           (recip),
-      .scale_i           (scale),
-      .lo_eff_i          (lo_eff),
-      .share_i           (share),
-      .guard_factor_i    (guard_factor),
-      .share_factor_i    (share_factor),
-      .guard_i           (guard),
-      .budget_i          (budget),
-      .deep_i            (deep),
-      .rail_ratio_i      (rail_ratio),
-      .product_valid_o   (product_valid),
-      .product_tag_o     (product_tag),
-      .product_o         (product),
-      .sum_valid_o       (sum_valid),
-      .sum_tag_o         (sum_tag),
-      .sum_o             (sum),
-      .busy_o            (bank_busy)
+  hrt_allocator_bank #(
+      .Lanes   (Lanes),
+      .OperandW(OperandW),
+      .TagW    (TagW),
+      .SumShift(FactorFrac)
+  ) u_bank (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .abort_i        (abort),
+      .issue_valid_i  (issue_valid),
+      .issue_tag_i    ({issue_job, count_q[RailIdxW-1:0]}),
+      .issue_sum_i    (issue_job == JobGuardCore || issue_job == JobBudgetCore),
+      .issue_a_i      (issue_a),
+      .issue_b_i      (issue_b),
+      .product_valid_o(product_valid),
+      .product_tag_o  (product_tag),
+      .product_o      (product),
+      .sum_valid_o    (sum_valid),
+      .sum_tag_o      (sum_tag),
+      .sum_o          (sum),
+      .busy_o         (bank_busy)
   );
 
   assign product_job   = job_e'(product_tag[TagW-1:RailIdxW]);
   assign product_index = product_tag[RailIdxW-1:0];
-  assign sum_job       = job_e'(sum_tag[TagW-1:RailIdxW]);
+
+  // Rounded-down products
+  power_t  [Lanes-1:0] product_ratio;  // RatioFrac fraction bits dropped
+  power_t  [Lanes-1:0] product_core;  // FactorFrac fraction bits dropped
+  factor_t [Lanes-1:0] product_factor;  // scaled back by the demand normalization
+
+  always_comb begin
+    for (int k = 0; k < Lanes; k++) begin
+      product_ratio[k]  = power_t'(product[k] >> RatioFrac);
+      product_core[k]   = power_t'(product[k] >> FactorFrac);
+      product_factor[k] = factor_t'(product[k] >> (ShiftW'(DemandW) - zeros_q[k]));
+    end
+  end
+
+  // Rail sums of the guaranteed portions and the budgets
+  rail_sum_t [NumRails-1:0] rail_guard_sum_q;
+  rail_sum_t [NumRails-1:0] rail_budget_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rail_guard_sum_q  <= '0;
+      rail_budget_sum_q <= '0;
+    end else if (sum_valid) begin
+      if (job_e'(sum_tag[TagW-1:RailIdxW]) == JobGuardCore) begin
+        rail_guard_sum_q[sum_tag[RailIdxW-1:0]] <= sum;
+      end else begin
+        rail_budget_sum_q[sum_tag[RailIdxW-1:0]] <= sum;
+      end
+    end
+  end
 
   // RESULT COLLECTION
-  hrt_allocator_collect #(
-      .alloc_t (alloc_t),
-      .NumCores(NumCores),
-      .NumParts(NumParts),
-      .NumRails(NumRails),
-      .PowerW  (PowerW)
-  ) u_collect (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .mode_i                (state_q == AllocMode && search_mode_valid),
-      .scaled_i              (search_scaled),
-      .shares_i              (state_q == AllocWaitSearch && search_done_q),
-      .saturated_i           (search_saturated),
-      .scale_write_i         (state_q == AllocScaleDiv && div_done[0]),
-      .ratio_write_i         (state_q == AllocRailDiv && div_done[0]),
-      .rail_prep_i           (state_q == AllocRailPrep),
-      .commit_i              (state_q == AllocCommit && !abort),
-      .core_part_i           (cfg_i.core_part),
-      .lo_i                  (lo),
-      .hi_i                  (hi),
-      .zeros_i               (zeros),
-      .search_share_i        (search_share),
-      .rail_budget_i         (rail_budget_q),
-      .quotient_i            (div_quotient),
-      .scale_product_i       (product_valid && product_job == JobScale),
-      .guard_factor_product_i(product_valid && product_job == JobGuardFactor),
-      .share_factor_product_i(product_valid && product_job == JobShareFactor),
-      .guard_core_product_i  (product_valid && product_job == JobGuardCore),
-      .budget_core_product_i (product_valid && product_job == JobBudgetCore),
-      .rail_cut_product_i    (product_valid && product_job == JobRailCut),
-      .product_rail_i        (product_index),
-      .product_i             (product),
-      .guard_sum_i           (sum_valid && sum_job == JobGuardCore),
-      .budget_sum_i          (sum_valid && sum_job != JobGuardCore),
-      .sum_rail_i            (sum_tag[RailIdxW-1:0]),
-      .sum_i                 (sum),
-      .scale_o               (scale),
-      .lo_eff_o              (lo_eff),
-      .share_o               (share),
-      .guard_factor_o        (guard_factor),
-      .share_factor_o        (share_factor),
-      .guard_o               (guard),
-      .budget_o              (budget),
-      .deep_o                (deep),
-      .rail_ratio_o          (rail_ratio),
-      .rail_dividend_o       (rail_dividend),
-      .rail_divisor_o        (rail_divisor),
-      .core_alloc_o          (core_alloc_o),
-      .alloc_share_o         (share_o),
-      .rail_limited_o        (rail_limited_o),
-      .min_scaled_o          (min_scaled_o),
-      .min_scaled_flag_o     (min_scaled_flag_o)
-  );
+  power_t [NumParts-1:0] share_select;
+
+  always_comb begin
+    for (int p = 0; p < NumParts; p++) begin
+      if (scaled_q) begin
+        share_select[p] = lo_eff_q[p];
+      end else if (search_saturated) begin
+        share_select[p] = hi_q[p];
+      end else begin
+        share_select[p] = search_share[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lo_eff_q       <= '0;
+      guard_factor_q <= '0;
+      share_factor_q <= '0;
+      share_q        <= '0;
+      above_part_q   <= '0;
+      budget_q       <= '0;
+      guard_q        <= '0;
+      cut_q          <= '0;
+      over_q         <= '0;
+      deep_q         <= '0;
+      scaled_q       <= 1'b0;
+    end else begin
+      // Mode from the lo and hi sums
+      if (state_q == AllocMode && search_mode_valid) begin
+        scaled_q <= search_scaled;
+        if (!search_scaled) begin
+          lo_eff_q <= lo_q;
+        end
+      end
+
+      // Shares and the above-lo flag
+      if (state_q == AllocWaitSearch && search_done_q) begin
+        share_q <= share_select;
+        for (int p = 0; p < NumParts; p++) begin
+          above_part_q[p] <= share_select[p] > lo_q[p];
+        end
+      end
+
+      // Rail cases
+      if (state_q == AllocRailPrep) begin
+        for (int r = 0; r < NumRails; r++) begin
+          over_q[r] <= rail_budget_sum_q[r] > rail_sum_t'(rail_budget_q[r]);
+          deep_q[r] <= rail_guard_sum_q[r] > rail_sum_t'(rail_budget_q[r]);
+        end
+      end
+
+      if (product_valid) begin
+        unique case (product_job)
+          JobScale: lo_eff_q <= product_ratio;
+          JobGuardFactor: guard_factor_q <= product_factor;
+          JobShareFactor: share_factor_q <= product_factor;
+          JobGuardCore: begin
+            for (int k = 0; k < Lanes; k++) begin
+              guard_q[int'(product_index)*CoresPerRail+k] <= product_core[k];
+            end
+          end
+          JobBudgetCore: begin
+            for (int k = 0; k < Lanes; k++) begin
+              budget_q[int'(product_index)*CoresPerRail+k] <= product_core[k];
+            end
+          end
+          JobRailCut: begin
+            for (int k = 0; k < Lanes; k++) begin
+              automatic int unsigned rail = int'(product_index);
+              automatic int unsigned core = rail * CoresPerRail + k;
+              // Every nonzero part shrinks because the ratio stays below one
+              if (!over_q[rail]) begin
+                cut_q[core] <= 1'b0;
+              end else if (deep_q[rail]) begin
+                budget_q[core] <= product_ratio[k];
+                guard_q[core]  <= product_ratio[k];
+                cut_q[core]    <= budget_q[core] != '0;
+              end else begin
+                budget_q[core] <= guard_q[core] + product_ratio[k];
+                cut_q[core]    <= budget_q[core] != guard_q[core];
+              end
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Rail division operands
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rail_dividend_q <= '0;
+      rail_divisor_q  <= '0;
+    end else if (state_q == AllocRailPrep) begin
+      for (int r = 0; r < NumRails; r++) begin
+        automatic rail_sum_t rail = rail_sum_t'(rail_budget_q[r]);
+        // A rail within its budget gets a zero dividend to keep the divider in range
+        if (rail_budget_sum_q[r] <= rail) begin
+          rail_dividend_q[r] <= '0;
+          rail_divisor_q[r]  <= DemandW'(rail_budget_sum_q[r]);
+        end else if (rail_guard_sum_q[r] > rail) begin
+          rail_dividend_q[r] <= DividendW'(rail) << RatioFrac;
+          rail_divisor_q[r]  <= DemandW'(rail_guard_sum_q[r]);
+        end else begin
+          rail_dividend_q[r] <= DividendW'(rail - rail_guard_sum_q[r]) << RatioFrac;
+          rail_divisor_q[r]  <= DemandW'(rail_budget_sum_q[r] - rail_guard_sum_q[r]);
+        end
+      end
+    end
+  end
 
   // SEQUENCE
   logic bank_idle;
@@ -480,18 +646,46 @@ module hrt_allocator
     end
   end
 
-  // DONE
-  logic done_q;
+  // OUTPUTS
+  alloc_t [NumCores-1:0] core_alloc_q;
+  power_t [NumParts-1:0] share_out_q;
+  logic   [NumRails-1:0] rail_limited_q;
+  logic                  min_scaled_q;
+  logic                  min_scaled_flag_q;
+  logic                  done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_q <= 1'b0;
+      core_alloc_q      <= '0;
+      share_out_q       <= '0;
+      rail_limited_q    <= '0;
+      min_scaled_q      <= 1'b0;
+      min_scaled_flag_q <= 1'b0;
+      done_q            <= 1'b0;
     end else begin
-      done_q <= state_q == AllocCommit && !abort;
+      min_scaled_q <= 1'b0;
+      done_q       <= 1'b0;
+      if (state_q == AllocCommit && !abort) begin
+        for (int c = 0; c < NumCores; c++) begin
+          core_alloc_q[c].budget     <= budget_q[c];
+          core_alloc_q[c].guaranteed <= guard_q[c];
+          core_alloc_q[c].above      <= above_part_q[cfg_i.core_part[c]] || cut_q[c];
+        end
+        share_out_q       <= share_q;
+        rail_limited_q    <= over_q;
+        min_scaled_q      <= scaled_q;
+        min_scaled_flag_q <= scaled_q;
+        done_q            <= 1'b1;
+      end
     end
   end
 
-  assign done_o = done_q;
+  assign core_alloc_o      = core_alloc_q;
+  assign share_o           = share_out_q;
+  assign rail_limited_o    = rail_limited_q;
+  assign min_scaled_o      = min_scaled_q;
+  assign min_scaled_flag_o = min_scaled_flag_q;
+  assign done_o            = done_q;
 
 `ifndef SYNTHESIS
   // SIZE CHECK

@@ -34,9 +34,6 @@ rtl/hrt_thermal_levels.sv
 rtl/hrt_thermal_limiter.sv
 rtl/hrt_allocator_search.sv
 rtl/hrt_allocator_bank.sv
-rtl/hrt_allocator_demand.sv
-rtl/hrt_allocator_multiply.sv
-rtl/hrt_allocator_collect.sv
 rtl/hrt_allocator.sv
 rtl/hrt_ramp_pkg.sv
 rtl/hrt_ramp_blame.sv

@@ -168,35 +168,35 @@ module hrt_formal_allocator
     end
 
     for (int p = 0; p < NumParts; p++) begin
-      guard_factor[p] = factor_t'((product_t'(u_alloc.u_collect.lo_eff_q[p]) * product_t'(u_alloc.u_demand.recip_q[p]))
-                                  >> (DemandW - int'(u_alloc.u_demand.zeros_q[p])));
-      share_factor[p] = factor_t'((product_t'(u_alloc.u_collect.share_q[p]) * product_t'(u_alloc.u_demand.recip_q[p]))
-                                  >> (DemandW - int'(u_alloc.u_demand.zeros_q[p])));
+      guard_factor[p] = factor_t'((product_t'(u_alloc.lo_eff_q[p]) * product_t'(u_alloc.recip_q[p]))
+                                  >> (DemandW - int'(u_alloc.zeros_q[p])));
+      share_factor[p] = factor_t'((product_t'(u_alloc.share_q[p]) * product_t'(u_alloc.recip_q[p]))
+                                  >> (DemandW - int'(u_alloc.zeros_q[p])));
     end
 
     for (int c = 0; c < NumCores; c++) begin
       guard[c] = power_t'((product_t'(demand_i[c]) *
-                           product_t'(u_alloc.u_collect.guard_factor_q[core_part_i[c]])) >> FactorFrac);
+                           product_t'(u_alloc.guard_factor_q[core_part_i[c]])) >> FactorFrac);
       budget[c] = power_t'((product_t'(demand_i[c]) *
-                            product_t'(u_alloc.u_collect.share_factor_q[core_part_i[c]])) >> FactorFrac);
+                            product_t'(u_alloc.share_factor_q[core_part_i[c]])) >> FactorFrac);
     end
 
     lo_total     = '0;
     lo_eff_total = '0;
     share_total  = '0;
     for (int p = 0; p < NumParts; p++) begin
-      lo_total     = lo_total + total_t'(u_alloc.u_demand.lo_q[p]);
-      lo_eff_total = lo_eff_total + total_t'(u_alloc.u_collect.lo_eff_q[p]);
-      share_total  = share_total + total_t'(u_alloc.u_collect.share_q[p]);
+      lo_total     = lo_total + total_t'(u_alloc.lo_q[p]);
+      lo_eff_total = lo_eff_total + total_t'(u_alloc.lo_eff_q[p]);
+      share_total  = share_total + total_t'(u_alloc.share_q[p]);
     end
 
     budget_total = '0;
     part_total   = '0;
     out_total    = '0;
     for (int c = 0; c < NumCores; c++) begin
-      budget_total = budget_total + sum_t'(u_alloc.u_collect.budget_q[c]);
-      part_total[core_part_i[c]] = part_total[core_part_i[c]] + sum_t'(u_alloc.u_collect.budget_q[c]);
-      out_total = out_total + sum_t'(core_alloc[c].budget);
+      budget_total = budget_total + sum_t'(u_alloc.budget_q[c]);
+      part_total[core_part_i[c]] = part_total[core_part_i[c]] + sum_t'(u_alloc.budget_q[c]);
+      out_total    = out_total + sum_t'(core_alloc[c].budget);
     end
   end
 
@@ -266,22 +266,22 @@ module hrt_formal_allocator
       for (int p = 0; p < NumParts; p++) begin
         for (int r = NumRails; r < 4; r++) begin
           if (state == StAccum || state == StCombine) begin
-            assert (u_alloc.u_demand.lane_sum_q[r][p] == '0);
+            assert (u_alloc.lane_sum_q[r][p] == '0);
           end
         end
         for (int r = 0; r < NumRails; r++) begin
           if (state == StAccum) begin
-            assert (u_alloc.u_demand.lane_sum_q[r][p] == lane_part[r][p]);
+            assert (u_alloc.lane_sum_q[r][p] == lane_part[r][p]);
           end
           if (state == StCombine && count == '0) begin
-            assert (u_alloc.u_demand.lane_sum_q[r][p] == lane_full[r][p]);
+            assert (u_alloc.lane_sum_q[r][p] == lane_full[r][p]);
           end
         end
         if (state == StCombine && count != '0) begin
-          assert (u_alloc.u_demand.lane_sum_q[0][p] == demand[p]);
+          assert (u_alloc.lane_sum_q[0][p] == demand[p]);
         end
         if (state >= StBounds) begin
-          assert (u_alloc.u_demand.demand_q[p] == demand[p]);
+          assert (u_alloc.demand_q[p] == demand[p]);
         end
       end
     end
@@ -292,14 +292,14 @@ module hrt_formal_allocator
     if (rst_ni) begin
       for (int p = 0; p < NumParts; p++) begin
         if (state >= StRecip) begin
-          assert (u_alloc.u_demand.lo_q[p] <= u_alloc.u_demand.hi_q[p]);
-          assert (demand_t'(u_alloc.u_demand.hi_q[p]) <= u_alloc.u_demand.demand_q[p]);
-          assert (u_alloc.u_demand.norm_q[p] == u_alloc.u_demand.demand_q[p] << u_alloc.u_demand.zeros_q[p] &&
-                           (u_alloc.u_demand.norm_q[p] >> u_alloc.u_demand.zeros_q[p]) == u_alloc.u_demand.demand_q[p] &&
-                           u_alloc.u_demand.zeros_q[p] <= DemandW);
+          assert (u_alloc.lo_q[p] <= u_alloc.hi_q[p]);
+          assert (demand_t'(u_alloc.hi_q[p]) <= u_alloc.demand_q[p]);
+          assert (u_alloc.norm_q[p] == u_alloc.demand_q[p] << u_alloc.zeros_q[p] &&
+                           (u_alloc.norm_q[p] >> u_alloc.zeros_q[p]) == u_alloc.demand_q[p] &&
+                           u_alloc.zeros_q[p] <= DemandW);
         end
         if (state > StRecip || (state == StRecip && count == 3'd2 && p < NumRails)) begin
-          assert (wide_t'(u_alloc.u_demand.norm_q[p]) * wide_t'(u_alloc.u_demand.recip_q[p]) <=
+          assert (wide_t'(u_alloc.norm_q[p]) * wide_t'(u_alloc.recip_q[p]) <=
                             wide_t'(RecipDividend));
         end
       end
@@ -319,11 +319,10 @@ module hrt_formal_allocator
         lane_busy_l :
         assert (u_alloc.g_divider[l].u_divider.busy_q || u_alloc.g_divider[l].u_divider.done_q);
         if (count == 3'd1) begin
-          lane_first_l :
-          assert (u_alloc.g_divider[l].u_divider.divisor_q == u_alloc.u_demand.norm_q[l]);
+          lane_first_l : assert (u_alloc.g_divider[l].u_divider.divisor_q == u_alloc.norm_q[l]);
         end else begin
           lane_second_l :
-          assert (u_alloc.g_divider[l].u_divider.divisor_q == u_alloc.u_demand.norm_q[l+NumRails]);
+          assert (u_alloc.g_divider[l].u_divider.divisor_q == u_alloc.norm_q[l+NumRails]);
         end
       end
     end
@@ -381,7 +380,7 @@ module hrt_formal_allocator
       end
       if (state > StMode) begin
         search_scaled_l :
-        assert (u_alloc.u_search.mode_valid_q && u_alloc.u_collect.scaled_q == u_alloc.u_search.scaled_q);
+        assert (u_alloc.u_search.mode_valid_q && u_alloc.scaled_q == u_alloc.u_search.scaled_q);
       end
     end
   end
@@ -394,10 +393,10 @@ module hrt_formal_allocator
     hi_total     = '0;
     search_total = '0;
     for (int p = 0; p < NumParts; p++) begin
-      hi_total = hi_total + total_t'(u_alloc.u_demand.hi_q[p]);
+      hi_total = hi_total + total_t'(u_alloc.hi_q[p]);
       search_total = search_total + total_t'(u_alloc.u_search.share_q[p]);
-      pick_in_bounds[p] = u_alloc.u_search.share_q[p] >= u_alloc.u_demand.lo_q[p] &&
-                          u_alloc.u_search.share_q[p] <= u_alloc.u_demand.hi_q[p];
+      pick_in_bounds[p] = u_alloc.u_search.share_q[p] >= u_alloc.lo_q[p] &&
+                          u_alloc.u_search.share_q[p] <= u_alloc.hi_q[p];
     end
     if (rst_ni && after_search && u_alloc.u_search.mode_valid_q && u_alloc.u_search.saturated_q) begin
       search_hi_l : assert (hi_total <= total_t'(package_q));
@@ -411,21 +410,21 @@ module hrt_formal_allocator
   always_comb begin
     if (rst_ni) begin
       if (state == StScaleDiv || state == StScaleMul) begin
-        scaled_path_l : assert (u_alloc.u_collect.scaled_q);
+        scaled_path_l : assert (u_alloc.scaled_q);
       end
-      if (state >= StScaleMul && u_alloc.u_collect.scaled_q) begin
+      if (state >= StScaleMul && u_alloc.scaled_q) begin
         scale_l :
-        assert (wide_t'(u_alloc.u_collect.scale_q) * wide_t'(lo_total) <= wide_t'(package_q) << RatioFrac);
+        assert (wide_t'(u_alloc.scale_q) * wide_t'(lo_total) <= wide_t'(package_q) << RatioFrac);
       end
       for (int p = 0; p < NumParts; p++) begin
-        if (state >= StGuardMul && u_alloc.u_collect.scaled_q) begin
-          assert (u_alloc.u_collect.lo_eff_q[p] <= u_alloc.u_demand.lo_q[p]);
+        if (state >= StGuardMul && u_alloc.scaled_q) begin
+          assert (u_alloc.lo_eff_q[p] <= u_alloc.lo_q[p]);
         end
-        if (state >= StGuardMul && !u_alloc.u_collect.scaled_q) begin
-          assert (u_alloc.u_collect.lo_eff_q[p] == u_alloc.u_demand.lo_q[p]);
+        if (state >= StGuardMul && !u_alloc.scaled_q) begin
+          assert (u_alloc.lo_eff_q[p] == u_alloc.lo_q[p]);
         end
       end
-      if (state >= StGuardMul && u_alloc.u_collect.scaled_q) begin
+      if (state >= StGuardMul && u_alloc.scaled_q) begin
         lo_eff_total_l : assert (lo_eff_total <= total_t'(package_q));
       end
     end
@@ -436,17 +435,17 @@ module hrt_formal_allocator
     if (rst_ni) begin
       for (int p = 0; p < NumParts; p++) begin
         if (state >= StGuardCore) begin
-          assert (u_alloc.u_collect.guard_factor_q[p] == guard_factor[p]);
+          assert (u_alloc.guard_factor_q[p] == guard_factor[p]);
         end
         if (state >= StShareMul) begin
-          assert (u_alloc.u_collect.share_q[p] >= u_alloc.u_collect.lo_eff_q[p] &&
-                                   u_alloc.u_collect.share_q[p] <= u_alloc.u_demand.hi_q[p]);
+          assert (u_alloc.share_q[p] >= u_alloc.lo_eff_q[p] &&
+                                   u_alloc.share_q[p] <= u_alloc.hi_q[p]);
         end
         if (state >= StBudgetCore) begin
-          assert (u_alloc.u_collect.share_factor_q[p] == share_factor[p]);
-          assert (u_alloc.u_collect.guard_factor_q[p] <= u_alloc.u_collect.share_factor_q[p]);
-          assert (wide_t'(u_alloc.u_demand.demand_q[p]) * wide_t'(u_alloc.u_collect.share_factor_q[p]) <=
-                                   wide_t'(u_alloc.u_collect.share_q[p]) << FactorFrac);
+          assert (u_alloc.share_factor_q[p] == share_factor[p]);
+          assert (u_alloc.guard_factor_q[p] <= u_alloc.share_factor_q[p]);
+          assert (wide_t'(u_alloc.demand_q[p]) * wide_t'(u_alloc.share_factor_q[p]) <=
+                                   wide_t'(u_alloc.share_q[p]) << FactorFrac);
         end
       end
       if (state >= StShareMul) begin
@@ -460,20 +459,20 @@ module hrt_formal_allocator
     if (rst_ni) begin
       for (int c = 0; c < NumCores; c++) begin
         if (state >= StWaitSearch && state <= StRailDiv) begin
-          assert (u_alloc.u_collect.guard_q[c] == guard[c]);
+          assert (u_alloc.guard_q[c] == guard[c]);
         end
         if (state >= StRailPrep && state <= StRailDiv) begin
-          assert (u_alloc.u_collect.budget_q[c] == budget[c]);
+          assert (u_alloc.budget_q[c] == budget[c]);
         end
         if (state >= StRailPrep) begin
-          assert (u_alloc.u_collect.guard_q[c] <= u_alloc.u_collect.budget_q[c]);
+          assert (u_alloc.guard_q[c] <= u_alloc.budget_q[c]);
         end
       end
       // The split is checked one state after the budgets are written, so the
       // solver sees them as fixed products of the demands and factors
       for (int p = 0; p < NumParts; p++) begin
         if (state == StRailDiv) begin
-          assert (part_total[p] <= sum_t'(u_alloc.u_collect.share_q[p]));
+          assert (part_total[p] <= sum_t'(u_alloc.share_q[p]));
         end
       end
       if (state >= StRailCut) begin
@@ -513,16 +512,16 @@ module hrt_formal_allocator
       automatic int unsigned core = int'(rail) * CoresPerRail + k;
       automatic logic [PartIdxW-1:0] part = core_part_i[core];
       unique case (job)
-        3'd0: operands[k] = {u_alloc.u_demand.lo_q[k], u_alloc.u_collect.scale_q};
-        3'd1: operands[k] = {u_alloc.u_collect.lo_eff_q[k], u_alloc.u_demand.recip_q[k]};
-        3'd2: operands[k] = {u_alloc.u_collect.share_q[k], u_alloc.u_demand.recip_q[k]};
-        3'd3: operands[k] = {demand_i[core], PowerW'(u_alloc.u_collect.guard_factor_q[part])};
-        3'd4: operands[k] = {demand_i[core], PowerW'(u_alloc.u_collect.share_factor_q[part])};
+        3'd0: operands[k] = {u_alloc.lo_q[k], u_alloc.scale_q};
+        3'd1: operands[k] = {u_alloc.lo_eff_q[k], u_alloc.recip_q[k]};
+        3'd2: operands[k] = {u_alloc.share_q[k], u_alloc.recip_q[k]};
+        3'd3: operands[k] = {demand_i[core], PowerW'(u_alloc.guard_factor_q[part])};
+        3'd4: operands[k] = {demand_i[core], PowerW'(u_alloc.share_factor_q[part])};
         default:
         operands[k] = {
-          u_alloc.u_collect.deep_q[rail] ? u_alloc.u_collect.guard_q[core]
-                                            : u_alloc.u_collect.budget_q[core] - u_alloc.u_collect.guard_q[core],
-          u_alloc.u_collect.rail_ratio_q[rail]
+          u_alloc.deep_q[rail] ? u_alloc.guard_q[core]
+                                            : u_alloc.budget_q[core] - u_alloc.guard_q[core],
+          u_alloc.rail_ratio_q[rail]
         };
       endcase
     end
@@ -538,18 +537,18 @@ module hrt_formal_allocator
   logic [CoresPerRail-1:0]                  product_match;
   logic [    NumRails-1:0]                  rail_pending;
 
-  assign mul_valid     = u_alloc.u_multiply.u_bank.mul_valid_q;
-  assign product_valid = u_alloc.u_multiply.u_bank.product_valid_q;
-  assign mul_rail      = u_alloc.u_multiply.u_bank.mul_tag_q[RailIdxW-1:0];
-  assign product_rail  = u_alloc.u_multiply.u_bank.product_tag_q[RailIdxW-1:0];
+  assign mul_valid     = u_alloc.u_bank.mul_valid_q;
+  assign product_valid = u_alloc.u_bank.product_valid_q;
+  assign mul_rail      = u_alloc.u_bank.mul_tag_q[RailIdxW-1:0];
+  assign product_rail  = u_alloc.u_bank.product_tag_q[RailIdxW-1:0];
 
   always_comb begin
     mul_expected     = operands(state_job, mul_rail);
     product_expected = operands(state_job, product_rail);
     for (int k = 0; k < CoresPerRail; k++) begin
-      mul_match[k] = u_alloc.u_multiply.u_bank.mul_a_q[k] == mul_expected[k][1] &&
-                     u_alloc.u_multiply.u_bank.mul_b_q[k] == mul_expected[k][0];
-      product_match[k] = u_alloc.u_multiply.u_bank.product_q[k] ==
+      mul_match[k] = u_alloc.u_bank.mul_a_q[k] == mul_expected[k][1] &&
+                     u_alloc.u_bank.mul_b_q[k] == mul_expected[k][0];
+      product_match[k] = u_alloc.u_bank.product_q[k] ==
                          product_t'(product_expected[k][1]) * product_t'(product_expected[k][0]);
     end
     for (int r = 0; r < NumRails; r++) begin
@@ -562,17 +561,17 @@ module hrt_formal_allocator
     if (rst_ni) begin
       if (!state_issues) begin
         bank_idle_l :
-        assert (!mul_valid && !product_valid && !u_alloc.u_multiply.u_bank.pair_valid_q &&
-                              !u_alloc.u_multiply.u_bank.quad_valid_q && !u_alloc.u_multiply.u_bank.sum_valid_q);
+        assert (!mul_valid && !product_valid && !u_alloc.u_bank.pair_valid_q &&
+                              !u_alloc.u_bank.quad_valid_q && !u_alloc.u_bank.sum_valid_q);
       end
       if (state_issues && mul_valid) begin
         mul_job_l :
-        assert (u_alloc.u_multiply.u_bank.mul_tag_q[TagW-1:RailIdxW] == state_job &&
+        assert (u_alloc.u_bank.mul_tag_q[TagW-1:RailIdxW] == state_job &&
                             3'(mul_rail) < count && &mul_match);
       end
       if (state_issues && product_valid) begin
         product_job_l :
-        assert (u_alloc.u_multiply.u_bank.product_tag_q[TagW-1:RailIdxW] == state_job &&
+        assert (u_alloc.u_bank.product_tag_q[TagW-1:RailIdxW] == state_job &&
                                 3'(product_rail) < count && &product_match &&
                                 (!mul_valid || product_rail < mul_rail));
       end
@@ -583,23 +582,23 @@ module hrt_formal_allocator
   always_comb begin
     if (rst_ni) begin
       for (int p = 0; p < NumParts; p++) begin
-        if (state == StScaleMul && !rail_pending[0] && u_alloc.u_collect.scaled_q) begin
-          assert (u_alloc.u_collect.lo_eff_q[p] ==
-                  power_t'((product_t'(u_alloc.u_demand.lo_q[p]) * product_t'(u_alloc.u_collect.scale_q)) >> RatioFrac));
+        if (state == StScaleMul && !rail_pending[0] && u_alloc.scaled_q) begin
+          assert (u_alloc.lo_eff_q[p] ==
+                  power_t'((product_t'(u_alloc.lo_q[p]) * product_t'(u_alloc.scale_q)) >> RatioFrac));
         end
         if (state == StGuardMul && !rail_pending[0]) begin
-          assert (u_alloc.u_collect.guard_factor_q[p] == guard_factor[p]);
+          assert (u_alloc.guard_factor_q[p] == guard_factor[p]);
         end
         if (state == StShareMul && !rail_pending[0]) begin
-          assert (u_alloc.u_collect.share_factor_q[p] == share_factor[p]);
+          assert (u_alloc.share_factor_q[p] == share_factor[p]);
         end
       end
       for (int c = 0; c < NumCores; c++) begin
         if (state == StGuardCore && !rail_pending[c/CoresPerRail]) begin
-          assert (u_alloc.u_collect.guard_q[c] == guard[c]);
+          assert (u_alloc.guard_q[c] == guard[c]);
         end
         if (state == StBudgetCore && !rail_pending[c/CoresPerRail]) begin
-          assert (u_alloc.u_collect.budget_q[c] == budget[c]);
+          assert (u_alloc.budget_q[c] == budget[c]);
         end
       end
     end
