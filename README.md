@@ -205,6 +205,7 @@ Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 - `make pnr UNIT=hrt_droop_agent` fails BC hold by 0.2 ps on `primed_q[1]` after three attempts, with 0 DRC violations and 0 unrouted nets.
 - `make pnr UNIT=hrt_estimator_cluster_slice` on 39eb107 missed WC setup by 12.1 ps at global route on three paths from slice ports, and its router was stopped by the kernel at 9,764 MB in the second detailed routing pass; the paths were moved behind registers afterwards, and the slice was not laid out again.
 - `make pnr UNIT=hrt_rail_guard` (earlier revision) was stopped in detailed routing with 353 violations, and `make pnr UNIT=hrt_monitor` (earlier revision) missed WC setup by 336.0 ps after the clock tree; neither was laid out again after its timing fix.
+- The allocator still has 53,085 cells outside any slice (`make synth` at b74b410): a split into demand, multiply and collection blocks of 17,452 to 31,271 cells, each meeting WC setup alone (`make synth UNIT=`), was taken out because the allocator proof did not finish in 3,600 s on it (`make formal`, alone and in `.ci/run`), against 828 s before.
 - Every other unit and slice has synthesis figures only and no layout, because each run of 15,000 to 33,000 cells takes one to two hours and up to 10 GB on this shared machine; the layout table in `doc/implementation.rst` lists them.
 - `make gate-sim` has no result on the full netlist of 39eb107: its Verilator front end held 6.6 GB with no output for 20 minutes and was stopped, as in two earlier runs (6 and 19 minutes).
 - `make gate-reset GATE_MEMORY_GB=11` passes on the full netlist of 39eb107 (977,791 cells), with its Icarus compile at 9,125 MB, above the default 9 GB cap.
