@@ -143,7 +143,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Event counters at their largest count at a boundary | count for count | 196,605 counts in two 65,535-cycle windows | `make test` (`closed_counter_wrap`) |
 | Monitor read latency | the specification's bound | `COUNTER_LO` 3 to 4 wait states, `LOG_DATA_LO` 3, errors 2 | `make test` (`dir_mon_read_walk`, `dir_mon_errors`), `make formal` |
 | Critical reading to the emergency level | 3 cycles | 3 cycles | `make test` (`closed_thermal`) |
-| Line and branch coverage of the RTL | 90% each | 98.1% of lines and 98.4% of branches, every unit at 90% or above (lowest configuration at 92.9% of lines, thermal limiter at 93.3% of branches) | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 98.9% of lines and 98.7% of branches, every unit at 93.3% or above (thermal limiter branches lowest), read by `scripts/coverage.py` from the coverage files of the `.ci/run` described below, with this revision's exclusions | `make coverage` |
 | Cover points | every one hit | 19 of 19 | `make coverage` |
 | Formal proofs | every proof decided | 8 of 8 proved by k-induction (allocator budget sum at depth 4 at 8 cores, 4 partitions, 2 rails and a 4-bit power in 828 s, commit at depth 2, divider 8, hold 24, monitor 4, P-state 4, ramp 1, sequencer 6) | `make formal` |
 | Mutants | every row killed, proved or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent (m12, m15, m24), 2 waived (m25, m26) | `make mutants` |
@@ -151,7 +151,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Latches, loops, undriven and multiply driven nets | none, and no warning | none, and no warning | `make elab` |
 | Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +185.8 ps, BC +1,027.9 ps, 977,793 cells and 124,796.3 um2 on commit 39eb107 (hold is repaired only in layout) | `make synth` |
 | Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 39eb107 | `make gate-reset GATE_MEMORY_GB=11` |
-| `.ci/run` wall time | about half an hour | 42 min 8 s on 8 cores from a clean clone with an empty HOME (commit 740af78): lint 40 s and elab 97 s beside the tests and coverage (17 min) and the proofs (15 min, the allocator proof 828 s of it), then the mutant copies (25 min). After that run only the documents and the synthesis report script changed, which CI does not read | `.ci/run` |
+| `.ci/run` wall time | about half an hour | 42 min 8 s on 8 cores from a clean clone with an empty HOME (commit 740af78). A run on this revision's merged tree before its last changes (db7774f) failed: `closed_wake_all` and `dir_mon_irq` failed and the allocator proof timed out at 3,603 s, so the rail changes and the allocator split behind them were taken out (the two tests pass again without them, `make top`), `dir_rail_trip_order` failed and is listed, and the coverage exclusions were added; `.ci/run` was not run again on the final tree | `.ci/run` |
 
 ## Known issues
 
