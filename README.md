@@ -151,7 +151,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Latches, loops, undriven and multiply driven nets | none, and no warning | none, and no warning | `make elab` |
 | Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +185.8 ps, BC +1,027.9 ps, 977,793 cells and 124,796.3 um2 on commit 39eb107 (hold is repaired only in layout) | `make synth` |
 | Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 39eb107 | `make gate-reset GATE_MEMORY_GB=11` |
-| `.ci/run` wall time | about half an hour | 42 min 8 s on 8 cores from a clean clone with an empty HOME (commit 740af78). A run on this revision's merged tree before its last changes (db7774f) failed: `closed_wake_all` and `dir_mon_irq` failed and the allocator proof timed out at 3,603 s, so the rail changes and the allocator split behind them were taken out (the two tests pass again without them, `make top`), `dir_rail_trip_order` failed and is listed, and the coverage exclusions were added; `.ci/run` was not run again on the final tree | `.ci/run` |
+| `.ci/run` wall time | about half an hour | 42 min 8 s on 8 cores from a clean clone with an empty HOME (commit 740af78). A run on this revision's merged tree before its last changes (db7774f) took 70 min 41 s beside a layout and a gate-level build, and failed: `closed_wake_all` and `dir_mon_irq` failed and the allocator proof timed out at 3,603 s, so the rail changes and the allocator split behind them were taken out (the two tests pass again without them, `make top`), `dir_rail_trip_order` failed and is listed, and the coverage exclusions were added; `.ci/run` was not run again on the final tree | `.ci/run` |
 
 ## Known issues
 
