@@ -1484,9 +1484,10 @@ m20         Killed by the thermal bench case ``thermal_back_to_back``. The row i
 m12         Proved equivalent (``dv/mutants/m12.eqy``)
 m15         Proved equivalent (``dv/mutants/m15.eqy``)
 m24         Proved equivalent (``dv/mutants/m24.eqy``)
-m25, m26    Waived. Equivalent by reading, but the load and the first read are 33
-            and about 50 cycles apart, deeper than an induction over the whole ramp
-            limiter can go.
+m25, m26    Waived. Equivalent by reading, but the load and the first read are 32
+            and about 50 cycles apart (``slack_term`` is loaded in the cycle after
+            the caps step), deeper than an induction over the whole ramp limiter can
+            go.
 m11         Killed by the estimator's ``IDLE WALK`` assertion (the walk rests at
             step 0 whenever it is not running) in the bench case with an abort.
 ==========  ==========================================================================
