@@ -49,6 +49,107 @@ router DRC count above zero or a negative slack in either corner.
 Full design
 -----------
 
+Synthesis at bbae4f2
+~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` on the RTL of commit bbae4f2, which carries every unit split
+listed under Units below, ran Yosys for 122 minutes at two cores, 4.9 GB at
+its peak, on a machine shared with layouts and test builds (work folder
+``/tmp/full_synth2``). It meets setup at both corners. The RTL changes made
+after bbae4f2 for layout (actuator levels and search, ramp clamp, rail guard)
+were not synthesized as a full design.
+
+=================  ==============================================================
+Figure             Value
+=================  ==============================================================
+Cells              1,020,467
+Area               129,665.4 um2
+WC setup           +86.0 ps, TNS 0
+WC hold            -48.9 ps, TNS -31,874.3 ps, before clock tree and hold repair
+BC setup           +1,006.1 ps, TNS 0
+BC hold            -43.5 ps, TNS -189,878.0 ps, before clock tree and hold repair
+Endpoints          91,280
+=================  ==============================================================
+
+Cells and area of each unit with its submodules, from the hierarchical
+statistics of the same run. The top level holds 630 cells of its own, and the
+unit wrappers of the actuator, calibration, configuration, limit controller and
+thermal limiter hold none.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells
+     - Area (um2)
+     - Main parts
+   * - ``hrt_sequencer``
+     - 1
+     - 889
+     - 130.3
+     - -
+   * - ``hrt_monitor``
+     - 1
+     - 22,333
+     - 3,601.8
+     - ``hrt_monitor_counters`` 17,715, ``hrt_monitor_log`` 3,711
+   * - ``hrt_droop_agent``
+     - 32
+     - 35,725 (1,116 to 1,129 each)
+     - 4,817.7
+     - -
+   * - ``hrt_thermal_limiter``
+     - 1
+     - 55,894
+     - 7,336.2
+     - ``hrt_thermal_levels`` 35,222, 8 x ``hrt_pi_loop`` 2,584
+   * - ``hrt_calibration``
+     - 1
+     - 79,700
+     - 9,999.3
+     - 4 x ``hrt_calibration_rail`` 19,925
+   * - ``hrt_actuator``
+     - 1
+     - 83,621
+     - 9,727.3
+     - ``hrt_actuator_levels`` 37,654, ``hrt_actuator_search`` 15,964, ``hrt_actuator_slots`` 12,051, 32 x ``hrt_actuator_pstate`` 561
+   * - ``hrt_config``
+     - 1
+     - 88,276
+     - 10,257.4
+     - ``hrt_config_port`` 31,344, ``hrt_config_shadow`` 29,852, ``hrt_config_active`` 21,606, ``hrt_config_check`` 5,474
+   * - ``hrt_allocator``
+     - 1
+     - 92,007
+     - 11,756.5
+     - 53,301 of its own, ``hrt_allocator_bank`` 20,345, ``hrt_allocator_search`` 13,021, 4 x ``hrt_divider`` 1,335
+   * - ``hrt_ramp_limiter``
+     - 1
+     - 107,344
+     - 13,062.5
+     - ``hrt_ramp_clamp`` 37,003, ``hrt_ramp_reclaim`` 33,062, ``hrt_ramp_blame`` 22,950, ``hrt_ramp_grant`` 13,651, 678 of its own
+   * - ``hrt_limit_controller``
+     - 1
+     - 137,850
+     - 17,938.9
+     - 4 x ``hrt_rail_guard`` 23,451 to 23,732 and their rail loops of 4,665, ``hrt_limit_package`` 5,907 and its 2 loops of 5,451, 4 x ``hrt_limit_sample`` 1,957
+   * - ``hrt_activity_estimator``
+     - 1
+     - 316,198
+     - 40,958.4
+     - 8 x ``hrt_estimator_counters`` 16,133 to 16,222, 8 x ``hrt_estimator_mac`` 9,275, 8 x ``hrt_estimator_scale`` 7,557 to 7,711 with its divider, ``hrt_estimator_leakage`` 19,666, ``hrt_estimator_post`` 8,493
+
+The worst WC setup group (+86.0 ps, 63 endpoints) starts at the sequencer's
+stage outputs and runs through 2 cells of the sequencer and 23 of the ramp
+blame block into its ``pending`` flags, 7 of the 25 cells being buffers of the
+fanout. The next groups lie inside the ramp clamp (``charge_group`` into
+``clamp_slack_sum`` at +291.2 ps, ``digit_term`` into ``clamp_level`` and
+``raise_level_o`` at +304.0 ps), then the active configuration into the droop
+agents' throttle flops (+308.4 ps). The P-state paths into the ramp limiter
+that were worst at 39eb107 now start at registers. The estimator is 31.6% of
+the area.
+
 Synthesis at 39eb107
 ~~~~~~~~~~~~~~~~~~~~
 
