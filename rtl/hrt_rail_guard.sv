@@ -56,6 +56,7 @@ module hrt_rail_guard
   localparam int unsigned LaneWidth = $clog2(CORES_PER_RAIL);
   localparam int unsigned MarginWidth = CURRENT_W + 1;
   localparam int unsigned ErrorWidth = POWER_W + 1;
+  localparam int unsigned CeilingWidth = POWER_W + 2;
   localparam int unsigned ErrorProductWidth = MarginWidth + VOLTAGE_W + 1;
 
   // Live figures are in eighths of a current code. The guaranteed portion is
@@ -638,7 +639,12 @@ module hrt_rail_guard
   logic                                trip_last_q;
   power_t                              rise_q;
   power_t                              budget_max_q;
-  logic        [            POWER_W:0] headroom_q;  // RAIL_BUDGET_MAX - RAIL_RISE, borrow on top
+  logic signed [       ErrorWidth-1:0] loop_error;
+  logic signed [       ErrorWidth-1:0] rise_wide;
+  logic signed [       ErrorWidth-1:0] ceiling_step;  // min(RAIL_RISE, error)
+  logic signed [     CeilingWidth-1:0] step_wide;
+  logic signed [     CeilingWidth-1:0] headroom;  // RAIL_BUDGET_MAX - ceiling_step
+  logic signed [     CeilingWidth-1:0] power_floor;  // -ceiling_step
   logic                                loop_busy;
   logic                                loop_start;
   logic                                loop_up_en;
@@ -656,18 +662,19 @@ module hrt_rail_guard
       loop_error_q    <= '0;
       rise_q          <= '0;
       budget_max_q    <= '0;
-      headroom_q      <= '0;
     end else begin
       setpoint_q   <= (current_limit > cfg_i.rail_margin) ? current_limit - cfg_i.rail_margin : '0;
 
-      // The clamp min(RAIL_BUDGET_MAX, P + RAIL_RISE) compares P with the
-      // registered headroom instead of summing first, so the add and the
-      // compare on the late rail power run side by side.
+      // The clamp min(RAIL_BUDGET_MAX, P + ceiling_step) compares P with the
+      // headroom and the floor instead of summing first, so the add and the
+      // compares on the late rail power run side by side. Only the cycle
+      // before the loop starts holds the power and the error of one sample.
       rise_q       <= cfg_i.rail_rise;
       budget_max_q <= cfg_i.rail_budget_max;
-      headroom_q   <= {1'b0, cfg_i.rail_budget_max} - {1'b0, cfg_i.rail_rise};
-      if (!headroom_q[POWER_W] && (rail_power_i < headroom_q[POWER_W-1:0])) begin
-        clamp_q <= rail_power_i + rise_q;
+      if ($signed({2'b00, rail_power_i}) <= power_floor) begin
+        clamp_q <= '0;
+      end else if ($signed({2'b00, rail_power_i}) < headroom) begin
+        clamp_q <= power_t'($signed({2'b00, rail_power_i}) + step_wide);
       end else begin
         clamp_q <= budget_max_q;
       end
@@ -685,10 +692,22 @@ module hrt_rail_guard
 
       start_q <= error_valid_q;
       if (error_valid_q) begin
-        loop_error_q <= ErrorWidth'(error_product_q >>> RAIL_POWER_SHIFT);
+        loop_error_q <= loop_error;
       end
     end
   end
+
+  // CEILING
+  // P plus the error is the setpoint power at the sample's voltage, and the
+  // budget is held under it. Cores that issue below their slots are not
+  // slowed by the first levels stage X takes off, so a budget above that
+  // power cut nothing and the loop wound through the gap for many intervals.
+  assign loop_error = ErrorWidth'(error_product_q >>> RAIL_POWER_SHIFT);
+  assign rise_wide = $signed({1'b0, rise_q});
+  assign ceiling_step = (loop_error < rise_wide) ? loop_error : rise_wide;
+  assign step_wide = $signed({ceiling_step[ErrorWidth-1], ceiling_step});
+  assign headroom = $signed({2'b00, budget_max_q}) - step_wide;
+  assign power_floor = -step_wide;
 
   // Upward integration needs a rail cut by the last allocation with no
   // trip raise in this interval or the one before it.
