@@ -57,6 +57,12 @@ module hrt_rail_guard
   localparam int unsigned MarginWidth = CURRENT_W + 1;
   localparam int unsigned ErrorWidth = POWER_W + 1;
   localparam int unsigned CeilingWidth = POWER_W + 2;
+
+  // Intervals from a trip raise until the loop may integrate upward again: a
+  // core raised to 15 gets no grant at the next boundary and then comes down
+  // CORE_RATE_LIMIT levels an interval, four intervals at the reset value.
+  localparam int unsigned TripHoldIntervals = 5;
+  localparam int unsigned TripAgeWidth = $clog2(TripHoldIntervals + 1);
   localparam int unsigned ErrorProductWidth = MarginWidth + VOLTAGE_W + 1;
 
   // Live figures are in eighths of a current code. The guaranteed portion is
@@ -635,13 +641,12 @@ module hrt_rail_guard
   logic signed [       ErrorWidth-1:0] loop_error_q;
   logic        [        CURRENT_W-1:0] setpoint_q;
   power_t                              clamp_q;
-  logic                                trip_seen_q;
-  logic                                trip_last_q;
+  logic        [     TripAgeWidth-1:0] trip_age_q;  // intervals since the last raise
   power_t                              rise_q;
   power_t                              budget_max_q;
   logic signed [       ErrorWidth-1:0] loop_error;
   logic signed [       ErrorWidth-1:0] rise_wide;
-  logic signed [       ErrorWidth-1:0] ceiling_step;  // min(RAIL_RISE, error)
+  logic signed [       ErrorWidth-1:0] ceiling_step;  // error when negative, else RAIL_RISE
   logic signed [     CeilingWidth-1:0] step_wide;
   logic signed [     CeilingWidth-1:0] headroom;  // RAIL_BUDGET_MAX - ceiling_step
   logic signed [     CeilingWidth-1:0] power_floor;  // -ceiling_step
@@ -698,33 +703,31 @@ module hrt_rail_guard
   end
 
   // CEILING
-  // P plus the error is the setpoint power at the sample's voltage, and the
-  // budget is held under it. Cores that issue below their slots are not
-  // slowed by the first levels stage X takes off, so a budget above that
-  // power cut nothing and the loop wound through the gap for many intervals.
+  // Over the setpoint, P plus the error is the setpoint power at the
+  // sample's voltage, and the budget is clamped there at once. Integrating
+  // down from full scale took the loop over a thousand intervals after reset.
   assign loop_error = ErrorWidth'(error_product_q >>> RAIL_POWER_SHIFT);
   assign rise_wide = $signed({1'b0, rise_q});
-  assign ceiling_step = (loop_error < rise_wide) ? loop_error : rise_wide;
+  assign ceiling_step = loop_error[ErrorWidth-1] ? loop_error : rise_wide;
   assign step_wide = $signed({ceiling_step[ErrorWidth-1], ceiling_step});
   assign headroom = $signed({2'b00, budget_max_q}) - step_wide;
   assign power_floor = -step_wide;
 
   // Upward integration needs a rail cut by the last allocation with no
-  // trip raise in this interval or the one before it.
+  // trip raise in this interval or the four before it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trip_seen_q <= 1'b0;
-      trip_last_q <= 1'b0;
-    end else if (t0_i) begin
-      trip_seen_q <= raise;
-      trip_last_q <= trip_seen_q;
+      trip_age_q <= TripAgeWidth'(TripHoldIntervals);
     end else if (raise) begin
-      trip_seen_q <= 1'b1;
+      trip_age_q <= '0;
+    end else if (t0_i && (trip_age_q != TripAgeWidth'(TripHoldIntervals))) begin
+      trip_age_q <= trip_age_q + 1'b1;
     end
   end
 
   assign loop_start = start_q && !dropout_i && !loop_busy;
-  assign loop_up_en = rail_limited_i && !withheld_i && !trip_seen_q && !trip_last_q;
+  assign loop_up_en = rail_limited_i && !withheld_i &&
+                      (trip_age_q == TripAgeWidth'(TripHoldIntervals));
 
   hrt_pi_loop #(
       .ErrorWidth(ErrorWidth),

@@ -783,7 +783,7 @@ module tb_hrt_rail_guard;
     setpoint = longint'(cfg.rail_current_limit[1]) - longint'(cfg.rail_margin);
     if (setpoint < 0) setpoint = 0;
     error = ((setpoint - longint'(current)) * 1740) >>> RAIL_POWER_SHIFT;
-    reach = longint'(rail_power) + ((error < longint'(cfg.rail_rise)) ? error : longint'(cfg.rail_rise));
+    reach = longint'(rail_power) + ((error < 0) ? error : longint'(cfg.rail_rise));
     if (reach < 0) reach = 0;
     if (reach > longint'(cfg.rail_budget_max)) reach = longint'(cfg.rail_budget_max);
     expected = pi_step(error, up_en, reach);
@@ -803,9 +803,9 @@ module tb_hrt_rail_guard;
     t0 = 1'b0;
   endtask
 
-  // Setpoint under the limit, clamp at the rail power plus the rise or at
-  // the setpoint power, and upward integration only for a rail cut with no
-  // trip in this interval or the one prior.
+  // Setpoint under the limit, clamp at the rail power plus the rise or, over
+  // the setpoint, at the setpoint power, and upward integration only for a
+  // rail cut with no trip in this interval or the four before it.
   task automatic case_loop();
     int unsigned limit;
     quiet_cores();
@@ -833,15 +833,14 @@ module tb_hrt_rail_guard;
     for (int k = 0; k < 2; k++) loop_sample(limit - (40 << CURRENT_FRAC), 1'b1);
     cfg.rail_rise = POWER_MAX;
     for (int k = 0; k < 2; k++) loop_sample(limit - (40 << CURRENT_FRAC), 1'b1);
-    // with no ceiling and no rise, the setpoint power at the sample's voltage
-    // caps the budget, and a sample over the setpoint pulls it under the power
+    // with no ceiling and no rise, a sample over the setpoint clamps the
+    // budget at the setpoint power of its voltage at once
     cfg.rail_budget_max = POWER_MAX;
-    for (int k = 0; k < 20; k++) loop_sample(limit - (15 << CURRENT_FRAC), 1'b1);
-    check(longint'(budget) == longint'(rail_power) + ((longint'(5 << CURRENT_FRAC) * 1740) >>>
+    for (int k = 0; k < 4; k++) loop_sample(limit - (15 << CURRENT_FRAC), 1'b1);
+    loop_sample(limit - (8 << CURRENT_FRAC), 1'b1);
+    check(longint'(budget) <= longint'(rail_power) - ((longint'(2 << CURRENT_FRAC) * 1740) >>>
                                                       RAIL_POWER_SHIFT), $sformatf(
           "budget %0d not at the setpoint power", budget));
-    loop_sample(limit - (8 << CURRENT_FRAC), 1'b1);
-    check(budget < rail_power, $sformatf("budget %0d not under the power over the setpoint", budget));
     cfg.rail_budget_max = power_t'(120 << POWER_FRAC);
     cfg.rail_rise       = power_t'(8 << POWER_FRAC);
     // withheld or not cut, it holds
@@ -853,15 +852,17 @@ module tb_hrt_rail_guard;
     for (int k = 0; k < 3; k++) loop_sample(limit - (60 << CURRENT_FRAC), 1'b0);
     rail_limited = 1'b1;
     for (int k = 0; k < 3; k++) loop_sample(limit - (60 << CURRENT_FRAC), 1'b1);
-    // a trip holds upward integration for this interval and the next
+    // a trip holds upward integration for this interval and the four after it
     pulse_t0();
     trip_count = 0;
     loop_sample(limit + 100, 1'b0);
     idle(2 * Frame);
     check(trip_count > 0, "no trip on an over-limit sample");
     for (int k = 0; k < 2; k++) loop_sample(limit - (60 << CURRENT_FRAC), 1'b0);
-    pulse_t0();
-    for (int k = 0; k < 2; k++) loop_sample(limit - (60 << CURRENT_FRAC), 1'b0);
+    for (int interval = 0; interval < 4; interval++) begin
+      pulse_t0();
+      for (int k = 0; k < 2; k++) loop_sample(limit - (60 << CURRENT_FRAC), 1'b0);
+    end
     pulse_t0();
     for (int k = 0; k < 2; k++) loop_sample(limit - (60 << CURRENT_FRAC), 1'b1);
     // a dropped-out rail holds its budget
