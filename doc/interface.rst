@@ -1758,11 +1758,22 @@ The rail loop runs once per valid sample, with the output going to
 ``rail_budget_o[r]``. It does not run while the rail is dropped out, so the
 budget is held. It also skips a sample that arrives while its previous update
 is still running, which can only happen when samples are closer than six
-cycles. The loop's max is min(RAIL_BUDGET_MAX, P + RAIL_RISE), where P is the
-rail power of the same sample, so no update leaves the budget more than
-RAIL_RISE above the power the rail drew. A rail budget that is not cut by the
-rail therefore follows the rail power, and it can rise by at most RAIL_RISE
-over the power of the last interval when the cores take up their grants.
+cycles. With P the rail power and e the loop error of the same sample, the
+loop's max is:
+
+- min(RAIL_BUDGET_MAX, P + RAIL_RISE) for a sample at or under the setpoint,
+- min(RAIL_BUDGET_MAX, max(0, P + e)) for a sample over the setpoint.
+
+P + e is the setpoint power at the sample's voltage, within one LSB of
+floor(setpoint x voltage / 2^9). No update leaves the budget more than
+RAIL_RISE above the power the rail drew, so a rail budget that is not cut by
+the rail follows the rail power, and it can rise by at most RAIL_RISE over the
+power of the last interval when the cores take up their grants. The first
+sample over the setpoint brings the budget down to the setpoint power at once.
+With RAIL_BUDGET_MAX and RAIL_RISE at their full-scale reset values, the
+integrator would otherwise come down from full scale at RAIL_KI x e a sample,
+which takes more than a thousand intervals, and until then only the trip
+bounds the rail.
 
 Upward integration is enabled when all of these hold in the cycle the loop
 starts:
@@ -1771,14 +1782,17 @@ starts:
   last allocation,
 - ``withheld_i`` is low,
 - no trip raise (first stage or escalation) has occurred on the rail in the
-  present interval or the one before it. Intervals are counted from ``t0``,
+  present interval or the four before it. Intervals are counted from ``t0``,
   and a raise in the ``t0`` cycle belongs to the new interval.
 
 A trip raises slow levels that fall only through grants, and for several
 intervals after it the rail runs under its setpoint with its cores held by the
-trip, not by the budget. Without the last condition the integrator would rise
-after every trip. The loop may always integrate downward. Neither ``binding_o``
-nor the package loops take part in the rule.
+trip, not by the budget. The ramp limiter gives a tripped core no grant at the
+next boundary and at most CORE_RATE_LIMIT levels at each one after it, so a
+core raised to 15 is back at level 0 five intervals after the trip with the
+reset CORE_RATE_LIMIT of 4. Without the last condition the integrator would
+rise during that release and after every trip. The loop may always integrate
+downward. Neither ``binding_o`` nor the package loops take part in the rule.
 
 Latencies
 ^^^^^^^^^
