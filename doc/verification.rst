@@ -745,10 +745,13 @@ dir_gate_smoke                  result                                      pass
 ==============================  ==========================================  ==============  ==============  ==============
 
 ``closed_rail_setpoint`` and ``closed_rail_reset_values`` fail on seed 1 and
-are listed as known failures. On the rail guard's own revision, before the
-other changes of this revision were merged, they failed on seeds 2 and 3 as
-well (package settled in 25 and 30 intervals; 7 consecutive samples over the
-limit on both seeds).
+are listed as known failures. With the rail loop's setpoint ceiling and the
+five-interval trip hold (commit d09c2e5, seed 1, ``make test-top``), package
+power settles in 30 intervals against 20, and rail 0 stays over its reset
+limit for 7 consecutive samples (peak 144.4 A) against 2. Seeds 2 and 3 were
+not run on that commit. Before it they failed on seeds 2 and 3 as well
+(package settled in 25 and 30 intervals, 7 consecutive samples over the limit
+on both seeds).
 
 Directed tests
 --------------
