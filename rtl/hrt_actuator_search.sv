@@ -58,8 +58,11 @@ module hrt_actuator_search
   logic      issue_valid;
   core_idx_t issue_core;
 
+  // The start cycle reads core 0 through next_core_q, which reset, every abort
+  // and the last issue leave at zero. Keeping start_i out of the select keeps
+  // it off the 32-way input selects and the multiply behind them.
   assign issue_valid = start_i || issuing_q;
-  assign issue_core  = start_i ? '0 : next_core_q;
+  assign issue_core  = next_core_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -292,6 +295,10 @@ module hrt_actuator_search
   no_restart_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy)
   else $error("stage X started while busy");
+
+  idle_core_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !busy |-> next_core_q == '0)
+  else $error("stage X idle away from core 0");
 
   // Candidate powers rise with k, so the fitting steps form a run from k = 1
   logic [Steps-1:0] budget_run;
