@@ -207,12 +207,6 @@ module hrt_actuator_levels
   level_t  [NUM_CORES-1:0] up_level;
   pstate_t                 first_up_pstate;
 
-  function automatic level_t after_grant_of(level_t base, level_t drop, level_t floor);
-    level_t result;
-    result = (base > drop) ? base - drop : '0;
-    return max_level(result, floor);
-  endfunction
-
   // Compensating level of every core, used only when its step up is issued
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -255,19 +249,20 @@ module hrt_actuator_levels
   // later grants go to apply_core_q. All three cases are worked out from
   // registers, so t0 and the step-up decision, which arrive late from the
   // configuration, only select a result.
-  logic                   later_apply;
-  level_t [NUM_CORES-1:0] grant_floor;
-  level_t                 later_drop;
-  level_t                 first_drop;
-  level_t                 first_up_floor;
-  level_t                 first_up_drop;
-  logic                   first_granted;
-  logic                   first_up_granted;
-  level_t                 first_level;
-  level_t                 first_up_level;
+  logic                      later_apply;
+  level_t [NUM_CORES-1:0]    grant_floor;
+  grant_t                    later_grant;
+  level_t [PSTATE_STEPS-1:0] later_drop_at;
+  level_t [PSTATE_STEPS-1:0] first_drop_at;
+  level_t [PSTATE_STEPS-1:0] first_up_level_at;
+  level_t                    later_drop;
+  level_t                    first_drop;
+  level_t                    first_up_floor;
+  level_t                    first_up_drop;
 
   assign later_apply     = apply_active_q && (apply_wait_q == '0);
   assign first_up_pstate = pstate_current_i[0] - pstate_t'(1);
+  assign later_grant     = applying_q[apply_core_q];
 
   // Each core has its own floor, so no select of the target inputs sits
   // between the search registers and level_q
@@ -277,43 +272,62 @@ module hrt_actuator_levels
     end
   end
 
+  // Grant sizes and the compensating level of core 0 are converted from
+  // registers at every P-state, and the slot P-state, a late input, only picks
+  // one. Converting after the P-state select put the whole conversion on the
+  // path into level_q.
   always_comb begin
-    later_drop = grant_levels(applying_q[apply_core_q], slot_pstate_i[apply_core_q]);
-
-    first_drop       = grant_levels(pending_q[0], slot_pstate_i[0]);
-    first_granted    = pending_valid_q && (level_q[0] > grant_floor[0]);
-    first_level      = first_granted ? after_grant_of(level_q[0], first_drop, grant_floor[0])
-                                     : level_q[0];
-
-    first_up_floor   = level_at(target_level_i[0], target_pstate_i[0], first_up_pstate);
-    first_up_drop    = grant_levels(pending_q[0], first_up_pstate);
-    first_up_granted = pending_valid_q && (up_level[0] > first_up_floor);
-    first_up_level   = first_up_granted ? after_grant_of(up_level[0], first_up_drop, first_up_floor)
-                                        : up_level[0];
+    for (int u = 0; u < PSTATE_STEPS; u++) begin
+      later_drop_at[u]     = grant_levels(later_grant, pstate_t'(u));
+      first_drop_at[u]     = grant_levels(pending_q[0], pstate_t'(u));
+      first_up_level_at[u] = level_at(level_q[0], pstate_t'(u), pstate_t'(u) - pstate_t'(1));
+    end
   end
 
-  // Step ups happen only at t0, where no core but core 0 is granted
+  always_comb begin
+    later_drop     = later_drop_at[slot_pstate_i[apply_core_q]];
+    first_drop     = first_drop_at[slot_pstate_i[0]];
+    first_up_drop  = first_drop_at[first_up_pstate];
+    first_up_floor = level_at(target_level_i[0], target_pstate_i[0], first_up_pstate);
+  end
+
+  // LEVEL UPDATE
+  // A granted result is the largest of the lowered level, the sources and the
+  // floor. The lowered level and the sources are combined first and the floor,
+  // the latest of the three, only meets one compare and a select.
+  // Step ups happen only at t0, where no core but core 0 is granted.
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      level_t after_grant;
       level_t lift;
-      logic   later_granted;
-      later_granted = later_apply && (apply_core_q == core_idx_t'(c))
-                   && (level_q[c] > grant_floor[c]);
+      level_t base;
+      level_t drop;
+      level_t floor;
+      logic   apply;
+      level_t lowered;
+      level_t held;
+      lift = raise_valid_i ? max_level(raise_level_i[c], source_level[c]) : source_level[c];
+
       if (!t0_i) begin
-        granted[c]  = later_granted;
-        after_grant = later_granted ? after_grant_of(level_q[c], later_drop, grant_floor[c])
-                                    : level_q[c];
+        apply = later_apply && (apply_core_q == core_idx_t'(c));
+        base  = level_q[c];
+        drop  = later_drop;
+        floor = grant_floor[c];
       end else if (c == 0) begin
-        granted[c]  = step_up[c] ? first_up_granted : first_granted;
-        after_grant = step_up[c] ? first_up_level : first_level;
+        apply = pending_valid_q;
+        base  = step_up[0] ? first_up_level_at[pstate_current_i[0]] : level_q[0];
+        drop  = step_up[0] ? first_up_drop : first_drop;
+        floor = step_up[0] ? first_up_floor : grant_floor[0];
       end else begin
-        granted[c]  = 1'b0;
-        after_grant = step_up[c] ? up_level[c] : level_q[c];
+        apply = 1'b0;
+        base  = step_up[c] ? up_level[c] : level_q[c];
+        drop  = '0;
+        floor = '0;
       end
-      // The raise and the sources are combined first, off the late grant path
-      lift       = raise_valid_i ? max_level(raise_level_i[c], source_level[c]) : source_level[c];
-      level_d[c] = max_level(after_grant, lift);
+
+      lowered    = max_level((base > drop) ? base - drop : '0, lift);
+      held       = max_level(base, lift);
+      granted[c] = apply && (base > floor);
+      level_d[c] = granted[c] ? max_level(lowered, floor) : held;
     end
   end
 
