@@ -122,9 +122,8 @@ module hrt_actuator_levels
       fault_level = droop_fault_i[c] ? fault_level_i : '0;
       park_level = part_enable_i[core_part_i[c]] ? '0 : LevelMax;
 
-      source_level[c] = max_level(droop_level, fault_level);
-      source_level[c] = max_level(source_level[c], trip_level_i[c]);
-      source_level[c] = max_level(source_level[c], emergency_level);
+      source_level[c] = max_level(max_level(droop_level, fault_level),
+                                  max_level(trip_level_i[c], emergency_level));
 
       shared_level = max_level(thermal_level_i[c], trip_level_i[c]);
       shared_floor = (guard_level_i[c] == '0) ? '0 : guard_level_i[c] - level_t'(1);
@@ -293,19 +292,20 @@ module hrt_actuator_levels
 
   // LEVEL UPDATE
   // A granted result is the largest of the lowered level, the sources and the
-  // floor. The lowered level and the sources are combined first and the floor,
-  // the latest of the three, only meets one compare and a select.
-  // Step ups happen only at t0, where no core but core 0 is granted.
+  // floor. The floor, the latest of the three, meets only one compare and the
+  // selects. A core other than 0 is never granted at t0, so its lowered level
+  // is taken from level_q and the late step-up decision stays off that path.
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       level_t lift;
       level_t base;
+      level_t grant_base;
       level_t drop;
       level_t floor;
       logic   apply;
       level_t lowered;
       level_t held;
-      lift = raise_valid_i ? max_level(raise_level_i[c], source_level[c]) : source_level[c];
+      lift = max_level(source_level[c], raise_valid_i ? raise_level_i[c] : '0);
 
       if (!t0_i) begin
         apply = later_apply && (apply_core_q == core_idx_t'(c));
@@ -320,13 +320,14 @@ module hrt_actuator_levels
       end else begin
         apply = 1'b0;
         base  = step_up[c] ? up_level[c] : level_q[c];
-        drop  = '0;
-        floor = '0;
+        drop  = later_drop;
+        floor = grant_floor[c];
       end
+      grant_base = (c == 0) ? base : level_q[c];
 
-      lowered    = max_level((base > drop) ? base - drop : '0, lift);
+      lowered    = max_level((grant_base > drop) ? grant_base - drop : '0, lift);
       held       = max_level(base, lift);
-      granted[c] = apply && (base > floor);
+      granted[c] = apply && (grant_base > floor);
       level_d[c] = granted[c] ? max_level(lowered, floor) : held;
     end
   end
