@@ -292,9 +292,11 @@ module hrt_actuator_levels
 
   // LEVEL UPDATE
   // A granted result is the largest of the lowered level, the sources and the
-  // floor. The floor, the latest of the three, meets only one compare and the
-  // selects. A core other than 0 is never granted at t0, so its lowered level
-  // is taken from level_q and the late step-up decision stays off that path.
+  // floor. Each candidate is combined with the sources on its own and the
+  // floor compare only selects, so the floor and the sources, both late, each
+  // meet one compare. A core other than 0 is never granted at t0, so its
+  // lowered level is taken from level_q and the late step-up decision stays
+  // off that path.
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       level_t lift;
@@ -304,6 +306,8 @@ module hrt_actuator_levels
       level_t floor;
       logic   apply;
       level_t lowered;
+      level_t lowered_lift;
+      level_t floor_lift;
       level_t held;
       lift = max_level(source_level[c], raise_valid_i ? raise_level_i[c] : '0);
 
@@ -325,10 +329,16 @@ module hrt_actuator_levels
       end
       grant_base = (c == 0) ? base : level_q[c];
 
-      lowered    = max_level((grant_base > drop) ? grant_base - drop : '0, lift);
-      held       = max_level(base, lift);
-      granted[c] = apply && (grant_base > floor);
-      level_d[c] = granted[c] ? max_level(lowered, floor) : held;
+      lowered      = (grant_base > drop) ? grant_base - drop : '0;
+      lowered_lift = max_level(lowered, lift);
+      floor_lift   = max_level(floor, lift);
+      held         = max_level(base, lift);
+      granted[c]   = apply && (grant_base > floor);
+      if (!granted[c]) begin
+        level_d[c] = held;
+      end else begin
+        level_d[c] = (floor > lowered) ? floor_lift : lowered_lift;
+      end
     end
   end
 
