@@ -540,9 +540,10 @@ core, slots still inside
 ``hrt_actuator_levels`` (6598e30), slots moved out     37,026   3,951.9  +2.6                -20.1    +649.1    -27.7
 =====================================================  =======  =======  ==================  =======  ========  =======
 
-The levels block now fits a layout run and meets WC setup by 2.6 ps, on
-paths from ``slot_pstate_i`` and the search targets through the grant floors
-into ``level_q``, which carry the full 889 ps input budget.
+The levels block fits a layout run, and it met WC setup by 2.6 ps at 6598e30
+on paths from ``slot_pstate_i`` and the search targets through the grant
+floors into ``level_q``, which carry the full 889 ps input budget. The
+changes below give it margin.
 
 The unit benches ``make unit-actuator``, ``make unit-thermal`` and
 ``make unit-limits`` pass on 6598e30, and ``formal/pstate/pstate.sby`` run
@@ -553,10 +554,89 @@ alone with sby passes with the step block inside the P-state block. The top-leve
 ``closed_thermal``) pass on 8557f7a, which is before the available slots moved
 to their own block.
 
-``hrt_actuator_slots``, the P-state slice with the step block (036366f), ``hrt_thermal_levels`` (8557f7a)
-and both whole units were queued for ``make synth`` but had not run when this
-revision closed, so their size and slack are not known yet. No mutant row was
-run after the moves.
+Stage X search margin
+~~~~~~~~~~~~~~~~~~~~~
+
+The first layout of the search, on 39eb107, missed WC setup on paths from
+``start_i`` into ``s1_scaled_q`` and ``s1_budget_room_q``. The start cycle
+picked core 0 with ``start_i`` itself, so the port drove the select of every
+32-way input mux, with the dynamic multiply and the headroom subtracts behind
+them. The placer spent about 330 ps buffering that fan-out.
+
+``next_core_q`` is zero whenever the search is idle, because reset, an abort
+and the last issue all leave it there, and a start while busy is already
+excluded by an assertion. 8f8358c therefore selects the core with
+``next_core_q`` alone, and a new assertion (``idle_core_a``) checks that it is
+zero whenever the search is idle. The cycles of the interface specification
+(Stage X) do not change. The worst path at synthesis is now ``pstate_i``
+through the select and the multiply into ``s1_scaled_q``.
+
+Actuator levels margin
+~~~~~~~~~~~~~~~~~~~~~~
+
+The specification fixes the cycle in which every source, grant and floor acts
+on ``level_q``, so nothing could move behind a register. The paths into
+``level_q`` were shortened instead:
+
+- ffa3db6 converts the grant of the applying core, the pending grant of core 0
+  and the compensating level of core 0 at all eight P-states from registers,
+  and the slot P-state, a late input, only selects one of them. Before, the
+  32-way select of ``slot_pstate_i`` fed the whole conversion and then the
+  lowered level of every core.
+- cf5abfc forms the source level as a tree of maxima rather than a chain. It
+  also takes the lowered level of cores other than 0 from ``level_q``, because
+  only core 0 can be granted at t0, which keeps the step-up decision off that
+  path.
+- 8114292 combines the sources with each candidate (held, lowered and floor)
+  on its own, and the compare of the floor with the lowered level only
+  selects. The floor and the sources, both late, now meet one compare each.
+
+Mutant rows m31 and m35 follow their lines in ``rtl/hrt_actuator_levels.sv``.
+
+Every figure in this table is from ``make synth UNIT=<part>`` on the commit
+given. bbae4f2 is the base of these changes, and its levels block gives the
+same figures as 6598e30.
+
+=====================================================  =======  =======  ==================  =======  ========  =======
+Part (commit)                                          Cells    Area     WC setup            WC hold  BC setup  BC hold
+=====================================================  =======  =======  ==================  =======  ========  =======
+``hrt_actuator_levels`` (bbae4f2)                      37,026   3,951.9  +2.6                -20.1    +649.1    -27.7
+``hrt_actuator_levels`` (ffa3db6)                      39,146   4,199.3  +55.5               -20.1    +656.0    -27.7
+``hrt_actuator_levels`` (cf5abfc)                      36,303   3,868.4  +74.6               -20.1    +657.8    -27.7
+``hrt_actuator_levels`` (8114292)                      38,582   4,150.2  +172.0              -20.1    +651.7    -27.7
+``hrt_actuator_search`` (8f8358c)                      15,909   1,897.8  +292.0              -41.1    +784.1    -36.0
+``hrt_actuator_slots`` (bbae4f2)                       12,070   1,671.7  +716.8              -48.9    +784.1    -40.0
+``hrt_actuator_pstate_slice`` (bbae4f2)                17,812   2,055.5  +352.9              -37.5    +606.5    -34.3
+``hrt_thermal_levels`` (bbae4f2)                       36,057   4,610.3  +471.0              -48.9    +699.1    -40.0
+``hrt_thermal_hotspot_slice`` (bbae4f2)                22,171   2,998.5  +536.7              -19.4    +695.0    -27.1
+=====================================================  =======  =======  ==================  =======  ========  =======
+
+The worst WC setup path of each part at its last commit is this:
+
+- levels block, ``target_level_i`` through the floor of the same core into
+  ``level_q`` (``target_pstate_i`` at +189.8 ps and ``fault_level_i`` at
+  +208.5 ps follow),
+- search, ``pstate_i`` through the 32-way select and the multiply into
+  ``s1_scaled_q``,
+- slots block, the ``avail_o`` registers to their ports,
+- P-state slice, ``current_o`` of a P-state block through the slot P-state
+  to ``slot_o``,
+- thermal levels block, ``thermal_limit_i`` into ``over_q``,
+- hotspot slice, a loop's ``state_q`` to ``busy_o``.
+
+Every part is below 40,000 cells and meets WC setup by more than 170 ps at
+synthesis, so none of the four parts without an RTL change needed one.
+
+``make unit-actuator`` passes with all 11 cases on 8f8358c, ffa3db6, cf5abfc
+and 8114292, and ``make lint`` and ``make elab`` pass on each. The top-level
+tests ``closed_pstate``, ``closed_pstate_ack_grant``,
+``closed_pstate_grant_after_up``, ``closed_pstate_up_levels``,
+``dir_emergency_windows``, ``closed_wake_all``, ``closed_hotspot_order``,
+``closed_droop_in_throttle``, ``closed_thermal``, ``closed_virus_neighbor`` and
+``closed_load_step`` pass on seed 1 on 8114292 (``make top`` with
+``COVERAGE=0``), and ``closed_pstate`` passes on ffa3db6 as well. The thermal
+blocks, the slots block and the P-state slice have no RTL change here, so their
+benches were not run again. No mutant row has been run after the moves.
 
 Calibration and configuration split
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -751,6 +831,36 @@ with three cores (``HRT_FLOW_CORES=3``).
      - 6,575 s to the stop
      - 9,764 MB in detailed routing
      - not finished, fails WC setup at global route, router stopped by the kernel
+   * - ``make pnr UNIT=hrt_actuator_search`` (39eb107), first attempt
+     - 15,406 after synthesis
+     -
+     - WC -24.5 / -66.5 at detailed placement, -1.0 / -1.0 after the clock tree repair, -21.7 / -33.6 on 3 endpoints after the repair at global route
+     - +10.0 / 0 after the hold repair at global route
+     -
+     -
+     - 74 min to the stop
+     - 746 MB to the clock tree
+     - not finished, fails WC setup at global route (``start_i`` into ``s1_scaled_q``), stopped in the antenna repair
+   * - ``make pnr UNIT=hrt_actuator_search`` (8f8358c), second attempt
+     - 15,909 after synthesis
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not started, waiting for a layout slot when this revision closed
+   * - ``make pnr UNIT=hrt_actuator_levels`` (8114292)
+     - 38,582 after synthesis
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not started, waiting for a layout slot when this revision closed
 
 The cluster slice missed WC setup at placement on three paths that start at
 slice ports with the 889 ps unit budget:
@@ -785,7 +895,11 @@ the router alone reached 9,764 MB.
 synthesized or laid out on them.
 
 ``make pnr UNIT=hrt_actuator_search`` on 39eb107 waited for a machine slot
-for the whole cluster run, and it was withdrawn unstarted. The allocator search,
+for the whole cluster run, and it was withdrawn unstarted. It ran later, as
+the first attempt in the table. Its floorplan report shows WC setup at
++56.2 ps and the -25.8 ps at ``done_o`` there is hold before the clock tree.
+Setup failed from placement on, on paths from ``start_i`` through the fan-out
+to the 32-way input selects (see Stage X search margin). The allocator search,
 allocator bank and P-state slice were not laid out.
 
 The units and slices of layout are these:
@@ -820,11 +934,11 @@ The units and slices of layout are these:
    * - ``hrt_actuator``
      - 1
      - ``hrt_actuator_levels``, ``hrt_actuator_slots``, ``hrt_actuator_search``, ``hrt_actuator_pstate_slice`` (the 32 P-state blocks)
-     - the levels block and the search are synthesized only, the slots block and the P-state slice with the step block are not synthesized yet
+     - every block is synthesized and meets WC setup by 172.0 ps or more at synthesis, the search failed WC setup in its first layout, its second attempt and the levels block wait for a layout slot, the slots block and the P-state slice have not been laid out
    * - ``hrt_thermal_limiter``
      - 1
      - ``hrt_thermal_levels``, ``hrt_thermal_hotspot_slice`` (the 8 hotspot loops)
-     - the hotspot slice is synthesized only, the levels block is not synthesized yet
+     - both blocks are synthesized only (levels block 36,057 cells at +471.0 ps, hotspot slice +536.7 ps), neither has been laid out
    * - ``hrt_allocator``
      - 1
      - ``hrt_allocator_divider_slice`` (the 4 dividers), ``hrt_allocator_search``, ``hrt_allocator_bank``

@@ -655,9 +655,9 @@ RTL of this revision. They are not part of the mutant table.
 Fault  Change
 =====  ==========================================================================
 1      ``PSTATE_STEPS - p`` turned into ``PSTATE_STEPS + p`` in the dynamic term
-       of the search (line 114)
-2      Guard level stuck at 0 (line 236)
-3      Multiple 9 of the search stuck at 0 (line 192)
+       of the search (line 117)
+2      Guard level stuck at 0 (line 239)
+3      Multiple 9 of the search stuck at 0 (line 195)
 =====  ==========================================================================
 
 The copy was to be built with ``make top-build COVERAGE=0``, but the build
