@@ -251,9 +251,16 @@ module hrt_ramp_clamp
   // Grants are usable only when R ended before pre_t0, and an abort or a
   // boundary throws them away. Every boundary still gets its clamp and one
   // grant_valid_o, with zero grants when there is nothing to deliver.
+  //
+  // The trim reads copies of the stage R grants and prefixes taken a cycle
+  // earlier, to keep both ports out of the trim and the slot multiply. This
+  // is exact because grants are used only when stage R ended before pre_t0,
+  // and no stage starts again before the boundary, so both hold still.
   logic                   pending;  // grants of the last R ready for delivery
   logic                   use_grants;
   logic                   grant_deliver;
+  level_t [NUM_CORES-1:0] grant_held;
+  step_t  [NUM_CORES-1:0] prefix_held;
   level_t [NUM_CORES-1:0] grant_kept;
   grant_t [NUM_CORES-1:0] grant_slots;
   logic                   grant_cut;
@@ -265,14 +272,14 @@ module hrt_ramp_clamp
     grant_cut = 1'b0;
     for (int core = 0; core < NUM_CORES; core++) begin
       step_t room_left;
-      room_left = (clamp_budget > prefix_i[core]) ? clamp_budget - prefix_i[core] : '0;
+      room_left = (clamp_budget > prefix_held[core]) ? clamp_budget - prefix_held[core] : '0;
       if (!use_grants || tripped[core]) begin
         grant_kept[core] = '0;
-      end else if (step_t'(grant_i[core]) > room_left) begin
+      end else if (step_t'(grant_held[core]) > room_left) begin
         grant_kept[core] = level_t'(room_left);
         grant_cut = 1'b1;
       end else begin
-        grant_kept[core] = grant_i[core];
+        grant_kept[core] = grant_held[core];
       end
       grant_slots[core] = grant_t'(grant_kept[core]) * grant_t'(PSTATE_STEPS - 32'(pstate_i[core]));
     end
@@ -282,10 +289,15 @@ module hrt_ramp_clamp
     if (!rst_ni) begin
       pending       <= 1'b0;
       use_grants    <= 1'b0;
+      grant_held    <= '0;
+      prefix_held   <= '0;
       grant_valid_o <= 1'b0;
       grant_o       <= '0;
       withheld_o    <= 1'b0;
     end else begin
+      grant_held  <= grant_i;
+      prefix_held <= prefix_i;
+
       if (seq_i.abort || seq_i.t0) begin
         pending <= 1'b0;
       end else if (finish_i) begin
@@ -333,6 +345,10 @@ module hrt_ramp_clamp
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |-> grant_o == '0 || $past(
       use_grants
   ));
+
+  a_held_grants_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant_deliver && use_grants |-> grant_held == grant_i && prefix_held == prefix_i);
 
   a_grant_before_t0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |=> seq_i.t0);
