@@ -170,16 +170,31 @@ module hrt_config_check
   end
 
   // PARTITION WALK
-  // The shadow set is frozen from the COMMIT write until the result, so the
-  // walk reads it directly.
+  // The walk reads a copy of its fields taken at the start, which keeps the
+  // port out of the multiplier and the rail sums. The copy is exact because
+  // the shadow set is frozen from the COMMIT write until the result.
+  power_t [NUM_PARTS-1:0]                 walk_min;  // zero for a disabled partition
+  logic   [NUM_CORES-1:0][PART_IDX_W-1:0] walk_part;
+  logic   [VOLTAGE_W-1:0]                 walk_voltage;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+        walk_min[p] <= shadow_i.part_enable[p] ? shadow_i.part_min[p] : '0;
+      end
+      walk_part    <= shadow_i.core_part;
+      walk_voltage <= shadow_i.rail_nominal_voltage;
+    end
+  end
+
   power_t part_min;
   count_t part_cores;
 
   always_comb begin
-    part_min   = shadow_i.part_enable[part] ? shadow_i.part_min[part] : '0;
+    part_min   = walk_min[part];
     part_cores = '0;
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
-      part_cores = part_cores + count_t'(shadow_i.core_part[c] == count_part);
+      part_cores = part_cores + count_t'(walk_part[c] == count_part);
     end
   end
 
@@ -231,7 +246,7 @@ module hrt_config_check
   always_comb begin
     if (core_walk) begin
       mul_a = POWER_W'(current_room_q);
-      mul_b = HalfW'(shadow_i.rail_nominal_voltage);
+      mul_b = HalfW'(walk_voltage);
     end else begin
       mul_a = part_min;
       mul_b = low_step ? recip_q[HalfW-1:0] : HalfW'(recip_q[RecipW-1:HalfW]);
@@ -272,8 +287,7 @@ module hrt_config_check
     rail_first = core_add && (core[RailBits-1:0] == '0);
     room_step  = core_add && (core[RailBits-1:0] == 1);
     rail_end   = core_walk && (core >= CoreW'(CORES_PER_RAIL)) && (core[RailBits-1:0] == '0);
-    rail_sum   = (rail_first ? '0 : rail_sum_q)
-               + RailSumW'(share_q[shadow_i.core_part[core[CoreW-2:0]]]);
+    rail_sum   = (rail_first ? '0 : rail_sum_q) + RailSumW'(share_q[walk_part[core[CoreW-2:0]]]);
     rail_over  = rail_end && (rail_sum_q > RailSumW'(room_q));
   end
 
