@@ -8,7 +8,7 @@ module hrt_config_active
 ) (
     input  logic clk_i,
     input  logic rst_ni,
-    input  logic apply_i,   // copy shadow to active
+    input  logic apply_i,   // copy shadow to active at t0
     input  logic t0_i,      // copy active to window
     input  cfg_t shadow_i,
     output cfg_t active_o,
@@ -38,7 +38,7 @@ module hrt_config_active
       active_o <= Reset;
       window_o <= window_of(Reset);
     end else begin
-      if (apply_i) begin
+      if (apply_i && t0_i) begin
         active_o <= shadow_i;
       end
       if (t0_i) begin

@@ -24,7 +24,7 @@ module hrt_config_port
     input  logic [ShadowWords-1:0][APB_DATA_W-1:0] shadow_words_i,
     output logic                                   shadow_write_o,
     output logic [ShadowIndexW-1:0]                shadow_index_o,
-    output logic                                   apply_o,           // shadow to active at t0
+    output logic                                   apply_o,           // apply at the next t0
     output logic                                   commit_request_o,  // starts the commit check
     input  logic                                   check_done_i,
     input  logic [             3:0]                check_code_i,
@@ -90,8 +90,12 @@ module hrt_config_port
   logic                last_applied;
   logic [         3:0] last_code;
   logic [LockBits-1:0] lock;
+  logic                apply;
 
-  assign apply_o = t0_i && accepted;
+  // The active block takes the t0 term itself, which keeps t0_i out of a
+  // path from port to port
+  assign apply   = t0_i && accepted;
+  assign apply_o = accepted;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -124,7 +128,7 @@ module hrt_config_port
         end
       end
 
-      if (apply_o) begin
+      if (apply) begin
         pending          <= 1'b0;
         accepted         <= 1'b0;
         commit_applied_o <= 1'b1;
@@ -283,6 +287,8 @@ module hrt_config_port
   logic                                 setup;
   logic                                 local_setup;
   logic                                 write_go;
+  logic                                 commit_bit;
+  logic                                 commit_go;
   logic                                 read_go;
   logic                                 read_error_q;
   logic [    WordW-1:0]                 word_q;
@@ -291,11 +297,13 @@ module hrt_config_port
 
   assign setup       = apb_req_i.psel && !apb_req_i.penable;
   assign local_setup = setup && !in_monitor;
+  assign commit_bit  = (word == WordW'(WordCommit)) && apb_req_i.pstrb[0] && apb_req_i.pwdata[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       apb_rsp_o     <= '0;
       write_go      <= 1'b0;
+      commit_go     <= 1'b0;
       read_go       <= 1'b0;
       read_error_q  <= 1'b0;
       word_q        <= '0;
@@ -305,6 +313,7 @@ module hrt_config_port
     end else begin
       apb_rsp_o <= '0;
       write_go  <= 1'b0;
+      commit_go <= 1'b0;
       read_go   <= 1'b0;
 
       // Writes answer in the first access cycle
@@ -312,6 +321,7 @@ module hrt_config_port
         apb_rsp_o.pready  <= 1'b1;
         apb_rsp_o.pslverr <= write_error;
         write_go          <= !write_error;
+        commit_go         <= !write_error && commit_bit;
         word_q            <= word;
       end
 
@@ -345,11 +355,12 @@ module hrt_config_port
     end
   end
 
-  // Write effects take the data and strobes of the first access cycle
-  assign shadow_write_o = write_go && (word_q >= WordW'(ShadowFirst));
-  assign shadow_index_o = ShadowIndexW'(word_q - WordW'(ShadowFirst));
-  assign commit_request_o = write_go && (word_q == WordW'(WordCommit))
-                          && apb_req_i.pstrb[0] && apb_req_i.pwdata[0];
+  // Write effects take the data and strobes of the first access cycle. The
+  // COMMIT bit is taken in the setup cycle instead, which keeps the bus out
+  // of a path from port to port. APB holds both phases equal.
+  assign shadow_write_o   = write_go && (word_q >= WordW'(ShadowFirst));
+  assign shadow_index_o   = ShadowIndexW'(word_q - WordW'(ShadowFirst));
+  assign commit_request_o = commit_go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -415,7 +426,7 @@ module hrt_config_port
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(commit_applied_o && commit_reject_o));
 
   a_commit_needs_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (check_done_i || apply_o) |-> pending);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (check_done_i || apply) |-> pending);
 
   a_no_commit_while_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_request_o |-> !pending);
