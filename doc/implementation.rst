@@ -398,6 +398,8 @@ out from registers
 escalation order
 ``hrt_monitor`` (e594340), estimate selected a slot   21,670   3,523.4   +404.0 (0)          -48.9    +775.7    -56.5
 ahead and the interval registered
+``hrt_estimator_cluster_slice`` (bbae4f2), MAC        33,202   4,286.5   +234.4 (0)          -48.9    +782.9    -40.0
+difference, gain copy and tolerance shift registered
 ====================================================  =======  ========  ==================  =======  ========  =======
 
 Empty cells were not reported by the run. Every figure is from
@@ -470,6 +472,10 @@ Block (commit)                                           Cells    Area      WC s
 of the product register
 ``hrt_ramp_clamp`` (d224125), terms registered and       35,412   4,118.8   +72.5 (0)           -48.9    +480.7    -40.0
 added after the register
+``hrt_ramp_clamp`` (bbae4f2), settings copied in the     35,830   4,172.9   +143.1 (0)          -48.9    +550.2    -40.0
+existing register blocks
+``hrt_ramp_clamp`` (b12ecb1), trim from copies of the    36,695   4,386.8   +220.8 (0)          -48.9    +552.3    -40.0
+grants and prefixes
 =======================================================  =======  ========  ==================  =======  ========  =======
 
 At e594340 the clamp missed by 220.1 ps from ``issue_live_i`` through the
@@ -486,6 +492,19 @@ synthesis slots were taken, so it has no figures yet. The three blocks
 up to 104,310 cells before the unit's own sequence logic, against 84,574 for
 the whole unit before the split. The growth comes from the clamp's own
 multipliers and from the registered settings and staging in each block.
+
+At bbae4f2, after 1a48682 moved the settings copy into the existing register
+blocks, the same clamp path had +143.1 ps. It starts at a unit port, and the
+cluster slice lost 72.6 ps on such paths between synthesis and global route,
+so the ports were taken out of it ahead of a layout. Since b12ecb1 the boundary
+trim at t0 - 2 reads copies of ``grant_i`` and ``prefix_i`` taken a cycle
+earlier. Grants are delivered only when stage R ended before ``pre_t0``, and
+no stage starts again before the boundary, so the copies equal the ports
+whenever they are used, which ``a_held_grants_current`` checks in simulation.
+``pstate_i`` is still read at t0 - 2. The worst clamp path is now inside the
+block, from ``charge_group`` into ``clamp_slack_sum`` (+220.8 ps).
+On b12ecb1 ``make unit-ramp`` passes its 19 cases, and the ramp proof
+(``formal/ramp/ramp.sby`` run alone with sby) passes by k-induction in 53 s.
 
 Actuator and thermal limiter split
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -602,6 +621,55 @@ Module                   Cells    Area      WC setup  WC hold  BC setup  BC hold
 Every block is below 40,000 cells. The worst WC setup path is inside the
 commit check, from ``step_q`` into ``low_q``. The blocks were not synthesized
 alone, so their own port budgets have not been timed.
+
+Synthesized alone on bbae4f2, where every port carries the unit budget, the
+port and the check missed WC setup on paths that start at flops inside the
+unit:
+
+- The check's partition walk read ``shadow_i`` through the partition select
+  into the shared multiplier (``low_q``, ``share_q`` and ``room_q``,
+  -278.8 ps) and through each core's partition into the rail sum (-117.6 ps).
+  Since d2e86cd the walk reads copies of the partition minimums (zero for a
+  disabled partition), the core map and the nominal rail voltage, taken at
+  the start. The shadow set is frozen from the COMMIT write until the result,
+  so the copies are exact and the result stays 54 cycles after the write.
+- The port had two paths from port to port, ``apb_req_i`` into
+  ``commit_request_o`` (-155.1 ps) and ``t0_i`` into ``apply_o``
+  (-89.7 ps). The unit budget leaves no time for such a path, so they also
+  missed BC setup (-100.9 ps). Since bcc9049 the port takes the COMMIT bit in the setup
+  cycle, which APB holds equal to the access cycle, and ``apply_o`` carries
+  the accepted commit while ``hrt_config_active`` applies it at t0 itself.
+
+Both changes keep the commit timing at the unit's ports. Figures from
+``make synth UNIT=<block>``:
+
+=======================================================  =======  ========  ==================  =======  ========  =======
+Block (commit)                                           Cells    Area      WC setup (TNS)      WC hold  BC setup  BC hold
+=======================================================  =======  ========  ==================  =======  ========  =======
+``hrt_config_check`` (bbae4f2)                           5,667    674.5     -278.8 (-6,857.6)   -18.4    +548.3    -25.8
+``hrt_config_check`` (bcc9049), walk from copies         6,753    853.6     +334.7 (0)          -18.0    +784.2    -25.8
+``hrt_config_port`` (bbae4f2)                            32,941   3,044.2   -155.1 (-244.8)     -20.6    -100.9    -35.9
+``hrt_config_port`` (bcc9049), COMMIT bit and apply      31,711   2,934.5   +607.9 (0)          -19.8    +729.7    -27.1
+=======================================================  =======  ========  ==================  =======  ========  =======
+
+The check's worst path is now ``shadow_i`` into the reserve and minimum
+compares of ``code_o`` (+334.7 ps), and the port's worst is ``word_q`` into
+``shadow_write_o`` (+607.9 ps). The shadow and active blocks take their reset
+set as a parameter that ``hrt_config_regs`` forms, so a slice in
+``syn/slices/`` cannot pass the same set until it is available outside that
+module. They were not synthesized alone.
+
+On bcc9049 ``make unit-config`` passes its 21 cases, the commit proof
+(``formal/commit/commit.sby`` run alone with sby) passes by k-induction at
+depth 2 in 916 s, and ``make lint`` and ``make elab`` pass. The top-level
+tests ``dir_emergency_windows``, ``closed_wake_all``,
+``closed_pstate_ack_grant``, ``closed_pstate_grant_after_up``,
+``closed_partition_delete``, ``closed_droop_in_throttle``,
+``dir_reset_values``, ``dir_reg_rw``, ``dir_pslverr``, ``dir_commit``,
+``dir_commit_random``, ``dir_commit_deferral`` and ``closed_rail_min_commit``
+pass on seed 1 from one build of bcc9049 (``make top-build COVERAGE=0``, then
+``scripts/run_top.sh`` for each test). They cover the clamp change as well.
+The mutant rows m08 and m09 moved with their lines in the check.
 
 ``make synth UNIT=hrt_calibration`` after the split, on the calibration RTL
 of fdbfafd, gave 79,991 cells and 10,055.4 um2 with WC setup +173.7 ps, WC
@@ -751,6 +819,46 @@ with three cores (``HRT_FLOW_CORES=3``).
      - 6,575 s to the stop
      - 9,764 MB in detailed routing
      - not finished, fails WC setup at global route, router stopped by the kernel
+   * - ``make pnr UNIT=hrt_estimator_cluster_slice`` (bbae4f2 and later), second attempt
+     - 33,202 after synthesis
+     - 4,286.5 after synthesis
+     - WC +234.4 / 0 at synthesis
+     -
+     -
+     -
+     -
+     -
+     - not started, waiting for memory behind other layouts when these notes were written
+   * - ``make pnr UNIT=hrt_ramp_grant`` (bcc9049)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not started, queued behind the cluster slice
+   * - ``make pnr UNIT=hrt_config_check`` (bcc9049)
+     - 6,753 after synthesis
+     - 853.6 after synthesis
+     - WC +334.7 / 0 at synthesis
+     -
+     -
+     -
+     -
+     -
+     - not started, queued behind the grant block
+   * - ``make pnr UNIT=hrt_ramp_clamp`` (bcc9049)
+     - 36,695 after synthesis (b12ecb1)
+     - 4,386.8 after synthesis
+     - WC +220.8 / 0 at synthesis
+     -
+     -
+     -
+     -
+     -
+     - not started, queued behind the check block
 
 The cluster slice missed WC setup at placement on three paths that start at
 slice ports with the 889 ps unit budget:
@@ -808,7 +916,7 @@ The units and slices of layout are these:
    * - ``hrt_activity_estimator``
      - 1
      - ``hrt_estimator_post``, ``hrt_estimator_leakage``, ``hrt_estimator_cluster_slice`` (one of eight)
-     - post and leakage pass, the cluster slice fails WC setup by 12.1 ps at global route (not finished, RTL changed after it)
+     - post and leakage pass, the cluster slice failed WC setup by 12.1 ps at global route on 39eb107 (not finished), and on bbae4f2 it meets WC setup at synthesis by 234.4 ps but has not been laid out again
    * - ``hrt_monitor``
      - 1
      - whole
@@ -836,11 +944,11 @@ The units and slices of layout are these:
    * - ``hrt_config``
      - 1
      - ``hrt_config_port``, ``hrt_config_shadow``, ``hrt_config_active``, ``hrt_config_check``
-     - synthesized only, every block below 40,000 cells (port 35,191), the unit itself holds only the connections
+     - synthesized only, every block below 40,000 cells (port 35,191), the unit itself holds only the connections. Alone, the port (bcc9049) and the check (bcc9049) meet WC setup at synthesis, and the shadow and active blocks have no slice yet
    * - ``hrt_ramp_limiter``
      - 1
      - ``hrt_ramp_reclaim``, ``hrt_ramp_grant``, ``hrt_ramp_clamp``, ``hrt_ramp_blame``
-     - synthesized only, every block under 40,000 cells and meeting WC setup alone
+     - synthesized only, every block under 40,000 cells and meeting WC setup alone (the clamp +220.8 ps at b12ecb1), none laid out yet
 
 The slice wrappers in ``syn/slices/`` instantiate the unit's own submodules
 unchanged, with the unit's parameters and constant ties.
