@@ -476,6 +476,8 @@ added after the register
 existing register blocks
 ``hrt_ramp_clamp`` (b12ecb1), trim from copies of the    36,695   4,386.8   +220.8 (0)          -48.9    +552.3    -40.0
 grants and prefixes
+``hrt_ramp_reclaim`` (87d5cd4)                           32,415   3,800.3   +407.5 (0)          -48.9    +784.2    -40.0
+``hrt_ramp_blame`` (87d5cd4)                             23,179   3,234.0   +190.3 (0)          -48.9    +650.6    -40.0
 =======================================================  =======  ========  ==================  =======  ========  =======
 
 At e594340 the clamp missed by 220.1 ps from ``issue_live_i`` through the
@@ -503,6 +505,9 @@ no stage starts again before the boundary, so the copies equal the ports
 whenever they are used, which ``a_held_grants_current`` checks in simulation.
 ``pstate_i`` is still read at t0 - 2. The worst clamp path is now inside the
 block, from ``charge_group`` into ``clamp_slack_sum`` (+220.8 ps).
+On 87d5cd4 the reclaim block's worst path runs from ``pstate_i`` into
+``caps_level`` (+407.5 ps) and the blame's from ``seq_i`` into ``pending``
+(+190.3 ps), so every ramp block meets WC setup alone with at least 190 ps.
 On b12ecb1 ``make unit-ramp`` passes its 19 cases, and the ramp proof
 (``formal/ramp/ramp.sby`` run alone with sby) passes by k-induction in 53 s.
 
@@ -669,7 +674,9 @@ tests ``dir_emergency_windows``, ``closed_wake_all``,
 ``dir_commit_random``, ``dir_commit_deferral`` and ``closed_rail_min_commit``
 pass on seed 1 from one build of bcc9049 (``make top-build COVERAGE=0``, then
 ``scripts/run_top.sh`` for each test). They cover the clamp change as well.
-The mutant rows m08 and m09 moved with their lines in the check.
+The mutant rows m08 and m09 moved with their lines in the check, and
+``scripts/mutants_run.py`` with ``-i m06 -i m08 -i m09`` on the same RTL
+kills all three with ``make unit-config``.
 
 ``make synth UNIT=hrt_calibration`` after the split, on the calibration RTL
 of fdbfafd, gave 79,991 cells and 10,055.4 um2 with WC setup +173.7 ps, WC
