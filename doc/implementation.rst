@@ -505,6 +505,7 @@ no stage starts again before the boundary, so the copies equal the ports
 whenever they are used, which ``a_held_grants_current`` checks in simulation.
 ``pstate_i`` is still read at t0 - 2. The worst clamp path is now inside the
 block, from ``charge_group`` into ``clamp_slack_sum`` (+220.8 ps).
+
 On 87d5cd4 the reclaim block's worst path runs from ``pstate_i`` into
 ``caps_level`` (+407.5 ps) and the blame's from ``seq_i`` into ``pending``
 (+190.3 ps), so every ramp block meets WC setup alone with at least 190 ps.
@@ -641,9 +642,10 @@ unit:
 - The port had two paths from port to port, ``apb_req_i`` into
   ``commit_request_o`` (-155.1 ps) and ``t0_i`` into ``apply_o``
   (-89.7 ps). The unit budget leaves no time for such a path, so they also
-  missed BC setup (-100.9 ps). Since bcc9049 the port takes the COMMIT bit in the setup
-  cycle, which APB holds equal to the access cycle, and ``apply_o`` carries
-  the accepted commit while ``hrt_config_active`` applies it at t0 itself.
+  missed BC setup (-100.9 ps). Since bcc9049 the port takes the COMMIT bit
+  in the setup cycle, which APB holds equal to the access cycle, and
+  ``apply_o`` carries the accepted commit while ``hrt_config_active``
+  applies it at t0 itself.
 
 Both changes keep the commit timing at the unit's ports. Figures from
 ``make synth UNIT=<block>``:
