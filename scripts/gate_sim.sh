@@ -16,11 +16,14 @@ mkdir -p "$build"
 # CELL MODELS
 # The combinational cells become assigns of the gates in their library
 # models, which keeps Verilator from elaborating 800,000 cell instances. The
-# flops are modelled in dv/gate, because Verilator cannot read UDP tables.
+# flops are written as the always blocks of the behavioural flops in dv/gate,
+# because Verilator cannot read UDP tables and its inlining of flop instances
+# grows faster than the square of their number (0.5 s for the 2,163 flops of
+# a rail guard, 37 s for the 10,582 of the limit controller).
 start=$(date +%s)
 combinational=("$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v)
 python3 "$root/dv/gate/cell_assigns.py" "$netlist" "$build/hrt_pmc_assigns.v" "${combinational[@]}" \
-  --kept-models "$root/dv/gate/asap7_flops.v" > "$build/cells.txt"
+  --kept-models "$root/dv/gate/asap7_flops.v" --always-flops > "$build/cells.txt"
 echo "gate-sim: $(tail -n 1 "$build/cells.txt"), $(($(date +%s) - start)) s"
 
 # NETLIST
@@ -106,7 +109,7 @@ rm -rf "$build/obj"
 : > "$build/progress.log"
 (ulimit -v "$limit" && exec /usr/bin/time -v verilator --binary -j "$jobs" -f "$root/dv/gate/verilator.f" \
   "${hier_flags[@]}" -Mdir "$build/obj" -o hrt_tb +incdir+"$lean" +incdir+dv/tests/top rtl/hrt_pkg.sv \
-  "$root/dv/gate/asap7_flops.v" "$root/dv/gate/fakeram7_128x64.v" "$build/hrt_pmc_netlist.v" \
+  "$root/dv/gate/fakeram7_128x64.v" "$build/hrt_pmc_netlist.v" \
   "$root/dv/gate/hrt_pmc_gate.sv" -f "$build/hrt_tb_gate.f" --top-module hrt_tb) > "$build/build.log" 2>&1 &
 builder=$!
 sample "$builder" "$start" >> "$build/progress.log" &

@@ -22,16 +22,21 @@ for file in "${combinational[@]}"; do
   library+=("$copy")
 done
 
-# Gold reads the cell models and gate the rewrite. The flops and the SRAM
-# macro are black boxes on both sides, and expose -evert turns their pins
-# into ports named after the instance, so the miter compares the logic
-# between the same cut points. A combinational miter that ABC proves
-# unsatisfiable shows that both sides compute the same next state and the
-# same outputs from any state.
+# Gold reads the cell models and gate the rewrite. The SRAM macro is a black
+# box on both sides, and expose -evert turns its pins into ports named after
+# the instance, so the miter compares the logic between the same cut points.
+# In a combinational proof the flops are black boxes too, and a miter that
+# ABC proves unsatisfiable shows that both sides compute the same next state
+# and the same outputs from any state. In a sequential proof gold reads the
+# behavioural flops of dv/gate/asap7_flops.v and gate their always blocks as
+# the rewrite writes them for Verilator. Both sides then go through the same
+# conversion of asynchronous set and reset, and ABC proves the miter from the
+# all-zero state with register correspondence (dprove).
 load() {
-  local side=$1 design=$2
-  shift 2
-  cat <<SCRIPT
+  local side=$1 design=$2 mode=$3
+  shift 3
+  if [[ $mode == combinational ]]; then
+    cat <<SCRIPT
 read_verilog -lib $gate/fakeram7_128x64.v $gate/asap7_flops.v
 read_verilog $*
 hierarchy -top $design
@@ -42,13 +47,34 @@ opt_clean
 rename $design $side
 design -stash $side
 SCRIPT
+  else
+    cat <<SCRIPT
+read_verilog -lib $gate/fakeram7_128x64.v
+read_verilog $*
+hierarchy -top $design
+setattr -mod -unset keep_hierarchy
+proc
+flatten
+expose -evert t:fakeram7_128x64
+async2sync
+setundef -zero
+opt_clean
+rename $design $side
+design -stash $side
+SCRIPT
+  fi
 }
 
 prove() {
-  local name=$1 design=$2 gold=$3 rewritten=$4 renamed=${5:-$2}
+  local name=$1 mode=$2 design=$3 gold=$4 rewritten=$5 renamed=${6:-$3}
+  local gold_files=("${library[@]}" "$gold") engine=iprove
+  if [[ $mode == sequential ]]; then
+    gold_files=("$gate/asap7_flops.v" "${gold_files[@]}")
+    engine=dprove
+  fi
   {
-    load gold "$design" "${library[@]}" "$gold"
-    load gate "$renamed" "$rewritten"
+    load gold "$design" "$mode" "${gold_files[@]}"
+    load gate "$renamed" "$mode" "$rewritten"
     cat <<SCRIPT
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
@@ -57,6 +83,7 @@ hierarchy -top miter
 delete t:\$scopeinfo
 techmap
 opt_clean
+dffunmap
 aigmap
 write_aiger $build/$name.aig
 SCRIPT
@@ -71,29 +98,47 @@ SCRIPT
     echo "assigns-equiv: $name, no miter, peak memory $memory MB"
     return 1
   fi
-  yosys-abc -c "read_aiger $build/$name.aig; print_stats; iprove" > "$build/$name.abc" 2>&1 || status=$?
-  local shape verdict
+  yosys-abc -c "read_aiger $build/$name.aig; print_stats; $engine" > "$build/$name.abc" 2>&1 || status=$?
+  local shape verdict latches
   shape=$(grep -o 'i/o = *[0-9]*/ *[0-9]*  *lat = *[0-9]*  *and = *[0-9]*' "$build/$name.abc" | tr -s ' ')
-  verdict=$(grep -oE '^(UNSATISFIABLE|SATISFIABLE|UNDECIDED)' "$build/$name.abc" | head -n 1)
+  verdict=$(grep -oE '^(UNSATISFIABLE|SATISFIABLE|UNDECIDED)|Networks are (equivalent|not equivalent|undecided)' \
+    "$build/$name.abc" | head -n 1)
   echo "assigns-equiv: $name, miter ${shape:-unread}, ${verdict:-no verdict}, $(($(date +%s) - start)) s," \
     "peak memory $memory MB"
-  [[ $status -eq 0 && $verdict == UNSATISFIABLE && $shape == *"/ 1 lat = 0 "* ]]
+  latches=$(grep -oE 'lat = [0-9]+' <<< "$shape" | grep -oE '[0-9]+' || true)
+  [[ $status -eq 0 && $shape == *"/ 1 lat = "* ]] || return 1
+  if [[ $mode == combinational ]]; then
+    [[ $verdict == UNSATISFIABLE && $latches == 0 ]]
+  else
+    [[ $verdict == "Networks are equivalent" && $latches -gt 0 ]]
+  fi
+}
+
+rewrite() {
+  python3 "$gate/cell_assigns.py" "$1" "$2" "${combinational[@]}" --kept-models "$gate/asap7_flops.v" "${@:3}"
 }
 
 # EVERY CELL
 python3 "$gate/cell_sample.py" "$build/cell_sample.v" "${combinational[@]}"
-python3 "$gate/cell_assigns.py" "$build/cell_sample.v" "$build/cell_sample_assigns.v" "${combinational[@]}" \
-  --kept-models "$gate/asap7_flops.v" > /dev/null
+rewrite "$build/cell_sample.v" "$build/cell_sample_assigns.v" > /dev/null
 result=0
-prove cells hrt_cell_sample "$build/cell_sample.v" "$build/cell_sample_assigns.v" || result=1
+prove cells combinational hrt_cell_sample "$build/cell_sample.v" "$build/cell_sample_assigns.v" || result=1
+
+# EVERY FLOP
+python3 "$gate/cell_sample.py" "$build/flop_sample.v" "${combinational[@]}" --flops "$gate/asap7_flops.v"
+rewrite "$build/flop_sample.v" "$build/flop_sample_always.v" --always-flops > /dev/null
+prove flops sequential hrt_cell_sample "$build/flop_sample.v" "$build/flop_sample_always.v" || result=1
 
 # NETLIST
 # The top may be any module of a hierarchical netlist, for example one unit
 # of the full design, whose names the rewrite turns into plain identifiers.
+# The rewrite with flop instances is what Icarus reads, and the one with
+# always blocks is what Verilator reads.
 read -r plain_top modules < <(python3 "$gate/netlist_subtree.py" "$netlist" "$top" "$build/subtree.v")
 [[ -n ${plain_top:-} ]] || { echo "assigns-equiv: no module $top in $netlist"; exit 1; }
-python3 "$gate/cell_assigns.py" "$build/subtree.v" "$build/subtree_assigns.v" "${combinational[@]}" \
-  --kept-models "$gate/asap7_flops.v" > "$build/cells.txt"
+rewrite "$build/subtree.v" "$build/subtree_assigns.v" > "$build/cells.txt"
 echo "assigns-equiv: $top, $modules, $(tail -n 1 "$build/cells.txt")"
-prove netlist "$top" "$build/subtree.v" "$build/subtree_assigns.v" "$plain_top" || result=1
+prove netlist combinational "$top" "$build/subtree.v" "$build/subtree_assigns.v" "$plain_top" || result=1
+rewrite "$build/subtree.v" "$build/subtree_always.v" --always-flops > /dev/null
+prove netlist_flops sequential "$top" "$build/subtree.v" "$build/subtree_always.v" "$plain_top" || result=1
 exit $result

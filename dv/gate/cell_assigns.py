@@ -7,10 +7,13 @@ import sys
 # primitives and the bitwise operators share their four-state tables, so the
 # assigns keep the X behaviour of the library models. Flops, macros and cells
 # with a UDP stay instances, and module names become plain identifiers so that
-# a Verilator configuration file can name them.
+# a Verilator configuration file can name them. With --always-flops every flop
+# that has a behavioural model is written as a reg named after its instance,
+# the always block of the model and an assign of the reg to the output net.
 GATES = {"and": "&", "or": "|", "xor": "^", "nand": "&", "nor": "|", "xnor": "^"}
 GATE_LINE = re.compile(r"^\s*(and|or|xor|nand|nor|xnor|not|buf)\s*(\w*)\s*\(([^;]*)\)\s*;")
 CELL_START = re.compile(r"^\s*(\w+_ASAP7_75t_[RLS])\s+(\S+)\s*\(\s*$")
+DECLARATION = re.compile(r"^\s*(?:wire|reg|input|output|inout)\b(?:\s*\[[^]]*\])?\s*(\\\S+|\w+)")
 
 
 def read_models(paths):
@@ -61,6 +64,35 @@ def expand(net, drivers, inputs):
     return "(~" + inner + ")" if kind in ("nand", "nor", "xnor") else inner
 
 
+def read_flops(paths):
+    """Returns {cell: (output, body)} for behavioural flops with one output reg."""
+    flops = {}
+    for path in paths:
+        text = re.sub(r"//.*", "", open(path).read())
+        for match in re.finditer(r"^module\s+(\w+)\s*\((.*?)\);(.*?)^endmodule", text, re.S | re.M):
+            outputs = re.findall(r"\boutput\s+reg\s+(\w+)", match.group(2))
+            if len(outputs) == 1 and re.search(r"\balways\b", match.group(3)):
+                lines = [line for line in match.group(3).splitlines() if line.strip()]
+                flops[match.group(1)] = (outputs[0], "\n".join(lines) + "\n")
+    return flops
+
+
+def flop_always(kind, instance, pins, flops, declared):
+    """Writes one flop as a reg, the always block of its model and an assign of its output."""
+    output, body = flops[kind]
+    state = instance.rstrip() + "." + output
+    state = (state if state.startswith("\\") else "\\" + state) + " "
+    if state.strip() in declared:
+        sys.exit(f"cell_assigns: {state.strip()} is already a net of the netlist")
+    names = {output: state}
+    names.update({pin: "(" + connection + " )" for pin, connection in pins.items() if pin != output})
+    body = re.sub(r"\b\w+\b", lambda m: names.get(m.group(0), m.group(0)), body)
+    text = "  reg " + state + ";\n" + body
+    if pins.get(output):
+        text += "  assign " + pins[output] + " = " + state + ";\n"
+    return text
+
+
 def plain(name):
     return re.sub(r"\W", "_", name.lstrip("\\"))
 
@@ -97,8 +129,11 @@ def main():
     parser.add_argument("models", nargs="+")
     parser.add_argument("--kept-models", required=True,
                         help="files that must model every cell left as an instance")
+    parser.add_argument("--always-flops", action="store_true",
+                        help="write every flop with a behavioural model in --kept-models as its always block")
     args = parser.parse_args()
     models = read_models(args.models)
+    flops = read_flops(args.kept_models.split(",")) if args.always_flops else {}
 
     names = {}
     with open(args.netlist) as source:
@@ -107,8 +142,9 @@ def main():
             if found:
                 names[found.group(1)] = plain(found.group(1))
 
-    rewritten = kept = 0
+    rewritten = kept = always = 0
     kept_types = {}
+    declared = set()
     with open(args.netlist) as source, open(args.output, "w") as out:
         cell = None
         for line in source:
@@ -119,6 +155,10 @@ def main():
                 kind, instance, lines = cell
                 cell = None
                 pins = parse_pins("".join(lines[1:-1]))
+                if kind in flops:
+                    out.write(flop_always(kind, instance, pins, flops, declared))
+                    always += 1
+                    continue
                 for output, expression in models[kind].items():
                     target = pins.get(output, "")
                     if target:
@@ -127,12 +167,18 @@ def main():
                 rewritten += 1
                 continue
             start = CELL_START.match(line)
-            if start and start.group(1) in models:
-                cell = (start.group(1), start.group(2), [line])
-                continue
             if start:
-                kept += 1
-                kept_types[start.group(1)] = kept_types.get(start.group(1), 0) + 1
+                if start.group(1) not in models:
+                    kept += 1
+                    kept_types[start.group(1)] = kept_types.get(start.group(1), 0) + 1
+                if start.group(1) in models or start.group(1) in flops:
+                    cell = (start.group(1), start.group(2), [line])
+                    continue
+            declaration = DECLARATION.match(line)
+            if declaration:
+                declared.add(declaration.group(1))
+            elif line.startswith("module"):
+                declared = set()
             if line.lstrip().startswith("(*"):
                 continue
             head = line.split(None, 1)
@@ -152,7 +198,8 @@ def main():
     if missing:
         sys.exit("cell_assigns: no model for " + ", ".join(missing))
     kinds = ", ".join(f"{kind} {count}" for kind, count in sorted(kept_types.items()))
-    print(f"cells rewritten {rewritten}, kept {kept} ({kinds})")
+    written = f", {always} as always blocks" if args.always_flops else ""
+    print(f"cells rewritten {rewritten}, kept {kept} ({kinds}){written}")
 
 
 if __name__ == "__main__":

@@ -2,7 +2,7 @@
 import argparse
 import re
 
-from cell_assigns import read_models
+from cell_assigns import read_flops, read_models
 
 # One instance of every cell that cell_assigns.py rewrites, each pin on its
 # own port, in the layout of a Yosys netlist so that the rewrite reads it as
@@ -13,14 +13,19 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("output")
     parser.add_argument("models", nargs="+")
+    parser.add_argument("--flops", help="behavioural flop models, whose flops are sampled instead")
     args = parser.parse_args()
-    models = read_models(args.models)
+    paths = [args.flops] if args.flops else args.models
+    if args.flops:
+        models = {cell: [output] for cell, (output, body) in read_flops(paths).items()}
+    else:
+        models = read_models(paths)
 
-    text = "".join(open(path).read() for path in args.models)
+    text = "".join(open(path).read() for path in paths)
     ports, body = [], []
     for cell in sorted(models):
         header = re.search(r"^module\s+" + cell + r"\s*\(([^)]*)\);", text, re.M)
-        pins = [pin.strip() for pin in header.group(1).split(",")]
+        pins = [pin.split()[-1] for pin in header.group(1).split(",")]
         connections = []
         for pin in pins:
             net = f"{cell}_{pin}"

@@ -17,10 +17,13 @@ mkdir -p "$build"
 # CELL MODELS
 # The top may be any module of a hierarchical netlist, for example one unit
 # of the full design, whose names the rewrite turns into plain identifiers.
+# The flops are written as always blocks, as in scripts/gate_sim.sh, so that
+# a unit build measures the same Verilator stages as the full one.
 start=$(date +%s)
 read -r plain_top modules < <(python3 "$gate/netlist_subtree.py" "$netlist" "$top" "$build/subtree.v")
 python3 "$gate/cell_assigns.py" "$build/subtree.v" "$build/netlist_assigns.v" \
-  "$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v --kept-models "$gate/asap7_flops.v" > "$build/cells.txt"
+  "$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v --kept-models "$gate/asap7_flops.v" --always-flops \
+  > "$build/cells.txt"
 awk 'length($0) > 10000 { gsub(/, /, ",\n") } { print }' "$build/netlist_assigns.v" > "$build/netlist.v"
 echo "gate-build: $top, $modules, $(tail -n 1 "$build/cells.txt"), $(($(date +%s) - start)) s"
 
@@ -29,7 +32,7 @@ start=$(date +%s)
 rm -rf "$build/obj"
 status=0
 (ulimit -v $((memory_gb * 1024 * 1024)) && exec /usr/bin/time -v verilator --cc --build -j "$jobs" \
-  -f "$gate/verilator.f" "${extra[@]}" -Mdir "$build/obj" "$gate/asap7_flops.v" "$gate/fakeram7_128x64.v" \
+  -f "$gate/verilator.f" "${extra[@]}" -Mdir "$build/obj" "$gate/fakeram7_128x64.v" \
   "$build/netlist.v" --top-module "$plain_top") > "$build/build.log" 2>&1 || status=$?
 stats=$(find "$build/obj" -maxdepth 1 -name '*__stats.txt' | head -n 1)
 total=$(($(date +%s) - start))
