@@ -378,6 +378,10 @@ summed a cycle ahead
 registered
 ``hrt_allocator_search`` (3f62cee), weights           12,790   1,700.1   +286.2              -48.9    +784.1    -40.0
 registered at the port
+``hrt_allocator_search`` (bbae4f2), unchanged,        12,790   1,700.1   +286.2              -48.9    +784.1    -40.0
+ahead of its layout
+``hrt_allocator_bank`` (bbae4f2), unchanged, ahead    20,459   2,601.2   +686.1              -48.9    +765.1    -40.0
+of its layout
 ``hrt_monitor`` (1e6d34c), counters restarted on      21,886   3,536.6   -180.2 (-7,316.8)   -48.9    +589.4    -56.5
 the read slot
 ``hrt_monitor`` (e992ce9), energy partition looked    21,787   3,529.1   -152.1 (-529.2)     -48.9    +594.1    -56.5
@@ -630,6 +634,15 @@ UNIT=<block>``, and ``make unit-allocator`` passed unchanged. With its bindings
 moved to the new blocks, the allocator proof did not finish in 3,600 s, once
 alone and once in ``.ci/run``, against 828 s before, so the split waits until
 the proof is decided on it.
+
+The split was rebuilt on bbae4f2 and the proof run on it again. The split
+adds no register and moves no cut point. The proof stalls in its induction
+step on the regrouping of the partition budget sums into the core total, the
+same step that sets the proof time on main, which took 3,203 s alone at a
+load average near 20. The runs and their times are in the formal section of
+the verification notes (Allocator proof on the layout split). The split was
+not merged, so the demand, multiply and collection blocks were not
+synthesized or laid out again.
 
 Layout
 ------

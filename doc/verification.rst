@@ -991,6 +991,59 @@ its ``.sby`` file plus 60 s, and counts that as a failure. The allocator asks
 for 3600 s, because in a ``make ci`` run beside the tests and the mutant copies
 it went past 1800 s.
 
+Allocator proof on the layout split
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The layout split of the allocator moves the demand lanes and bounds, the bank
+operand select and the result collection into ``hrt_allocator_demand``,
+``hrt_allocator_multiply`` and ``hrt_allocator_collect``. We ran the
+allocator proof on it again, each run with ``sby`` on
+``formal/allocator/allocator.sby`` as ``make formal`` runs it, alone, under a
+load average of 17 to 22. ``make unit-allocator`` passes on the third
+version below (32 results, none failing).
+
+=====================================  ==========================  ==========  ==============
+RTL                                    Result                      Wall time   Processor time
+=====================================  ==========================  ==========  ==============
+main at bbae4f2, no split              pass                        3,203 s     1,227 s
+split as merged in db7774f             stopped, undecided          2,445 s     1,053 s
+split with the bank job passed as a    time-out                    3,601 s     over 1,300 s
+3-bit code instead of six flags (not
+committed)
+=====================================  ==========================  ==========  ==============
+
+The split adds no state to the proof. After ``prep`` each model holds the
+same 204 flip-flop cells, 171 assertions and 4 cut points, so every cut
+still binds, and only the multiplexer structure differs. The base case
+passes in under 5 s on all three. Every run spends the rest of its time in
+one solver call, the induction step that asks whether a state meeting every
+assertion can step into one that fails any of them (step 3 of the depth-4
+run).
+
+We dumped that call from the third run and gave bitwuzla one group of
+assertions at a time, with all of them still assumed in the earlier state.
+Every group was decided in at most 22 s of processor time except
+``budget_total_l``, which was still open after 900 s (205 s of processor
+time). Split further, ``budget_total_l`` holds in 3 s in the rail cut cycles
+after the first and in the commit state. In the first rail cut cycle, which
+is entered from the rail division state with the budgets unchanged, it was
+stopped undecided after 133 s of processor time.
+
+That step has to regroup the core budgets, which the split lemma bounds
+partition by partition, into the total in core order. As a combinational
+identity over 8 free 4-bit budgets and a free mapping onto 4 partitions, the
+regrouping alone was undecided after 5 minutes in bitwuzla, 4 minutes in
+ABC's PDR and 2 minutes in yices. With the regrouping given as an extra lemma,
+the remaining steps took 3.8 s (partition sum within the share sum), 1.3 s
+(budget total within the share sum) and 0.7 s (first rail cut cycle), but
+the regrouping lemma itself was open after 900 s in each of three
+formulations (indexed sums, masked sums and per-core prefix sums).
+
+The proof time is therefore set by how soon bitwuzla gets through this
+regrouping, which depends on the term structure of the whole model and not
+on the state the split moves. The proof on main also runs past 1,800 s at
+these loads. The split stays out until the regrouping step is made cheap.
+
 Properties
 ~~~~~~~~~~
 
