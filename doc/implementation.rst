@@ -637,9 +637,9 @@ the proof is decided on it.
 
 The split was rebuilt on bbae4f2 and the proof run on it again. The split
 adds no register and moves no cut point. The proof stalls in its induction
-step on the regrouping of the partition budget sums into the core total, the
-same step that sets the proof time on main, which took 3,203 s alone at a
-load average near 20. The runs and their times are in the formal section of
+step on the regrouping of the partition budget sums into the core total. The
+same lemma is in the proof on main, which took 3,203 s alone at a load
+average near 20. The runs and their times are in the formal section of
 the verification notes (Allocator proof on the layout split). The split was
 not merged, so the demand, multiply and collection blocks were not
 synthesized or laid out again.

@@ -1039,9 +1039,9 @@ the remaining steps took 3.8 s (partition sum within the share sum), 1.3 s
 the regrouping lemma itself was open after 900 s in each of three
 formulations (indexed sums, masked sums and per-core prefix sums).
 
-The proof time is therefore set by how soon bitwuzla gets through this
-regrouping, which depends on the term structure of the whole model and not
-on the state the split moves. The proof on main also runs past 1,800 s at
+On the split the proof time is therefore set by how soon bitwuzla gets
+through this regrouping, which depends on the term structure of the whole
+model and not on the state the split moves. The proof on main also runs past 1,800 s at
 these loads. The split stays out until the regrouping step is made cheap.
 
 Properties
