@@ -342,6 +342,9 @@ Unit, slice or module                                        Cells    Area      
 ``hrt_ramp_blame``                                           19,015   2,749.7   -343.8    -48.9    +507.6    -40.0    ``make synth UNIT=hrt_ramp_blame``
 ``hrt_allocator_bank``                                       20,459   2,601.2   +686.1    -48.9    +765.1    -40.0    ``make synth UNIT=hrt_allocator_bank``
 ``hrt_thermal_hotspot_slice``                                22,171   2,998.5   +536.7    -19.4    +695.0    -27.1    ``make synth UNIT=hrt_thermal_hotspot_slice``
+``hrt_limit_sample`` (bbae4f2)                               1,980    256.8     +583.2    -48.9    +717.7    -40.0    ``make synth UNIT=hrt_limit_sample``
+``hrt_limit_package`` (bbae4f2)                              17,333   2,192.6   +95.7     -39.5    +651.1    -35.5    ``make synth UNIT=hrt_limit_package``
+``hrt_calibration_rail`` (bbae4f2)                           19,817   2,494.5   +90.2     -17.4    +546.4    -26.1    ``make synth UNIT=hrt_calibration_rail``
 ===========================================================  =======  ========  ========  =======  ========  =======  ===============================================
 
 Hold slack before the clock tree is built is mostly negative, because the
@@ -630,6 +633,27 @@ UNIT=<block>``, and ``make unit-allocator`` passed unchanged. With its bindings
 moved to the new blocks, the allocator proof did not finish in 3,600 s, once
 alone and once in ``.ci/run``, against 828 s before, so the split waits until
 the proof is decided on it.
+
+Limit controller and calibration rail blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We synthesized ``hrt_limit_sample``, ``hrt_limit_package`` and
+``hrt_calibration_rail`` alone on bbae4f2 (rows above). Each block is its own
+top with its default parameters, which are the ones its unit uses, so none of
+them needs a slice wrapper.
+
+- The sample path registers every port on arrival, and its worst path is the
+  port register to ``sample_o`` (+583.2 ps).
+- In the package block the worst paths start at configuration and rail ports.
+  ``pl1_shift_i`` goes through the average update into ``pl1_state_q``
+  (+95.7 ps, 26 cells), and ``rail_budget_i`` goes through the four-term add
+  into ``rail_sum_q`` (+99.9 ps). The PL2 average follows at +119.0 ps.
+- In the calibration rail block ``cal_offset_max_i`` goes through the offset
+  clamp into ``offset_o`` (+90.2 ps, 23 cells). The next group, the estimate
+  pairs behind the port, has +275.9 ps.
+
+Every block meets WC setup by more than 60 ps, and we took all three to
+layout without an RTL change.
 
 Layout
 ------
