@@ -9,11 +9,13 @@ localparam int unsigned OrderKeepLevel = 15;
 localparam int unsigned OrderRestIntervals = 3;
 localparam real OrderLightRate = 0.8;
 
-// Rates of the virus mix over the eight cores of a rail, by round. Every
-// pattern puts its heaviest core above a lower-indexed one.
-localparam real OrderRates[OrderRounds][CORES_PER_RAIL] = '{
-    '{-1.0, 0.8, -1.0, 1.2, -1.0, -1.0, 2.4, -1.0},
-    '{-1.0, 2.4, -1.0, -1.0, 0.8, -1.0, -1.0, 1.2}
+// Scales of the virus mix over the eight cores of a rail, by round. Every
+// pattern puts its heaviest core above a lower-indexed one. The step changes
+// the mix at the light issue rate, because the throttle of light work caps a
+// core near 0.94 issues a cycle and would flatten a step of the rate itself.
+localparam real OrderMixScales[OrderRounds][CORES_PER_RAIL] = '{
+    '{-1.0, 1.0, -1.0, 1.5, -1.0, -1.0, 3.0, -1.0},
+    '{-1.0, 3.0, -1.0, -1.0, 1.0, -1.0, -1.0, 1.5}
 };
 
 // Core a is ahead of core b in the order for every latency
@@ -70,6 +72,9 @@ task automatic test_dir_rail_trip_order();
       bit     raised[CORES_PER_RAIL];
       int     raised_count;
       int     rise;
+      int     first_rise;
+      int     first_core;
+      longint peak;
       string  text;
       int unsigned trips, stamped, others, guards, aborts;
 
@@ -83,19 +88,21 @@ task automatic test_dir_rail_trip_order();
       dir_record_start();
       wait_until_cycle(step);
       for (int i = 0; i < CORES_PER_RAIL; i++) begin
-        if (OrderRates[round][i] > 0.0) begin
+        if (OrderMixScales[round][i] > 0.0) begin
           core_workload[rail*CORES_PER_RAIL+i] = WorkVirus;
-          core_rate[rail*CORES_PER_RAIL+i] = OrderRates[round][i];
+          core_mix_scale[rail*CORES_PER_RAIL+i] = OrderMixScales[round][i];
         end
       end
       wait_until_cycle(step + longint'(RailFrameCycles));
       for (int i = 0; i < CORES_PER_RAIL; i++) begin
         core_workload[rail*CORES_PER_RAIL+i] = WorkLight;
-        core_rate[rail*CORES_PER_RAIL+i] = OrderLightRate;
+        core_mix_scale[rail*CORES_PER_RAIL+i] = 1.0;
       end
 
-      // Loads of the frame that the evaluation before the trip ranks
+      // Loads of the frame that the evaluation before the trip ranks, and
+      // the testbench model's peak for that evaluation
       wait_until_cycle(trip - 20);
+      peak = rail_peak_state[rail];
       for (int i = 0; i < CORES_PER_RAIL; i++) begin
         low[i]  = -1;
         high[i] = -1;
@@ -108,6 +115,20 @@ task automatic test_dir_rail_trip_order();
       end
       wait_until_cycle(trip + longint'(TripWatch));
       dir_record_stop();
+
+      // First rise on the rail, for the report
+      first_rise = -1;
+      first_core = -1;
+      for (int k = 1; k < dir_rec_cycle.size() && first_rise < 0; k++) begin
+        for (int i = 0; i < CORES_PER_RAIL && first_rise < 0; i++) begin
+          int c;
+          c = rail * CORES_PER_RAIL + i;
+          if (dir_rec_throttle[k][c] > dir_rec_throttle[k-1][c]) begin
+            first_rise = k;
+            first_core = c;
+          end
+        end
+      end
 
       // Cores raised in the cycle after the trip
       rise = dir_rec_index(trip + 1);
@@ -129,12 +150,14 @@ task automatic test_dir_rail_trip_order();
                      rail, c, dir_rec_throttle[rise][c], OrderKeepLevel));
         end
       end
-      $display("ORDER %s round %0d rail %0d trip in cycle %0d, live current (raised *)%s",
-               test_name, round, rail, trip - cycle0, text);
+      $display("ORDER %s round %0d rail %0d trip in cycle %0d, model peak %0.2f A, live current (raised *)%s",
+               test_name, round, rail, trip - cycle0, real'(peak) / 256.0 / 64.0, text);
       raised_total += raised_count;
       test_check(raised_count > 0, $sformatf(
-                 "rail %0d: no core rose in cycle %0d after the step in cycle %0d", rail,
-                 trip + 1 - cycle0, step - cycle0));
+                 "rail %0d: no core rose in cycle %0d after the step in cycle %0d (first rise %s, testbench model peak %0.2f A against %0.2f A)",
+                 rail, trip + 1 - cycle0, step - cycle0, first_rise < 0 ? "none" :
+                 $sformatf("core %0d in cycle %0d", first_core, dir_rec_cycle[first_rise] - cycle0),
+                 real'(peak) / 256.0 / 64.0, real'(rail_active.current_limit[rail]) / 64.0));
 
       // No core left down may rank ahead of a raised one
       for (int a = 0; a < CORES_PER_RAIL; a++) begin
@@ -153,7 +176,9 @@ task automatic test_dir_rail_trip_order();
       begin
         int top;
         top = 0;
-        for (int i = 1; i < CORES_PER_RAIL; i++) if (OrderRates[round][i] > OrderRates[round][top]) top = i;
+        for (int i = 1; i < CORES_PER_RAIL; i++) begin
+          if (OrderMixScales[round][i] > OrderMixScales[round][top]) top = i;
+        end
         for (int i = 0; i < CORES_PER_RAIL; i++) begin
           test_check(i == top || order_surely_ahead(low, high, top, i), $sformatf(
                      "rail %0d: the step left core %0d not surely ahead of core %0d:%s", rail,
