@@ -8,6 +8,10 @@ localparam int unsigned OrderLeadCycles = 200;  // from the boundary to the plan
 localparam int unsigned OrderKeepLevel = 15;
 localparam int unsigned OrderRestIntervals = 3;
 localparam real OrderLightRate = 0.8;
+// Lower than the 38 A of the stage trips. At 38 A the testbench model put the
+// stepped frame between 37.1 A and 48.6 A on seeds 1 to 3, so some steps did
+// not trip, while light work predicts about 17 A.
+localparam int unsigned OrderLimitAmps = 32;
 
 // Scales of the virus mix over the eight cores of a rail, by round. Every
 // pattern puts its heaviest core above a lower-indexed one. The step changes
@@ -40,7 +44,7 @@ task automatic test_dir_rail_trip_order();
   write_plant_model(TripInterval);
   write_rail_guard(4.0, 24.0);
   for (int r = 0; r < NUM_RAILS; r++) begin
-    reg_write(REG_RAIL_CURRENT_LIMIT + 16'(4 * r), TripLimitAmps * 64);
+    reg_write(REG_RAIL_CURRENT_LIMIT + 16'(4 * r), OrderLimitAmps * 64);
   end
   wait_boundary();
   commit_or_fail();
