@@ -651,34 +651,47 @@ each behind its own plusarg (``+hrt_fault1`` to ``+hrt_fault3``), so that one
 build without coverage serves all three and the copy without a plusarg is the
 RTL of this revision. They are not part of the mutant table.
 
-=====  ==========================================================================
-Fault  Change
-=====  ==========================================================================
-1      ``PSTATE_STEPS - p`` turned into ``PSTATE_STEPS + p`` in the dynamic term
-       of the search (line 114)
-2      Guard level stuck at 0 (line 236)
-3      Multiple 9 of the search stuck at 0 (line 192)
-=====  ==========================================================================
+Each fault ran on seed 1 from one ``make top-build COVERAGE=0`` of the copy
+made from commit bbae4f2, and ``dir_rail_trip_order`` from a second build of
+the same copy with the test of commit 17dd606. Without a plusarg the copy
+passes ``closed_pstate``, ``closed_hotspot_order``, ``dir_rail_trip_stages``
+and ``dir_rail_trip_order``.
 
-The copy was to be built with ``make top-build COVERAGE=0``, but the build
-was stopped before it finished, so no fault has been run yet. The table gets a result column once each fault has
-run against ``closed_pstate`` (faults 1 and 3) and ``dir_rail_trip_order``
-(fault 2).
+=====  ===================================  ==================================================
+Fault  Change                               Result on seed 1
+=====  ===================================  ==================================================
+1      ``PSTATE_STEPS - p`` turned into     Killed by ``closed_pstate``. The P-state policy
+       ``PSTATE_STEPS + p`` in the dynamic  model predicted a request of core 28 to P-state 6
+       term of the search (line 114)        at boundary 29 (cycle 14,848), and none was
+                                            raised.
+2      Guard level stuck at 0 (line 236)    Survives ``closed_hotspot_order``, which passes.
+                                            Killed by ``dir_rail_trip_order``, where no core
+                                            of rail 0 rose in cycle 6913 for the trip planned
+                                            in phase 0 of cycle 6912, and by
+                                            ``dir_rail_trip_stages``, where no core of rail 0
+                                            rose for the trip planned in cycle 5,760 (checked
+                                            in cycle 5,800).
+3      Multiple 9 of the search stuck at 0  Killed in ``closed_pstate`` by the search's own
+       (line 192)                           assertion ``fits_prefix_a`` (budget fit vector
+                                            not a prefix) in cycle 2,792. With assertion
+                                            errors made non-fatal
+                                            (``+verilator+error+limit``), the testbench kills
+                                            it at boundary 26 (cycle 13,312), where the
+                                            P-state policy model predicted a request of core
+                                            28 to P-state 7 and none was raised.
+=====  ===================================  ==================================================
 
-Until then the power of the checks to fail is argued:
+The stage X bound and the settle check did not fire first for either
+P-state fault. The P-state policy model reads the model's target levels, so a
+wrong level shows there as a request the block does not raise, some windows
+before a cap-limited core settles.
 
-- The bound compares the output with the exact budget level. A search that
-  returns a lower level than the specification at any P-state (fault 3 is one
-  kind) gives a core more slots than that level allows, which the bound
-  reports in the first cycle after stage R. With the range model a level one
-  below the exact one was still inside the range whenever the range was open.
-- The settle check compares a steady cap-limited core with the exact level.
-  A search that throttles too far at a slower P-state (fault 1) leaves such a
-  core above that level, and the check no longer has the extra level of an
-  open range to absorb it.
-- The exact figures are compared with the floating-point model, so an
-  arithmetic slip in the model itself shows up as ``stagex_exact_outside``
-  rather than as a wrong level.
+Fault 2 survives ``closed_hotspot_order`` because no core of that test is
+flagged, so every step is an escalation and no keep level is ever applied.
+The guard level itself reaches no port or register. It shows only through
+the keep level of a flagged core and the demand cap. Of the tests run against
+it, only the two rail trip tests have flagged cores below their keep level
+(15, with no guaranteed portion), and both catch it.
 
 Rail tests
 ~~~~~~~~~~
@@ -847,16 +860,17 @@ dir_rail_trip_stages   A rail trip in each stage window E to R and in the idle t
                        than 2 consecutive samples. Fails when a window is not reached in 60
                        intervals
 dir_rail_trip_order    One trip on each rail in each of two rounds, from one guard frame in which
-                       three cores of the rail run the virus mix at 2.4, 1.2 and 0.8 issues a
-                       cycle beside light work at 0.8, with a lighter core below the heaviest.
-                       No partition has a minimum, so the live excess is the live current. The
-                       testbench forms each core's frame load from the events at the ports for
-                       a port-to-activity latency of 1, 2 and 3 cycles, and an order counts as
-                       known only where all three agree. Checked: the heaviest core ahead of
-                       every other at all three latencies, at least one core raised in phase 0
-                       of the planned frame, every raised core at its keep level, no core left
-                       down that is surely ahead of a raised one, one EV_RAIL_TRIP entry within
-                       the arbitration wait and no guard break
+                       three cores of the rail switch to the virus mix scaled by 3.0, 1.5 and
+                       1.0 at the light issue rate of 0.8, with a lighter core below the
+                       heaviest, against a 32 A limit. No partition has a minimum, so the live
+                       excess is the live current. The testbench forms each core's frame load
+                       from the events at the ports for a port-to-activity latency of 1, 2 and
+                       3 cycles, and an order counts as known only where all three agree.
+                       Checked: the heaviest core ahead of every other at all three latencies,
+                       at least one throttle raised in the cycle after phase 0 of the planned
+                       frame, every raised core at its keep level, no core left down that is
+                       surely ahead of a raised one, one EV_RAIL_TRIP entry within the
+                       arbitration wait and no guard break
 =====================  ============================================================================
 
 ``dir_rail_trip_order`` fails for a guard that ranks its candidates by index
@@ -866,12 +880,26 @@ while a lower-indexed core does not. A guard that raises a core past the
 first candidate whose threshold covers the excess is not caught, because the
 predicted peak is not known to the testbench to the code.
 
-On seed 1 (``make test``) ``dir_rail_trip_order`` fails in its first round.
-The trip on rail 0 is logged in cycle 6912, 62 cycles after the step to the
-virus mix, with cores 6, 3 and 1 leading the live current at every latency,
-but no core of the rail rises in cycle 6913, where the test expects the first
-raise of the planned frame. It is listed in ``dv/known_failures.txt`` until it
-is settled whether the expected cycle or the guard is wrong.
+The first version of the test stepped the issue rate (2.4, 1.2 and 0.8) and
+failed on seed 1 because no core rose in phase 1 of the planned frame. That
+cycle is the one the specification gives: ``trip_level_o`` changes in phase 0,
+and the actuator registers ``trip_level_i`` into the throttle one cycle later
+(rule 4 of the output and slow level), which ``dir_rail_trip_stages`` also
+checks and passes. The guard was not wrong either. Light work holds every core
+at level 11, a cap of about 0.94 issues a cycle, so the stepped cores issued
+nearly alike, and the testbench model put the frame at 32.0 A against the
+38 A limit (seed 1, a copy of commit bbae4f2 with the model peak reported,
+``make top-build``). No EV_RAIL_TRIP entry was logged and no core of the rail
+rose within 160 cycles, as the trip rule requires for a peak under the limit.
+
+The step now changes the mix at the light issue rate, and the limit is 32 A,
+because at 38 A the model put some stepped frames at 37.1 A and 37.5 A (seeds 3
+and 2, commit 17dd606, ``scripts/run_top.sh`` after ``make top-build``). The test reports the model's peak for the evaluation that should trip
+and, when no core rises in phase 1, the first rise it saw.
+
+The specification does not say that the actuator's ``trip_level_i`` is the
+limit controller's ``trip_level_o`` of the same cycle. Both tests read it so.
+
 ``closed_hotspot_order`` passes on seed 1 with 33 of its 40 sequences checked,
 7 of them with hotspot levels on the live-above cores alone. Neither test has
 run on seeds 2 and 3.
