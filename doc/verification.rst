@@ -727,10 +727,10 @@ states:
 Figures by seed
 ~~~~~~~~~~~~~~~
 
-The closed-loop figures below come from one top-level build of this revision
-without coverage. Seed 1 ran every top-level test (``make test``), and seeds 2
-and 3 ran the tests of the table with ``scripts/run_top.sh`` on the same
-binary. The other tests were not run on seeds 2 and 3 on this revision.
+The seed 1 figures below come from ``make test``. Seeds 2 and 3 ran every
+top-level test from one build without coverage of commit bbae4f2
+(``make test-seeds SEEDS="2 3" COVERAGE=0``), whose RTL is that of this
+revision. Seed 2 passed 49 of 53 tests and seed 3 passed 50.
 
 ==============================  ==========================================  ==============  ==============  ==============
 Test                            Figure                                      Seed 1          Seed 2          Seed 3
@@ -748,20 +748,28 @@ closed_virus_neighbor           neighbour's lowest power against 8 W,       8.92
 closed_pstate                   steps down and up per core                  7, 7            7, 7            7, 7
 closed_pstate_ack_grant         exact step ups, acknowledge-cycle grants    28, 22          28, 21          28, 22
                                 applied
-closed_pstate_grant_after_up    grants after a step up, at the floor        28, 27          28, 29          28, 27
+closed_pstate_grant_after_up    grants after a step up, at the floor        28, 27          28, 26          28, 25
 closed_pstate_up_levels         exact step ups of 15                        15              15              15
 dir_commit_deferral             applied, deferred, rejected                 3, 54, 57       3, 54, 57       3, 54, 57
 closed_blame_mix                droops charged to the switching and the     1, 0            1, 0            1, 0
                                 steady partition
+closed_hotspot_order            sequences checked, with hotspot levels on   33, 7           34, 7           31, 7
+                                the live-above cores alone
 dir_rail_trip_stages            result                                      pass            pass            pass
 dir_gate_smoke                  result                                      pass            pass            pass
 ==============================  ==========================================  ==============  ==============  ==============
 
-``closed_rail_setpoint`` and ``closed_rail_reset_values`` fail on seed 1 and
-are listed as known failures. On the rail guard's own revision, before the
-other changes of this revision were merged, they failed on seeds 2 and 3 as
-well (package settled in 25 and 30 intervals; 7 consecutive samples over the
-limit on both seeds).
+``closed_rail_setpoint`` and ``closed_rail_reset_values`` fail on every seed
+and are listed as known failures. On seeds 2 and 3 the package settled in 29
+intervals against 20, and rail 0 stayed over its limit for 7 consecutive
+samples (measured peaks 147.3 A and 147.5 A). ``closed_virus_neighbor`` fails
+on seed 2 alone, as in the table, and is not listed.
+
+``dir_rail_trip_order`` failed on seeds 2 and 3 in that run with the test of
+bbae4f2, in the same way as on seed 1. The test of commit 17dd606 passes on
+seed 1 and fails on seeds 2 and 3 because one stepped frame stays under the
+38 A limit by the testbench model (``scripts/run_top.sh`` after
+``make top-build``). The 32 A limit of the present test has not been run.
 
 Directed tests
 --------------
@@ -900,9 +908,9 @@ and, when no core rises in phase 1, the first rise it saw.
 The specification does not say that the actuator's ``trip_level_i`` is the
 limit controller's ``trip_level_o`` of the same cycle. Both tests read it so.
 
-``closed_hotspot_order`` passes on seed 1 with 33 of its 40 sequences checked,
-7 of them with hotspot levels on the live-above cores alone. Neither test has
-run on seeds 2 and 3.
+``closed_hotspot_order`` passes on seeds 1 to 3 with 33, 34 and 31 of its 40
+sequences checked, 7 of them on each seed with hotspot levels on the
+live-above cores alone.
 
 No legal configuration makes the watchdog fire, because every limit is held at
 or above its stage's worst case and the worst cases fit the shortest interval.
