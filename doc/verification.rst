@@ -769,7 +769,9 @@ on seed 2 alone, as in the table, and is not listed.
 bbae4f2, in the same way as on seed 1. The test of commit 17dd606 passes on
 seed 1 and fails on seeds 2 and 3 because one stepped frame stays under the
 38 A limit by the testbench model (``scripts/run_top.sh`` after
-``make top-build``). The 32 A limit of the present test has not been run.
+``make top-build``). With the 32 A limit of commit a3aeac5 the test passes on
+seeds 1, 2 and 3 (same commands), with 8 trips checked on each seed, 13, 10
+and 12 cores raised and 80, 66 and 76 pairs of cores decided by the order.
 
 Directed tests
 --------------
