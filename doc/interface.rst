@@ -2058,8 +2058,10 @@ Timing
 ^^^^^^
 
 ``trip_level_o``, ``rail_trip_o`` and ``rail_guard_o`` change in phase 0, the
-cycle after the evaluation. Raises of one rail are therefore at least 64
-cycles apart. A sample over the limit at the guard input in cycle t, with the
+cycle after the evaluation. The actuator takes ``trip_level_o`` as its
+``trip_level_i`` in the same cycle and registers it into the throttle, so a
+core raised by the evaluation in phase 31 shows its new throttle in phase 1.
+Raises of one rail are therefore at least 64 cycles apart. A sample over the limit at the guard input in cycle t, with the
 sample trip armed, causes a raise by cycle t + 65. Releasing the trip level
 lowers no core by itself. The actuator keeps the raised slow level, and the
 release goes through grants.
