@@ -873,44 +873,76 @@ Cell models
 
 Both scripts write every combinational cell as assigns of the gates in its
 ASAP7 model (``dv/gate/cell_assigns.py``), because neither Icarus nor
-Verilator finished an earlier full netlist with one instance per cell. The
-flops stay instances. Icarus reads them from the library with their UDP
-tables and timing checks, and Verilator, which cannot read UDP tables, reads
-the behavioural flops in ``dv/gate/asap7_flops.v``.
+Verilator finished an earlier full netlist with one instance per cell.
+Icarus keeps the flops as instances of the library flops, with their UDP
+tables and timing checks.
 
-``make gate-equiv`` proves the rewrite against the library models, first for
-all 169 combinational cells of the four libraries (171 outputs) and then on
+Verilator cannot read UDP tables, and it inlines flop instances far too
+slowly (see below). For Verilator the rewrite therefore writes every flop as
+the always block of its behavioural model in ``dv/gate/asap7_flops.v``
+(``--always-flops``). Each flop becomes a reg named after the instance (for
+example ``\cluster_gain[112]$_DFFE_PN0P_.QN``), the always block of the
+model with the pins replaced by their nets, and an assign of the reg to the
+output net. Without the option the rewrite is the same as before, byte for
+byte on the rail guard.
+
+Equivalence of the rewrite
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-equiv`` runs four proofs, two on samples of the cells and two on
 one netlist, or on one unit of it named by ``GATE_TOP``. Yosys builds a miter
-of the netlist with the cell models against the rewritten netlist, with the
-flops and the SRAM macro as black boxes whose pins become ports on both
-sides, and ABC proves the miter output constant (``iprove``). The proof is
-two-valued. That the assigns keep the X behaviour of the gate primitives
-rests on their shared four-state tables, and the behavioural flops of
-Verilator are not proved against the library flops.
+of the cell models against the rewrite, and the SRAM macro is a black box
+whose pins become ports on both sides.
 
-Both proofs pass with ``make gate-equiv`` at db3380e, the second on the first
-rail guard of the full netlist of 39eb107
-(``GATE_TOP='hrt_rail_guard$$hrt_pmc.u_limit_controller.g_rail[0].u_rail_guard'``).
+- ``cells``: every combinational cell of the four libraries once (169 cells,
+  171 outputs), with the flops as black boxes. ABC proves the combinational
+  miter constant (``iprove``).
+- ``flops``: every flop of ``dv/gate/asap7_flops.v`` once, as instances of
+  the behavioural models against their always blocks.
+- ``netlist``: the netlist with the flops as black boxes on both sides, as
+  Icarus reads it.
+- ``netlist_flops``: the netlist with the behavioural flops against the
+  rewrite that Verilator reads.
 
-=====================================  ======================  =============  ======  ===========
-Design                                 Cells                   Miter inputs   Time    Peak memory
-=====================================  ======================  =============  ======  ===========
-Every combinational cell, once         169                     604            2 s     63 MB
-Rail guard 0 with its PI loop          25,874 and 2,163 flops  6,727          99 s    1,819 MB
-=====================================  ======================  =============  ======  ===========
+In the two sequential proofs both sides go through the same conversion of
+asynchronous set and reset (``async2sync``), and ABC proves the miter from
+the all-zero state with register correspondence (``dprove``). All four
+proofs are two-valued. That the assigns keep the X behaviour of the gate
+primitives rests on their shared four-state tables, and the behavioural flops
+are not proved against the library flops.
 
-ABC reduced both miters to a constant by structural hashing alone. The full
-netlist is not proved as a whole, because Yosys would need about 60 GB for it
-at the rail guard's rate.
+All four proofs pass with ``make gate-equiv`` at ae4b036, the netlist
+proofs on the first rail guard of the full netlist of 39eb107
+(``GATE_TOP='hrt_rail_guard$$hrt_pmc.u_limit_controller.g_rail[0].u_rail_guard'``,
+25,874 cells and 2,163 flops). The whole target took 8 min 37 s with a peak
+of 2,152 MB.
+
+=================  ============  =======  =============  =====  ===========
+Proof              Miter inputs  Latches  Verdict        Time   Peak memory
+=================  ============  =======  =============  =====  ===========
+``cells``          604           0        unsatisfiable  2 s    63 MB
+``flops``          8             6        equivalent     0 s    40 MB
+``netlist``        6,727         0        unsatisfiable  120 s  1,824 MB
+``netlist_flops``  4,564         4,326    equivalent     372 s  2,101 MB
+=================  ============  =======  =============  =====  ===========
+
+ABC reduced the combinational miters to a constant by structural hashing
+alone (0 AND gates), and the sequential netlist miter has 125,046 AND gates.
 
 A copy of the rewritten cell sample with the AND of ``AND2x2`` turned into an
-OR gave a satisfiable miter, so the check can fail.
+OR gave a satisfiable miter, and a copy of the flop sample's always blocks
+with the set value of ``DFFASRHQNx1`` turned from 0 to 1 gave "Networks are
+not equivalent", so both kinds of proof can fail. The full netlist is not
+proved as a whole, because Yosys would need about 60 GB for it at the rail
+guard's rate.
 
 Verilator build
 ~~~~~~~~~~~~~~~
 
-On the netlist of b74b410 (977,713 cells) the Verilator front end was
-stopped after 19 minutes at 6.7 GB. We changed the build in four ways:
+The build options sit in ``dv/gate/verilator.f``, which ``make gate-build``
+also uses to verilate and compile one unit of a netlist alone, with the same
+cell rewrite as ``make gate-sim``. Beside the flops as always blocks, the
+build differs from a default one in three ways:
 
 - The testbench is built with the selected test only. ``scripts/gate_sim.sh``
   copies the two test lists without the process of every other test, so
@@ -920,37 +952,71 @@ stopped after 19 minutes at 6.7 GB. We changed the build in four ways:
   took most of the front-end time and it only removes dead assignments.
 - Output files are split at 20,000 statements instead of 3,000. Every file
   includes the model header, which grows with the netlist.
-- The options sit in ``dv/gate/verilator.f``, which ``make gate-build`` also
-  uses to verilate and compile one unit of a netlist alone.
 
 Hierarchical blocks (``GATE_HIER_CELLS``) stay off. Verilator 5.052 hands
 every block run the whole file list, so each block run parses the whole
 netlist before it drops the other modules, and none needs less memory than
 the parse of the full design.
 
-``make gate-build`` at 7a74cc2 on the same rail guard of the 39eb107 netlist
-(``JOBS=2``):
+In three earlier runs on full netlists (b74b410 once, 39eb107 twice), with
+the flops as instances of the behavioural modules, the front end reached 6.6
+to 6.7 GB within a few minutes and then stayed flat with no output file until
+it was stopped after 7, 19 and 20 minutes. Verilator
+writes its stage times only at the end, so we measured how they grow on
+units of the same netlist that finish. Each row below is one
+``make gate-build GATE_TOP=... JOBS=2`` on the 39eb107 netlist, with the
+stage times from Verilator's statistics file (``--stats``).
 
-=========================  ======  ===========
-Step                       Time    Peak memory
-=========================  ======  ===========
-Cell rewrite               17 s
-Verilator                  28 s    255 MB
-C++ (27 files, ``-O0``)    40 s
-Whole target               68 s    433 MB
-=========================  ======  ===========
+=====================  =======  ======  ==============  =========  ======  ===========
+Part                   Cells    Flops   Flops as        Verilator  Inline  Peak memory
+=====================  =======  ======  ==============  =========  ======  ===========
+Rail guard 0           28,037   2,163   instances       25 s       0.5 s   255 MB
+Rail guard 1 (debug)   28,031   2,163   instances       90 s       0.9 s   272 MB
+Allocator              91,918   7,827   instances       135 s      21.9 s  794 MB
+Limit controller       137,392  10,582  instances       188 s      37.0 s  1,174 MB
+Rail guard 2           28,031   2,163   always blocks   75 s       0.3 s   251 MB
+Limit controller       137,392  10,582  always blocks   293 s      3.5 s   1,151 MB
+=====================  =======  ======  ==============  =========  ======  ===========
 
-At the rail guard's rate the full netlist (35 times its cells) needs about
-8.9 GB and 16 minutes in Verilator and 23 minutes of C++ build at two jobs.
-We did not measure how the front end grows between the unit and the full
-design.
+The runs with instances used the scripts of bbae4f2, the one marked debug
+with ``GATE_VERILATOR_FLAGS='--debugi 2 --dumpi-tree 0'``. The runs with
+always blocks used the scripts of ae4b036 and ran while the machine's load
+average was about 30 on 8 cores. Their parse stages took two to four times as
+long as in the runs with instances, so their times compare by stage rather
+than in total.
+
+The inline stage is the one that grows out of step with the design. Over
+the three units with flop instances it took 0.5 s, 21.9 s and 37.0 s, while
+the flops grew from 2,163 to 10,582. From the rail guard to the limit
+controller the cells grew 4.9 times and every other large stage five to eight
+times. A generated chain of flop instances showed the same, 2.3 s of
+inlining for 5,000 flops and 40.0 s for 10,000. With the flops as always
+blocks the limit controller spent 3.5 s in the inline stage, although its
+parse stage took 12.2 s against 3.1 s. The stage that schedules the NBA
+region (``sched-create-nba``) took 7.0 s and 8.8 s in the two limit
+controller runs.
+
+Note that the same generated chain written with always blocks spent 143 s of
+158 s in ``sched-create-nba`` at 5,000 flops, against 0.7 s with instances.
+We did not find the cause. The units of the real netlist do not show it.
+
+The rail guard built with Verilator's own stage messages (``--debugi 2``)
+took 90 s against 25 s without them, on a busier machine. Without
+``--dumpi-tree 0`` they also write a tree file after every stage, 3.3 GB for
+a rail guard before we stopped that run, so we read the statistics file
+instead. The other candidates (``-fno-dfg``, ``-fno-gate``,
+``-fno-const-bit-op-tree``, ``--timing`` on the netlist side and the split of
+large always blocks) were not tried, because the inline stage was the only
+one out of step on the units.
 
 Full netlist
 ~~~~~~~~~~~~
 
 The full synthesis of 39eb107 has 977,791 cells. Its netlist is
 ``/tmp/full_synth/results/asap7/hrt_pmc/base/1_2_yosys.v``, so both checks
-were run with ``GATE_NETLIST`` set to it.
+were run with ``GATE_NETLIST`` set to it. The rewrite with flops as always
+blocks took 51 s on it and wrote 89,105 always blocks (88,221 of
+``DFFASRHQNx1`` and 884 of ``DFFHQx4``).
 
 ``make gate-reset GATE_MEMORY_GB=11`` at db3380e passes: every control output
 is known in each of the 64 cycles after the reset release. The script
@@ -970,18 +1036,9 @@ run with ``GATE_MEMORY_GB=11`` or more. Free memory on the machine fell to
 162 MB during the compile, which took 590 s against 165 s on the b74b410
 netlist.
 
-``make gate-sim JOBS=3 GATE_MEMORY_GB=14`` at 7a74cc2 has no result. The
-cell rewrite took 34 s. The Verilator front end held 5,118 MB after the first
-minute and 6,599 MB after the second, and then stayed at 6,603 MB with no
-output file written through the sixth minute, the last sample before these
-notes were committed. The b74b410 run stopped at 6.7 GB after 19 minutes
-looked the same, so one stage of the front end runs long at a flat memory
-size. We did not find which stage it is, because Verilator writes its stage
-figures only at the end. That run ended when its shell was closed after
-428 s, with no result.
-
-A third run, ``make gate-sim JOBS=2 GATE_MEMORY_GB=14`` on the same netlist
-with the scripts of this revision, reached 6,604 MB in the front end within
-five minutes and stayed there with no output file through minute 20, when it
-was stopped to leave the machine to the test runs. The gate-level test of the
-full netlist therefore has no result.
+``make gate-sim GATE_MEMORY_GB=11 JOBS=2`` at ae4b036, with the flops as
+always blocks, got through the Verilator front end. The rewrite took 47 s.
+The front end, sampled once a minute, grew to 7,229 MB in the second minute
+and to 8,530 MB in the seventh, stayed there to the eighteenth minute and
+then wrote 582 C++ files. The compile of those files was still running when
+these notes were committed, so the test has no result yet.
