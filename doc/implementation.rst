@@ -1037,8 +1037,22 @@ run with ``GATE_MEMORY_GB=11`` or more. Free memory on the machine fell to
 netlist.
 
 ``make gate-sim GATE_MEMORY_GB=11 JOBS=2`` at ae4b036, with the flops as
-always blocks, got through the Verilator front end. The rewrite took 47 s.
-The front end, sampled once a minute, grew to 7,229 MB in the second minute
-and to 8,530 MB in the seventh, stayed there to the eighteenth minute and
-then wrote 582 C++ files. The compile of those files was still running when
-these notes were committed, so the test has no result yet.
+always blocks, got through the Verilator front end but has no result. The
+rewrite took 47 s. The front end, sampled once a minute, grew to 7,229 MB in
+the second minute and to 8,530 MB in the seventh, stayed there to the
+eighteenth minute and then wrote 582 C++ files. Its process stays resident
+while ``--binary`` runs the C++ compile beneath it. The kernel ran out of
+memory 1,284 s into the build and killed the front end process (8.4 GB),
+while two compilers held 1.2 GB together. Left running, those two compilers
+grew to 3.0 and 3.2 GB on the first files of the model before we stopped
+them. The build therefore needs about 14.6 GB at ``JOBS=2``, more than its
+11 GB reservation and the 9 GB default cap. Running Verilator without
+``--build`` and the compile after it ends would free the 8.4 GB first. This
+is not in the scripts yet.
+
+The full synthesis of bbae4f2 has 1,020,465 cells (929,590 rewritten and
+90,875 flops), in ``/tmp/full_synth2/results/asap7/hrt_pmc/base/1_2_yosys.v``.
+``make gate-reset GATE_MEMORY_GB=11`` on it has no result: its Icarus compile
+was killed by the kernel after 565 s at 5,878 MB, when the machine ran out of
+memory. ``make gate-sim`` on it was stopped during the cell rewrite, because
+its build would have needed more than its reservation, as above.

@@ -207,6 +207,7 @@ Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 - `make pnr UNIT=hrt_rail_guard` (earlier revision) was stopped in detailed routing with 353 violations, and `make pnr UNIT=hrt_monitor` (earlier revision) missed WC setup by 336.0 ps after the clock tree; neither was laid out again after its timing fix.
 - The allocator still has 53,085 cells outside any slice (`make synth` at b74b410): a split into demand, multiply and collection blocks of 17,452 to 31,271 cells, each meeting WC setup alone (`make synth UNIT=`), was taken out because the allocator proof did not finish in 3,600 s on it (`make formal`, alone and in `.ci/run`), against 828 s before.
 - Every other unit and slice has synthesis figures only and no layout, because each run of 15,000 to 33,000 cells takes one to two hours and up to 10 GB on this shared machine; the layout table in `doc/implementation.rst` lists them.
-- `make gate-sim` has no result yet on the full netlist of 39eb107. Its Verilator front end had stalled at 6.6 GB in three runs. Its inlining of flop instances grows faster than their square on the units, so the flops are now written as always blocks (ae4b036), and with them the front end finished in about 18 minutes at 8.5 GB. The C++ compile was still running when this was written.
+- `make gate-sim` has no result on the full netlist of 39eb107. Its Verilator front end had stalled at 6.6 GB in three runs, and Verilator's inlining of flop instances grows faster than their square on the units, so the flops are now written as always blocks (ae4b036). With them the front end finished in about 18 minutes at 8.5 GB, but the kernel killed it in the C++ compile that `--binary` runs beneath it, because the build needs about 14.6 GB at `JOBS=2` against its 11 GB reservation.
+- `make gate-reset GATE_MEMORY_GB=11` on the full netlist of bbae4f2 (1,020,465 cells) has no result: the kernel killed its Icarus compile at 5,878 MB when the machine ran out of memory.
 - `make gate-reset GATE_MEMORY_GB=11` passes on the full netlist of 39eb107 (977,791 cells), with its Icarus compile at 9,125 MB, above the default 9 GB cap.
 - Every unit takes the whole configuration struct, so unit dies are set by their port count (3,907 port bits for the droop agent, 8,924 for the monitor).
