@@ -801,6 +801,16 @@ synthesized or laid out on them.
 for the whole cluster run, and it was withdrawn unstarted. The allocator search,
 allocator bank and P-state slice were not laid out.
 
+The allocator search and bank were synthesized again on bbae4f2 ahead of
+their layout (``make synth UNIT=hrt_allocator_search`` and
+``UNIT=hrt_allocator_bank``, the rows in the table of the units after the
+timing fixes). Both meet WC setup by a clear margin, +286.2 ps and +686.1 ps.
+``make pnr UNIT=hrt_allocator_search`` on bbae4f2 then waited for its 6 GB
+in the machine's memory ledger for more than 70 minutes and had not started
+when these notes were written, and the bank layout was withdrawn unstarted
+so that the search would take the first free slot. Neither block has a
+layout figure yet.
+
 The units and slices of layout are these:
 
 .. list-table::
@@ -841,7 +851,7 @@ The units and slices of layout are these:
    * - ``hrt_allocator``
      - 1
      - ``hrt_allocator_divider_slice`` (the 4 dividers), ``hrt_allocator_search``, ``hrt_allocator_bank``
-     - the divider slice passes, the search and bank are synthesized only, the rest of the unit (53,085 cells) needs an RTL split
+     - the divider slice passes, the search and bank are synthesized only (bbae4f2, their layouts not started), the rest of the unit (53,085 cells) needs an RTL split, which stays out until its proof decides
    * - ``hrt_calibration``
      - 1
      - ``hrt_calibration_rail`` (one of four)
