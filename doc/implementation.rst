@@ -775,6 +775,56 @@ with three cores (``HRT_FLOW_CORES=3``).
      - 6,575 s to the stop
      - 9,764 MB in detailed routing
      - not finished, fails WC setup at global route, router stopped by the kernel
+   * - ``make pnr UNIT=hrt_monitor``, second attempt (bbae4f2)
+     - 21,670 after synthesis
+     -
+     - WC +130.6 / 0 at detailed placement, +104.5 / 0 after clock tree repair (``reg_req_i`` through the log read into ``u_log/dropped_o``)
+     -
+     -
+     -
+     - 8,344 s of finished stages, still in the clock tree step
+     - 818 MB to the clock tree
+     - not finished, meets WC setup after the clock tree
+   * - ``make pnr UNIT=hrt_rail_guard`` (bbae4f2, guaranteed portion registered)
+     - 27,766 after synthesis
+     -
+     - WC +82.5 / 0 at detailed placement, +31.5 / 0 after the clock tree, +2.8 / 0 at global route (``activity_i`` into ``activity_sum_q``)
+     - +10.1 / 0 at global route
+     -
+     -
+     - 6,996 s to global route
+     - 1,001 MB to global route
+     - not finished, in detailed routing
+   * - ``make pnr UNIT=hrt_limit_package`` (bbae4f2)
+     - 17,333 after synthesis
+     -
+     - WC +19.8 / 0 at detailed placement, +3.3 / 0 after the clock tree, +0.5 / 0 at global route (``pl1_shift_i`` through the average update into ``pl1_state_q``)
+     - +10.5 / 0 at global route
+     - 3,441 after the first pass of detailed routing
+     -
+     - 4,899 s to the stop
+     - 5,316 MB in detailed routing
+     - not finished, router stopped by the kernel in its second pass when the machine ran out of memory
+   * - ``make pnr UNIT=hrt_limit_sample`` (bbae4f2)
+     - 1,980 after synthesis
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - started, no figures yet
+   * - ``make pnr UNIT=hrt_calibration_rail`` (bbae4f2)
+     - 19,817 after synthesis
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - waiting for a layout slot, not started
 
 The cluster slice missed WC setup at placement on three paths that start at
 slice ports with the 889 ps unit budget:
@@ -836,11 +886,11 @@ The units and slices of layout are these:
    * - ``hrt_monitor``
      - 1
      - whole
-     - fails WC setup by 336.0 ps after the clock tree (``reg_req_i`` through the counter read decode into ``u_counters/stretch_charged``), stopped there
+     - the first attempt failed WC setup by 336.0 ps after the clock tree (``reg_req_i`` through the counter read decode into ``u_counters/stretch_charged``), the second (bbae4f2) meets WC setup by 104.5 ps after the clock tree and has not finished
    * - ``hrt_limit_controller``
      - 1
      - ``hrt_rail_guard`` (one of four), ``hrt_limit_sample`` (one of four), ``hrt_limit_package`` (package averages and stage L)
-     - the rail guard meets setup at global route and did not finish routing, the sample path and the package block are not yet synthesized
+     - the rail guard (bbae4f2) meets setup at global route by 2.8 ps and has not finished routing, the package block meets setup at global route by 0.5 ps and its router was stopped by the kernel, the sample path (1,980 cells) has no layout figures yet
    * - ``hrt_actuator``
      - 1
      - ``hrt_actuator_levels``, ``hrt_actuator_slots``, ``hrt_actuator_search``, ``hrt_actuator_pstate_slice`` (the 32 P-state blocks)
@@ -856,7 +906,7 @@ The units and slices of layout are these:
    * - ``hrt_calibration``
      - 1
      - ``hrt_calibration_rail`` (one of four)
-     - synthesized only as part of the unit (rail block about 20,000 cells), the stage chain and ``done_o`` stay in the unit
+     - the rail block synthesized alone (19,817 cells, WC setup +90.2 ps) waits for layout, the stage chain and ``done_o`` stay in the unit
    * - ``hrt_config``
      - 1
      - ``hrt_config_port``, ``hrt_config_shadow``, ``hrt_config_active``, ``hrt_config_check``
