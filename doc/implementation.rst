@@ -844,13 +844,13 @@ with three cores (``HRT_FLOW_CORES=3``).
    * - ``make pnr UNIT=hrt_actuator_search`` (8f8358c), second attempt
      - 15,909 after synthesis
      -
+     - WC +113.0 / 0 at detailed placement, +91.1 / 0 after the clock tree, +62.4 / 0 at global route
+     - +10.0 / 0 at global route (worst at BC)
+     - 0 antenna violations at global route
      -
-     -
-     -
-     -
-     -
-     -
-     - not started, waiting for a layout slot when this revision closed
+     - 51 min to the end of global route
+     - 5,327 MB in detailed routing
+     - not finished, in the first pass of detailed routing when this revision closed (1,558 violations at 70% of that pass)
    * - ``make pnr UNIT=hrt_actuator_levels`` (8114292)
      - 38,582 after synthesis
      -
@@ -899,7 +899,12 @@ for the whole cluster run, and it was withdrawn unstarted. It ran later, as
 the first attempt in the table. Its floorplan report shows WC setup at
 +56.2 ps and the -25.8 ps at ``done_o`` there is hold before the clock tree.
 Setup failed from placement on, on paths from ``start_i`` through the fan-out
-to the 32-way input selects (see Stage X search margin). The allocator search,
+to the 32-way input selects (see Stage X search margin).
+
+The second attempt, on 8f8358c, meets WC setup and hold at every stage up to
+global route. At global route the worst setup path is ``pstate_i`` through the
+32-way select and the multiply into ``s1_scaled_q`` (+62.4 ps), and the
+antenna check finds no violation. The allocator search,
 allocator bank and P-state slice were not laid out.
 
 The units and slices of layout are these:
@@ -934,7 +939,7 @@ The units and slices of layout are these:
    * - ``hrt_actuator``
      - 1
      - ``hrt_actuator_levels``, ``hrt_actuator_slots``, ``hrt_actuator_search``, ``hrt_actuator_pstate_slice`` (the 32 P-state blocks)
-     - every block is synthesized and meets WC setup by 172.0 ps or more at synthesis, the search failed WC setup in its first layout, its second attempt and the levels block wait for a layout slot, the slots block and the P-state slice have not been laid out
+     - every block is synthesized and meets WC setup by 172.0 ps or more at synthesis, the search meets WC setup by 62.4 ps at global route in its second attempt (not finished), the levels block waits for a layout slot, the slots block and the P-state slice have not been laid out
    * - ``hrt_thermal_limiter``
      - 1
      - ``hrt_thermal_levels``, ``hrt_thermal_hotspot_slice`` (the 8 hotspot loops)
