@@ -850,7 +850,7 @@ with three cores (``HRT_FLOW_CORES=3``).
      -
      - 51 min to the end of global route
      - 5,327 MB in detailed routing
-     - not finished, in the first pass of detailed routing when this revision closed (1,558 violations at 70% of that pass)
+     - not finished, in the second pass of detailed routing when this revision closed (3,975 violations after the first pass)
    * - ``make pnr UNIT=hrt_actuator_levels`` (8114292)
      - 38,582 after synthesis
      -
