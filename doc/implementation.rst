@@ -806,15 +806,15 @@ with three cores (``HRT_FLOW_CORES=3``).
      - 5,316 MB in detailed routing
      - not finished, router stopped by the kernel in its second pass when the machine ran out of memory
    * - ``make pnr UNIT=hrt_limit_sample`` (bbae4f2)
-     - 1,980 after synthesis
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - started, no figures yet
+     - 2,637
+     - 305.2
+     - +537.8 / 0, +706.0 / 0
+     - +59.6 / 0, +6.7 / 0
+     - 0
+     - 0
+     - 1,489 s
+     - 1,572 MB
+     - pass
    * - ``make pnr UNIT=hrt_calibration_rail`` (bbae4f2)
      - 19,817 after synthesis
      -
@@ -890,7 +890,7 @@ The units and slices of layout are these:
    * - ``hrt_limit_controller``
      - 1
      - ``hrt_rail_guard`` (one of four), ``hrt_limit_sample`` (one of four), ``hrt_limit_package`` (package averages and stage L)
-     - the rail guard (bbae4f2) meets setup at global route by 2.8 ps and has not finished routing, the package block meets setup at global route by 0.5 ps and its router was stopped by the kernel, the sample path (1,980 cells) has no layout figures yet
+     - the rail guard (bbae4f2) meets setup at global route by 2.8 ps and has not finished routing, the package block meets setup at global route by 0.5 ps and its router was stopped by the kernel, the sample path passes
    * - ``hrt_actuator``
      - 1
      - ``hrt_actuator_levels``, ``hrt_actuator_slots``, ``hrt_actuator_search``, ``hrt_actuator_pstate_slice`` (the 32 P-state blocks)
