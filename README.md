@@ -124,32 +124,32 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 |---|---|---|---|
 | Stretch latency, own and siblings | 2 and 3 cycles | 2 and 3 cycles, also in the commit cycle | `make test` (`dir_stretch_latency`, `unit-droop_agent`) |
 | Stretch outputs against the droop agent model | equal every cycle | equal in every top-level test | `make test` (droop scoreboard) |
-| Estimate against the floating-point model | 0.25% of full scale | 0.0354% of full scale | `make test` (`closed_main_path`) |
-| Share against the weighted max-min model | 1% | 0.0237%, and 0% with a floor, a cap and lambda binding in one allocation | `make test` (`closed_main_path`, `closed_share_clamps`) |
+| Estimate against the floating-point model | 0.25% of full scale | 0.0384% of full scale | `make test` (`closed_main_path`) |
+| Share against the weighted max-min model | 1% | 0.0260%, and 0.0198% with a floor, a cap and lambda binding in one allocation | `make test` (`closed_main_path`, `closed_share_clamps`) |
 | Allocator cycles | under 200 | 172 | `make unit-allocator` |
-| Issue-rate invariant, all 32 cores waking | rise at most the step | held in every window, largest rise 110.0 sixteenths | `make test` (`closed_wake_all`) |
-| Package power after a PL1 step down and up | within 2% in 20 intervals, overshoot at most 5% | settled in 6 and 7 intervals, overshoot 1.66% and 1.98% (110 W to 77 W and back) | `make test` (`closed_limit_step`) |
-| Package power after a load step up and down | within 2% in 20 intervals, overshoot at most 5% | settled in 5 and 10 intervals, overshoot 2.11% and 0.70% | `make test` (`closed_load_step`) |
-| Package power while a rail loop binds after a load step | within 2% in 20 intervals | settled in 30 intervals on commit d09c2e5 (fails, see known issues) | `make test-top` (`closed_rail_setpoint`) |
+| Issue-rate invariant, all 32 cores waking | rise at most the step | held in every window, largest rise 110.8 sixteenths | `make test` (`closed_wake_all`) |
+| Package power after a PL1 step down and up | within 2% in 20 intervals, overshoot at most 5% | settled in 6 and 7 intervals, overshoot 1.25% and 1.65% (110 W to 77 W and back) | `make test` (`closed_limit_step`) |
+| Package power after a load step up and down | within 2% in 20 intervals, overshoot at most 5% | settled in 5 and 9 intervals, overshoot 2.19% and 1.78% | `make test` (`closed_load_step`) |
+| Package power while a rail loop binds after a load step | within 2% in 20 intervals | settled in 30 intervals (fails, see known issues) | `make test` (`closed_rail_setpoint`) |
 | Rail over its current limit, programmed rail model | at most 2 consecutive samples | 0 samples over on every rail with a virus, a load step, an integer-to-vector mix step, repeated trips, all eight cores stepping in one cycle (measured peak 56.5 A against 60 A), a flagged virus doubling its energy per instruction (38.0 A against 40 A) and a trip in every stage window | `make test` (`closed_rail_limit`, `_step`, `_mix`, `_repeat`, `_sync_step`, `_mix_neighbor`, `dir_rail_trip_stages`) |
-| Rail over its current limit, every rail register at reset | at most 2 consecutive samples | 7 consecutive samples over 125 A, peak 144.4 A on commit d09c2e5 (fails, see known issues) | `make test-top` (`closed_rail_reset_values`) |
-| A virus never pushes another partition below its minimum, on a shared rail and hotspot | delivered power at or above the minimum | 8.92 W against 8 W with rail and hotspot binding in 30 of 30 windows, and 9.01 W against 8 W after the virus doubled its energy per instruction | `make test` (`closed_virus_neighbor`, `closed_rail_mix_neighbor`) |
+| Rail over its current limit, every rail register at reset | at most 2 consecutive samples | 7 consecutive samples over 125 A, peak 145.4 A (fails, see known issues) | `make test` (`closed_rail_reset_values`) |
+| A virus never pushes another partition below its minimum, on a shared rail and hotspot | delivered power at or above the minimum | 8.98 W against 8 W with rail and hotspot binding in 30 of 30 windows, and 9.00 W against 8 W after the virus doubled its energy per instruction | `make test` (`closed_virus_neighbor`, `closed_rail_mix_neighbor`) |
 | Calibration gain of every rail | within 0.0625 of the plant's gain | worst gain error 0.0206, worst offset error 0.54 W | `make test` (`closed_calibration`) |
 | Every core back at its target after an emergency | the specification's release bound (15 intervals) | 8 to 10 intervals for a pulse in every stage window | `make test` (`dir_emergency_windows`) |
-| P-state step up adds no issue slots | compensating level from the first cycle of the request, none at level 15, a grant in the acknowledge cycle applied | 28 of 28 step ups exact, 22 acknowledge-cycle grants applied, 15 of 15 levels exact and no request at level 15 | `make test` (`closed_pstate_ack_grant`, `closed_pstate_grant_after_up`, `closed_pstate_up_levels`) |
+| P-state step up adds no issue slots | compensating level from the first cycle of the request, none at level 15, a grant in the acknowledge cycle applied | 28 of 28 step ups exact, 21 acknowledge-cycle grants applied, 15 of 15 levels exact and no request at level 15 | `make test` (`closed_pstate_ack_grant`, `closed_pstate_grant_after_up`, `closed_pstate_up_levels`) |
 | P-state policy against the stage X model | every request predicted | 7 steps down and 7 up per core, 37 boundaries predicted per core, timeout interrupt after 302 cycles | `make test` (`closed_pstate`) |
 | Commit applied at the first boundary after its check | the specification's 54-cycle check | 3 applied, 54 deferred and 57 rejected over every offset from 0 to 56 cycles | `make test` (`dir_commit_deferral`) |
 | Commit check size | a tenth of the parallel check (50,158 cells) | 5,689 cells, 691.4 um2 (11.3%), on its first sequential version | `make synth UNIT=hrt_config` |
 | Event counters at their largest count at a boundary | count for count | 196,605 counts in two 65,535-cycle windows | `make test` (`closed_counter_wrap`) |
 | Monitor read latency | the specification's bound | `COUNTER_LO` 3 to 4 wait states, `LOG_DATA_LO` 3, errors 2 | `make test` (`dir_mon_read_walk`, `dir_mon_errors`), `make formal` |
 | Critical reading to the emergency level | 3 cycles | 3 cycles | `make test` (`closed_thermal`) |
-| Line and branch coverage of the RTL | 90% each | 98.9% of lines and 98.7% of branches, every unit at 93.3% or above (thermal limiter branches lowest), read by `scripts/coverage.py` from the coverage files of the `.ci/run` described below, with this revision's exclusions | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 98.8% of lines and 98.8% of branches, every unit at 93.3% or above (thermal limiter branches lowest) | `make coverage` |
 | Cover points | every one hit | 19 of 19 | `make coverage` |
-| Formal proofs | every proof decided | 8 of 8 proved by k-induction (allocator budget sum at depth 4 at 8 cores, 4 partitions, 2 rails and a 4-bit power in 828 s, commit at depth 2, divider 8, hold 24, monitor 4, P-state 4, ramp 1, sequencer 6) | `make formal` |
+| Formal proofs | every proof decided | 8 of 8 proved by k-induction (allocator budget sum at depth 4 at 8 cores, 4 partitions, 2 rails and a 4-bit power in 2,228 s in `.ci/run` and 3,203 s alone at a load average near 20, commit at depth 2, divider 8, hold 24, monitor 4, P-state 4, ramp 1, sequencer 6) | `make formal` |
 | Mutants | every row killed, proved or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent (m12, m15, m24), 2 waived (m25, m26) | `make mutants` |
 | Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt` | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none, and no warning | none, and no warning | `make elab` |
-| Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +185.8 ps, BC +1,027.9 ps, 977,793 cells and 124,796.3 um2 on commit 39eb107 (hold is repaired only in layout) | `make synth` |
+| Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +86.0 ps, BC +1,006.1 ps, 1,020,467 cells and 129,665.4 um2 on commit bbae4f2 (hold is repaired only in layout); the layout fixes made after it were not synthesized as a full design | `make synth` |
 | Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 39eb107 | `make gate-reset GATE_MEMORY_GB=11` |
 | `.ci/run` wall time | about half an hour | 42 min 8 s on 8 cores from a clean clone with an empty HOME (commit 740af78). A run on this revision's merged tree before its last changes (db7774f) took 70 min 41 s beside a layout and a gate-level build, and failed: `closed_wake_all` and `dir_mon_irq` failed and the allocator proof timed out at 3,603 s, so the rail changes and the allocator split behind them were taken out (the two tests pass again without them, `make top`), `dir_rail_trip_order` failed and is listed, and the coverage exclusions were added; `.ci/run` was not run again on the final tree | `.ci/run` |
 
@@ -163,7 +163,7 @@ Control loops and guarantees:
 
 - `closed_rail_reset_values` fails: with every rail register at reset, rail 0 stays over its 125 A limit for 7 consecutive samples (peak 144.4 A, seed 1, commit d09c2e5, `make test-top`). A sample over the setpoint now clamps the rail budget at the setpoint power, so the budget binds in 26 of 30 windows, but the rail draws 90 to 107 W before each trip against budgets of 51 to 77 W, and trips and grants still cycle every 4 to 5 intervals. The estimates the budget is compared with are likely below the plant's power, because the test leaves the calibration at its reset gain of 1.0 against an estimator programmed at 0.7, and a load that changes every window gives the calibration nothing to learn from. The reset model's load gain is that of the standard mix (1.883 W an instruction against about 6.4 W for the virus), so only the sample trip catches each rise. Resetting `RAIL_BUDGET_MAX` and `RAIL_RISE` to the nominal rail (106.26 W and 26.56 W), together with a clamp at the measured power over the setpoint, was tried earlier and left the test at 7 samples.
 - `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power settles in 30 intervals against 20 (seed 1, commit d09c2e5, `make test-top`; 30, 25 and 30 on seeds 1 to 3 before it). The rail budget falls from 37.8 W to 25.7 W while the rail draws 41 to 42 W, because the cores issue 2.07 of their 3 slots and are not cap-limited, and stage X converts a cut budget to levels as if their power fell with every level from level 0. The first levels leave them more slots than they use, so a budget between about 26 W and the rail power cuts nothing. Once they are slowed they become cap-limited, their demand reads 50 to 54 W, the budget climbs back and releases them, and the package swings between 67 W and 81 W with a period of about 13 intervals. Holding the budget at the setpoint power did not help (25 intervals, commit 19e7e86, `make top`), so the cause lies in the budget-to-level conversion, not in the rail loop.
-- From reset the rail loop takes more than a thousand intervals to come down from full scale, and with a small `RAIL_RISE` (8 W) the rail budgets can hold each other down through the package sum (seen in earlier rail tests, which now use 24 W).
+- With a small `RAIL_RISE` (8 W) the rail budgets can hold each other down through the package sum (seen in earlier rail tests, which now use 24 W).
 - The rail guard converts guaranteed portions to current at a fixed 0.85 V rather than at `RAIL_NOMINAL_VOLTAGE`, to avoid a divide, so a firmware change of the nominal voltage does not reach the guard's ranking.
 - `closed_virus_neighbor` fails on seed 2 (run as `make test-seeds` runs it): the thermal limit set 2 C under the settled hotspot holds the virus below its rail limit, so the rail and the hotspot bind together in 2 of 30 windows against the 20 the test needs, while the neighbour keeps 8.35 W against its 8 W minimum; seeds 1 and 3 bind in 30 of 30.
 - A neighbour's share follows the lower of its minimum and its demand, so it falls below the minimum in a window where its estimated demand reads below it (not seen on this revision, lowest share 8.11 W against 8 W in `closed_virus_neighbor`, `make test`).
@@ -180,8 +180,7 @@ Control loops and guarantees:
 
 Testbench and simulator:
 
-- `dir_rail_trip_order` fails (seed 1, `make test`): after a virus-mix step on three cores of rail 0 the trip is logged in cycle 6912, but no core of the rail rises in the next cycle, where the test expects the first raise of the planned frame; which of the two is wrong has not been settled. `closed_hotspot_order` passes (33 sequences checked, 7 with levels on the live-above cores alone).
-- The stage X model now evaluates stage E exactly and passes in the 25 tests that use it (0 exact figures outside the accuracy bound, `make test`), but the three faults planted against it in a copy of the RTL have not run, because their build was stopped before it finished.
+- Planted fault 2 of the stage X search (guard level stuck at 0, in a copy of the RTL) survives `closed_hotspot_order`, because no core of that test is flagged, so every step is an escalation and no keep level is applied; `dir_rail_trip_stages` and `dir_rail_trip_order` kill it, and faults 1 and 3 are killed by `closed_pstate` (`make top` on a copy of bbae4f2, seed 1).
 - `closed_rail_setpoint` separates a model trip from a sample trip with a testbench copy of the rail model within 1% of the limit, because no port or register shows the source of a trip.
 - `dir_commit_deferral` has not been run against the earlier five-cycle commit check, so its power to fail there is argued, not shown.
 - Verilator 5.052 can miss a fall of `rst_ni` made by a blocking assignment in a process that a falling clock edge resumed, so the reset tests drop `rst_ni` away from the clock edges while `reset_dut` still asserts it right after a falling edge.
@@ -200,13 +199,15 @@ Verification:
 
 Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 
-- The full design meets WC setup at synthesis on commit 39eb107 (+185.8 ps, 977,793 cells, `make synth`), but the unit splits and timing changes after it were not synthesized as a full design, because one full run takes about two hours on this machine.
-- The whole ramp limiter, actuator and thermal limiter after their splits, `hrt_actuator_slots`, `hrt_thermal_levels`, the P-state slice with its step block, `hrt_limit_sample` and `hrt_limit_package` have no synthesis figures yet (`make synth UNIT=`), because their runs waited for memory behind the full synthesis and the tests; every other new block meets WC setup alone, `hrt_actuator_levels` by only 2.6 ps.
+- The full design meets setup at synthesis on commit bbae4f2 (WC +86.0 ps, `make synth`), but the RTL changes made after it for layout (actuator search and levels, ramp clamp, configuration port and check, rail guard) were not synthesized as a full design, because one full run takes about two hours on this machine.
+- Only `hrt_limit_sample` (2,637 cells, WC +537.8 ps, BC hold +6.7 ps), and, on RTL older than b74b410, `hrt_sequencer`, `hrt_estimator_post`, `hrt_estimator_leakage` and `hrt_allocator_divider_slice` pass `make pnr`; every other unit and slice has synthesis figures only or an unfinished layout, because layouts of 15,000 to 38,000 cells took two to three hours each on this shared machine and the memory left room for two or three at a time. Every part below 40,000 cells meets WC setup at synthesis (`make synth UNIT=`), the tightest being `hrt_calibration_rail` (+90.2 ps) and `hrt_limit_package` (+95.7 ps).
 - `make pnr UNIT=hrt_droop_agent` fails BC hold by 0.2 ps on `primed_q[1]` after three attempts, with 0 DRC violations and 0 unrouted nets.
-- `make pnr UNIT=hrt_estimator_cluster_slice` on 39eb107 missed WC setup by 12.1 ps at global route on three paths from slice ports, and its router was stopped by the kernel at 9,764 MB in the second detailed routing pass; the paths were moved behind registers afterwards, and the slice was not laid out again.
-- `make pnr UNIT=hrt_rail_guard` (earlier revision) was stopped in detailed routing with 353 violations, and `make pnr UNIT=hrt_monitor` (earlier revision) missed WC setup by 336.0 ps after the clock tree; neither was laid out again after its timing fix.
-- The allocator still has 53,085 cells outside any slice (`make synth` at b74b410): a split into demand, multiply and collection blocks of 17,452 to 31,271 cells, each meeting WC setup alone (`make synth UNIT=`), was taken out because the allocator proof did not finish in 3,600 s on it (`make formal`, alone and in `.ci/run`), against 828 s before.
-- Every other unit and slice has synthesis figures only and no layout, because each run of 15,000 to 33,000 cells takes one to two hours and up to 10 GB on this shared machine; the layout table in `doc/implementation.rst` lists them.
+- `make pnr UNIT=hrt_monitor` (bbae4f2, second attempt) meets WC setup after the clock tree (+104.5 ps) and had not finished; `make pnr UNIT=hrt_rail_guard` (bbae4f2) meets WC setup at global route by only +2.8 ps (`activity_i` into `activity_sum_q`) and was in detailed routing; neither has a routed result, and the rail guard's setpoint ceiling came after that run (+196.8 ps WC alone, `make synth UNIT=hrt_rail_guard`, d09c2e5).
+- `make pnr UNIT=hrt_actuator_search` (8f8358c, second attempt after the `start_i` fix) meets WC setup at global route (+62.4 ps) and was in detailed routing with no routed result; the first attempt missed WC setup by 21.7 ps at global route.
+- `make pnr UNIT=hrt_limit_package` (bbae4f2) meets WC setup at global route by only +0.5 ps (`pl1_shift_i` into `pl1_state_q`), and its router was killed by the kernel in its second pass when the machine ran out of memory.
+- `make pnr UNIT=hrt_estimator_cluster_slice` missed WC setup by 12.1 ps at global route on 39eb107; the slice meets WC setup by +234.4 ps at synthesis after the fix (`make synth UNIT=`, bbae4f2) and was not laid out again.
+- `hrt_config_shadow` and `hrt_config_active` have no slice wrapper, because their reset set is a parameter built by a function inside `hrt_config_regs`, so they were not synthesized or laid out alone.
+- The allocator still has 53,301 cells outside any slice (`make synth`, bbae4f2). Its split into demand, multiply and collection blocks stays out, because the allocator proof does not decide on it: the induction step stalls on regrouping the partition budget sums into the core total, which the proof on main also spends most of its 2,228 to 3,203 s on (`make formal`).
 - `make gate-sim` has no result on the full netlist of 39eb107. Its Verilator front end had stalled at 6.6 GB in three runs, and Verilator's inlining of flop instances grows faster than their square on the units, so the flops are now written as always blocks (ae4b036). With them the front end finished in about 18 minutes at 8.5 GB, but the kernel killed it in the C++ compile that `--binary` runs beneath it, because the build needs about 14.6 GB at `JOBS=2` against its 11 GB reservation.
 - `make gate-reset GATE_MEMORY_GB=11` on the full netlist of bbae4f2 (1,020,465 cells) has no result: the kernel killed its Icarus compile at 5,878 MB when the machine ran out of memory.
 - `make gate-reset GATE_MEMORY_GB=11` passes on the full netlist of 39eb107 (977,791 cells), with its Icarus compile at 9,125 MB, above the default 9 GB cap.
