@@ -151,7 +151,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Latches, loops, undriven and multiply driven nets | none, and no warning | none, and no warning | `make elab` |
 | Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +86.0 ps, BC +1,006.1 ps, 1,020,467 cells and 129,665.4 um2 on commit bbae4f2 (hold is repaired only in layout); the layout fixes made after it were not synthesized as a full design | `make synth` |
 | Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 39eb107 | `make gate-reset GATE_MEMORY_GB=11` |
-| `.ci/run` wall time | about half an hour | 42 min 8 s on 8 cores from a clean clone with an empty HOME (commit 740af78). A run on this revision's merged tree before its last changes (db7774f) took 70 min 41 s beside a layout and a gate-level build, and failed: `closed_wake_all` and `dir_mon_irq` failed and the allocator proof timed out at 3,603 s, so the rail changes and the allocator split behind them were taken out (the two tests pass again without them, `make top`), `dir_rail_trip_order` failed and is listed, and the coverage exclusions were added; `.ci/run` was not run again on the final tree | `.ci/run` |
+| `.ci/run` wall time | about half an hour | 54 min 39 s for the landing of bbae4f2 on the CI machine. On this revision's tree before its last document-only commits (e92974b), from a clean clone with an empty HOME beside three layouts: lint, elab, coverage (209 passed, the 2 listed failures), formal (8 of 8, allocator 2,228 s) and every mutant row with a verdict at 74 minutes (all killed or proved equivalent, among them the moved rows m08, m09, m31 and m35) had passed, and the last mutant copies were still building when this revision was committed | `.ci/run` |
 
 ## Known issues
 
@@ -194,7 +194,7 @@ Verification:
 - The allocator budget sum is proved only at 8 cores, 4 partitions, 2 rails and a 4-bit power, with the lambda search and the divider lanes cut to their contracts; the 32-core case is argued from the parameterized one.
 - The ramp proof covers the stage R trim, and the trim of the delivered grants at the boundary is checked in simulation only.
 - Mutants m25 and m26 are waived (equivalent by reading, deeper than eqy's induction reaches over the ramp limiter).
-- `.ci/run` takes 42 min 8 s on 8 cores against the half hour it aims at, because the mutant copies (25 min) run after the tests; run beside them in an earlier setup, they pushed the allocator proof past its former 1,800 s time-out.
+- `.ci/run` takes about 55 minutes against the half hour it aims at, because the mutant copies run after the tests and the allocator proof alone takes 2,228 to 3,203 s; run beside the tests in an earlier setup, the mutants pushed that proof past its time-out.
 - Verilator 5.052 emits no coverage counter for an `if` arm whose body is a function `return`; those arms of the monitor log are excluded and the same arms elsewhere count as unhit.
 
 Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
