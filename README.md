@@ -151,7 +151,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Latches, loops, undriven and multiply driven nets | none, and no warning | none, and no warning | `make elab` |
 | Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +86.0 ps, BC +1,006.1 ps, 1,020,467 cells and 129,665.4 um2 on commit bbae4f2 (hold is repaired only in layout); the layout fixes made after it were not synthesized as a full design | `make synth` |
 | Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 39eb107 | `make gate-reset GATE_MEMORY_GB=11` |
-| `.ci/run` wall time | about half an hour | 54 min 39 s for the landing of bbae4f2 on the CI machine. On this revision's tree before its last document-only commits (e92974b), from a clean clone with an empty HOME beside three layouts: lint, elab, coverage (209 passed, the 2 listed failures), formal (8 of 8, allocator 2,228 s) and every mutant row with a verdict at 74 minutes (all killed or proved equivalent, among them the moved rows m08, m09, m31 and m35) had passed, and the last mutant copies were still building when this revision was committed | `.ci/run` |
+| `.ci/run` wall time | about half an hour | 54 min 39 s for the landing of bbae4f2 on the CI machine. On this revision's tree before its last document-only commits (e92974b), from a clean clone with an empty HOME beside three layouts, 74 min 51 s and passing: lint, elab, coverage (209 passed, the 2 listed failures), formal (8 of 8, allocator 2,228 s) and mutants (25 killed, 3 proved equivalent, 2 waived, among them the moved rows m08, m09, m31 and m35 killed) | `.ci/run` |
 
 ## Known issues
 
