@@ -1248,6 +1248,32 @@ indices (i, j) and fractions (fv, ft) in units of 2^-16, and i+ = min(i + 1, 7):
 The rows keep 4 fraction bits beyond ``power_t``. Every core of a cluster gets
 the cluster's leakage.
 
+Demand rate
+^^^^^^^^^^^
+
+Every core's estimate carries a demand rate (``est_o.rate``, ``rate_t``), the
+issued slots per cycle that the core asks for, in 1/128 of its peak (3
+instructions a cycle at P-state 0) with 8 fraction bits, so the full rate is
+128.0. A core that was not cap-limited in the window takes the rate it issued
+at, and that rate is remembered. A cap-limited core keeps the remembered rate
+while its cap, the window's available slots per cycle, sits below it, and takes
+the full rate once it is cap-limited at a cap at or above the remembered rate,
+which then becomes the full rate. The remembered rate is control state and is
+128.0 in reset.
+
+Every conversion between a level and power counts the slots that the core
+would issue at that level, the lower of its demand rate and the level's slots
+(16 - L)(8 - p) at its P-state p. A core of rate r at level L and P-state p is
+therefore taken to draw
+
+   leak + dyn_full x min(r, (16 - L)(8 - p)) / 128
+
+with ``dyn_full`` its calibrated dynamic figure at the full rate. A core that
+issued 2 of its 3 slots keeps its whole power until a level leaves it fewer
+than 2 slots, and loses power in proportion below that. The conversions that
+follow this rule are the demand cap of stage E (below), and the budget level
+and the guard level of stage X.
+
 Outputs
 ^^^^^^^
 

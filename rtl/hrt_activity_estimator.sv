@@ -287,6 +287,7 @@ module hrt_activity_estimator
           est_o[core].leak        <= leak_cal[core/CORES_PER_CLUSTER];
           est_o[core].issued      <= issued_window[core];
           est_o[core].cap_limited <= cap_limited[core];
+          est_o[core].rate        <= RATE_FULL;
         end
         done_o <= 1'b1;
       end

@@ -101,6 +101,13 @@ package hrt_pkg;
   localparam int unsigned AVAIL_W = 23;
   typedef logic [AVAIL_W-1:0] avail_t;
 
+  // Demand rate: slots issued per cycle, in 1/128 of a core's peak with 8
+  // fraction bits, so the full rate is 128.0
+  localparam int unsigned RATE_W = 16;
+  localparam int unsigned RATE_FRAC = 8;
+  typedef logic [RATE_W-1:0] rate_t;
+  localparam rate_t RATE_FULL = rate_t'(AVAIL_UNIT << RATE_FRAC);
+
   // Grants travel in the same slots, at most 15 levels at P-state 0
   localparam int unsigned GRANT_W = 7;
   typedef logic [GRANT_W-1:0] grant_t;
@@ -371,6 +378,7 @@ package hrt_pkg;
     power_t  demand;        // calibrated and capped full-rate demand
     count_t  issued;        // issued instructions in the window
     logic    cap_limited;
+    rate_t   rate;          // demand rate
   } hrt_core_est_t;
 
   typedef struct packed {
