@@ -140,6 +140,8 @@ Calibration gain       UQ2.14       16 bits, 0x4000 is 1.0
 Calibration offset     Q12.8        21 bits, two's complement, read sign-extended
 Energy counters        64 bits      power LSB times cycles
 Issue-rate scale       UQ0.20       16 / (3 x interval)
+Demand rate            UQ8.8        16 bits, 1/128 of a core's peak issue rate, 128.0
+                                    (``0x8000``) is the full rate
 Feature scale          UQ0.24       per event
 Feature weight         Q3.12        16 bits, two's complement, W per unit feature
 Estimate bias          Q11.12       24 bits, two's complement
@@ -1135,6 +1137,9 @@ Ports
    * - ``nonbudget_level_i``
      - in
      - sampled at start
+   * - ``pstate_i``
+     - in
+     - the actuator's ``pstate_current_o``, sampled at start
    * - ``rail_voltage_i``, ``hotspot_temp_i``
      - in
      - sampled at start, cluster k uses rail k/2 and hotspot k
@@ -1143,7 +1148,8 @@ Ports
      - sampled at start, from the previous calibration
    * - ``est_o``
      - out
-     - all fields written at the clock edge that raises ``done_o``
+     - all fields written at the clock edge that raises ``done_o``, 0 in reset
+       except ``rate``, which is 128.0 (``0x8000``)
    * - ``issue_live_o``
      - out
      - registered running count of ``cfg.issue_event`` in the present window
@@ -1277,29 +1283,62 @@ and the guard level of stage X.
 Outputs
 ^^^^^^^
 
-With g the rail gain (UQ2.14), o the rail offset (``spower_t``), N =
-``win.interval``, A = ``avail_i[c]`` and h = 16 - ``nonbudget_level_i[c]``:
+For core c, g is the gain (UQ2.14) and o the offset (``spower_t``) of its rail,
+N = ``win.interval``, s = ``win.rate_scale``, A = ``avail_i[c]``, h = 16 -
+``nonbudget_level_i[c]``, p = ``pstate_i[c]``, and ``issued`` the window count
+of the issue event (``est_o.issued``). The remembered rate M is ``est_o[c].rate``
+as it stood before the start, so it is the rate of the last stage E that
+finished, or 128.0 after reset. An aborted stage E leaves it unchanged.
 
 .. code-block:: none
 
    estimate    = sat[0, 2^20 - 1]( round(dynamic * 2^-4) + leak )
    leak_cal    = sat[0, 2^20 - 1]( round( g * leak * 2^-14 + o / 8 ) )
    cap_limited = A != 0 and 128 * issued >= 3A - ((3A) >> cfg.cap_tol_shift)
-   ratio       = 2^24 - 1                   when 2A <= N
-               = floor( N * 2^7 * 2^16 / A ) otherwise
-   factor      = round( g * ratio * 2^-14 ) when cap_limited
-               = g * 4                      otherwise
+   issue_rate  = sat[2^8, 2^15]( round( issued * s * 2^-9 ) )
+   rate        = issue_rate                 when not cap_limited
+               = 2^15                       when cap_limited and 2^8 * A >= M * N
+               = M                          otherwise
+   ratio       = floor( 2^31 / issue_rate ) when not cap_limited
+               = 2^24 - 1                   when cap_limited and 2A <= N
+               = floor( N * 2^23 / A )      otherwise
+   factor      = round( g * ratio * 2^-14 )
    dyn_full    = sat[0, 2^24 - 1]( round( dynamic * factor * 2^-16 ) )
-   demand      = sat[0, 2^20 - 1]( leak_cal + round( dyn_full * h * 2^-8 ) )
+   reach       = min( rate, 2^8 * h * (8 - p) )
+   demand      = sat[0, 2^20 - 1]( leak_cal + round( dyn_full * reach * 2^-19 ) )
 
-``est_o.leak`` is ``leak_cal`` and ``est_o.dyn_full`` is ``dyn_full``, so the
-calibrated dynamic figure of a core that is not cap-limited is
-round(g x dynamic x 2^-14). ``ratio`` has 16 fraction bits and ``factor`` 16
-fraction bits, and the gain and the ratio are folded into one factor to keep
-one multiply per core. The ratio is 1.0 for a core that ran unthrottled at
-full clock and reaches 128 for level 15 at P-state 7. A ratio of 256 or more
-needs fewer slots than half the interval, which the actuator never reports,
-and it saturates instead of dividing.
+``est_o.leak`` is ``leak_cal``, ``est_o.dyn_full`` is ``dyn_full``,
+``est_o.rate`` is ``rate`` and ``est_o.demand`` is ``demand``.
+
+``issue_rate`` and ``rate`` are in the demand rate format, so 2^15 is the full
+rate. ``issue_rate`` is the issued slots per cycle, because s x 2^-20 is
+16/(3N) and a core's peak is 3 instructions a cycle, and 2^8 x A >= M x N is
+the exact form of A/N >= M/2^8, the cap of the window against the remembered
+rate. ``ratio`` has 16 fraction bits and is the full rate over the rate the
+core ran at: its issue rate when it was not cap-limited, and its cap A/N when
+it was. ``factor`` has 16 fraction bits and folds the gain and the ratio into
+one multiply per core. The ratio of a cap-limited core is 1.0 for a core that
+ran unthrottled at full clock and reaches 128 for level 15 at P-state 7. A
+ratio of 256 or more needs fewer slots than half the interval, which the
+actuator never reports, and it saturates instead of dividing.
+
+``dyn_full`` is the calibrated dynamic figure at the full rate for every core,
+and ``demand`` is the draw of the conversion rule above at the non-budget level
+and the present P-state. ``reach`` is the lower of the demand rate and the slots
+that level leaves. A core that was not cap-limited therefore has a demand of
+``leak_cal`` plus its unscaled calibrated dynamic figure, to within the
+roundings, unless a non-budget level leaves it fewer slots than it issued. A
+cap-limited core has its dynamic part scaled from its cap to its demand rate.
+
+An almost idle core would divide by a tiny issued count, so the issue rate is
+held at 1.0 or above. 1.0 is one slot in 128, the slots of level 15 at P-state
+7, so no level cuts such a core's power. A core that issued nothing has a rate
+of 1.0, a ratio of 128.0 and a ``dyn_full`` of 128 times its calibrated dynamic
+figure, and its demand is ``leak_cal`` plus the calibrated dynamic figure.
+``dyn_full`` saturates at 4096 W, which at a rate of 1.0 takes a calibrated
+dynamic figure above 32 W, twice the full scale of an estimate. The rate is
+also held at 128.0 or below, because a ``RATE_SCALE`` rounded up can put a core
+at its peak a little above it.
 
 Number formats
 ~~~~~~~~~~~~~~
@@ -1325,12 +1364,21 @@ gives the width and the bound that fixes it.
    * - acc
      - 38 signed
      - 16 x 2^30 + 2^35 < 2^37
+   * - issued x s
+     - 34
+     - 2^18 x 2^16
+   * - 2^8 x A, M x N
+     - 31, 32
+     - 2^23 x 2^8, 2^16 x 2^16
+   * - 2^31 / issue_rate, N x 2^23 / A
+     - 24-bit quotient of a 39-bit dividend
+     - issue_rate >= 2^8 and A > N/2
    * - dynamic x factor
      - 50, as two 24 x 13 partial products
      - factor < 2^26 because g < 4 and ratio < 2^24
-   * - dyn_full x h
-     - 29
-     - 2^24 x 16
+   * - dyn_full x reach
+     - 40, as two 24 x 8 partial products
+     - 2^24 x 2^15, because reach <= 2^15
    * - leakage lerp sums
      - 38 and 42 signed
      - 2^20 x 2^16 and 2^24 x 2^16
@@ -1358,14 +1406,35 @@ the model over the full coefficient range, which is under the 0.04 W (0.25% of
 the 16 W full scale) target. With weights of a realistic size the feature term
 is far smaller.
 
-The full-rate demand multiplies the dynamic error by the ratio, so its
-relative error is what matters. The ratio is off by less than 2^-16 and the
-factor by less than 2^-17 against values of at least 0.5, so both add at most
-2^-15 in relative terms. The rounding of ``dynamic`` (2^-13 W) times the
-largest ratio of 128 is 2^-6 W, and the four extra fraction bits of
-``dpower_t`` keep it there. The relative error of the demand is the relative
-error of the dynamic estimate plus about 2^-15, plus 2^-9 W from the final
-rounding, at every level.
+The floating-point model of the demand evaluates the equations of the outputs
+in real arithmetic too, with ``issue_rate`` unrounded and held to the same
+range. The cap-limited test, the choice of the rate and the remembered rate are
+exact integer rules and are the same in both.
+
+The demand multiplies the dynamic error by reach over the rate the core ran
+at, so its relative error is what matters.
+
+- The ratio is off by less than 2^-16 and the factor by less than 2^-17
+  against values of at least 0.5, so both add at most 2^-15 in relative terms.
+- A core that was not cap-limited has its ratio and its reach taken from the
+  same rounded ``issue_rate``, so they cancel while reach is the rate. When a
+  non-budget level cuts reach below the rate, the rounding of ``issue_rate``
+  (half an LSB) adds at most 2^-9 in relative terms at a rate of 1.0, and at
+  most 2^-13 at rates of 16.0 (an eighth of peak) and above.
+- The rounding of ``dyn_full`` (2^-13 W) times reach over 2^15 adds at most
+  2^-13 W to the demand, and the final rounding 2^-9 W. The rounding of
+  ``dynamic`` (2^-13 W) times the largest ratio of a cap-limited core (128) is
+  2^-6 W in ``dyn_full``, and the four extra fraction bits of ``dpower_t`` keep
+  it there.
+
+The relative error of the demand is thus the relative error of the dynamic
+estimate plus about 2^-15, plus 2^-9 W, at every level and P-state. Both models
+take ``RATE_SCALE`` as programmed. A scale rounded down by one LSB makes every
+issue rate low by 1/s of itself, which is 0.07% at 4,096 cycles and 1.2% near
+65,535. That does not move the demand of a core that was not cap-limited,
+whose ratio comes from the same rate, but it moves the level at which the
+conversion rule starts to cut that core, and the dynamic part of a cap-limited
+core that keeps its remembered rate, by that fraction.
 
 Cycle figures
 ~~~~~~~~~~~~~
@@ -1384,9 +1453,12 @@ against ``WC_ESTIMATE`` = 90.
      - leakage for the eight clusters, one per cycle, then calibration
    * - 1 to 4
      - cap-limited test, three registered steps
+   * - 1 to 5
+     - issue rates and the cap against the remembered rate, one core a cycle
+       in each cluster, two registered steps
    * - 5 to 64
-     - slot ratios, 15 cycles per core in each cluster (launch, 12 radix-4
-       steps, done, factor)
+     - ratios, 15 cycles per core in each cluster (launch, 12 radix-4 steps,
+       done, factor and rate)
    * - 2 to 70
      - MAC pipeline (select and offset, two multiply halves, rounding sum,
        saturation, weight multiply, accumulate)
