@@ -20,6 +20,7 @@ module hrt_activity_estimator
     input  logic     [   NUM_CORES-1:0][NUM_EVENTS-1:0][EVENT_W-1:0] events_i,
     input  avail_t   [   NUM_CORES-1:0]                              avail_i,
     input  level_t   [   NUM_CORES-1:0]                              nonbudget_level_i,
+    input  pstate_t  [   NUM_CORES-1:0]                              pstate_i,
     input  logic     [   NUM_RAILS-1:0][ VOLTAGE_W-1:0]              rail_voltage_i,
     input  temp_t    [NUM_HOTSPOTS-1:0]                              hotspot_temp_i,
     input  gain_t    [   NUM_RAILS-1:0]                              cal_gain_i,
@@ -31,6 +32,7 @@ module hrt_activity_estimator
 );
 
   localparam int unsigned FactorW = 26;
+  localparam int unsigned SlotsW = $clog2(AVAIL_UNIT) + 1;
   localparam int unsigned WalkSteps = CORES_PER_CLUSTER * NUM_EVENTS;
   localparam int unsigned WalkW = $clog2(WalkSteps);
 
@@ -120,7 +122,7 @@ module hrt_activity_estimator
   temp_t   [NUM_CLUSTERS-1:0]                cluster_temp;
   gain_t   [NUM_CLUSTERS-1:0]                cluster_gain;
   spower_t [NUM_CLUSTERS-1:0]                cluster_offset;
-  logic    [   NUM_CORES-1:0][    CAP_W-1:0] headroom;
+  logic    [   NUM_CORES-1:0][   SlotsW-1:0] slots;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,7 +130,7 @@ module hrt_activity_estimator
       cluster_temp    <= '0;
       cluster_gain    <= '0;
       cluster_offset  <= '0;
-      headroom        <= '0;
+      slots           <= '0;
     end else if (start) begin
       for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
         cluster_voltage[cluster] <= rail_voltage_i[cluster / CLUSTERS_PER_RAIL];
@@ -137,7 +139,8 @@ module hrt_activity_estimator
         cluster_offset[cluster]  <= cal_offset_i[cluster / CLUSTERS_PER_RAIL];
       end
       for (int core = 0; core < NUM_CORES; core++) begin
-        headroom[core] <= CAP_W'(CAP_FULL) - CAP_W'(nonbudget_level_i[core]);
+        slots[core] <= SlotsW'(CAP_FULL - nonbudget_level_i[core])
+                       * SlotsW'(PSTATE_STEPS - pstate_i[core]);
       end
     end
   end
@@ -180,9 +183,19 @@ module hrt_activity_estimator
   );
 
   // CLUSTER PIPELINES
-  logic [NUM_CORES-1:0]              cap_limited;
-  logic [NUM_CORES-1:0][FactorW-1:0] factor;
-  logic [NUM_CORES-1:0]              factor_ready;
+  // The rate each core showed at the last finished stage is its remembered
+  // rate, so est_o holds that state and no other copy is kept.
+  logic  [NUM_CORES-1:0]              cap_limited;
+  logic  [NUM_CORES-1:0][FactorW-1:0] factor;
+  logic  [NUM_CORES-1:0]              factor_ready;
+  rate_t [NUM_CORES-1:0]              rate;
+  rate_t [NUM_CORES-1:0]              rate_memory;
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      rate_memory[core] = est_o[core].rate;
+    end
+  end
 
   for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_cluster
     localparam int unsigned Base = cluster * CORES_PER_CLUSTER;
@@ -195,12 +208,15 @@ module hrt_activity_estimator
         .start_i      (start),
         .flush_i      (flush),
         .interval_i   (win_i.interval),
+        .rate_scale_i (win_i.rate_scale),
         .tol_shift_i  (cfg_i.cap_tol_shift),
         .gain_i       (cluster_gain[cluster]),
         .avail_i      (avail_i[Base+:CORES_PER_CLUSTER]),
         .issued_i     (issued_window[Base+:CORES_PER_CLUSTER]),
+        .memory_i     (rate_memory[Base+:CORES_PER_CLUSTER]),
         .cap_limited_o(cap_limited[Base+:CORES_PER_CLUSTER]),
         .factor_o     (factor[Base+:CORES_PER_CLUSTER]),
+        .rate_o       (rate[Base+:CORES_PER_CLUSTER]),
         .ready_o      (factor_ready[Base+:CORES_PER_CLUSTER])
     );
 
@@ -226,7 +242,8 @@ module hrt_activity_estimator
   // One pipeline serves all clusters, because each cluster hands it a
   // dynamic figure only once every 16 cycles.
   hrt_estimator_post #(
-      .FACTOR_W(FactorW)
+      .FACTOR_W(FactorW),
+      .SLOTS_W (SlotsW)
   ) u_post (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -239,7 +256,8 @@ module hrt_activity_estimator
       .leak_ready_i   (leak_ready),
       .factor_i       (factor),
       .factor_ready_i (factor_ready),
-      .headroom_i     (headroom),
+      .rate_i         (rate),
+      .slots_i        (slots),
       .result_valid_o (result_valid),
       .result_index_o (result_index),
       .estimate_o     (result_estimate),
@@ -275,7 +293,10 @@ module hrt_activity_estimator
   // OUTPUTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      est_o  <= '0;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        est_o[core]      <= '0;
+        est_o[core].rate <= RATE_FULL;
+      end
       done_o <= 1'b0;
     end else begin
       done_o <= 1'b0;
@@ -287,7 +308,7 @@ module hrt_activity_estimator
           est_o[core].leak        <= leak_cal[core/CORES_PER_CLUSTER];
           est_o[core].issued      <= issued_window[core];
           est_o[core].cap_limited <= cap_limited[core];
-          est_o[core].rate        <= RATE_FULL;
+          est_o[core].rate        <= rate[core];
         end
         done_o <= 1'b1;
       end

@@ -2,7 +2,8 @@
 module hrt_estimator_post
   import hrt_pkg::*;
 #(
-    parameter int unsigned FACTOR_W = 26  // full-rate factor, 16 fraction bits
+    parameter int unsigned FACTOR_W = 26,  // full-rate factor, 16 fraction bits
+    parameter int unsigned SLOTS_W  = 8    // slots a cycle, in 1/128 of peak
 ) (
     input  logic                                     clk_i,
     /* verilator lint_off SYNCASYNCNET */
@@ -17,7 +18,8 @@ module hrt_estimator_post
     input  logic                                     leak_ready_i,
     input  logic    [   NUM_CORES-1:0][FACTOR_W-1:0] factor_i,
     input  logic    [   NUM_CORES-1:0]               factor_ready_i,
-    input  logic    [   NUM_CORES-1:0][   CAP_W-1:0] headroom_i,
+    input  rate_t   [   NUM_CORES-1:0]               rate_i,
+    input  logic    [   NUM_CORES-1:0][ SLOTS_W-1:0] slots_i,
     output logic                                     result_valid_o,
     output logic    [  CORE_IDX_W-1:0]               result_index_o,
     output power_t                                   estimate_o,
@@ -28,7 +30,6 @@ module hrt_estimator_post
   localparam int unsigned FactorHalfW = (FACTOR_W + 1) / 2;
   localparam int unsigned FullW = DPOWER_W + FACTOR_W;
   localparam int unsigned FullFrac = 16;
-  localparam int unsigned HeadW = DPOWER_W + CAP_W;
   localparam int unsigned ToPowerShift = DPOWER_FRAC - POWER_FRAC;
 
   typedef logic [CLUSTER_IDX_W-1:0] cluster_t;
@@ -146,64 +147,85 @@ module hrt_estimator_post
   end
 
   // STAGE 3: FULL-RATE SATURATION
-  // The core's headroom is selected here, a stage ahead of its multiply.
+  // The core's rate and non-budget slots are selected here, a stage ahead of
+  // the demand multiply.
   localparam int unsigned FullIntW = FullW - FullFrac;
 
   tag_t                   tag3;
   power_t                 estimate3;
   dpower_t                dyn_full3;
-  logic    [   CAP_W-1:0] headroom3;
+  rate_t                  reach3;
+  rate_t                  rate_sel;
+  rate_t                  slots_rate;
   logic    [FullIntW-1:0] full_int;
 
-  assign full_int = full_sum2[FullW-1:FullFrac];
+  assign full_int   = full_sum2[FullW-1:FullFrac];
+  assign rate_sel   = rate_i[{tag2.cluster, tag2.core}];
+  assign slots_rate = rate_t'({slots_i[{tag2.cluster, tag2.core}], RATE_FRAC'(0)});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag3      <= '0;
       estimate3 <= '0;
       dyn_full3 <= '0;
-      headroom3 <= '0;
+      reach3    <= '0;
     end else begin
       tag3       <= tag2;
       tag3.valid <= tag2.valid & ~flush_i;
       if (tag2.valid) begin
         estimate3 <= estimate2;
         dyn_full3 <= (|full_int[FullIntW-1:DPOWER_W]) ? '1 : DPOWER_W'(full_int);
-        headroom3 <= headroom_i[{tag2.cluster, tag2.core}];
+        reach3    <= (rate_sel < slots_rate) ? rate_sel : slots_rate;
       end
     end
   end
 
-  // STAGE 4: NON-BUDGET HEADROOM
-  tag_t                tag4;
-  power_t              estimate4;
-  dpower_t             dyn_full4;
-  logic    [HeadW-1:0] headroom4;
+  // STAGE 4: DEMAND MULTIPLY
+  // Reach is at most 2^15, so its high half has 8 bits with room.
+  localparam int unsigned ReachHalfW = RATE_W / 2;
+  localparam int unsigned ReachPartW = DPOWER_W + ReachHalfW;
+
+  tag_t                     tag4;
+  power_t                   estimate4;
+  dpower_t                  dyn_full4;
+  logic    [ReachPartW-1:0] reach_high4;
+  logic    [ReachPartW-1:0] reach_low4;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag4      <= '0;
-      estimate4 <= '0;
-      dyn_full4 <= '0;
-      headroom4 <= '0;
+      tag4        <= '0;
+      estimate4   <= '0;
+      dyn_full4   <= '0;
+      reach_high4 <= '0;
+      reach_low4  <= '0;
     end else begin
       tag4       <= tag3;
       tag4.valid <= tag3.valid & ~flush_i;
       if (tag3.valid) begin
-        estimate4 <= estimate3;
-        dyn_full4 <= dyn_full3;
-        headroom4 <= dyn_full3 * headroom3 + HeadW'(1 << (LEVEL_W + ToPowerShift - 1));
+        estimate4   <= estimate3;
+        dyn_full4   <= dyn_full3;
+        reach_high4 <= dyn_full3 * reach3[RATE_W-1:ReachHalfW];
+        reach_low4  <= dyn_full3 * reach3[ReachHalfW-1:0];
       end
     end
   end
 
   // STAGE 5: DEMAND
-  localparam int unsigned DemandW = HeadW - LEVEL_W - ToPowerShift + 1;
+  // The leakage is added above the rounding point, so one sum rounds and adds.
+  localparam int unsigned ReachShift = RATE_FRAC + $clog2(AVAIL_UNIT) + ToPowerShift;
+  localparam int unsigned DemandSumW = DPOWER_W + RATE_W + 2;
+  localparam int unsigned DemandW = DemandSumW - ReachShift;
 
-  logic [DemandW-1:0] demand_sum;
+  // The rounding remainder below the demand is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DemandSumW-1:0] demand_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [   DemandW-1:0] demand_int;
 
-  assign demand_sum = DemandW'(headroom4 >> (LEVEL_W + ToPowerShift))
-                      + DemandW'(leak_cal_i[tag4.cluster]);
+  assign demand_sum = (DemandSumW'(leak_cal_i[tag4.cluster]) << ReachShift)
+                      + (DemandSumW'(reach_high4) << ReachHalfW) + DemandSumW'(reach_low4)
+                      + DemandSumW'(1 << (ReachShift - 1));
+  assign demand_int = demand_sum[DemandSumW-1:ReachShift];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,7 +240,7 @@ module hrt_estimator_post
       if (tag4.valid) begin
         estimate_o <= estimate4;
         dyn_full_o <= dyn_full4;
-        demand_o   <= (demand_sum > DemandW'(POWER_MAX)) ? POWER_MAX : POWER_W'(demand_sum);
+        demand_o   <= (demand_int > DemandW'(POWER_MAX)) ? POWER_MAX : POWER_W'(demand_int);
       end
     end
   end
@@ -231,6 +253,9 @@ module hrt_estimator_post
     select.valid |-> factor_ready_i[{select.cluster, select.core}]);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) tag1.valid |-> leak_ready_i);
+
+  // REACH WITHIN THE FULL RATE
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag3.valid |-> reach3 <= RATE_FULL);
 
   // SWEEP FITS BETWEEN CORES
   assert property (@(posedge clk_i) disable iff (!rst_ni) dynamic_valid_i |-> !sweep_active);

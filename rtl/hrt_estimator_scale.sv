@@ -1,4 +1,4 @@
-// Cap-limited test and calibrated full-rate factor for the four cores of a cluster.
+// Cap-limited test, demand rate and calibrated full-rate factor for the four cores of a cluster.
 module hrt_estimator_scale
   import hrt_pkg::*;
 #(
@@ -11,12 +11,15 @@ module hrt_estimator_scale
     input  logic                                            start_i,
     input  logic                                            flush_i,
     input  interval_t                                       interval_i,
+    input  logic      [     RATE_SCALE_W-1:0]               rate_scale_i,
     input  logic      [                  2:0]               tol_shift_i,
     input  gain_t                                           gain_i,
     input  avail_t    [CORES_PER_CLUSTER-1:0]               avail_i,
     input  count_t    [CORES_PER_CLUSTER-1:0]               issued_i,
+    input  rate_t     [CORES_PER_CLUSTER-1:0]               memory_i,
     output logic      [CORES_PER_CLUSTER-1:0]               cap_limited_o,
     output logic      [CORES_PER_CLUSTER-1:0][FACTOR_W-1:0] factor_o,
+    output rate_t     [CORES_PER_CLUSTER-1:0]               rate_o,
     output logic      [CORES_PER_CLUSTER-1:0]               ready_o
 );
 
@@ -28,7 +31,14 @@ module hrt_estimator_scale
   localparam int unsigned RatioHalfW = RatioW / 2;
   localparam int unsigned GainPartW = GAIN_W + RatioHalfW;
   localparam int unsigned FactorSumW = GAIN_W + RatioW + 1;
-  localparam int unsigned GainToFactor = RatioFrac - CAL_GAIN_FRAC;
+  localparam int unsigned IssueProductW = COUNT_W + RATE_SCALE_W;
+  localparam int unsigned IssueShift = RATE_SCALE_FRAC - RATE_FRAC - $clog2(PSTATE_STEPS);
+  localparam int unsigned IssueRateW = IssueProductW - IssueShift + 1;
+  localparam int unsigned CapW = AVAIL_W + RATE_FRAC;
+  localparam int unsigned MemoryProductW = RATE_W + INTERVAL_W;
+  localparam rate_t RateFloor = rate_t'(1 << RATE_FRAC);  // one slot in 128
+  // Full rate over the issue rate: 2^15 * 2^16 / issue_rate
+  localparam int unsigned RateDividend = $clog2(AVAIL_UNIT) + RATE_FRAC + RatioFrac;
 
   typedef enum logic [2:0] {
     ScaleIdle,
@@ -77,10 +87,77 @@ module hrt_estimator_scale
     end
   end
 
-  // SLOT RATIO
-  // One division per core, 128 * interval * 2^16 / slots. Slots at or below
-  // half the interval would overflow the quotient, so they skip the divider
-  // and the ratio saturates.
+  // ISSUE RATE AND CAP AGAINST THE REMEMBERED RATE
+  // One core a cycle from the cycle after start, through one multiplier of
+  // each kind. Core 0 is known two cycles ahead of its launch.
+  logic  [                  1:0] rate_core;
+  logic                          rate_walk;
+  logic                          rate_step;
+  logic  [                  1:0] rate_step_core;
+  logic  [    IssueProductW-1:0] issue_product;
+  logic  [   MemoryProductW-1:0] memory_product;
+  logic  [             CapW-1:0] cap_scaled;
+  logic  [       IssueRateW-1:0] issue_rounded;
+  rate_t [CORES_PER_CLUSTER-1:0] issue_rate;
+  logic  [CORES_PER_CLUSTER-1:0] cap_high;
+  logic  [CORES_PER_CLUSTER-1:0] rate_known;
+
+  assign issue_rounded = IssueRateW'((issue_product + IssueProductW'(1 << (IssueShift - 1)))
+                                     >> IssueShift);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_core      <= '0;
+      rate_walk      <= 1'b0;
+      rate_step      <= 1'b0;
+      rate_step_core <= '0;
+      issue_product  <= '0;
+      memory_product <= '0;
+      cap_scaled     <= '0;
+      issue_rate     <= '0;
+      cap_high       <= '0;
+      rate_known     <= '0;
+    end else if (flush_i) begin
+      rate_walk  <= 1'b0;
+      rate_step  <= 1'b0;
+      rate_known <= '0;
+    end else if (start_i) begin
+      rate_core  <= '0;
+      rate_walk  <= 1'b1;
+      rate_step  <= 1'b0;
+      rate_known <= '0;
+    end else begin
+      // Products
+      rate_step      <= rate_walk;
+      rate_step_core <= rate_core;
+      if (rate_walk) begin
+        issue_product  <= issued_i[rate_core] * rate_scale_i;
+        memory_product <= memory_i[rate_core] * interval_i;
+        cap_scaled     <= {avail_i[rate_core], RATE_FRAC'(0)};
+        rate_core      <= rate_core + 1'b1;
+        rate_walk      <= (rate_core != 2'(CORES_PER_CLUSTER - 1));
+      end
+
+      // Rounding, limits and compare
+      if (rate_step) begin
+        if (issue_rounded < IssueRateW'(RateFloor)) begin
+          issue_rate[rate_step_core] <= RateFloor;
+        end else if (issue_rounded > IssueRateW'(RATE_FULL)) begin
+          issue_rate[rate_step_core] <= RATE_FULL;
+        end else begin
+          issue_rate[rate_step_core] <= rate_t'(issue_rounded);
+        end
+        cap_high[rate_step_core]   <= (CapW + 1)'(cap_scaled) >= (CapW + 1)'(memory_product);
+        rate_known[rate_step_core] <= 1'b1;
+      end
+    end
+  end
+
+  // RATIO
+  // One division per core: the full rate over the issue rate of a core that
+  // was not cap-limited, and 128 * interval * 2^16 / slots for one that was.
+  // Slots at or below half the interval would overflow the quotient, so they
+  // skip the divider and the ratio saturates.
   scale_state_e                  state;
   logic         [           1:0] core_sel;
   logic                          divide_start;
@@ -96,8 +173,15 @@ module hrt_estimator_scale
   logic         [FactorSumW-1:0] factor_sum;
   logic         [   AVAIL_W-1:0] unused_remainder;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                          skip;
+  logic         [ DividendW-1:0] dividend;
+  avail_t                        divisor;
 
-  assign divide_start = (state == ScaleLaunch) && !saturate[core_sel];
+  assign skip = cap_limited_o[core_sel] && saturate[core_sel];
+  assign divide_start = (state == ScaleLaunch) && !skip;
+  assign dividend = cap_limited_o[core_sel] ? DividendW'({interval_i, AvailShift'(0), RatioFrac'(0)})
+                                            : DividendW'(64'(1) << RateDividend);
+  assign divisor = cap_limited_o[core_sel] ? avail_i[core_sel] : AVAIL_W'(issue_rate[core_sel]);
 
   hrt_divider #(
       .DividendWidth(DividendW),
@@ -107,15 +191,15 @@ module hrt_estimator_scale
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .start_i    (divide_start),
-      .dividend_i (DividendW'({interval_i, AvailShift'(0), RatioFrac'(0)})),
-      .divisor_i  (avail_i[core_sel]),
+      .dividend_i (dividend),
+      .divisor_i  (divisor),
       .busy_o     (divide_busy),
       .done_o     (divide_done),
       .quotient_o (quotient),
       .remainder_o(unused_remainder)
   );
 
-  assign ratio = saturate[core_sel] ? '1 : quotient;
+  assign ratio = skip ? '1 : quotient;
   assign factor_sum = FactorSumW'({factor_high, RatioHalfW'(0)}) + FactorSumW'(factor_low)
                       + FactorSumW'(1 << (CAL_GAIN_FRAC - 1));
 
@@ -130,6 +214,7 @@ module hrt_estimator_scale
       factor_high <= '0;
       factor_low  <= '0;
       factor_o    <= '0;
+      rate_o      <= '0;
       ready_o     <= '0;
     end else if (flush_i) begin
       state   <= ScaleIdle;
@@ -153,17 +238,20 @@ module hrt_estimator_scale
           state <= ScaleWait;
         end
         ScaleWait: begin
-          if (divide_done || saturate[core_sel]) begin
+          if (divide_done || skip) begin
             factor_high <= gain * ratio[RatioW-1:RatioHalfW];
             factor_low  <= gain * ratio[RatioHalfW-1:0];
             state       <= ScaleFactor;
           end
         end
         ScaleFactor: begin
-          if (cap_limited_o[core_sel]) begin
-            factor_o[core_sel] <= factor_sum[CAL_GAIN_FRAC+:FACTOR_W];
+          factor_o[core_sel] <= factor_sum[CAL_GAIN_FRAC+:FACTOR_W];
+          if (!cap_limited_o[core_sel]) begin
+            rate_o[core_sel] <= issue_rate[core_sel];
+          end else if (cap_high[core_sel]) begin
+            rate_o[core_sel] <= RATE_FULL;
           end else begin
-            factor_o[core_sel] <= FACTOR_W'({gain, GainToFactor'(0)});
+            rate_o[core_sel] <= memory_i[core_sel];
           end
           ready_o[core_sel] <= 1'b1;
           core_sel          <= core_sel + 1'b1;
@@ -181,10 +269,18 @@ module hrt_estimator_scale
   assert property (@(posedge clk_i) disable iff (!rst_ni) state == ScaleFactor |-> test_step == '0);
 
   // DIVIDER USE
-  assert property (@(posedge clk_i) disable iff (!rst_ni) divide_start |-> avail_i[core_sel] != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) divide_start |-> divisor != '0);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state == ScaleWait && !saturate[core_sel] |-> divide_busy || divide_done);
+    state == ScaleWait && !skip |-> divide_busy || divide_done);
+
+  // RATE BEFORE ITS DIVISION
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state == ScaleLaunch |-> rate_known[core_sel]);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rate_known[core_sel] |-> issue_rate[core_sel] >= RateFloor
+                             && issue_rate[core_sel] <= RATE_FULL);
 `endif
 
 endmodule

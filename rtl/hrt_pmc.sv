@@ -216,6 +216,7 @@ module hrt_pmc
     .events_i          (core_events),
     .avail_i           (avail),
     .nonbudget_level_i (nonbudget_level),
+    .pstate_i          (pstate_current),
     .rail_voltage_i    (rail_voltage),
     .hotspot_temp_i    (hotspot_temp),
     .cal_gain_i        (cal_gain),
