@@ -1453,9 +1453,9 @@ against ``WC_ESTIMATE`` = 90.
      - leakage for the eight clusters, one per cycle, then calibration
    * - 1 to 4
      - cap-limited test, three registered steps
-   * - 1 to 5
+   * - 1 to 6
      - issue rates and the cap against the remembered rate, one core a cycle
-       in each cluster, two registered steps
+       in each cluster, three registered steps
    * - 5 to 64
      - ratios, 15 cycles per core in each cluster (launch, 12 radix-4 steps,
        done, factor and rate)

@@ -943,8 +943,10 @@ actuator        Emergency, grant application, stage X search, P-state handshake,
 config          Register map against the C header, APB timing, every ``pslverr``
                 case, commit, rejection codes, locks, window set, sequencer aborts
 estimator       Estimates against a floating-point model over the full coefficient
-                range, full-rate demand at every level, counter at its limit,
-                calibration convergence
+                range, demand rate and remembered rate across windows (exact),
+                full-rate figure and demand at every non-budget level and
+                P-state, almost idle cores, counter at its limit, calibration
+                convergence
 limits          Rail power, averages, trip sequence, dropout, package budget and
                 anti-windup
 rail_guard      The rail model against an integer model, every trip evaluation against

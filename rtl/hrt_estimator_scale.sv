@@ -88,27 +88,42 @@ module hrt_estimator_scale
   end
 
   // ISSUE RATE AND CAP AGAINST THE REMEMBERED RATE
-  // One core a cycle from the cycle after start, through one multiplier of
-  // each kind. Core 0 is known two cycles ahead of its launch.
-  logic  [                  1:0] rate_core;
-  logic                          rate_walk;
-  logic                          rate_step;
-  logic  [                  1:0] rate_step_core;
-  logic  [    IssueProductW-1:0] issue_product;
-  logic  [   MemoryProductW-1:0] memory_product;
-  logic  [             CapW-1:0] cap_scaled;
-  logic  [       IssueRateW-1:0] issue_rounded;
-  rate_t [CORES_PER_CLUSTER-1:0] issue_rate;
-  logic  [CORES_PER_CLUSTER-1:0] cap_high;
-  logic  [CORES_PER_CLUSTER-1:0] rate_known;
+  // One core a cycle from the cycle after start, in three registered steps:
+  // operand select, the two products, then rounding, limits and the compare.
+  // Core 0 is known a cycle ahead of its launch.
+  logic      [     RATE_SCALE_W-1:0] rate_scale;
+  interval_t                         interval;
+  logic      [                  1:0] rate_core;
+  logic                              rate_walk;
+  logic                              product_step;
+  logic      [                  1:0] product_core;
+  count_t                            issued_sel;
+  rate_t                             memory_sel;
+  avail_t                            avail_sel;
+  logic                              rate_step;
+  logic      [                  1:0] rate_step_core;
+  logic      [    IssueProductW-1:0] issue_product;
+  logic      [   MemoryProductW-1:0] memory_product;
+  logic      [             CapW-1:0] cap_scaled;
+  logic      [       IssueRateW-1:0] issue_rounded;
+  rate_t     [CORES_PER_CLUSTER-1:0] issue_rate;
+  logic      [CORES_PER_CLUSTER-1:0] cap_high;
+  logic      [CORES_PER_CLUSTER-1:0] rate_known;
 
   assign issue_rounded = IssueRateW'((issue_product + IssueProductW'(1 << (IssueShift - 1)))
                                      >> IssueShift);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      rate_scale     <= '0;
+      interval       <= '0;
       rate_core      <= '0;
       rate_walk      <= 1'b0;
+      product_step   <= 1'b0;
+      product_core   <= '0;
+      issued_sel     <= '0;
+      memory_sel     <= '0;
+      avail_sel      <= '0;
       rate_step      <= 1'b0;
       rate_step_core <= '0;
       issue_product  <= '0;
@@ -118,24 +133,37 @@ module hrt_estimator_scale
       cap_high       <= '0;
       rate_known     <= '0;
     end else if (flush_i) begin
-      rate_walk  <= 1'b0;
-      rate_step  <= 1'b0;
-      rate_known <= '0;
+      rate_walk    <= 1'b0;
+      product_step <= 1'b0;
+      rate_step    <= 1'b0;
+      rate_known   <= '0;
     end else if (start_i) begin
-      rate_core  <= '0;
-      rate_walk  <= 1'b1;
-      rate_step  <= 1'b0;
-      rate_known <= '0;
+      rate_scale   <= rate_scale_i;
+      interval     <= interval_i;
+      rate_core    <= '0;
+      rate_walk    <= 1'b1;
+      product_step <= 1'b0;
+      rate_step    <= 1'b0;
+      rate_known   <= '0;
     end else begin
-      // Products
-      rate_step      <= rate_walk;
-      rate_step_core <= rate_core;
+      // Operand select
+      product_step <= rate_walk;
+      product_core <= rate_core;
       if (rate_walk) begin
-        issue_product  <= issued_i[rate_core] * rate_scale_i;
-        memory_product <= memory_i[rate_core] * interval_i;
-        cap_scaled     <= {avail_i[rate_core], RATE_FRAC'(0)};
-        rate_core      <= rate_core + 1'b1;
-        rate_walk      <= (rate_core != 2'(CORES_PER_CLUSTER - 1));
+        issued_sel <= issued_i[rate_core];
+        memory_sel <= memory_i[rate_core];
+        avail_sel  <= avail_i[rate_core];
+        rate_core  <= rate_core + 1'b1;
+        rate_walk  <= (rate_core != 2'(CORES_PER_CLUSTER - 1));
+      end
+
+      // Products
+      rate_step      <= product_step;
+      rate_step_core <= product_core;
+      if (product_step) begin
+        issue_product  <= issued_sel * rate_scale;
+        memory_product <= memory_sel * interval;
+        cap_scaled     <= {avail_sel, RATE_FRAC'(0)};
       end
 
       // Rounding, limits and compare

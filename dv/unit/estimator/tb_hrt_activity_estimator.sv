@@ -16,6 +16,7 @@ module tb_hrt_activity_estimator;
   logic          [   NUM_CORES-1:0][NUM_EVENTS-1:0][EVENT_W-1:0] events;
   avail_t        [   NUM_CORES-1:0]                              avail;
   level_t        [   NUM_CORES-1:0]                              nonbudget;
+  pstate_t       [   NUM_CORES-1:0]                              pstate;
   logic          [   NUM_RAILS-1:0][ VOLTAGE_W-1:0]              rail_voltage;
   temp_t         [NUM_HOTSPOTS-1:0]                              hotspot_temp;
   gain_t         [   NUM_RAILS-1:0]                              est_gain;
@@ -37,6 +38,7 @@ module tb_hrt_activity_estimator;
       .events_i         (events),
       .avail_i          (avail),
       .nonbudget_level_i(nonbudget),
+      .pstate_i         (pstate),
       .rail_voltage_i   (rail_voltage),
       .hotspot_temp_i   (hotspot_temp),
       .cal_gain_i       (est_gain),
@@ -125,6 +127,7 @@ module tb_hrt_activity_estimator;
     hrt_win_t    coeffs;
     avail_t      slots[NUM_CORES];
     level_t      nonbudget[NUM_CORES];
+    pstate_t     pstate[NUM_CORES];
     int unsigned voltage[NUM_RAILS];
     int unsigned temp[NUM_HOTSPOTS];
     gain_t       gain[NUM_RAILS];
@@ -143,21 +146,28 @@ module tb_hrt_activity_estimator;
     GenSaturate
   } generator_e;
 
-  generator_e generator;
-  int         window_index;
-  int         demand_combo;
+  generator_e  generator;
+  int unsigned fixed_length;  // window length of every generator when not 0
+  int          window_index;
+  int          demand_combo;
 
   // CHECK STATISTICS
-  real        max_estimate_error;
-  real        max_leak_error;
-  real        max_demand_ratio;
-  real        max_full_ratio;
-  int         saturated_features;
-  int         zero_dynamic;
-  int         cap_limited_seen;
-  int         max_est_cycles;
-  int         max_cal_cycles;
-  int         checked_cores;
+  real         max_estimate_error;
+  real         max_leak_error;
+  real         max_demand_ratio;
+  real         max_full_ratio;
+  int          saturated_features;
+  int          zero_dynamic;
+  int          cap_limited_seen;
+  int          rate_issue_seen;
+  int          rate_kept_seen;
+  int          rate_full_seen;
+  int          rate_floor_seen;
+  int          rate_top_seen;
+  int          reach_cut_seen;
+  int          max_est_cycles;
+  int          max_cal_cycles;
+  int          checked_cores;
 
   // MODEL: FIXED-POINT FORMATS AS REALS
   localparam real PowerLsb = 1.0 / 256.0;
@@ -248,8 +258,32 @@ module tb_hrt_activity_estimator;
     return 128 * issued >= triple - (triple >> shift);
   endfunction
 
+  // REMEMBERED RATES
+  // The rate of every core at the last finished stage E, 128.0 after reset.
+  longint unsigned memory_model[NUM_CORES];
+
+  function automatic void reset_memory();
+    for (int core = 0; core < NUM_CORES; core++) memory_model[core] = longint'(RATE_FULL);
+  endfunction
+
+  // Issue rate in 1/128 of peak with 8 fraction bits, unrounded, held to the
+  // range of the specification
+  function automatic real issue_rate_real(input longint unsigned issued, input hrt_win_t coeffs);
+    return clip(real'(issued) * real'(coeffs.rate_scale) / 512.0, 256.0, 32768.0);
+  endfunction
+
+  function automatic longint unsigned issue_rate_int(input longint unsigned issued,
+                                                     input hrt_win_t coeffs);
+    longint unsigned rounded;
+    rounded = (issued * longint'(coeffs.rate_scale) + 256) >> 9;
+    if (rounded < 256) return 256;
+    if (rounded > 32768) return 32768;
+    return rounded;
+  endfunction
+
   // COMPARE ONE STAGE E RESULT
   task automatic check_estimates(input window_t w);
+    longint unsigned memory_next[NUM_CORES];
     for (int core = 0; core < NUM_CORES; core++) begin
       int cluster;
       int rail;
@@ -264,8 +298,13 @@ module tb_hrt_activity_estimator;
       real demand;
       real got;
       real tolerance;
+      real rate_ran;
+      real reach;
       bit cap;
+      bit cap_high;
       longint unsigned issued;
+      longint unsigned rate;
+      longint unsigned slots_nb;
 
       cluster = core / 4;
       rail = core / 8;
@@ -277,10 +316,34 @@ module tb_hrt_activity_estimator;
       dyn_cal = gain * dynamic;
       issued = counted(w.target[core][w.issue_event]);
       cap = model_cap_limited(w.slots[core], issued, cfg.cap_tol_shift);
-      dyn_full = cap ?
-          dyn_cal * ratio_limit(128.0 * real'(w.coeffs.interval) / real'(w.slots[core])) : dyn_cal;
+
+      // Demand rate and remembered rate, exact
+      cap_high = 256 * longint'(w.slots[core]) >= memory_model[core] * longint'(w.coeffs.interval);
+      if (!cap) rate = issue_rate_int(issued, w.coeffs);
+      else if (cap_high) rate = longint'(RATE_FULL);
+      else rate = memory_model[core];
+      memory_next[core] = rate;
+
+      // Full rate over the rate the core ran at, and reach at the non-budget
+      // level and P-state
+      rate_ran = cap ? 256.0 * real'(w.slots[core]) / real'(w.coeffs.interval) :
+          issue_rate_real(issued, w.coeffs);
+      dyn_full = cap ? dyn_cal * ratio_limit(
+          128.0 * real'(w.coeffs.interval) / real'(w.slots[core])) : dyn_cal * 32768.0 / rate_ran;
       dyn_full = clip(dyn_full, 0.0, DynMaxW);
-      demand = clip(leak_cal + dyn_full * real'(16 - w.nonbudget[core]) / 16.0, 0.0, PowerMaxW);
+      slots_nb = longint'(16 - w.nonbudget[core]) * longint'(8 - w.pstate[core]);
+      reach = cap ? real'(rate) : rate_ran;
+      if (reach > 256.0 * real'(slots_nb)) begin
+        reach = 256.0 * real'(slots_nb);
+        reach_cut_seen++;
+      end
+      demand = clip(leak_cal + dyn_full * reach / 32768.0, 0.0, PowerMaxW);
+
+      if (!cap) rate_issue_seen++;
+      else if (cap_high) rate_full_seen++;
+      else rate_kept_seen++;
+      if (!cap && real'(issued) * real'(w.coeffs.rate_scale) / 512.0 < 256.0) rate_floor_seen++;
+      if (!cap && real'(issued) * real'(w.coeffs.rate_scale) / 512.0 > 32768.0) rate_top_seen++;
 
       saturated_features += saturated;
       if (dynamic == 0.0) zero_dynamic++;
@@ -319,6 +382,19 @@ module tb_hrt_activity_estimator;
               cap
               ));
       end
+      if (longint'(est[core].rate) != rate) begin
+        error($sformatf(
+              "window %0d core %0d rate %0d model %0d (cap %0b memory %0d slots %0d issued %0d)",
+              window_index - 1,
+              core,
+              est[core].rate,
+              rate,
+              cap,
+              memory_model[core],
+              w.slots[core],
+              issued
+              ));
+      end
 
       // The full-rate figures carry the estimate error times the slot ratio,
       // so they are held to 1% of the model plus the output LSB.
@@ -339,17 +415,19 @@ module tb_hrt_activity_estimator;
       end
       if (generator != GenFullRange && fabs(got - demand) > tolerance) begin
         error($sformatf(
-              "window %0d core %0d demand %f model %f (nb %0d slots %0d cap %0b)",
+              "window %0d core %0d demand %f model %f (nb %0d p %0d slots %0d cap %0b)",
               window_index - 1,
               core,
               got,
               demand,
               w.nonbudget[core],
+              w.pstate[core],
               w.slots[core],
               cap
               ));
       end
     end
+    for (int core = 0; core < NUM_CORES; core++) memory_model[core] = memory_next[core];
   endtask
 
   // WINDOW GENERATORS
@@ -367,12 +445,14 @@ module tb_hrt_activity_estimator;
 
   task automatic generate_window();
     int unsigned length;
+    bit          scale_up;
     case (generator)
       GenBoundary: length = 65535;
       GenSaturate: length = int'(rnd_range(20000, 30000));
       GenFullRange: length = int'(rnd_range(512, 8192));
       default: length = int'(rnd_range(512, 4096));
     endcase
+    if (fixed_length != 0) length = fixed_length;
     current.length = length;
     current.issue_event = cfg.issue_event;
 
@@ -404,6 +484,11 @@ module tb_hrt_activity_estimator;
       default: current.coeffs.est_bias = 24'(rnd_range(8192, 24576));
     endcase
     current.coeffs.interval = interval_t'((length > 65535) ? 65535 : length);
+    // Rounded down as firmware should, and up in every fourth window as the
+    // reset value is
+    scale_up = (window_index % 4 == 1);
+    current.coeffs.rate_scale = RATE_SCALE_W'((16777216 + (scale_up ? 3 * length - 1 : 0))
+                                              / (3 * length));
 
     // Counts, slots and levels
     for (int core = 0; core < NUM_CORES; core++) begin
@@ -415,9 +500,11 @@ module tb_hrt_activity_estimator;
             int'(rnd_range(3 * length / 2, 3 * length)) : int'(rnd_range(0, 3 * length));
       end
       combo = demand_combo + core;
-      level = (generator == GenDemand) ? (combo / 16) % 16 : int'(rnd_range(0, 15));
+      level = int'(rnd_range(0, 15));
       pstate = (generator == GenDemand) ? int'(rnd_range(0, 3)) : int'(rnd_range(0, 7));
       current.nonbudget[core] = level_t'((generator == GenDemand) ? combo % 16 : rnd_range(0, 15));
+      current.pstate[core] =
+          pstate_t'((generator == GenDemand) ? (combo / 16) % 8 : rnd_range(0, 7));
       current.slots[core] = avail_t'(length * (16 - level) * (8 - pstate));
       if (generator != GenFullRange) begin
         // Within the tolerance for most cores, clearly below it for the rest
@@ -438,6 +525,17 @@ module tb_hrt_activity_estimator;
       current.slots[30] = avail_t'(rnd_range(1, length / 2));
       current.slots[31] = '0;
       current.target[30][cfg.issue_event] = int'((3 * longint'(current.slots[30]) + 127) / 128);
+      if (scale_up) current.target[31][cfg.issue_event] = 3 * length;
+    end
+
+    // Almost idle cores at full slots: none, one and a few instructions
+    if (generator == GenRealistic || generator == GenDemand) begin
+      current.slots[27] = avail_t'(length * 128);
+      current.slots[28] = avail_t'(length * 128);
+      current.slots[29] = avail_t'(length * 128);
+      current.target[27][cfg.issue_event] = 0;
+      current.target[28][cfg.issue_event] = 1;
+      current.target[29][cfg.issue_event] = int'(rnd_range(2, 40));
     end
 
     // Rail and hotspot inputs for stage E
@@ -543,6 +641,7 @@ module tb_hrt_activity_estimator;
       for (int core = 0; core < NUM_CORES; core++) begin
         avail[core]     = previous.slots[core];
         nonbudget[core] = previous.nonbudget[core];
+        pstate[core]    = previous.pstate[core];
       end
       for (int rail = 0; rail < NUM_RAILS; rail++) begin
         rail_voltage[rail] = VOLTAGE_W'(previous.voltage[rail]);
@@ -604,6 +703,12 @@ module tb_hrt_activity_estimator;
     saturated_features = 0;
     zero_dynamic       = 0;
     cap_limited_seen   = 0;
+    rate_issue_seen    = 0;
+    rate_kept_seen     = 0;
+    rate_full_seen     = 0;
+    rate_floor_seen    = 0;
+    rate_top_seen      = 0;
+    reach_cut_seen     = 0;
     checked_cores      = 0;
   endtask
 
@@ -651,8 +756,8 @@ module tb_hrt_activity_estimator;
   endfunction
 
   function automatic bit load_changed(input int rail, input longint sum);
-    return prev_valid && sum != load_prev[rail]
-           && (magnitude_of(sum - load_prev[rail]) >= (load_prev[rail] >>> 3));
+    return prev_valid && sum != load_prev[rail] &&
+        (magnitude_of(sum - load_prev[rail]) >= (load_prev[rail] >>> 3));
   endfunction
 
   function automatic bit window_quiet(input int rail, input longint sum);
@@ -677,7 +782,7 @@ module tb_hrt_activity_estimator;
       level_power[rail] = energy / samples;
       level_count[rail] = 1;
     end else if (keep) begin
-      level_load[rail]  += (sum - level_load[rail]) >>> level_count[rail];
+      level_load[rail] += (sum - level_load[rail]) >>> level_count[rail];
       level_power[rail] += (energy / samples - level_power[rail]) >>> level_count[rail];
       level_count[rail] = 2;
     end else if (changed) begin
@@ -721,15 +826,16 @@ module tb_hrt_activity_estimator;
     if (dropped || samples == 0 || !window_quiet(rail, sum)) return result;
 
     // Level against reference
-    difference = mean_gap(gain, offset, level_load[rail], level_power[rail])
-                 - mean_gap(gain, offset, ref_load[rail], ref_power[rail]);
+    difference = mean_gap(gain, offset, level_load[rail], level_power[rail]) -
+        mean_gap(gain, offset, ref_load[rail], ref_power[rail]);
     departure = level_load[rail] - ref_load[rail];
-    paired = ref_valid[rail] && level_count[rail] != 0 && departure != 0
-             && (magnitude_of(departure) >= (ref_load[rail] >>> 3));
+    paired = ref_valid[rail] && level_count[rail] != 0 && departure != 0 &&
+        (magnitude_of(departure) >= (ref_load[rail] >>> 3));
 
     // Steps
     err = energy - predicted * samples;
-    gain_step = paired ? ((magnitude_of(difference) << 14) >> ceil_log2(magnitude_of(departure))) : 0;
+    gain_step = paired ? ((magnitude_of(difference) << 14) >> ceil_log2(magnitude_of(departure))) :
+        0;
     if (gain_step > gain_step_max) gain_step = gain_step_max;
     offset_step = ((magnitude_of(err) >> ceil_log2(samples)) + 3) >> 2;
     if (offset_step > offset_step_max) offset_step = offset_step_max;
@@ -856,6 +962,7 @@ module tb_hrt_activity_estimator;
 
   task automatic apply_reset();
     clear_history();
+    reset_memory();
     issue_model = '{default: '{default: 0}};
     rst_n = 1'b0;
     seq = '0;
@@ -863,6 +970,107 @@ module tb_hrt_activity_estimator;
     repeat (4) @(posedge clk);
     #5;
     rst_n = 1'b1;
+  endtask
+
+  // REMEMBERED RATE SEQUENCE
+  // Each step sets the window of core 0 of every cluster. The slots are given
+  // per cycle in 1/128 of peak, or relative to the rate the core should hold
+  // (memory_offset), and the core issues at its cap when cap_limited is set.
+  typedef struct {
+    int slots;
+    bit at_memory;
+    int memory_offset;
+    int issued_per_1000;
+    bit capped;
+    bit abort;
+    int outcome;  // 0 issue rate, 1 kept, 2 full
+  } rate_step_t;
+
+  task automatic run_rate_memory();
+    int length;
+    rate_step_t steps[10];
+    longint unsigned held_rate;
+    longint unsigned issued;
+    longint unsigned slots;
+    int checked;
+
+    // Uncapped at 2.07 of 3 slots, capped below it, capped at or above it,
+    // capped below the full rate, uncapped again, an aborted window, then
+    // capped one slot-cycle under and exactly at the remembered rate
+    steps[0]  = '{128, 1'b0, 0, 2070, 1'b0, 1'b0, 0};
+    steps[1]  = '{72, 1'b0, 0, 0, 1'b1, 1'b0, 1};
+    steps[2]  = '{64, 1'b0, 0, 0, 1'b1, 1'b0, 1};
+    steps[3]  = '{96, 1'b0, 0, 0, 1'b1, 1'b0, 2};
+    steps[4]  = '{72, 1'b0, 0, 0, 1'b1, 1'b0, 1};
+    steps[5]  = '{128, 1'b0, 0, 1200, 1'b0, 1'b0, 0};
+    steps[6]  = '{40, 1'b0, 0, 0, 1'b1, 1'b1, 1};
+    steps[7]  = '{0, 1'b1, -1, 0, 1'b1, 1'b0, 1};
+    steps[8]  = '{0, 1'b1, 0, 0, 1'b1, 1'b0, 2};
+    steps[9]  = '{128, 1'b0, 0, 0, 1'b0, 1'b0, 0};
+
+    generator = GenRealistic;
+    default_config();
+    reset_statistics();
+    checked = 0;
+    window_index = 0;
+    generate_window();
+    run_window(1'b0, -1);
+    held_rate = longint'(RATE_FULL);
+    length = 1024;
+    fixed_length = length;
+    for (int step = 0; step <= 10; step++) begin
+      window_index++;
+      previous = current;
+      generate_window();
+      current.coeffs.rate_scale = RATE_SCALE_W'(16777216 / (3 * length));
+      if (step < 10) begin
+        for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+          int core;
+          core = 4 * cluster;
+          slots = steps[step].at_memory ?
+              longint'(held_rate * length / 256) + longint'(steps[step].memory_offset) :
+              longint'(steps[step].slots) * length;
+          issued = steps[step].capped ? (3 * slots + 127) / 128 :
+              longint'(steps[step].issued_per_1000) * length / 1000;
+          current.slots[core] = avail_t'(slots);
+          current.target[core][cfg.issue_event] = int'(issued);
+        end
+      end
+
+      // The stage of the previous step runs during this window
+      run_window(1'b1, (step > 0 && steps[step-1].abort) ? int'(rnd_range(0, 70)) : -1);
+      if (step > 0 && !steps[step-1].abort) begin
+        longint unsigned expect_rate;
+        for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+          int core;
+          core = 4 * cluster;
+          case (steps[step-1].outcome)
+            0: expect_rate = issue_rate_int(longint'(est[core].issued), previous.coeffs);
+            1: expect_rate = held_rate;
+            default: expect_rate = longint'(RATE_FULL);
+          endcase
+          checked++;
+          if (est[core].cap_limited != steps[step-1].capped
+              || longint'(est[core].rate) != expect_rate) begin
+            error($sformatf(
+                  "step %0d core %0d cap_limited %0b rate %0d, expected %0b %0d",
+                  step - 1,
+                  core,
+                  est[core].cap_limited,
+                  est[core].rate,
+                  steps[step-1].capped,
+                  expect_rate
+                  ));
+          end
+        end
+        held_rate = expect_rate;
+      end
+    end
+    fixed_length = 0;
+    report(
+        "rate_memory", $sformatf(
+        "steps=10 checked=%0d last_rate=%0d demand_rel=%.5f", checked, held_rate, max_demand_ratio
+        ));
   endtask
 
   // TEST CASES
@@ -874,6 +1082,7 @@ module tb_hrt_activity_estimator;
     rng_state = 64'h9e3779b97f4a7c15 ^ u64_t'(seed);
     failures = 0;
     case_errors = 0;
+    fixed_length = 0;
     max_est_cycles = 0;
     max_cal_cycles = 0;
     live_checks = 1'b0;
@@ -885,6 +1094,7 @@ module tb_hrt_activity_estimator;
     default_config();
     avail = '0;
     nonbudget = '0;
+    pstate = '0;
     rail_voltage = '0;
     hotspot_temp = '0;
     est_gain = '0;
@@ -896,9 +1106,14 @@ module tb_hrt_activity_estimator;
     rail_dropped = '0;
     apply_reset();
 
-    // Reset values
-    if (est_done || est != '0 || issue_live != '0 || activity != '0)
-      error("estimator reset values");
+    // Reset values, every rate at the full rate
+    begin
+      hrt_core_est_t [NUM_CORES-1:0] reset_est;
+      reset_est = '0;
+      for (int core = 0; core < NUM_CORES; core++) reset_est[core].rate = RATE_FULL;
+      if (est_done || est != reset_est || issue_live != '0 || activity != '0)
+        error("estimator reset values");
+    end
     for (int rail = 0; rail < NUM_RAILS; rail++) begin
       if (cal_gain[rail] != 16'h4000 || cal_offset[rail] != '0) error("calibration reset values");
     end
@@ -939,14 +1154,20 @@ module tb_hrt_activity_estimator;
     default_config();
     reset_statistics();
     run_windows(8);
+    if (rate_floor_seen == 0 || rate_top_seen == 0) error("rate limits not reached");
     detail = $sformatf(
-        "cores=%0d max_err=%.4fW leak_err=%.4fW full_rel=%.5f demand_rel=%.5f cap_limited=%0d",
+        {
+          "cores=%0d max_err=%.4fW leak_err=%.4fW full_rel=%.5f demand_rel=%.5f cap_limited=%0d",
+          " rate_floor=%0d rate_top=%0d"
+        },
         checked_cores,
         max_estimate_error,
         max_leak_error,
         max_full_ratio,
         max_demand_ratio,
-        cap_limited_seen
+        cap_limited_seen,
+        rate_floor_seen,
+        rate_top_seen
     );
     report("estimate_standardized", detail);
 
@@ -956,15 +1177,28 @@ module tb_hrt_activity_estimator;
     reset_statistics();
     demand_combo = 0;
     run_windows(8);
+    if (rate_issue_seen == 0 || rate_kept_seen == 0 || rate_full_seen == 0 || reach_cut_seen == 0) begin
+      error("a kind of rate or reach was not reached");
+    end
     detail = $sformatf(
-        "combos=%0d max_err=%.4fW full_rel=%.5f demand_rel=%.5f cap_limited=%0d",
+        {
+          "combos=%0d max_err=%.4fW full_rel=%.5f demand_rel=%.5f cap_limited=%0d",
+          " rate_issue=%0d rate_kept=%0d rate_full=%0d reach_cut=%0d"
+        },
         checked_cores,
         max_estimate_error,
         max_full_ratio,
         max_demand_ratio,
-        cap_limited_seen
+        cap_limited_seen,
+        rate_issue_seen,
+        rate_kept_seen,
+        rate_full_seen,
+        reach_cut_seen
     );
     report("demand_levels", detail);
+
+    // Remembered rate across windows, on core 0 of every cluster
+    run_rate_memory();
 
     // Counter at its largest count at a boundary
     begin
@@ -1037,6 +1271,7 @@ module tb_hrt_activity_estimator;
       disable fork;
       #1;
       zero_est = '0;
+      for (int core = 0; core < NUM_CORES; core++) zero_est[core].rate = RATE_FULL;
       if (est != zero_est || est_done || issue_live != '0 || activity != '0) begin
         error("outputs not at reset values during reset");
       end
@@ -1044,6 +1279,7 @@ module tb_hrt_activity_estimator;
       @(posedge clk);
       #5;
       clear_history();
+      reset_memory();
       issue_model = '{default: '{default: 0}};
       events = '0;
       seq = '0;
@@ -1059,6 +1295,7 @@ module tb_hrt_activity_estimator;
         for (int core = 0; core < NUM_CORES; core++) begin
           avail[core]     = previous.slots[core];
           nonbudget[core] = previous.nonbudget[core];
+          pstate[core]    = previous.pstate[core];
         end
         for (int rail = 0; rail < NUM_RAILS; rail++) begin
           rail_voltage[rail] = VOLTAGE_W'(previous.voltage[rail]);
@@ -1243,7 +1480,7 @@ module tb_hrt_activity_estimator;
       @(posedge clk);
       #5;
       clear_history();
-      seq = '0;
+      seq   = '0;
       rst_n = 1'b1;
       for (int interval = 0; interval < 3; interval++) begin
         run_calibration(sums, energy, samples, dropped);

@@ -47,8 +47,9 @@ of the plan in `doc/design_review.rst`. The C register header is
   withheld at level 15), and the handshake with a timeout.
 - Activity estimator: 32 x 16 windowed event counters, one MAC pipeline per
   cluster for the standardized linear model, one shared full-rate stage, one
-  bilinear leakage interpolator, and full-rate demand capped by the
-  non-budget levels.
+  bilinear leakage interpolator, a demand rate per core that a cap-limited
+  core keeps from its last uncapped window, and a demand that counts the
+  slots the non-budget levels leave at the present P-state.
 - Calibration of a gain and an offset per rail against regulator energy, with
   bounded steps, learning the gain from two load levels and skipping the
   windows after a load change (`CAL_SETTLE`).
