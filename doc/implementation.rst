@@ -420,12 +420,14 @@ Unit, slice or module                                        Cells    Area      
 ===========================================================  =======  ========  ========  =======  ========  =======  ===============================================
 ``hrt_estimator_post``, before the select registers          9,190    1,060.4   -266.9    +8.5     +542.4    -25.8    ``make synth UNIT=hrt_estimator_post``
 ``hrt_estimator_post``, after                                8,730    1,011.9   +188.2    -21.6    +765.2    -26.6    ``make synth UNIT=hrt_estimator_post``
+``hrt_estimator_post``, demand rate (1a0c8d9)                11,526   1,312.2   +189.5    -21.6    +761.6    -26.6    ``make synth UNIT=hrt_estimator_post``
 ``hrt_estimator_leakage``, before                            19,359   2,277.5   -36.3     -39.3    +661.2    -35.4    ``make synth UNIT=hrt_estimator_leakage``
 ``hrt_estimator_leakage``, after                             19,375   2,284.7   +68.7     -39.3    +708.8    -35.4    ``make synth UNIT=hrt_estimator_leakage``
 ``hrt_estimator_mac``                                        8,980    1,015.4   +11.0     -48.9    +678.2    -40.0    ``make synth UNIT=hrt_estimator_mac``
 ``hrt_estimator_counters``                                   16,067   2,270.3   +226.4    -34.0    +772.3    -32.9    ``make synth UNIT=hrt_estimator_counters``
 ``hrt_estimator_scale``                                      7,415    916.3     +56.0     -24.5    +697.2    -29.7    ``make synth UNIT=hrt_estimator_scale``
 ``hrt_estimator_cluster_slice``                              32,636   4,220.7   +60.5     -48.9    +695.7    -40.0    ``make synth UNIT=hrt_estimator_cluster_slice``
+``hrt_estimator_cluster_slice``, demand rate (1a0c8d9)       37,877   4,867.9   +183.1    -48.9    +762.1    -40.0    ``make synth UNIT=hrt_estimator_cluster_slice``
 ``hrt_config`` (with code 11)                                133,676  15,540    +465.7    -20.6    +782.7    -28.1    ``make synth UNIT=hrt_config``
 ``hrt_actuator`` (at 9ac008c)                                54,674   6,676.0   +86.2     -48.9    +691.5    -40.0    ``make synth UNIT=hrt_actuator``
 ``hrt_calibration`` (at 9ac008c, before the two-level rule)  47,080   5,850.6   -210.8    -19.4    +574.3    -27.1    ``make synth UNIT=hrt_calibration``

@@ -1650,10 +1650,15 @@ Engineering notes
   clusters because they walk in lockstep.
 - No multiply in the estimator is fed by a select in the same cycle. The
   output pipeline registers the selected dynamic figure and factor in its
-  first stage, which follows the MAC valid, and selects the headroom a stage
-  ahead of the headroom multiply. The leakage unit selects the cluster gain a
-  stage ahead of the calibration multiply. The first of these adds the one
-  cycle that takes stage E from 85 to 86 cycles.
+  first stage, which follows the MAC valid, and selects the rate and the
+  non-budget slots a stage ahead of the demand multiply. The rate walk of
+  each cluster registers the core's count, slots and remembered rate before
+  its two products. The leakage unit selects the cluster gain a stage ahead of
+  the calibration multiply. The first of these adds the one cycle that takes
+  stage E from 85 to 86 cycles.
+- The remembered rate is not a separate register. It is ``est_o.rate`` itself,
+  which only a finished stage E writes, so an abort keeps it as the
+  specification requires.
 - The divider of each rail starts in the first cycle of stage C and takes its
   10 radix-4 steps, so its quotient is ready in the commit cycle and the level
   takes the mean of the window being committed. An assertion checks this
@@ -1684,6 +1689,10 @@ synthesized alone (``make synth UNIT=<module>``).
   leakage unit holds per cluster, so ``est_o.leak`` is loaded from there.
 - The slot ratios keep one divider per cluster (``hrt_estimator_scale``, 916
   um2), because 32 divisions of 15 cycles do not fit the stage with fewer.
+- The demand rate adds one rate walk per cluster with an 18 x 16 and a
+  16 x 16 multiplier, shared by the four cores, rather than one of each per
+  core. ``hrt_estimator_scale`` is now 1,372.5 um2 and the cluster slice
+  4,867.9 um2 (``make synth UNIT=hrt_estimator_cluster_slice``).
 
 Verification
 ~~~~~~~~~~~~
