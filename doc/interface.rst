@@ -1299,9 +1299,7 @@ finished, or 128.0 after reset. An aborted stage E leaves it unchanged.
    rate        = issue_rate                 when not cap_limited
                = 2^15                       when cap_limited and 2^8 * A >= M * N
                = M                          otherwise
-   ratio       = floor( 2^31 / issue_rate ) when not cap_limited
-               = 2^24 - 1                   when cap_limited and 2A <= N
-               = floor( N * 2^23 / A )      otherwise
+   ratio       = floor( 2^31 / issue_rate )
    factor      = round( g * ratio * 2^-14 )
    dyn_full    = sat[0, 2^24 - 1]( round( dynamic * factor * 2^-16 ) )
    reach       = min( rate, 2^8 * h * (8 - p) )
@@ -1314,13 +1312,13 @@ finished, or 128.0 after reset. An aborted stage E leaves it unchanged.
 rate. ``issue_rate`` is the issued slots per cycle, because s x 2^-20 is
 16/(3N) and a core's peak is 3 instructions a cycle, and 2^8 x A >= M x N is
 the exact form of A/N >= M/2^8, the cap of the window against the remembered
-rate. ``ratio`` has 16 fraction bits and is the full rate over the rate the
-core ran at: its issue rate when it was not cap-limited, and its cap A/N when
-it was. ``factor`` has 16 fraction bits and folds the gain and the ratio into
-one multiply per core. The ratio of a cap-limited core is 1.0 for a core that
-ran unthrottled at full clock and reaches 128 for level 15 at P-state 7. A
-ratio of 256 or more needs fewer slots than half the interval, which the
-actuator never reports, and it saturates instead of dividing.
+rate. ``ratio`` has 16 fraction bits and is the full rate over the issue rate, the
+slots the core issued, for every core. A cap-limited core is scaled from its
+issued slots and not from its cap, because the tolerance lets it issue up to
+2^-``cap_tol_shift`` below the cap, and a figure scaled from the cap would
+read that much low. ``factor`` has 16 fraction bits and folds the gain and the
+ratio into one multiply per core. The ratio is 1.0 for a core that issued at
+its full rate and 128 at the lowest issue rate.
 
 ``dyn_full`` is the calibrated dynamic figure at the full rate for every core,
 and ``demand`` is the draw of the conversion rule above at the non-budget level
@@ -1328,7 +1326,8 @@ and the present P-state. ``reach`` is the lower of the demand rate and the slots
 that level leaves. A core that was not cap-limited therefore has a demand of
 ``leak_cal`` plus its unscaled calibrated dynamic figure, to within the
 roundings, unless a non-budget level leaves it fewer slots than it issued. A
-cap-limited core has its dynamic part scaled from its cap to its demand rate.
+cap-limited core has its dynamic part scaled from its issue rate to its demand
+rate.
 
 An almost idle core would divide by a tiny issued count, so the issue rate is
 held at 1.0 or above. 1.0 is one slot in 128, the slots of level 15 at P-state
@@ -1370,9 +1369,9 @@ gives the width and the bound that fixes it.
    * - 2^8 x A, M x N
      - 31, 32
      - 2^23 x 2^8, 2^16 x 2^16
-   * - 2^31 / issue_rate, N x 2^23 / A
+   * - 2^31 / issue_rate
      - 24-bit quotient of a 39-bit dividend
-     - issue_rate >= 2^8 and A > N/2
+     - issue_rate >= 2^8
    * - dynamic x factor
      - 50, as two 24 x 13 partial products
      - factor < 2^26 because g < 4 and ratio < 2^24

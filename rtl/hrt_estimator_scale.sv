@@ -55,7 +55,6 @@ module hrt_estimator_scale
   logic [                  2:0]              tol_shift;
   logic [CORES_PER_CLUSTER-1:0][TripleW-1:0] triple;
   logic [CORES_PER_CLUSTER-1:0][TripleW-1:0] threshold;
-  logic [CORES_PER_CLUSTER-1:0]              saturate;
   logic [                  2:0]              test_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -63,7 +62,6 @@ module hrt_estimator_scale
       tol_shift     <= '0;
       triple        <= '0;
       threshold     <= '0;
-      saturate      <= '0;
       cap_limited_o <= '0;
       test_step     <= '0;
     end else begin
@@ -74,7 +72,6 @@ module hrt_estimator_scale
       for (int core = 0; core < CORES_PER_CLUSTER; core++) begin
         if (start_i) begin
           triple[core]   <= TripleW'(avail_i[core]) + TripleW'({avail_i[core], 1'b0});
-          saturate[core] <= ({1'b0, avail_i[core]} << 1) <= (AVAIL_W + 1)'(interval_i);
         end
         if (test_step[0]) begin
           threshold[core] <= triple[core] - (triple[core] >> tol_shift);
@@ -182,10 +179,9 @@ module hrt_estimator_scale
   end
 
   // RATIO
-  // One division per core: the full rate over the issue rate of a core that
-  // was not cap-limited, and 128 * interval * 2^16 / slots for one that was.
-  // Slots at or below half the interval would overflow the quotient, so they
-  // skip the divider and the ratio saturates.
+  // One division per core, the full rate over the issue rate. A cap-limited
+  // core is scaled from the slots it issued too, not from its cap, because
+  // the tolerance lets it issue up to an eighth below the cap.
   scale_state_e                  state;
   logic         [           1:0] core_sel;
   logic                          divide_start;
@@ -201,15 +197,12 @@ module hrt_estimator_scale
   logic         [FactorSumW-1:0] factor_sum;
   logic         [   AVAIL_W-1:0] unused_remainder;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          skip;
   logic         [ DividendW-1:0] dividend;
   avail_t                        divisor;
 
-  assign skip = cap_limited_o[core_sel] && saturate[core_sel];
-  assign divide_start = (state == ScaleLaunch) && !skip;
-  assign dividend = cap_limited_o[core_sel] ? DividendW'({interval_i, AvailShift'(0), RatioFrac'(0)})
-                                            : DividendW'(64'(1) << RateDividend);
-  assign divisor = cap_limited_o[core_sel] ? avail_i[core_sel] : AVAIL_W'(issue_rate[core_sel]);
+  assign divide_start = (state == ScaleLaunch);
+  assign dividend = DividendW'(64'(1) << RateDividend);
+  assign divisor = AVAIL_W'(issue_rate[core_sel]);
 
   hrt_divider #(
       .DividendWidth(DividendW),
@@ -227,7 +220,7 @@ module hrt_estimator_scale
       .remainder_o(unused_remainder)
   );
 
-  assign ratio = skip ? '1 : quotient;
+  assign ratio = quotient;
   assign factor_sum = FactorSumW'({factor_high, RatioHalfW'(0)}) + FactorSumW'(factor_low)
                       + FactorSumW'(1 << (CAL_GAIN_FRAC - 1));
 
@@ -266,7 +259,7 @@ module hrt_estimator_scale
           state <= ScaleWait;
         end
         ScaleWait: begin
-          if (divide_done || skip) begin
+          if (divide_done) begin
             factor_high <= gain * ratio[RatioW-1:RatioHalfW];
             factor_low  <= gain * ratio[RatioHalfW-1:0];
             state       <= ScaleFactor;
@@ -300,7 +293,7 @@ module hrt_estimator_scale
   assert property (@(posedge clk_i) disable iff (!rst_ni) divide_start |-> divisor != '0);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state == ScaleWait && !skip |-> divide_busy || divide_done);
+    state == ScaleWait |-> divide_busy || divide_done);
 
   // RATE BEFORE ITS DIVISION
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -244,12 +244,6 @@ module tb_hrt_activity_estimator;
     return clip(total, 0.0, DynMaxW);
   endfunction
 
-  // Slot ratios above 256, only possible with fewer slots than half the
-  // interval, are held at the largest 16-fraction-bit value.
-  function automatic real ratio_limit(input real ratio);
-    return (ratio > 256.0 - 1.0 / 65536.0) ? 256.0 - 1.0 / 65536.0 : ratio;
-  endfunction
-
   function automatic bit model_cap_limited(input longint unsigned slots,
                                            input longint unsigned issued, input int unsigned shift);
     longint unsigned triple;
@@ -324,12 +318,10 @@ module tb_hrt_activity_estimator;
       else rate = memory_model[core];
       memory_next[core] = rate;
 
-      // Full rate over the rate the core ran at, and reach at the non-budget
-      // level and P-state
-      rate_ran = cap ? 256.0 * real'(w.slots[core]) / real'(w.coeffs.interval) :
-          issue_rate_real(issued, w.coeffs);
-      dyn_full = cap ? dyn_cal * ratio_limit(
-          128.0 * real'(w.coeffs.interval) / real'(w.slots[core])) : dyn_cal * 32768.0 / rate_ran;
+      // Full rate over the issue rate, and reach at the non-budget level and
+      // P-state
+      rate_ran = issue_rate_real(issued, w.coeffs);
+      dyn_full = dyn_cal * 32768.0 / rate_ran;
       dyn_full = clip(dyn_full, 0.0, DynMaxW);
       slots_nb = longint'(16 - w.nonbudget[core]) * longint'(8 - w.pstate[core]);
       reach = cap ? real'(rate) : rate_ran;
@@ -519,8 +511,8 @@ module tb_hrt_activity_estimator;
     end
     if (generator == GenDemand) demand_combo += NUM_CORES;
 
-    // Slots below half the interval saturate the ratio, and zero slots are
-    // never cap-limited
+    // A core issuing at a low rate against few slots, and zero slots, which
+    // are never cap-limited
     if (generator == GenRealistic) begin
       current.slots[30] = avail_t'(rnd_range(1, length / 2));
       current.slots[31] = '0;
