@@ -667,51 +667,101 @@ up is issued shrinks, rounding down, when it is applied after the issue.
 Stage X
 ^^^^^^^
 
-A core at P-state p issues at most (8 - p)/8 of what its level allows, so at
-level L it draws leak + dyn_full x (16 - L)(8 - p)/128. Stage X searches the
-level at the clock the core runs, so the gain from budget to power does not
+Stage X turns each core's budget and guaranteed portion into levels with the
+candidate powers of the demand rate rule (see Demand rate under stage E). A
+level's candidate power counts the slots the core would issue there, the lower
+of its demand rate and the level's slots at its present P-state. Stage X
+searches at the clock the core runs, so the gain from budget to power does not
 change with the P-state.
 
-For core c with present P-state p (``pstate_current_o[c]``), let
-D = dyn_full x (8 - p), and let m = 2 x rev(c mod 16) + 1, where rev reverses the
-order of the four bits. The budget level is the smallest L in 0 to 15 for which
-D x (16 - L) <= R, and 15 when none fits, with
+For core c, every quantity below is the raw integer of its format: p is the
+present P-state (``pstate_current_o[c]``), r the demand rate
+(``est_i[c].rate``, 1/32768 of the peak rate), leak the calibrated leakage
+(``est_i[c].leak``, 1/256 W), dyn_full the dynamic figure at the full rate
+(``est_i[c].dyn_full``, 1/4096 W), and budget and guaranteed the core's budget
+and guaranteed portion (``core_alloc_i[c]``, 1/256 W).
 
-   R = 2^11 x (budget - leak) + floor(D x m / 32) when budget >= leak, else 0
+.. code-block:: none
 
-with leak and budget in 1/256 W and dyn_full in 1/4096 W, so the compare is
-exact in integers. Leakage cannot be throttled, so a budget below the leakage
-leaves no room for the dynamic part, and a core with no dynamic figure then
-runs at level 0. The guard level is the same search against the guaranteed
-portion without the m term. The target level is the larger of the budget level
-and the core's full non-budget level (see below).
+   D     = dyn_full * (8 - p)
+   u(L)  = min(r, 256 * (16 - L) * (8 - p))
+   m     = 2 * rev(c mod 16) + 1
+   R     = 2^19 * (budget - leak) + 8 * D * m     when budget >= leak, else 0
+   G     = 2^19 * (guaranteed - leak)             when guaranteed >= leak, else 0
 
-The m term adds m/32 of one level step to the room before rounding down. Cores
-with equal budgets would otherwise all round down together, and at full load
-the package could only move in steps of one level on every core (about 10 W on
-the testbench plant), far coarser than the 2% band of the package loops. With
-m odd and bit-reversed, the cores of every cluster, rail and aligned group of 16
-spread over the whole step, so 16 cores of equal budget draw within one level
-of one core of their budgets together. One core may draw up to 31/32 of a
-level step above its own budget, and the package loops see that through the
-measured power.
+   budget level = smallest L in 0..15 with dyn_full * u(L) <= R, else 15
+   guard level  = smallest L in 0..15 with dyn_full * u(L) <= G, else 15
+
+rev reverses the order of the four bits. dyn_full x u(L) / 2^19 is the dynamic
+power at level L in 1/256 W, so every compare is exact. The target level is the
+larger of the budget level and the core's full non-budget level (see below).
+
+The candidate power is flat from level 0 up to the last level whose slots
+reach the rate, and below that level it falls by one level step,
+D / 2^11 in 1/256 W, per level. Because dyn_full x u(L) is the lower of
+dyn_full x r and 256 x D x (16 - L), each search reduces to two compares:
+
+- When dyn_full x r <= R, the budget level is 0. A core keeps level 0 for any
+  budget at or above its present power, leak + dyn_full x r / 2^19.
+- Otherwise the budget level is the smallest L with
+  D x (16 - L) <= floor(R / 256) = 2^11 x (budget - leak) + floor(D x m / 32),
+  the first level whose slots fit the budget, and 15 when none fits.
+
+The guard level splits in the same way against G. Some consequences that a
+model must reproduce:
+
+- A rate of 0 gives level 0 for both searches, also with a budget below the
+  leakage, because the core then draws its leakage at every level. So does a
+  dyn_full of 0.
+- At P-state 0 and a rate of 128.0, u(L) is the level's slots at every level,
+  and the searches are those of a core that always fills its slots. A rate
+  above 128.0 gives the same levels as 128.0.
+- At P-state p the slots of level 0 are 16 (8 - p), so a rate at or above that
+  gives the levels of the second compare alone.
+
+Leakage cannot be throttled, so a budget below the leakage leaves no room for
+the dynamic part and no dither, and only a core that draws no dynamic power
+then runs at level 0.
+
+The m term adds m/32 of one level step (8 x D x m against a step of 256 x D)
+to the budget room R, and it applies to both compares. Cores with equal budgets
+would otherwise all round down together, and at full load the package could
+only move in steps of one level on every core (about 10 W on the testbench
+plant), far coarser than the 2% band of the package loops. With m odd and
+bit-reversed, the cores of every cluster, rail and aligned group of 16 spread
+over the whole step, so 16 cores of equal budget draw within one level of one
+core of their budgets together. A core whose present power lies no more than
+m/32 of a level step above its budget keeps level 0, and otherwise the level
+search is given the same m/32, so in both cases one core may draw up to 31/32
+of a level step above its own budget. The package loops see that through the
+measured power. The guard search has no m term.
+
+Core c is issued in cycle S + c and passes five registered steps. The product
+dyn_full x r is formed in a step of its own, from registers into a register,
+and the compares are registered before the level is picked.
 
 ==========================================  ==============================
 Step after start in cycle S                 Cycle
 ==========================================  ==============================
 ``est_i[c]``, ``core_alloc_i[c]`` and       S + c
-P-state of core c read
-full non-budget level of core c read        S + c + 3
-``target_level_o``, ``guard_level_o``       S + 35, every core together
-``done_o`` (one cycle)                      S + 35
+P-state of core c read, D formed
+dyn_full x r, the odd multiples of D and    S + c + 1
+D x m formed
+R, G and the remaining multiples formed     S + c + 2
+compares of both searches                   S + c + 3
+full non-budget level of core c read,       S + c + 4
+levels picked
+``target_level_o``, ``guard_level_o``       S + 36, every core together
+``done_o`` (one cycle)                      S + 36
 ==========================================  ==============================
 
-The stage thus ends 35 cycles after its start, against a worst case of 36,
-which is asserted. An abort before the results land leaves both outputs
-unchanged and gives no done. An abort in the start cycle cancels the start.
-Both outputs are 15 in reset. The P-state read for each core is kept with its
-target and lands with it, for the floor of rule 2 of the output and slow level.
-It is 0 in reset.
+The stage thus ends 36 cycles after its start, equal to its worst case, and
+the actuator asserts that ``done_o`` follows an unaborted start by exactly 36
+cycles. An abort before the results land leaves both outputs unchanged and
+gives no done. An abort in the start cycle cancels the start. Both outputs are
+15 in reset. The P-state read for each core is kept with its target and lands
+with it, for the floor of rule 2 of the output and slow level. It is 0 in
+reset.
 
 Non-budget level
 ^^^^^^^^^^^^^^^^
@@ -728,11 +778,60 @@ Both are 15 in reset.
   ``trip_level_i``, is first limited to g - 1 with g the core's
   ``guard_level_o`` in cycle k (to 0 when g is 0).
 
-Level g - 1 is the highest level at which the core draws more than its
-guaranteed portion, so a rail or hotspot level never caps the demand below the
-guaranteed portion. Without the limit a capped demand lowers lo, which lowers
-the guaranteed portion and raises the guard level at the next interval, and the
-neighbour of a power virus ratchets down interval by interval.
+Level g - 1 is the highest level at which the core's candidate power is above
+its guaranteed portion, because the candidate power never rises with the level
+and g is the lowest level at which it fits. A rail or hotspot level therefore
+never caps the demand below the guaranteed portion. Without the limit a capped
+demand lowers lo, which lowers the guaranteed portion and raises the guard
+level at the next interval, and the neighbour of a power virus ratchets down
+interval by interval.
+
+With the demand rate, g is 0 for a core whose present power fits its
+guaranteed portion, so rail and hotspot levels do not cap its demand at all.
+For a core that issues fewer slots than level 0 gives, g - 1 can lie in the
+flat part of its candidate power, where the core is not slowed at all. The
+keep level of the shared-resource order (``keep_level()``) is the same g - 1,
+and it needs no change of definition, because it rests only on g being the
+lowest fitting level.
+
+Levels and power
+^^^^^^^^^^^^^^^^
+
+Every place in the design that turns a level into power or power into a
+level is listed below, together with the places that work on levels in slots
+only, which need no change for the demand rate.
+
+=================================  ==============================  ============================================
+Conversion                         Block                           Demand rate
+=================================  ==============================  ============================================
+Budget level                       ``hrt_actuator_search``         Follows the rule (stage X above)
+Guard level                        ``hrt_actuator_search``         Follows the rule, without the m term
+Demand cap by the non-budget       ``hrt_activity_estimator``,     Follows the rule (stage E)
+level                              ``hrt_estimator_post``
+Shared-resource limit g - 1 of     ``hrt_actuator_levels``         Follows through the guard level, so the RTL
+``nonbudget_level_o``                                              is unchanged
+Keep level                         ``keep_level`` in ``hrt_pkg``,  Follows through the guard level, so the RTL
+                                   rail guard, thermal levels      is unchanged
+First-stage raise of the rail      ``hrt_rail_guard``              Takes a core raised to its keep level as
+trip                                                               removing its live excess. With the rule the
+                                                                   candidate power at the keep level is within
+                                                                   one level step of the guaranteed portion
+                                                                   whenever the guard level fits, so the RTL is
+                                                                   unchanged
+Hotspot steps                      ``hrt_thermal_levels``          None needed. The loop output is a level
+                                                                   headroom on temperature, never a power, but
+                                                                   a level in the flat part of a core's
+                                                                   candidate power cools nothing and the loop
+                                                                   integrates through it
+P-state high and relief windows    ``hrt_actuator_pstate``         None needed. Both compare the slots of the
+                                                                   target level at two P-states
+Compensating level, grant floor    ``hrt_actuator_levels``         None needed. Both convert slots between
+                                                                   P-states
+Reclaim, slack, grants and clamp   ``hrt_ramp_limiter``            None needed. Usage, caps and grants are all
+                                                                   in slots
+Throttled-cycle and energy         ``hrt_monitor``                 None needed. Energy is charged from the
+counters                                                           estimate, throttle cycles from the level
+=================================  ==============================  ============================================
 
 Available slots
 ^^^^^^^^^^^^^^^
