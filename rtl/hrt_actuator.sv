@@ -179,9 +179,15 @@ module hrt_actuator
     end
   end
 
+  // The search is a fixed pipeline, so an unaborted stage X ends at its worst case exactly
+  actuate_at_worst_case_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_o |-> stage_busy_q && stage_age_q == 8'(WC_ACTUATE))
+  else $error("stage X done after %0d cycles, not %0d", stage_age_q, WC_ACTUATE);
+
   actuate_within_worst_case_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stage_busy_q && !done_o |-> stage_age_q <= 8'(WC_ACTUATE))
+    stage_busy_q && !done_o |-> stage_age_q < 8'(WC_ACTUATE))
   else $error("stage X took more than %0d cycles", WC_ACTUATE);
 `endif
 

@@ -9,7 +9,7 @@ module hrt_actuator_search
     /* verilator lint_on SYNCASYNCNET */
     input  logic                            start_i,
     input  logic                            abort_i,
-    // Only the leakage and full-rate dynamic figures are searched
+    // Only the leakage, full-rate dynamic figure and rate are searched
     /* verilator lint_off UNUSEDSIGNAL */
     input  hrt_core_est_t   [NUM_CORES-1:0] est_i,
     input  hrt_core_alloc_t [NUM_CORES-1:0] core_alloc_i,
@@ -22,12 +22,13 @@ module hrt_actuator_search
     output logic                            done_o
 );
 
-  // Candidate power at level L and P-state p is leak + dyn_full * k * (8 - p) / 128
-  // with k = 16 - L. With D = dyn_full * (8 - p) and everything scaled by 2^19
-  // this is exact in integers, so the search compares D * k against the room
-  // max(budget - leak, 0) << 11. The budget search adds a dither of m/32 of one
-  // level step, m odd and fixed per core, so that cores with equal budgets do
-  // not all round down together.
+  // Candidate power at level L and P-state p is
+  // leak + dyn_full * min(r, 256 * k * (8 - p)) / 2^19 with k = 16 - L. The
+  // rate term and the level term are compared apart, so the level search is
+  // D * k against the room max(budget - leak, 0) << 11 with D = dyn_full * (8 - p),
+  // and the rate term is dyn_full * r against the same room << 19. The budget
+  // room adds a dither of m/32 of one level step, m odd and fixed per core, so
+  // that cores with equal budgets do not all round down together.
   localparam int unsigned Steps = CAP_FULL;
   localparam int unsigned ScaledW = DPOWER_W + 3;
   localparam int unsigned ProductW = ScaledW + 4;
@@ -35,6 +36,11 @@ module hrt_actuator_search
   localparam int unsigned HeadroomW = POWER_W + 1;
   localparam int unsigned RoomShift = 11;
   localparam int unsigned DitherW = 5;
+  localparam int unsigned FineShift = RoomShift + DitherW;
+  localparam int unsigned FineW = POWER_W + FineShift + 1;
+  localparam int unsigned RateShift = 8 - DitherW;  // fine room to the rate scale
+  localparam int unsigned RatePowerW = DPOWER_W + RATE_W;
+  localparam int unsigned SpreadW = ScaledW + DitherW;
 
   typedef logic [CORE_IDX_W-1:0] core_idx_t;
   typedef logic [ScaledW-1:0] scaled_t;
@@ -42,6 +48,9 @@ module hrt_actuator_search
   typedef logic [LimitW-1:0] limit_t;
   typedef logic signed [HeadroomW-1:0] headroom_t;
   typedef logic [DitherW-1:0] dither_t;
+  typedef logic [FineW-1:0] fine_t;
+  typedef logic [RatePowerW-1:0] rate_power_t;
+  typedef logic [SpreadW-1:0] spread_t;
   typedef logic [Steps:1] fit_t;  // bit k set when D * k fits
 
   localparam core_idx_t LastCore = core_idx_t'(NUM_CORES - 1);
@@ -79,12 +88,12 @@ module hrt_actuator_search
 
   // STAGE VALIDS AND CORES
   // Stage n holds the core issued n cycles before, and an abort empties it.
-  localparam int unsigned Stages = 3;
+  localparam int unsigned Stages = 4;
 
   logic      [Stages:0] stage_valid;
-  core_idx_t            stage_core   [0:Stages];
+  core_idx_t            stage_core    [0:Stages];
   logic      [Stages:1] stage_valid_q;
-  core_idx_t            stage_core_q [1:Stages];
+  core_idx_t            stage_core_q  [1:Stages];
 
   always_comb begin
     stage_valid   = {stage_valid_q, issue_valid};
@@ -121,6 +130,8 @@ module hrt_actuator_search
                        headroom_t'({1'b0, est_i[issue_core].leak});
 
   scaled_t   s1_scaled_q;
+  dpower_t   s1_dyn_full_q;
+  rate_t     s1_rate_q;
   headroom_t s1_budget_room_q;
   headroom_t s1_guard_room_q;
   pstate_t   s1_pstate_q;
@@ -128,36 +139,40 @@ module hrt_actuator_search
   always_ff @(posedge clk_i) begin
     if (issue_valid) begin
       s1_scaled_q      <= scaled;
+      s1_dyn_full_q    <= est_i[issue_core].dyn_full;
+      s1_rate_q        <= est_i[issue_core].rate;
       s1_budget_room_q <= budget_room;
       s1_guard_room_q  <= guard_room;
       s1_pstate_q      <= pstate_i[issue_core];
     end
   end
 
-  // STAGE 2: odd multiples and the dither
+  // STAGE 2: rate power, odd multiples and the dither
   product_t dyn;
-  limit_t   dither;
+  spread_t  spread;
 
   assign dyn    = product_t'(s1_scaled_q);
-  assign dither = (limit_t'(s1_scaled_q) * limit_t'(dither_of(stage_core_q[1][3:0]))) >> DitherW;
+  assign spread = spread_t'(s1_scaled_q) * spread_t'(dither_of(stage_core_q[1][3:0]));
 
-  headroom_t s2_budget_room_q;
-  headroom_t s2_guard_room_q;
-  pstate_t   s2_pstate_q;
-  limit_t    s2_dither_q;
-  product_t  s2_x1_q;
-  product_t  s2_x3_q;
-  product_t  s2_x5_q;
-  product_t  s2_x7_q;
-  product_t  s2_x9_q;
-  product_t  s2_x15_q;
+  rate_power_t s2_rate_power_q;
+  headroom_t   s2_budget_room_q;
+  headroom_t   s2_guard_room_q;
+  pstate_t     s2_pstate_q;
+  spread_t     s2_spread_q;
+  product_t    s2_x1_q;
+  product_t    s2_x3_q;
+  product_t    s2_x5_q;
+  product_t    s2_x7_q;
+  product_t    s2_x9_q;
+  product_t    s2_x15_q;
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_q[1]) begin
+      s2_rate_power_q  <= rate_power_t'(s1_dyn_full_q) * rate_power_t'(s1_rate_q);
       s2_budget_room_q <= s1_budget_room_q;
       s2_guard_room_q  <= s1_guard_room_q;
       s2_pstate_q      <= s1_pstate_q;
-      s2_dither_q      <= dither;
+      s2_spread_q      <= spread;
       s2_x1_q          <= dyn;
       s2_x3_q          <= (dyn << 1) + dyn;
       s2_x5_q          <= (dyn << 2) + dyn;
@@ -167,20 +182,21 @@ module hrt_actuator_search
     end
   end
 
-  // STAGE 3: limits and the two multiples that need a second add
+  // STAGE 3: rooms and the two multiples that need a second add
   // Leakage cannot be throttled, so a budget below it leaves no room for the
   // dynamic part and no dither, but still lets a core with no dynamic figure
-  // run at level 0.
-  function automatic limit_t room_limit(headroom_t room);
-    return room[HeadroomW-1] ? '0 : limit_t'({room[POWER_W-1:0], {RoomShift{1'b0}}});
+  // or no rate run at level 0.
+  function automatic power_t room_of(headroom_t room);
+    return room[HeadroomW-1] ? '0 : room[POWER_W-1:0];
   endfunction
 
-  limit_t    s3_budget_limit_q;
-  limit_t    s3_guard_limit_q;
-  pstate_t   s3_pstate_q;
-  product_t  s3_multiple_q[Steps+1];
+  fine_t       s3_budget_fine_q;  // budget room << 16 plus D * m
+  power_t      s3_guard_room_q;
+  rate_power_t s3_rate_power_q;
+  pstate_t     s3_pstate_q;
+  product_t    s3_multiple_q                                     [Steps+1];
 
-  product_t  multiple     [Steps+1];
+  product_t    multiple                                          [Steps+1];
 
   always_comb begin
     multiple     = '{default: '0};
@@ -204,15 +220,56 @@ module hrt_actuator_search
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_q[2]) begin
-      s3_budget_limit_q <= s2_budget_room_q[HeadroomW-1] ? '0
-                         : room_limit(s2_budget_room_q) + s2_dither_q;
-      s3_guard_limit_q  <= room_limit(s2_guard_room_q);
-      s3_pstate_q       <= s2_pstate_q;
-      s3_multiple_q     <= multiple;
+      s3_budget_fine_q <= s2_budget_room_q[HeadroomW-1] ? '0 : (fine_t'(room_of(
+          s2_budget_room_q
+      )) << FineShift) + fine_t'(s2_spread_q);
+      s3_guard_room_q <= room_of(s2_guard_room_q);
+      s3_rate_power_q <= s2_rate_power_q;
+      s3_pstate_q <= s2_pstate_q;
+      s3_multiple_q <= multiple;
     end
   end
 
-  // STAGE 4: compares, smallest fitting level and the target
+  // STAGE 4: compares
+  // floor(fine / 32) is the level limit 2^11 (budget - leak) + floor(D m / 32),
+  // and the rate term compares at eight times the fine room.
+  limit_t      budget_limit;
+  limit_t      guard_limit;
+  rate_power_t budget_rate_limit;
+  rate_power_t guard_rate_limit;
+  fit_t        budget_fit;
+  fit_t        guard_fit;
+
+  assign budget_limit      = limit_t'(s3_budget_fine_q >> DitherW);
+  assign guard_limit       = limit_t'(s3_guard_room_q) << RoomShift;
+  assign budget_rate_limit = rate_power_t'(s3_budget_fine_q) << RateShift;
+  assign guard_rate_limit  = rate_power_t'(s3_guard_room_q) << (FineShift + RateShift);
+
+  always_comb begin
+    for (int k = 1; k <= Steps; k++) begin
+      budget_fit[k] = limit_t'(s3_multiple_q[k]) <= budget_limit;
+      guard_fit[k]  = limit_t'(s3_multiple_q[k]) <= guard_limit;
+    end
+  end
+
+  fit_t    s4_budget_fit_q;
+  fit_t    s4_guard_fit_q;
+  logic    s4_budget_rate_fit_q;
+  logic    s4_guard_rate_fit_q;
+  pstate_t s4_pstate_q;
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q[3]) begin
+      s4_budget_fit_q      <= budget_fit;
+      s4_guard_fit_q       <= guard_fit;
+      s4_budget_rate_fit_q <= s3_rate_power_q <= budget_rate_limit;
+      s4_guard_rate_fit_q  <= s3_rate_power_q <= guard_rate_limit;
+      s4_pstate_q          <= s3_pstate_q;
+    end
+  end
+
+  // STAGE 5: smallest fitting level and the target
+  // A rate that fits the room leaves the core at level 0, whatever its slots.
   function automatic level_t lowest_level(fit_t fit);
     level_t level;
     level = level_t'(LEVEL_MAX);
@@ -224,28 +281,22 @@ module hrt_actuator_search
     return level;
   endfunction
 
-  fit_t   budget_fit_all;
-  fit_t   guard_fit_all;
   level_t budget_level;
   level_t guard_level;
   level_t target_level;
 
   always_comb begin
-    for (int k = 1; k <= Steps; k++) begin
-      budget_fit_all[k] = limit_t'(s3_multiple_q[k]) <= s3_budget_limit_q;
-      guard_fit_all[k]  = limit_t'(s3_multiple_q[k]) <= s3_guard_limit_q;
-    end
-    budget_level = lowest_level(budget_fit_all);
-    guard_level = lowest_level(guard_fit_all);
-    target_level = (nonbudget_level_i[stage_core_q[3]] > budget_level) ?
-                   nonbudget_level_i[stage_core_q[3]] : budget_level;
+    budget_level = s4_budget_rate_fit_q ? '0 : lowest_level(s4_budget_fit_q);
+    guard_level = s4_guard_rate_fit_q ? '0 : lowest_level(s4_guard_fit_q);
+    target_level = (nonbudget_level_i[stage_core_q[4]] > budget_level) ?
+                   nonbudget_level_i[stage_core_q[4]] : budget_level;
   end
 
   // RESULTS
   // Results collect in a shadow and reach the outputs together with done, so
   // the outputs change in one cycle and an aborted search leaves them alone.
-  level_t [NUM_CORES-1:0] target_shadow_q;
-  level_t [NUM_CORES-1:0] guard_shadow_q;
+  level_t  [NUM_CORES-1:0] target_shadow_q;
+  level_t  [NUM_CORES-1:0] guard_shadow_q;
   level_t  [NUM_CORES-1:0] target_shadow_d;
   level_t  [NUM_CORES-1:0] guard_shadow_d;
   pstate_t [NUM_CORES-1:0] pstate_shadow_q;
@@ -256,12 +307,12 @@ module hrt_actuator_search
     target_shadow_d                  = target_shadow_q;
     guard_shadow_d                   = guard_shadow_q;
     pstate_shadow_d                  = pstate_shadow_q;
-    target_shadow_d[stage_core_q[3]] = target_level;
-    guard_shadow_d[stage_core_q[3]]  = guard_level;
-    pstate_shadow_d[stage_core_q[3]] = s3_pstate_q;
+    target_shadow_d[stage_core_q[4]] = target_level;
+    guard_shadow_d[stage_core_q[4]]  = guard_level;
+    pstate_shadow_d[stage_core_q[4]] = s4_pstate_q;
   end
 
-  assign finish = stage_valid_q[3] && !abort_i && (stage_core_q[3] == LastCore);
+  assign finish = stage_valid_q[4] && !abort_i && (stage_core_q[4] == LastCore);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -274,7 +325,7 @@ module hrt_actuator_search
       done_o          <= 1'b0;
     end else begin
       done_o <= finish;
-      if (stage_valid_q[3]) begin
+      if (stage_valid_q[4]) begin
         target_shadow_q <= target_shadow_d;
         guard_shadow_q  <= guard_shadow_d;
         pstate_shadow_q <= pstate_shadow_d;
@@ -302,12 +353,15 @@ module hrt_actuator_search
 
   // Candidate powers rise with k, so the fitting steps form a run from k = 1
   logic [Steps-1:0] budget_run;
-  assign budget_run = budget_fit_all[Steps:1];
+  logic [Steps-1:0] guard_run;
+  assign budget_run = s4_budget_fit_q[Steps:1];
+  assign guard_run  = s4_guard_fit_q[Steps:1];
 
   fits_prefix_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stage_valid_q[3] |-> (budget_run & (budget_run + 1'b1)) == '0)
-  else $error("budget fit vector not a prefix");
+    stage_valid_q[4] |-> (budget_run & (budget_run + 1'b1)) == '0
+                      && (guard_run & (guard_run + 1'b1)) == '0)
+  else $error("stage X fit vector not a prefix");
 `endif
 
 endmodule

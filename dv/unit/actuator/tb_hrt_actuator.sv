@@ -110,9 +110,6 @@ module tb_hrt_actuator;
     return a > b ? a : b;
   endfunction
 
-  // Smallest level whose power fits, in exact integers scaled by 2^19: the
-  // dynamic figure is scaled by the clock of the P-state, and the budget
-  // search adds m/32 of one level step with m = 2 x bitreverse(core % 16) + 1.
   function automatic int slots_of(int level, int pstate);
     return (16 - level) * (8 - pstate);
   endfunction
@@ -136,16 +133,52 @@ module tb_hrt_actuator;
     return (valid && target < current) ? target : current;
   endfunction
 
-  function automatic int search_level(longint leak, longint dyn, longint limit, int pstate,
-                                      int dither);
+  // Smallest level whose candidate power fits, in exact integers scaled by
+  // 2^19. A level counts the slots the core would issue there, the lower of
+  // its rate and the level's slots, and the budget search adds m/32 of one
+  // level step with m = 2 x bitreverse(core % 16) + 1.
+  function automatic int search_level(longint leak, longint dyn, longint rate, longint limit,
+                                      int pstate, int dither);
     longint scaled;
     longint room;
     scaled = dyn * longint'(8 - pstate);
-    room = (limit >= leak) ? (limit - leak) * 2048 + (scaled * longint'(dither)) / 32 : 0;
+    room = (limit >= leak) ? (limit - leak) * (longint'(1) << 19) + 8 * scaled * longint'(dither)
+         : 0;
     for (int l = 0; l < 16; l++) begin
-      if (scaled * (16 - l) <= room) return l;
+      longint issued;
+      issued = 256 * longint'(slots_of(l, pstate));
+      if (rate < issued) issued = rate;
+      if (dyn * issued <= room) return l;
     end
     return 15;
+  endfunction
+
+  // The same level in watts, for the directed cases
+  function automatic int expected_level(real leak, real dyn, real rate, real limit, int pstate,
+                                        int dither);
+    real step;
+    real room;
+    step = dyn * real'(8 - pstate) / 128.0;
+    room = (limit >= leak) ? limit - leak + step * real'(dither) / 32.0 : 0.0;
+    for (int l = 0; l < 16; l++) begin
+      real issued;
+      issued = real'(slots_of(l, pstate)) / 128.0;
+      if (rate < issued) issued = rate;
+      if (dyn * issued <= room) return l;
+    end
+    return 15;
+  endfunction
+
+  // Demand rates with weight on the edges: none, exact slot counts, the full
+  // rate and above it
+  function automatic rate_t random_rate();
+    case ($urandom_range(0, 5))
+      0: return '0;
+      1: return rate_t'(256 * $urandom_range(1, 128));
+      2: return RATE_FULL;
+      3: return rate_t'($urandom_range(32'(RATE_FULL), 65535));
+      default: return rate_t'($urandom_range(0, 32'(RATE_FULL)));
+    endcase
   endfunction
 
   function automatic int dither_of(int core);
@@ -391,6 +424,7 @@ module tb_hrt_actuator;
         x_budget_level[c_issue] = search_level(
             longint'(est[c_issue].leak),
             longint'(est[c_issue].dyn_full),
+            longint'(est[c_issue].rate),
             longint'(alloc[c_issue].budget),
             pstate_before[c_issue],
             dither_of(c_issue)
@@ -399,12 +433,13 @@ module tb_hrt_actuator;
         x_guard_level[c_issue] = search_level(
             longint'(est[c_issue].leak),
             longint'(est[c_issue].dyn_full),
+            longint'(est[c_issue].rate),
             longint'(alloc[c_issue].guaranteed),
             pstate_before[c_issue],
             0
         );
       end
-      c_finish = k - x_start - 3;
+      c_finish = k - x_start - 4;
       if (c_finish >= 0 && c_finish < N) begin
         x_shadow_target[c_finish] = imax(x_budget_level[c_finish], m_limit[c_finish]);
         x_shadow_guard[c_finish]  = x_guard_level[c_finish];
@@ -723,18 +758,21 @@ module tb_hrt_actuator;
       for (int core = 0; core < N; core++) begin
         est[core].leak = 20'($urandom_range(0, 3000));
         est[core].dyn_full = 24'($urandom_range(0, 200000));
+        est[core].rate = random_rate();
         alloc[core].budget = 20'($urandom_range(0, 6000));
         alloc[core].guaranteed = 20'($urandom_range(0, 3000));
         if (round == 0) begin
           // exact fits at chosen levels
           est[core].leak = 20'd256;
           est[core].dyn_full = 24'd4096 * 16;
+          est[core].rate = RATE_FULL;
           alloc[core].budget = 20'(256 + 256 * (16 - (core % 16)));
           alloc[core].guaranteed = 20'(256 + 256 * (16 - (core % 16)) - 1);
         end
         if (round == 1) begin
           est[core].leak = 20'hFFFFF;
           est[core].dyn_full = 24'hFFFFFF;
+          est[core].rate = '1;
           alloc[core].budget = 20'hFFFFF;
           alloc[core].guaranteed = 20'd0;
         end
@@ -751,8 +789,134 @@ module tb_hrt_actuator;
       end
       if (round == 7) begin
         if (t_done >= 0) fail("done after an abort");
-      end else if (t_done != 35) begin
-        fail($sformatf("done %0d cycles after start, expected 35", t_done));
+      end else if (t_done != WC_ACTUATE) begin
+        fail($sformatf("done %0d cycles after start, expected %0d", t_done, WC_ACTUATE));
+      end
+    end
+    end_case();
+  endtask
+
+  // Every core at P-state core % 8 with 1 W of leakage and 16 W at the full
+  // rate, so a slot per cycle (1/128 of the peak) is worth 1/8 W. Rate b is
+  // the slots of level 6, below level 0's, and rate f the slots of level 0.
+  task automatic case_stage_x_rate();
+    hrt_cfg_t c;
+    int want_target[N];
+    int want_guard[N];
+    start_case("stage_x_rate");
+    c = step_cfg();
+    for (int core = 0; core < N; core++) c.pstate_target[core] = 3'(core % 8);
+    do_reset(c);
+    run_stage_x();
+    boundary();
+    ack_pending(3);
+    hold_pstates();
+    for (int core = 0; core < N; core++) begin
+      if (pcurrent[core] !== pstate_t'(core % 8))
+        fail($sformatf("core %0d at P-state %0d, expected %0d", core, pcurrent[core], core % 8));
+    end
+    for (int round = 0; round < 6; round++) begin
+      for (int core = 0; core < N; core++) begin
+        int p;
+        int below;
+        int full;
+        p = core % 8;
+        below = 10 * (8 - p);
+        full = 16 * (8 - p);
+        est[core].leak = 20'd256;
+        est[core].dyn_full = 24'd4096 * 16;
+        case (round)
+          // rate b, budget at its present power: level 0, guard one LSB under it
+          0: begin
+            est[core].rate = rate_t'(256 * below);
+            alloc[core].budget = 20'(256 + 32 * below);
+            alloc[core].guaranteed = 20'(256 + 32 * below - 1);
+            want_target[core] = 0;
+            want_guard[core] = 7;
+          end
+          // rate b, budget at the power of level 7's slots
+          1: begin
+            est[core].rate = rate_t'(256 * below);
+            alloc[core].budget = 20'(256 + 32 * 9 * (8 - p));
+            alloc[core].guaranteed = 20'(256 + 32 * below);
+            want_target[core] = 7;
+            want_guard[core] = 0;
+          end
+          // rate f, at its slots: the search of a core that fills every level
+          2: begin
+            est[core].rate = rate_t'(256 * full);
+            alloc[core].budget = 20'(256 + 32 * below);
+            alloc[core].guaranteed = 20'(256 + 32 * below - 1);
+            want_target[core] = 6;
+            want_guard[core] = 7;
+          end
+          // full rate, above the slots of level 0 at every P-state but 0
+          3: begin
+            est[core].rate = RATE_FULL;
+            alloc[core].budget = 20'(256 + 32 * below);
+            alloc[core].guaranteed = 20'(256 + 32 * below - 1);
+            want_target[core] = 6;
+            want_guard[core] = 7;
+          end
+          // rate 0 draws leakage only, so level 0 even under the leakage
+          4: begin
+            est[core].rate = '0;
+            est[core].dyn_full = 24'hFFFFFF;
+            alloc[core].budget = '0;
+            alloc[core].guaranteed = '0;
+            want_target[core] = 0;
+            want_guard[core] = 0;
+          end
+          // rate b, budget well above, guaranteed portion under the leakage
+          default: begin
+            est[core].rate = rate_t'(256 * below);
+            alloc[core].budget = 20'(256 + 32 * below + 5 * 256);
+            alloc[core].guaranteed = 20'd255;
+            want_target[core] = 0;
+            want_guard[core] = 15;
+          end
+        endcase
+      end
+      run_stage_x();
+      for (int core = 0; core < N; core++) begin
+        if (target[core] !== level_t'(want_target[core]) ||
+            guard[core] !== level_t'(want_guard[core]))
+          fail($sformatf("round %0d core %0d target/guard %0d/%0d, expected %0d/%0d", round,
+                         core, target[core], guard[core], want_target[core], want_guard[core]));
+      end
+    end
+    // Random figures against the calculation in watts
+    for (int round = 0; round < 30; round++) begin
+      for (int core = 0; core < N; core++) begin
+        est[core].leak = 20'($urandom_range(0, 3000));
+        est[core].dyn_full = 24'($urandom_range(0, 200000));
+        est[core].rate = random_rate();
+        alloc[core].budget = 20'($urandom_range(0, 6000));
+        alloc[core].guaranteed = 20'($urandom_range(0, 3000));
+      end
+      run_stage_x();
+      for (int core = 0; core < N; core++) begin
+        int budget_level;
+        int guard_level;
+        budget_level = expected_level(
+            real'(est[core].leak) / 256.0,
+            real'(est[core].dyn_full) / 4096.0,
+            real'(est[core].rate) / 32768.0,
+            real'(alloc[core].budget) / 256.0,
+            core % 8,
+            dither_of(core)
+        );
+        guard_level = expected_level(
+            real'(est[core].leak) / 256.0,
+            real'(est[core].dyn_full) / 4096.0,
+            real'(est[core].rate) / 32768.0,
+            real'(alloc[core].guaranteed) / 256.0,
+            core % 8,
+            0
+        );
+        if (target[core] !== level_t'(budget_level) || guard[core] !== level_t'(guard_level))
+          fail($sformatf("random %0d core %0d target/guard %0d/%0d, expected %0d/%0d", round,
+                         core, target[core], guard[core], budget_level, guard_level));
       end
     end
     end_case();
@@ -769,6 +933,7 @@ module tb_hrt_actuator;
     for (int core = 0; core < N; core++) begin
       est[core].leak = 20'd256;
       est[core].dyn_full = 24'd4096 * 16;
+      est[core].rate = RATE_FULL;
       alloc[core].budget = 20'hFFFFF;
       alloc[core].guaranteed = 20'(256 + 256 * (16 - (core % 16)));
     end
@@ -1018,6 +1183,7 @@ module tb_hrt_actuator;
     for (int core = 0; core < N; core++) begin
       est[core].leak = '0;
       est[core].dyn_full = 24'd4096;
+      est[core].rate = RATE_FULL;
       alloc[core].budget = 20'd100;
       alloc[core].guaranteed = 20'd100;
     end
@@ -1092,6 +1258,7 @@ module tb_hrt_actuator;
         for (int core = 0; core < N; core++) begin
           est[core].leak = 20'($urandom_range(0, 2000));
           est[core].dyn_full = 24'($urandom_range(0, 100000));
+          est[core].rate = random_rate();
           alloc[core].budget = 20'($urandom_range(0, 5000));
           alloc[core].guaranteed = 20'($urandom_range(0, 2000));
         end
@@ -1147,6 +1314,7 @@ module tb_hrt_actuator;
     case_grants();
     case_stage_x();
     case_demand_cap();
+    case_stage_x_rate();
     case_pstate();
     case_step_up_levels();
     case_grant_at_step_up();
