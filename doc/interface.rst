@@ -966,7 +966,14 @@ random_1, random_7   40,000 cycles of random codes, commits and resets          
 
 Eleven one-line faults in the agent (hold length, hysteresis, filter, range and
 stuck counts, clear rule, event, propagation) were each caught by the testbench
-or an assertion. The actuator has no unit testbench in this tree.
+or an assertion.
+
+The actuator's unit testbench (``dv/unit/actuator``) compares every output in
+every cycle with a model of this section. Its stage X case ``stage_x_rate``
+puts core c at P-state c mod 8 and checks hand-computed levels for a rate below
+the slots of level 0, a rate at them, the full rate, a rate of 0 and a
+guaranteed portion under the leakage, then random figures against the search
+recomputed in watts.
 
 Configuration and sequencing
 ----------------------------
