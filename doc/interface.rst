@@ -736,18 +736,19 @@ search is given the same m/32, so in both cases one core may draw up to 31/32
 of a level step above its own budget. The package loops see that through the
 measured power. The guard search has no m term.
 
-Core c is issued in cycle S + c and passes five registered steps. The product
-dyn_full x r is formed in a step of its own, from registers into a register,
-and the compares are registered before the level is picked.
+Core c is issued in cycle S + c and passes five registered steps. The
+figures of the core are registered as read, every product (dyn_full x r among
+them) is formed from registers into registers in the next step, and the
+compares are registered before the level is picked.
 
 ==========================================  ==============================
 Step after start in cycle S                 Cycle
 ==========================================  ==============================
 ``est_i[c]``, ``core_alloc_i[c]`` and       S + c
-P-state of core c read, D formed
-dyn_full x r, the odd multiples of D and    S + c + 1
-D x m formed
-R, G and the remaining multiples formed     S + c + 2
+P-state of core c read
+D, dyn_full x r, D x m, 11 D, 13 D and      S + c + 1
+the rooms formed
+R, G and the other multiples of D formed    S + c + 2
 compares of both searches                   S + c + 3
 full non-budget level of core c read,       S + c + 4
 levels picked

@@ -41,6 +41,7 @@ module hrt_actuator_search
   localparam int unsigned RateShift = 8 - DitherW;  // fine room to the rate scale
   localparam int unsigned RatePowerW = DPOWER_W + RATE_W;
   localparam int unsigned SpreadW = ScaledW + DitherW;
+  localparam int unsigned FactorW = 8;  // P-state factor times at most 31
 
   typedef logic [CORE_IDX_W-1:0] core_idx_t;
   typedef logic [ScaledW-1:0] scaled_t;
@@ -117,42 +118,42 @@ module hrt_actuator_search
     end
   end
 
-  // STAGE 1: clock-scaled dynamic figure and headroom
-  scaled_t   scaled;
-  headroom_t budget_room;
-  headroom_t guard_room;
-
-  assign scaled = scaled_t'(est_i[issue_core].dyn_full)
-                * scaled_t'(PSTATE_STEPS - 32'(pstate_i[issue_core]));
-  assign budget_room = headroom_t'({1'b0, core_alloc_i[issue_core].budget}) -
-                       headroom_t'({1'b0, est_i[issue_core].leak});
-  assign guard_room  = headroom_t'({1'b0, core_alloc_i[issue_core].guaranteed}) -
-                       headroom_t'({1'b0, est_i[issue_core].leak});
-
-  scaled_t   s1_scaled_q;
-  dpower_t   s1_dyn_full_q;
-  rate_t     s1_rate_q;
-  headroom_t s1_budget_room_q;
-  headroom_t s1_guard_room_q;
-  pstate_t   s1_pstate_q;
+  // STAGE 1: the core's figures
+  dpower_t s1_dyn_full_q;
+  rate_t   s1_rate_q;
+  power_t  s1_leak_q;
+  power_t  s1_budget_q;
+  power_t  s1_guaranteed_q;
+  pstate_t s1_pstate_q;
 
   always_ff @(posedge clk_i) begin
     if (issue_valid) begin
-      s1_scaled_q      <= scaled;
-      s1_dyn_full_q    <= est_i[issue_core].dyn_full;
-      s1_rate_q        <= est_i[issue_core].rate;
-      s1_budget_room_q <= budget_room;
-      s1_guard_room_q  <= guard_room;
-      s1_pstate_q      <= pstate_i[issue_core];
+      s1_dyn_full_q   <= est_i[issue_core].dyn_full;
+      s1_rate_q       <= est_i[issue_core].rate;
+      s1_leak_q       <= est_i[issue_core].leak;
+      s1_budget_q     <= core_alloc_i[issue_core].budget;
+      s1_guaranteed_q <= core_alloc_i[issue_core].guaranteed;
+      s1_pstate_q     <= pstate_i[issue_core];
     end
   end
 
-  // STAGE 2: rate power, odd multiples and the dither
-  product_t dyn;
-  spread_t  spread;
+  // STAGE 2: products and headroom
+  // Every product takes the registered dynamic figure times a small factor of
+  // the P-state, so that no multiply feeds another. 11 D and 13 D are formed
+  // here because they would need two adds from D.
+  logic     [FactorW-1:0] clocks;
+  logic     [FactorW-1:0] spread_factor;
+  scaled_t                scaled;
+  product_t               x11;
+  product_t               x13;
+  spread_t                spread;
 
-  assign dyn    = product_t'(s1_scaled_q);
-  assign spread = spread_t'(s1_scaled_q) * spread_t'(dither_of(stage_core_q[1][3:0]));
+  assign clocks = FactorW'(PSTATE_STEPS - 32'(s1_pstate_q));
+  assign spread_factor = clocks * FactorW'(dither_of(stage_core_q[1][3:0]));
+  assign scaled = scaled_t'(s1_dyn_full_q) * scaled_t'(clocks);
+  assign x11 = product_t'(s1_dyn_full_q) * product_t'(clocks * FactorW'(11));
+  assign x13 = product_t'(s1_dyn_full_q) * product_t'(clocks * FactorW'(13));
+  assign spread = spread_t'(s1_dyn_full_q) * spread_t'(spread_factor);
 
   rate_power_t s2_rate_power_q;
   headroom_t   s2_budget_room_q;
@@ -160,29 +161,23 @@ module hrt_actuator_search
   pstate_t     s2_pstate_q;
   spread_t     s2_spread_q;
   product_t    s2_x1_q;
-  product_t    s2_x3_q;
-  product_t    s2_x5_q;
-  product_t    s2_x7_q;
-  product_t    s2_x9_q;
-  product_t    s2_x15_q;
+  product_t    s2_x11_q;
+  product_t    s2_x13_q;
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_q[1]) begin
       s2_rate_power_q  <= rate_power_t'(s1_dyn_full_q) * rate_power_t'(s1_rate_q);
-      s2_budget_room_q <= s1_budget_room_q;
-      s2_guard_room_q  <= s1_guard_room_q;
+      s2_budget_room_q <= headroom_t'({1'b0, s1_budget_q}) - headroom_t'({1'b0, s1_leak_q});
+      s2_guard_room_q  <= headroom_t'({1'b0, s1_guaranteed_q}) - headroom_t'({1'b0, s1_leak_q});
       s2_pstate_q      <= s1_pstate_q;
       s2_spread_q      <= spread;
-      s2_x1_q          <= dyn;
-      s2_x3_q          <= (dyn << 1) + dyn;
-      s2_x5_q          <= (dyn << 2) + dyn;
-      s2_x7_q          <= (dyn << 3) - dyn;
-      s2_x9_q          <= (dyn << 3) + dyn;
-      s2_x15_q         <= (dyn << 4) - dyn;
+      s2_x1_q          <= product_t'(scaled);
+      s2_x11_q         <= x11;
+      s2_x13_q         <= x13;
     end
   end
 
-  // STAGE 3: rooms and the two multiples that need a second add
+  // STAGE 3: rooms and multiples, one add each
   // Leakage cannot be throttled, so a budget below it leaves no room for the
   // dynamic part and no dither, but still lets a core with no dynamic figure
   // or no rate run at level 0.
@@ -202,19 +197,19 @@ module hrt_actuator_search
     multiple     = '{default: '0};
     multiple[1]  = s2_x1_q;
     multiple[2]  = s2_x1_q << 1;
-    multiple[3]  = s2_x3_q;
+    multiple[3]  = (s2_x1_q << 1) + s2_x1_q;
     multiple[4]  = s2_x1_q << 2;
-    multiple[5]  = s2_x5_q;
-    multiple[6]  = s2_x3_q << 1;
-    multiple[7]  = s2_x7_q;
+    multiple[5]  = (s2_x1_q << 2) + s2_x1_q;
+    multiple[6]  = (s2_x1_q << 2) + (s2_x1_q << 1);
+    multiple[7]  = (s2_x1_q << 3) - s2_x1_q;
     multiple[8]  = s2_x1_q << 3;
-    multiple[9]  = s2_x9_q;
-    multiple[10] = s2_x5_q << 1;
-    multiple[11] = s2_x9_q + (s2_x1_q << 1);
-    multiple[12] = s2_x3_q << 2;
-    multiple[13] = s2_x9_q + (s2_x1_q << 2);
-    multiple[14] = s2_x7_q << 1;
-    multiple[15] = s2_x15_q;
+    multiple[9]  = (s2_x1_q << 3) + s2_x1_q;
+    multiple[10] = (s2_x1_q << 3) + (s2_x1_q << 1);
+    multiple[11] = s2_x11_q;
+    multiple[12] = (s2_x1_q << 3) + (s2_x1_q << 2);
+    multiple[13] = s2_x13_q;
+    multiple[14] = (s2_x1_q << 4) - (s2_x1_q << 1);
+    multiple[15] = (s2_x1_q << 4) - s2_x1_q;
     multiple[16] = s2_x1_q << 4;
   end
 
