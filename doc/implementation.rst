@@ -704,6 +704,27 @@ zero whenever the search is idle. The cycles of the interface specification
 (Stage X) do not change. The worst path at synthesis is now ``pstate_i``
 through the select and the multiply into ``s1_scaled_q``.
 
+The demand rate added the product dyn_full x r (24 by 16 bits) and a step, so
+stage X now ends 36 cycles after its start. With the product in the second
+step and the P-state multiply still behind the 32-way select, 74810d2 met WC
+setup by only +74.4 ps on that same ``pstate_i`` path (19,698 cells). 84c8f2d
+therefore registers the selected figures as read and forms every product in
+the second step from the registered dynamic figure and a small factor of the
+P-state (D, D x m, 11 D, 13 D and dyn_full x r), so that no multiply follows
+another and the remaining multiples need one add each. Both were measured
+by ``make synth UNIT=hrt_actuator_search`` (slack in ps, area in um2).
+
+=====================================  ======  =======  ========  =======  ========  =======
+Commit                                 Cells   Area     WC setup  WC hold  BC setup  BC hold
+=====================================  ======  =======  ========  =======  ========  =======
+74810d2, product after the select      19,698  2,328.8  +74.4     -0.2     +708.3    -25.8
+84c8f2d, products from registers       22,063  2,569.1  +687.8    -0.2     +784.1    -25.8
+=====================================  ======  =======  ========  =======  ========  =======
+
+The worst WC setup path of 84c8f2d is ``nonbudget_level_i`` through the level
+pick into ``target_level_o``. Hold is repaired only in layout, as for every
+unit, and neither version has been through ``make pnr``.
+
 Actuator levels margin
 ~~~~~~~~~~~~~~~~~~~~~~
 
