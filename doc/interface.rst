@@ -233,7 +233,7 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x0210  RATE_SCALE             1      16    10923                    16 / (3 x interval), 20 fraction bits
 0x0214  ISSUE_EVENT            1      4     0                        Event index that counts issued instructions
 0x0218  CAP_TOL_SHIFT          1      3     3                        Cap-limited tolerance, 2^-n of available
-0x021C  BLAME_WEIGHT           16     4     1 for event 0, else 0    Per-event weight of the blame activity
+0x021C  BLAME_WEIGHT           16     4     nominal die, rail trip   Per-event weight of the blame activity and the rail live load
 0x025C  LEAK_TABLE             64     20    0                        Per-core leakage, entry 8t + v, power format
 0x035C  LEAK_V_BASE            1      12    0                        Voltage of breakpoint 0, voltage code
 0x0360  LEAK_V_SHIFT           1      4     8                        Voltage breakpoint spacing 2^n codes
@@ -256,7 +256,7 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x03A4  RAIL_CURRENT_LIMIT     4      16    8000                     Peak current limit per rail, current code (lock bit 3)
 0x03B4  RAIL_KP                1      16    0x0400                   Rail loop proportional gain
 0x03B8  RAIL_KI                1      16    0x0200                   Rail loop integral gain
-0x03BC  RAIL_BUDGET_MAX        1      20    0xFFFFF                  Rail budget ceiling, power format
+0x03BC  RAIL_BUDGET_MAX        1      20    27203                    Rail budget ceiling, power format
 0x03C0  TRIP_LEVEL             1      4     10                       First escalation level
 0x03C4  TRIP_STEP              1      4     2                        Trip level increase per further escalation
 0x03C8  DROPOUT_TIMEOUT        1      8     192                      Cycles without a sample before a rail drops out
@@ -298,11 +298,11 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x0660  RAIL_AHEAD_A           1      16    10597                    Look-ahead step coefficient A, UQ0.16
 0x0664  RAIL_AHEAD_B           1      16    15812                    Look-ahead step coefficient B, UQ0.16
 0x0668  RAIL_AHEAD_SHIFT       1      2     2                        Look-ahead step is 2^n model steps
-0x066C  RAIL_LOAD_GAIN         1      16    36295                    Rail current per unit of activity per cycle, UQ8.8 current code
+0x066C  RAIL_LOAD_GAIN         1      16    1928                     Rail current per unit of activity per cycle, UQ8.8 current code
 0x0670  RAIL_LOAD_OFFSET       1      16    361                      Rail current at zero activity, current code
 0x0674  RAIL_CORRECT_SHIFT     1      3     0                        A sample corrects the model current by 2^-n of its error
 0x0678  RAIL_BIAS_SHIFT        1      3     2                        A sample moves the model bias by 2^-n of its error
-0x067C  RAIL_RISE              1      20    0xFFFFF                  Rail budget ceiling above the rail power, power format
+0x067C  RAIL_RISE              1      20    6800                     Rail budget ceiling above the rail power, power format
 0x0680  CAL_SETTLE             1      4     5                        Windows skipped from a load change, 0 for none
 ======  =====================  =====  ====  =======================  ================================================================
 
@@ -1796,10 +1796,10 @@ RAIL_RISE above the power the rail drew, so a rail budget that is not cut by
 the rail follows the rail power, and it can rise by at most RAIL_RISE over the
 power of the last interval when the cores take up their grants. The first
 sample over the setpoint brings the budget down to the setpoint power at once.
-With RAIL_BUDGET_MAX and RAIL_RISE at their full-scale reset values, the
-integrator would otherwise come down from full scale at RAIL_KI x e a sample,
-which takes more than a thousand intervals, and until then only the trip
-bounds the rail.
+The loop output resets to full scale, and with a RAIL_BUDGET_MAX and RAIL_RISE
+that firmware sets to full scale the integrator would otherwise come down at
+RAIL_KI x e a sample, which takes more than a thousand intervals, and until
+then only the trip would bound the rail.
 
 Upward integration is enabled when all of these hold in the cycle the loop
 starts:
@@ -1855,9 +1855,9 @@ Flagged core      ``core_alloc_i[c].above`` is set, so the core's partition is
 Budget excess     ``core_alloc_i[c].budget - core_alloc_i[c].guaranteed``, the
                   core's budget above its guaranteed portion (never negative,
                   because the guaranteed portion is at most the budget)
-Live excess       The core's live current less its guaranteed portion converted
-                  to current, or 0 when that is negative (defined under the
-                  rail trip)
+Live excess       The core's live power, its live current at
+                  RAIL_NOMINAL_VOLTAGE, less its guaranteed portion, or 0 when
+                  that is negative (defined under the rail trip)
 Live-above core   A core whose live excess is above 0, so that it draws more
                   than its guaranteed portion by the live measure
 Guard level       ``guard_level_i[c]``, the level at which the core's
@@ -1945,8 +1945,8 @@ step.
 The model reads RAIL_LOAD_GAIN, RAIL_LOAD_OFFSET, the four coefficients,
 RAIL_CORRECT_SHIFT and RAIL_BIAS_SHIFT from registered copies, and the rail
 loop reads RAIL_RISE and RAIL_BUDGET_MAX the same way. A commit reaches these
-uses one cycle after it applies. The bias clear and the trip rule see the new
-values in the cycle of the commit.
+uses one cycle after it applies. The bias clear and the over test of the trip
+rule see the new values in the cycle of the commit.
 
 Correction
 ^^^^^^^^^^
@@ -1965,7 +1965,7 @@ Look-ahead
 ^^^^^^^^^^
 
 After the step the model runs eight more steps of H = 32 x 2^RAIL_AHEAD_SHIFT
-cycles with u held, three cycles each in phases 7 to 30, from I0 = I' and
+cycles with u held, two cycles each in phases 7 to 22, from I0 = I' and
 W0 = W' x 2^RAIL_AHEAD_SHIFT:
 
   W(k+1) = W(k) + m(RAIL_AHEAD_A, u - I(k)) - m(RAIL_AHEAD_B, W(k))
@@ -1973,52 +1973,80 @@ W0 = W' x 2^RAIL_AHEAD_SHIFT:
   I(k+1) = I(k) + W(k+1)
 
 RAIL_AHEAD_A and RAIL_AHEAD_B are the coefficients of a step of H cycles. The
-predicted peak P is the largest of I0 to I8. With the reset shift of 2 the
-look-ahead covers 1024 cycles, about half the ring of a typical rail, where
-the first peak after a step lies.
+predicted peak P is the largest of I1 to I8, the forecast ahead of the present
+frame, and is complete in phase 24. I0 is left out because a sample sets the
+model current to its own value (with the reset RAIL_CORRECT_SHIFT of 0), and a
+peak that counted it would trip on every sample of an excursion. With the
+reset shift of 2 the look-ahead covers 1024 cycles, about half the ring of a
+typical rail, where the first peak after a step lies.
 
 Live load
 ^^^^^^^^^
 
-The trip ranks and counts the rail's cores by their live current, the part of
-the model's drive that comes from their own activity. Currents here are in
-eighths of a current code. For core c of the rail:
+The trip ranks and counts the rail's cores by their live power, the part of
+the model's drive that comes from their own activity, taken at the rail's
+nominal voltage. For core c of the rail, with i(c) in eighths of a current
+code and p(c) and x(c) in the power format:
 
   i(c) = floor(S(c) x RAIL_LOAD_GAIN / 2^10) + RAIL_LOAD_OFFSET
 
-  g(c) = floor(``core_alloc_i[c].guaranteed`` x 9638 / 2^12)
+  p(c) = floor(i(c) x RAIL_NOMINAL_VOLTAGE / 2^12)
 
-  x(c) = i(c) - g(c), or 0 when i(c) is at most g(c)
+  x(c) = p(c) - ``core_alloc_i[c].guaranteed``, or 0 when p(c) is at most
+  the guaranteed portion
 
 i(c) is the core's share of the drive u, with RAIL_LOAD_OFFSET split equally
-over the eight cores and the bias left out. g(c) is the guaranteed portion
-converted to current at 0.85 V, the die's nominal voltage (9638 / 2^12 is
-2^3 x 64 / (256 x 0.85) rounded). The constant stands in for a division by
-RAIL_NOMINAL_VOLTAGE. x(c) is the core's live excess, and the core is
-live-above when x(c) is above 0.
+over the eight cores and the bias left out. p(c) is its live power and x(c)
+its live excess, and the core is live-above when x(c) is above 0. Because the
+comparison is made in power, a commit of a new RAIL_NOMINAL_VOLTAGE moves the
+ranking and the live-above bits from the next frame on.
 
-The figures of a frame's loads are formed one core a cycle. Core c's
-guaranteed portion is read in phase c and its x(c) and live-above bit are
-registered at the end of phase c + 3, so all eight hold the figures of one
-frame from phase 11 to phase 3 of the next. RAIL_LOAD_GAIN and
-RAIL_LOAD_OFFSET are the registered copies that the model step uses.
+The figures of a frame's loads are formed one core a cycle. S(c) is read in
+phase c, p(c) is registered at the end of phase c + 3, and the guaranteed
+portion is read in phase c + 3 and registered, so x(c) and the live-above bit
+are registered at the end of phase c + 4. All eight hold the figures of one
+frame from phase 12 to phase 4 of the next. RAIL_LOAD_GAIN, RAIL_LOAD_OFFSET
+and RAIL_NOMINAL_VOLTAGE are read from registered copies that follow a commit
+one cycle later.
 
 Order and sums
 ^^^^^^^^^^^^^^
 
-In phase 11 each core is marked as a candidate when it is flagged and its
+In phase 12 each core is marked as a candidate when it is flagged and its
 present level, the larger of ``slow_level_i[c]`` and its trip level, is below
 its keep level. Candidates are ordered by x(c), largest first, with ties going
 to the lower core index. For each core, A(c) is the sum of x over the
-candidates ahead of it in that order, formed in phases 12 to 19, and the core's
-threshold is
+candidates ahead of it in that order, formed in phases 13 to 20. A candidate
+with no candidate ahead of it is the first candidate. The candidate marks, the
+order, A(c) and the live-above bits used at an evaluation are those of the
+same frame.
 
-  T(c) = RAIL_CURRENT_LIMIT[r] x 2^8 + A(c) x 2^5
+The excess that the candidates must cover is also taken in power, at the
+nominal voltage. The forecast excess E and the sample excess Ey of a sample
+with current y are
 
-in the model's current format, with the limit as it stands one cycle before
-the evaluation. A candidate with no candidate ahead of it is the first
-candidate. The candidate marks, the order, A(c) and the live-above bits used at
-an evaluation are those of the same frame.
+  E  = floor((P - RAIL_CURRENT_LIMIT[r] x 2^8) x RAIL_NOMINAL_VOLTAGE / 2^17)
+
+  Ey = floor((y - RAIL_CURRENT_LIMIT[r]) x RAIL_NOMINAL_VOLTAGE / 2^9)
+
+E is formed from P in phases 25 and 26. Ey is formed in the cycle the sample
+is at the guard input. Both read the registered copies of the limit and the
+voltage, which follow a commit one cycle later. E is negative when the forecast
+stays at or under the limit.
+
+The guard turns a level into power in one place. A raise of candidate c to
+its keep level is counted as removing x(c) from the excess. By the rule of
+stage E, a core at a level issues the lower of its demand rate and the level's
+slots, and stage X takes the guard level as the lowest level whose draw by
+that rule fits the guaranteed portion. A core with a guaranteed portion
+therefore draws at its keep level at least that portion and less than that
+portion plus one level's power. Its raise removes at most x(c), and up to one
+level's power less. A core whose demand rate already lies below the keep
+level's slots removes nothing. Any shortfall shows in the forecast of the next
+evaluation that sees the raised levels, which raises the next candidates. The
+guard makes no other conversion between levels and power. The escalation
+levels come from TRIP_LEVEL and TRIP_STEP, and the guard levels come from
+stage X.
 
 Trip rule
 ^^^^^^^^^
@@ -2027,21 +2055,33 @@ The trip is evaluated in phase 31. The rail is over when the predicted peak P
 is above RAIL_CURRENT_LIMIT[r] x 2^8 or when a sample trip is pending.
 
 A sample trip is armed after reset. A valid sample at the guard input with a
-current y above RAIL_CURRENT_LIMIT[r] sets a pending sample trip with that y
+current y above RAIL_CURRENT_LIMIT[r] sets a pending sample trip with its Ey
 when the sample trip is armed, and disarms it. A valid sample at or below the
 limit arms it again. A sample in phase 31 counts for the next evaluation. The
 sample trip therefore fires once per excursion over the limit, so it does not
-trip on every other sample of a rail held at its setpoint by the rail loop.
+trip on every other sample of a rail held at its setpoint by the rail loop,
+and the later samples of an excursion do not trip by themselves. They act
+through the model, which each of them corrects.
+
+The last sample is the latest valid sample at the guard input before phase
+31. It is over when its current is above RAIL_CURRENT_LIMIT[r]. After reset,
+before any sample, it is not over.
 
 =======================================  ================================================
 Evaluation                               Action
 =======================================  ================================================
-Not over                                 every trip level of the rail returns to 0 and
+Not over, last sample not over           every trip level of the rail returns to 0 and
                                          escalation ends
+Not over, last sample over               none, the trip levels and escalation levels hold
 Over, first evaluation after a raise     none, because the frame between does not show
                                          the raised levels in its load yet
 Over, otherwise                          one raise, and ``rail_trip_o[r]`` pulses
 =======================================  ================================================
+
+The trip levels are held while the last sample is over because the rail lags
+a cut by several samples (a cut shows about 2% of its size at the next sample
+and 8% at the one after), so releasing them on the forecast alone would undo
+the cut while the rail is still over its limit.
 
 A pending sample trip is cleared by every evaluation except the first after a
 raise, so it is never lost to that evaluation.
@@ -2050,22 +2090,24 @@ A raise with at least one candidate is a first-stage raise. It raises every
 candidate c for which one of these holds to its keep level:
 
 - c is the first candidate,
-- T(c) is below P, so the candidates ahead of it do not cover the predicted
-  excess P - RAIL_CURRENT_LIMIT[r] x 2^8,
-- a sample trip is pending and T(c) is below y x 2^8.
+- A(c) is below E, so the candidates ahead of it do not cover the forecast
+  excess,
+- a sample trip is pending and A(c) is below its Ey.
 
-A raised core therefore counts as removing its live excess from the predicted
-excess, and cores are raised in order until the excess is covered, all in one
-evaluation. The answer to a step does not grow with the number of cores that
-stepped. A candidate whose flag has fallen by the evaluation is not raised.
-When every core the rule picks has lost its flag, no level changes and the
-next evaluation is not skipped, although ``rail_trip_o[r]`` still pulses.
+Cores are raised in order until the excess is covered, all in one evaluation,
+so the answer to a step does not grow with the number of cores that stepped.
+A candidate whose flag has fallen by the evaluation is not raised. When every
+core the rule picks has lost its flag, no level changes and the next
+evaluation is not skipped, although ``rail_trip_o[r]`` still pulses.
 
 Escalation
 ^^^^^^^^^^
 
 A raise with no candidate is an escalation, which pulses ``rail_guard_o[r]``
-(EV_RAIL_GUARD and GUARD_BREAK). It goes to one of two groups, each with its
+(EV_RAIL_GUARD and GUARD_BREAK). Since a later sample of an excursion sets no
+pending trip, an escalation comes from the forecast, which includes every
+sample's correction and, from the second evaluation after a raise, the load
+at the raised levels. An escalation goes to one of two groups, each with its
 own escalation level. The first escalation of a group sets its level to
 TRIP_LEVEL, and each further one adds TRIP_STEP, saturating at 15.
 
@@ -2078,7 +2120,8 @@ TRIP_LEVEL, and each further one adds TRIP_STEP, saturating at 15.
 
 Cores drawing above their guaranteed portions by the live measure are thus
 taken up to 15 before a core at or below its guaranteed portion is raised
-past its keep level. Both groups end when the rail is not over.
+past its keep level. Both groups end at the evaluation that returns the trip
+levels to 0.
 
 Timing
 ^^^^^^
@@ -2087,15 +2130,15 @@ Timing
 cycle after the evaluation. The actuator takes ``trip_level_o`` as its
 ``trip_level_i`` in the same cycle and registers it into the throttle, so a
 core raised by the evaluation in phase 31 shows its new throttle in phase 1.
-Raises of one rail are therefore at least 64 cycles apart. A sample over the limit at the guard input in cycle t, with the
-sample trip armed, causes a raise by cycle t + 65. Releasing the trip level
-lowers no core by itself. The actuator keeps the raised slow level, and the
-release goes through grants.
+Raises of one rail are therefore at least 64 cycles apart. A sample over the
+limit at the guard input in cycle t, with the sample trip armed, causes a
+raise by cycle t + 65. Releasing the trip level lowers no core by itself. The
+actuator keeps the raised slow level, and the release goes through grants.
 
 A load step that starts in frame F is first seen by the evaluation at the end
 of frame F + 1, with the part of the step that fell in F, and in full by the
 evaluation at the end of F + 2. When the flagged cores below their keep levels
-can cover the predicted excess as counted above, the step is answered by one
+can cover the forecast excess as counted above, the step is answered by one
 raise, at the end of F + 1 for a step that fills frame F. The next evaluation
 is skipped and the one after it, at the end of F + 3, is the first to see the
 raised levels over a whole frame, so the prediction is safe three evaluations
@@ -2108,27 +2151,61 @@ reset values), and the second as many again, so the worst case from a step to
 a safe prediction is 5 + 2 x 2 x 4 = 21 evaluations (672 cycles) with the reset
 values.
 
+Nominal die
+^^^^^^^^^^^
+
+The rail registers reset to a nominal rail of this die, so the rails are
+protected before firmware writes a register. The nominal die is the one the
+testbench plant models. Its rails run at 0.85 V from a regulator whose rail
+rings with a period of 2,000 cycles and a damping ratio of 0.3. A core leaks
+0.6 W at 0.85 V and 60 degrees C. Each event costs the power below for one
+count a cycle at 0.85 V, so event e counted n times in a cycle draws n times
+its figure.
+
+=====  =========  =======  =====  =========  =======
+Event  Power (W)  Weight   Event  Power (W)  Weight
+=====  =========  =======  =====  =========  =======
+0      1.10       11       8      0.20       2
+1      0.30       3        9      0.70       7
+2      0.55       6        10     1.30       13
+3      0.45       5        11     0.75       8
+4      0.90       9        12     0.60       6
+5      0.90       9        13     0.95       10
+6      0.90       9        14     0.30       3
+7      0.90       9        15     0.10       1
+=====  =========  =======  =====  =========  =======
+
+Event 0 counts issued instructions. Per issued instruction, the standard mix
+has 0.50 of event 1, 0.30 of event 2, 0.15 of events 3 and 8, 0.05 of events
+4 to 7, 9, 12 and 14, 0.02 of event 10, 0.10 of event 11 and 0.01 of event
+13, and costs 1.883 W. The vector mix has 0.70 of each of events 4 to 7 and
+costs 4.223 W, and the virus has 0.55 of each of events 1 to 14 and costs
+6.435 W. Event 15 counts cycles in which a core wanted to issue and could not.
+
 Reset values
 ^^^^^^^^^^^^
 
-The rail registers reset to a nominal rail of this die, so the rails are
-protected before firmware writes a register. A core draws 0.6 W of leakage at
-0.85 V and 60 degrees C. The standard instruction mix of the testbench plant
-costs 1.883 W per issued instruction, and the vector mix, the heaviest mix of
-ordinary code, 4.223 W.
-
-- RAIL_LOAD_GAIN is the current of one issued instruction of the standard mix,
-  1.883 / 0.85 = 2.215 A or 141.78 codes, so 36295 in UQ8.8. It counts issued
-  instructions because the reset BLAME_WEIGHT does.
+- BLAME_WEIGHT of event e is its power in tenths of a watt, rounded half up,
+  the weight column above. One unit of activity a cycle is then 0.1 W at
+  0.85 V, and the weights put the standard mix at 1.911 W, the vector mix at
+  4.251 W and the virus at 6.545 W an instruction, within 1.8% of the die. The
+  droop blame reads the same weights.
+- RAIL_LOAD_GAIN is the current of one unit of activity a cycle,
+  0.1 / 0.85 = 0.11765 A or 7.529 codes, so 1928 in UQ8.8.
 - RAIL_LOAD_OFFSET is the leakage of eight cores, 8 x 0.6 / 0.85 = 5.65 A,
   so 361.
 - RAIL_CURRENT_LIMIT is eight cores issuing 3 vector instructions a cycle plus
   their leakage, (8 x 3 x 4.223 + 4.8) / 0.85 = 124.9 A, rounded to 125 A
   (8000), and RAIL_MARGIN is a tenth of it, 12.5 A (800).
-- The model coefficients are those of the plant's rail, T = 2000 and z = 0.3.
+- RAIL_BUDGET_MAX is the limit's power at the nominal voltage in the rail
+  power format, floor(8000 x 0x6CD / 2^9) = 27203 (106.26 W).
+- RAIL_RISE is a quarter of that, 6800 (26.56 W), so the budget of an idle
+  rail can reach its ceiling in four intervals.
+- The model coefficients are those of the nominal rail, T = 2000 and z = 0.3.
 
-A power virus on a rail with the reset values is bounded by this limit, while
-the heavy and vector workloads of the testbench plant stay below the setpoint.
+A power virus on a rail with the reset values is predicted as the plant draws
+it and is bounded by the limit, while the heavy and vector workloads of the
+testbench plant stay below the setpoint.
 
 Dropout
 ~~~~~~~
