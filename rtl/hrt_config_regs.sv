@@ -47,7 +47,23 @@ module hrt_config_regs
     // 16 / (3 x 512) with 20 fraction bits, rounded
     settings.rate_scale         = 16'd10923;
     settings.cap_tol_shift      = 3'd3;
-    settings.blame_weight[0]    = 4'd1;
+    // Nominal die: each event's power in tenths of a watt at 0.85 V
+    settings.blame_weight[0]    = 4'd11;
+    settings.blame_weight[1]    = 4'd3;
+    settings.blame_weight[2]    = 4'd6;
+    settings.blame_weight[3]    = 4'd5;
+    settings.blame_weight[4]    = 4'd9;
+    settings.blame_weight[5]    = 4'd9;
+    settings.blame_weight[6]    = 4'd9;
+    settings.blame_weight[7]    = 4'd9;
+    settings.blame_weight[8]    = 4'd2;
+    settings.blame_weight[9]    = 4'd7;
+    settings.blame_weight[10]   = 4'd13;
+    settings.blame_weight[11]   = 4'd8;
+    settings.blame_weight[12]   = 4'd6;
+    settings.blame_weight[13]   = 4'd10;
+    settings.blame_weight[14]   = 4'd3;
+    settings.blame_weight[15]   = 4'd1;
     settings.leak_v_shift       = 4'd8;
     settings.leak_t_shift       = 4'd8;
 
@@ -69,24 +85,24 @@ module hrt_config_regs
     settings.rail_current_limit = {NUM_RAILS{CURRENT_W'(8000)}};  // 125 A
     settings.rail_kp            = 16'h0400;
     settings.rail_ki            = 16'h0200;
-    settings.rail_budget_max    = POWER_MAX;
+    settings.rail_budget_max    = power_t'(27203);  // 125 A at 0.85 V
     settings.trip_level         = 4'd10;
     settings.trip_step          = 4'd2;
     settings.dropout_timeout    = 8'd192;
     settings.rail_margin        = CURRENT_W'(800);  // 12.5 A
     settings.rail_nominal_voltage = VOLTAGE_W'(12'h6CD);  // 0.85 V
-    // Nominal rail: a 2,000-cycle ring with damping 0.3, 2.215 A per issued
-    // instruction and 5.65 A of leakage
+    // Nominal rail: a 2,000-cycle ring with damping 0.3, 0.1 W at 0.85 V per
+    // unit of activity and 5.65 A of leakage
     settings.rail_model_a = 16'd662;
     settings.rail_model_b = 16'd3953;
     settings.rail_ahead_a = 16'd10597;
     settings.rail_ahead_b = 16'd15812;
     settings.rail_ahead_shift = 2'd2;
-    settings.rail_load_gain = 16'd36295;
+    settings.rail_load_gain = 16'd1928;
     settings.rail_load_offset = CURRENT_W'(361);
     settings.rail_correct_shift = 3'd0;
     settings.rail_bias_shift = 3'd2;
-    settings.rail_rise = POWER_MAX;
+    settings.rail_rise = power_t'(6800);
 
     for (int unsigned i = 0; i < NUM_SENSORS; i++) begin
       settings.sensor_hotspot[i] = HOTSPOT_IDX_W'(i / 5);

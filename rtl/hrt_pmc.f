@@ -4,6 +4,9 @@ rtl/hrt_reset_sync.sv
 rtl/hrt_ram_sp.sv
 rtl/hrt_divider.sv
 rtl/hrt_pi_loop.sv
+rtl/hrt_rail_model.sv
+rtl/hrt_rail_rank.sv
+rtl/hrt_rail_loop.sv
 rtl/hrt_rail_guard.sv
 rtl/hrt_droop_agent.sv
 rtl/hrt_actuator_search.sv

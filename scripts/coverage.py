@@ -13,7 +13,7 @@ UNITS = [
     ("droop agent", ["hrt_droop_agent.sv"]),
     ("activity estimator", ["hrt_activity_estimator.sv", "hrt_estimator_*.sv"]),
     ("calibration", ["hrt_calibration*.sv"]),
-    ("limit controller", ["hrt_limit_*.sv", "hrt_rail_guard*.sv"]),
+    ("limit controller", ["hrt_limit_*.sv", "hrt_rail_*.sv"]),
     ("thermal limiter", ["hrt_thermal_*.sv"]),
     ("allocator", ["hrt_allocator*.sv"]),
     ("actuator", ["hrt_actuator*.sv"]),

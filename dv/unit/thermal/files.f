@@ -1,5 +1,8 @@
 rtl/hrt_pkg.sv
 rtl/hrt_pi_loop.sv
+rtl/hrt_rail_model.sv
+rtl/hrt_rail_rank.sv
+rtl/hrt_rail_loop.sv
 rtl/hrt_rail_guard.sv
 rtl/hrt_limit_sample.sv
 rtl/hrt_limit_package.sv
