@@ -39,21 +39,9 @@ module hrt_rail_guard
   localparam int unsigned CoreLoadWidth = ACTIVITY_W + PhaseWidth;
   localparam int unsigned ExcessWidth = 24;
 
-  // FRAME
-  // Every rail counts the same phase from reset
-  logic [PhaseWidth-1:0] phase_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_q <= '0;
-    end else begin
-      phase_q <= phase_q + 1'b1;
-    end
-  end
-
   // MODEL AND LOOK-AHEAD
   logic        [CORES_PER_RAIL-1:0][CoreLoadWidth-1:0] core_load;
-  logic                                                forecast_over;
+  logic signed [     CURRENT_W+9:0]                    forecast_peak;
   logic signed [   ExcessWidth-1:0]                    forecast_excess;
   logic                                                raise;
 
@@ -64,7 +52,6 @@ module hrt_rail_guard
   ) u_model (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .phase_i          (phase_q),
       .activity_i       (activity_i),
       .sample_valid_i   (sample_valid_i),
       .sample_current_i (sample_current_i),
@@ -80,7 +67,7 @@ module hrt_rail_guard
       .correct_shift_i  (cfg_i.rail_correct_shift),
       .bias_shift_i     (cfg_i.rail_bias_shift),
       .core_load_o      (core_load),
-      .forecast_over_o  (forecast_over),
+      .forecast_peak_o  (forecast_peak),
       .forecast_excess_o(forecast_excess),
       .peak_o           (peak_o)
   );
@@ -93,7 +80,6 @@ module hrt_rail_guard
   ) u_rank (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .phase_i          (phase_q),
       .core_load_i      (core_load),
       .core_alloc_i     (core_alloc_i),
       .guard_level_i    (guard_level_i),
@@ -106,7 +92,7 @@ module hrt_rail_guard
       .load_offset_i    (cfg_i.rail_load_offset),
       .trip_level_i     (cfg_i.trip_level),
       .trip_step_i      (cfg_i.trip_step),
-      .forecast_over_i  (forecast_over),
+      .forecast_peak_i  (forecast_peak),
       .forecast_excess_i(forecast_excess),
       .trip_level_o     (trip_level_o),
       .live_above_o     (live_above_o),
@@ -139,8 +125,8 @@ module hrt_rail_guard
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) trip_o |-> phase_q == '0)
-  else $error("hrt_rail_guard: trip outside phase 0");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trip_o |=> !trip_o)
+  else $error("hrt_rail_guard: trip pulse longer than one cycle");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) guard_o |-> trip_o)
   else $error("hrt_rail_guard: guard break without a trip");

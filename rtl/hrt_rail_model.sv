@@ -11,7 +11,6 @@ module hrt_rail_model
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                                        rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic        [    PhaseWidth-1:0]                            phase_i,
     input  logic        [CORES_PER_RAIL-1:0][           ACTIVITY_W-1:0] activity_i,
     input  logic                                                        sample_valid_i,
     input  logic        [     CURRENT_W-1:0]                            sample_current_i,
@@ -27,7 +26,7 @@ module hrt_rail_model
     input  logic        [               2:0]                            correct_shift_i,
     input  logic        [               2:0]                            bias_shift_i,
     output logic        [CORES_PER_RAIL-1:0][ACTIVITY_W+PhaseWidth-1:0] core_load_o,
-    output logic                                                        forecast_over_o,
+    output logic signed [     CURRENT_W+9:0]                            forecast_peak_o,
     output logic signed [   ExcessWidth-1:0]                            forecast_excess_o,
     output logic        [     CURRENT_W-1:0]                            peak_o
 );
@@ -79,6 +78,18 @@ module hrt_rail_model
 
   localparam state_t StateMax = {1'b0, {(StateWidth - 1) {1'b1}}};
   localparam state_t StateMin = {1'b1, {(StateWidth - 1) {1'b0}}};
+
+  // FRAME
+  // Every block of every rail counts the same phase from reset
+  phase_t phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= phase_q + 1'b1;
+    end
+  end
 
   // ARITHMETIC
   typedef logic signed [StateWidth+GuardBits-1:0] wide_t;
@@ -137,7 +148,7 @@ module hrt_rail_model
     end else begin
       activity_sum_q <= activity_sum;
       activity_q     <= activity_i;
-      if (phase_i == phase_t'(PhaseEvaluate)) begin
+      if (phase_q == phase_t'(PhaseEvaluate)) begin
         frame_load_q <= load_acc_q + LoadWidth'(activity_sum_q);
         load_acc_q   <= '0;
         for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
@@ -192,11 +203,11 @@ module hrt_rail_model
 
   // Look-ahead steps take two cycles: the multiply on odd phases, the update
   // of rate, level and difference on the even phase after it.
-  assign ahead_multiply = (phase_i > phase_t'(PhaseAhead)) &&
-                          (phase_i < phase_t'(PhaseAheadLast)) && phase_i[0];
-  assign ahead_update = (phase_i > phase_t'(PhaseAhead + 1)) &&
-                        (phase_i <= phase_t'(PhaseAheadLast)) && !phase_i[0];
-  assign model_multiply = (phase_i == phase_t'(PhaseMultiply));
+  assign ahead_multiply = (phase_q > phase_t'(PhaseAhead)) &&
+                          (phase_q < phase_t'(PhaseAheadLast)) && phase_q[0];
+  assign ahead_update = (phase_q > phase_t'(PhaseAhead + 1)) &&
+                        (phase_q <= phase_t'(PhaseAheadLast)) && !phase_q[0];
+  assign model_multiply = (phase_q == phase_t'(PhaseMultiply));
 
   assign operand_a = model_multiply ? narrow(diff_q) : narrow(ahead_diff_q);
   assign operand_b = model_multiply ? narrow(rate_q) : narrow(ahead_rate_q);
@@ -223,8 +234,8 @@ module hrt_rail_model
       correct_shift_q <= '0;
       bias_shift_q    <= '0;
     end else begin
-      coef_a_q        <= (phase_i == phase_t'(PhaseDiff)) ? model_a_i : ahead_a_i;
-      coef_b_q        <= (phase_i == phase_t'(PhaseDiff)) ? model_b_i : ahead_b_i;
+      coef_a_q        <= (phase_q == phase_t'(PhaseDiff)) ? model_a_i : ahead_a_i;
+      coef_b_q        <= (phase_q == phase_t'(PhaseDiff)) ? model_b_i : ahead_b_i;
       correct_shift_q <= correct_shift_i;
       bias_shift_q    <= bias_shift_i;
     end
@@ -256,7 +267,7 @@ module hrt_rail_model
         product_a_q <= operand_a * $signed({1'b0, coef_a_q});
         product_b_q <= operand_b * $signed({1'b0, coef_b_q});
       end
-      unique case (phase_i)
+      unique case (phase_q)
         phase_t'(PhaseProduct): load_product_q <= frame_load_q * load_gain_q;
         phase_t'(PhaseDrive):   drive_q <= add3(load_current, offset_current, bias_q);
         phase_t'(PhaseDiff):    diff_q <= step3(drive_q, '0, level_q);
@@ -282,7 +293,7 @@ module hrt_rail_model
       if (sample_valid_i) begin
         innovation_q       <= step3(measured, '0, level_q);
         innovation_valid_q <= 1'b1;
-      end else if (phase_i == phase_t'(PhaseLevel)) begin
+      end else if (phase_q == phase_t'(PhaseLevel)) begin
         innovation_valid_q <= 1'b0;
       end
     end
@@ -300,7 +311,7 @@ module hrt_rail_model
       peak_q        <= '0;
       peak_o        <= '0;
     end else begin
-      if (phase_i == phase_t'(PhaseAhead)) begin
+      if (phase_q == phase_t'(PhaseAhead)) begin
         ahead_level_q <= level_q;
         ahead_rate_q  <= ahead_start_rate;
         ahead_diff_q  <= step3(drive_q, '0, level_q);
@@ -311,12 +322,12 @@ module hrt_rail_model
         ahead_diff_q  <= step3(ahead_diff_q, '0, ahead_rate_next);
       end
 
-      if ((phase_i >= phase_t'(PhasePeakFirst)) && (phase_i <= phase_t'(PhasePeakLast)) &&
+      if ((phase_q >= phase_t'(PhasePeakFirst)) && (phase_q <= phase_t'(PhasePeakLast)) &&
           (ahead_level_q > peak_q)) begin
         peak_q <= ahead_level_q;
       end
 
-      if (phase_i == phase_t'(PhaseEvaluate)) begin
+      if (phase_q == phase_t'(PhaseEvaluate)) begin
         if (peak_q[StateWidth-1]) begin
           peak_o <= '0;
         end else if (|peak_q[StateWidth-2:StateFrac+CURRENT_W]) begin
@@ -328,8 +339,7 @@ module hrt_rail_model
     end
   end
 
-  // The over test reads the limit of the evaluation cycle itself
-  assign forecast_over_o = peak_q > state_t'({current_limit_i, {StateFrac{1'b0}}});
+  assign forecast_peak_o = peak_q;
 
   // FORECAST EXCESS
   // (P - limit) x voltage, with the limit and voltage from registered copies
@@ -347,11 +357,11 @@ module hrt_rail_model
     end else begin
       limit_q   <= current_limit_i;
       voltage_q <= nominal_voltage_i;
-      if (phase_i == phase_t'(PhaseExcessDiff)) begin
+      if (phase_q == phase_t'(PhaseExcessDiff)) begin
         excess_diff_q <= ExcessDiffWidth'(peak_q) -
             ExcessDiffWidth'($signed({1'b0, limit_q, {StateFrac{1'b0}}}));
       end
-      if (phase_i == phase_t'(PhaseExcessProduct)) begin
+      if (phase_q == phase_t'(PhaseExcessProduct)) begin
         excess_product_q <= excess_diff_q * $signed({1'b0, voltage_q});
       end
     end
@@ -368,7 +378,7 @@ module hrt_rail_model
   else $error("hrt_rail_model: look-ahead multiply and update in one cycle");
 
   // The forecast excess is complete before the evaluation reads it
-  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_i == phase_t'(PhaseEvaluate) |->
+  assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q == phase_t'(PhaseEvaluate) |->
                    $stable(
       excess_product_q
   ))

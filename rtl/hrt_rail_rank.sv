@@ -11,7 +11,6 @@ module hrt_rail_rank
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic            [    PhaseWidth-1:0]                            phase_i,
     input  logic            [CORES_PER_RAIL-1:0][ACTIVITY_W+PhaseWidth-1:0] core_load_i,
     // Only the flag and the guaranteed portion are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -27,7 +26,7 @@ module hrt_rail_rank
     input  logic            [     CURRENT_W-1:0]                            load_offset_i,
     input  level_t                                                          trip_level_i,
     input  level_t                                                          trip_step_i,
-    input  logic                                                            forecast_over_i,
+    input  logic signed     [     CURRENT_W+9:0]                            forecast_peak_i,
     input  logic signed     [   ExcessWidth-1:0]                            forecast_excess_i,
     output level_t          [CORES_PER_RAIL-1:0]                            trip_level_o,
     output logic            [CORES_PER_RAIL-1:0]                            live_above_o,
@@ -68,6 +67,18 @@ module hrt_rail_rank
   typedef logic [SumWidth-1:0] sum_t;
   typedef logic signed [CompareWidth-1:0] compare_t;
 
+  // FRAME
+  // Every block of every rail counts the same phase from reset
+  phase_t phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= phase_q + 1'b1;
+    end
+  end
+
   // SETTINGS COPIES
   logic [RAIL_COEF_W-1:0] load_gain_q;
   logic [  CURRENT_W-1:0] load_offset_q;
@@ -106,9 +117,9 @@ module hrt_rail_rank
   logic                           excess_write;
   logic                           live_above;
 
-  assign guaranteed_lane = lane_t'(phase_i - phase_t'(PhasePower));
-  assign excess_lane = lane_t'(phase_i - phase_t'(PhaseExcess));
-  assign excess_write = (phase_i >= phase_t'(PhaseExcess)) && (phase_i < phase_t'(PhaseRank));
+  assign guaranteed_lane = lane_t'(phase_q - phase_t'(PhasePower));
+  assign excess_lane = lane_t'(phase_q - phase_t'(PhaseExcess));
+  assign excess_write = (phase_q >= phase_t'(PhaseExcess)) && (phase_q < phase_t'(PhaseRank));
   assign live_power_product = PowerProductWidth'(live_current_q) * PowerProductWidth'(voltage_q);
   assign live_above = live_power_q > live_t'(guaranteed_q);
 
@@ -122,7 +133,7 @@ module hrt_rail_rank
       excess_q       <= '0;
       live_above_q   <= '0;
     end else begin
-      live_load_q    <= core_load_i[lane_t'(phase_i)];
+      live_load_q    <= core_load_i[lane_t'(phase_q)];
       live_product_q <= LoadProductWidth'(live_load_q) * LoadProductWidth'(load_gain_q);
       live_current_q <= live_t'(live_product_q >> LiveShift) + live_t'(load_offset_q);
       live_power_q   <= live_t'(live_power_product >> PowerShift);
@@ -169,8 +180,8 @@ module hrt_rail_rank
     end
   end
 
-  assign sum_lane = lane_t'(phase_i - phase_t'(PhaseSum));
-  assign sum_step = (phase_i >= phase_t'(PhaseSum)) && (phase_i <= phase_t'(PhaseSumLast));
+  assign sum_lane = lane_t'(phase_q - phase_t'(PhaseSum));
+  assign sum_step = (phase_q >= phase_t'(PhaseSum)) && (phase_q <= phase_t'(PhaseSumLast));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -179,7 +190,7 @@ module hrt_rail_rank
       ahead_q     <= '0;
       ahead_sum_q <= '0;
     end else begin
-      if (phase_i == phase_t'(PhaseRank)) begin
+      if (phase_q == phase_t'(PhaseRank)) begin
         candidate_q <= candidate;
         ahead_q     <= ahead;
         ahead_sum_q <= '0;
@@ -224,7 +235,7 @@ module hrt_rail_rank
       if (sample_trip) begin
         sample_pending_q <= 1'b1;
         sample_excess_q  <= ExcessWidth'(sample_product >>> RAIL_POWER_SHIFT);
-      end else if ((phase_i == phase_t'(PhaseEvaluate)) && !settle_q) begin
+      end else if ((phase_q == phase_t'(PhaseEvaluate)) && !settle_q) begin
         sample_pending_q <= 1'b0;
       end
     end
@@ -234,6 +245,7 @@ module hrt_rail_rank
   // A candidate is raised while the candidates ahead of it leave part of the
   // forecast excess, or that of the pending sample, uncovered.
   logic                          evaluate;
+  logic                          forecast_over;
   logic                          over;
   logic                          release_levels;
   logic                          raise;
@@ -261,8 +273,10 @@ module hrt_rail_rank
     return sum[LEVEL_W] ? level_t'(LEVEL_MAX) : sum[LEVEL_W-1:0];
   endfunction
 
-  assign evaluate = (phase_i == phase_t'(PhaseEvaluate));
-  assign over = forecast_over_i || sample_pending_q;
+  assign evaluate = (phase_q == phase_t'(PhaseEvaluate));
+  // The over test reads the limit of the evaluation cycle itself
+  assign forecast_over = forecast_peak_i > $signed({2'b00, current_limit_i, 8'b0});
+  assign over = forecast_over || sample_pending_q;
   assign release_levels = evaluate && !over && sample_armed_q;
   assign raise = evaluate && over && !settle_q;
   assign first_stage = |candidate_q;
@@ -346,7 +360,7 @@ module hrt_rail_rank
   else $error("hrt_rail_rank: guard break without a trip");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) trip_o |-> $past(
-      phase_i
+      phase_q
   ) == phase_t'(PhaseEvaluate))
   else $error("hrt_rail_rank: trip outside the evaluation phase");
 
