@@ -951,7 +951,11 @@ rail_guard      The rail model against an integer model, every trip evaluation a
                 a reference of the trip rule, a step of all eight cores answered in
                 one evaluation, ranking by live excess where the budget excess ranks
                 the other way, escalation order, the sample trip once per excursion,
-                rail loop
+                no escalation on later samples while the forecast is under the limit
+                and the levels held while the last sample is over, the ranking after
+                a change of ``RAIL_NOMINAL_VOLTAGE``, the rail loop, and every rail
+                register at reset against the nominal die with the reset model's
+                prediction of a heavy standard mix and a virus within 2% of the die
 thermal         Hotspot maximum, invalid and stale sensors, critical flag, levels,
                 live-above cores first in the escalation
 allocator       Shares against a real-arithmetic weighted max-min, scaled minimums,

@@ -59,6 +59,27 @@ module tb_hrt_rail_guard;
       .budget_o        (budget)
   );
 
+  // RESET CONFIGURATION
+  // The register block's active set after reset, never written
+  hrt_cfg_t reset_cfg;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hrt_config_regs u_regs (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .write_i (1'b0),
+      .index_i ('0),
+      .wdata_i ('0),
+      .strb_i  ('0),
+      .apply_i (1'b0),
+      .t0_i    (1'b0),
+      .shadow_o(),
+      .active_o(reset_cfg),
+      .window_o(),
+      .words_o ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // CLOCK
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -139,7 +160,7 @@ module tb_hrt_rail_guard;
     ahead_level = m_level;
     ahead_rate  = sat(m_rate <<< cfg.rail_ahead_shift);
     diff        = sat(drive - m_level);
-    peak_state  = m_level;
+    peak_state  = StateMin;
     for (int k = 0; k < AheadSteps; k++) begin
       ahead_rate = sat(ahead_rate + scaled(diff, longint'(cfg.rail_ahead_a))
                        - scaled(ahead_rate, longint'(cfg.rail_ahead_b)));
@@ -154,9 +175,9 @@ module tb_hrt_rail_guard;
   endfunction
 
   // REFERENCE MODEL OF THE TRIP
-  // Live figures in eighths of a current code, thresholds in the model's
-  // current format, as the specification's rail trip defines them.
-  localparam longint GuaranteedScale = 9638;
+  // Live currents in eighths of a current code, live power, excess and the
+  // excess to cover in the power format, as the specification's rail trip
+  // defines them.
 
   longint m_core_acc [CORES_PER_RAIL];
   longint m_core_prev[CORES_PER_RAIL];
@@ -174,12 +195,14 @@ module tb_hrt_rail_guard;
   int     r_level_b;
   bit     r_armed;
   bit     r_pending;
-  longint r_sample;
+  longint r_sample_excess;
+  longint r_forecast_excess;
   bit     r_expect_trip;
   bit     r_expect_guard;
   bit     trip_check;
   int unsigned r_first_raises;  // first-stage raises that changed a level
   int unsigned r_raised_cores;  // cores raised by them
+  int unsigned r_holds;  // evaluations that held the levels on the last sample
 
   function automatic int keep_of(int lane);
     if (core_alloc[lane].guaranteed == '0 || guard_level[lane] == '0) return int'(guard_level[lane]);
@@ -205,22 +228,25 @@ module tb_hrt_rail_guard;
     r_level_b      = 0;
     r_armed        = 1;
     r_pending      = 0;
-    r_sample       = 0;
+    r_sample_excess   = 0;
+    r_forecast_excess = 0;
     r_expect_trip  = 0;
     r_expect_guard = 0;
   endfunction
 
-  // Phase 11: live figures of the last frame's loads, candidates and sums
+  // Phase 12: live figures of the last frame's loads, candidates and sums
   function automatic void ref_rank();
     for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
       longint live;
+      longint live_power;
       longint guaranteed;
       int     present;
       live = ((m_core_load[lane] * longint'(cfg.rail_load_gain)) >>> 10)
            + longint'(cfg.rail_load_offset);
-      guaranteed = (longint'(core_alloc[lane].guaranteed) * GuaranteedScale) >>> 12;
-      r_above[lane]  = live > guaranteed;
-      r_excess[lane] = r_above[lane] ? live - guaranteed : 0;
+      live_power = (live * longint'(cfg.rail_nominal_voltage)) >>> 12;
+      guaranteed = longint'(core_alloc[lane].guaranteed);
+      r_above[lane]  = live_power > guaranteed;
+      r_excess[lane] = r_above[lane] ? live_power - guaranteed : 0;
       present = (int'(slow_level[lane]) > r_trip[lane]) ? int'(slow_level[lane]) : r_trip[lane];
       r_candidate[lane] = core_alloc[lane].above && present < keep_of(lane);
     end
@@ -256,13 +282,17 @@ module tb_hrt_rail_guard;
     r_expect_guard = 0;
     any_candidate  = 0;
     foreach (r_candidate[lane]) any_candidate |= r_candidate[lane];
-    if (!over) begin
+    if (!over && r_armed) begin
       foreach (r_trip[lane]) r_trip[lane] = 0;
       r_escalating_a = 0;
       r_escalating_b = 0;
       r_level_a      = 0;
       r_level_b      = 0;
       r_settle       = 0;
+    end else if (!over) begin
+      // the last sample is over: the levels hold
+      r_settle = 0;
+      r_holds++;
     end else if (r_settle) begin
       r_settle = 0;
     end else if (any_candidate) begin
@@ -270,11 +300,9 @@ module tb_hrt_rail_guard;
       r_expect_trip = 1;
       count = 0;
       for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
-        longint threshold;
-        threshold = limit_state + (r_ahead_sum[lane] <<< 5);
         if (r_candidate[lane] && core_alloc[lane].above &&
-            (r_first[lane] || threshold < m_peak_state ||
-             (r_pending && threshold < (r_sample <<< StateFrac)))) begin
+            (r_first[lane] || r_ahead_sum[lane] < r_forecast_excess ||
+             (r_pending && r_ahead_sum[lane] < r_sample_excess))) begin
           r_trip[lane] = keep_of(lane);
           count++;
         end
@@ -310,7 +338,7 @@ module tb_hrt_rail_guard;
 
   // The model follows the frame phases of the specification, read from the
   // DUT's frame counter so that the bench and the DUT share phase 0. The
-  // bench changes the configuration only in phases 29 to 31.
+  // bench changes the model settings only in phases 29 to 31.
   longint m_frame_load;
   logic [RAIL_COEF_W-1:0] m_gain;
   logic [CURRENT_W-1:0] m_offset;
@@ -319,7 +347,7 @@ module tb_hrt_rail_guard;
     int     phase;
     longint level_before;
     if (rst_n) begin
-      phase = int'(u_dut.phase_q);
+      phase = int'(u_dut.u_model.phase_q);
       level_before = m_level;
       if (phase == 5) model_frame(m_frame_load);
       if (phase == 0 && trip_check) begin
@@ -330,7 +358,11 @@ module tb_hrt_rail_guard;
         check(trip == r_expect_trip && guard == r_expect_guard, $sformatf(
               "trip %0b guard %0b expected %0b %0b", trip, guard, r_expect_trip, r_expect_guard));
       end
-      if (phase == 11) begin
+      if (phase == 25) begin
+        r_forecast_excess = ((m_peak_state - (longint'(cfg.rail_current_limit[1]) <<< StateFrac))
+                             * longint'(cfg.rail_nominal_voltage)) >>> (StateFrac + RAIL_POWER_SHIFT);
+      end
+      if (phase == 12) begin
         ref_rank();
         if (trip_check) begin
           for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
@@ -349,7 +381,8 @@ module tb_hrt_rail_guard;
         m_innovation_valid = 1;
         if (sample_current > cfg.rail_current_limit[1] && r_armed) begin
           r_pending = 1;
-          r_sample  = longint'(sample_current);
+          r_sample_excess = ((longint'(sample_current) - longint'(cfg.rail_current_limit[1]))
+                             * longint'(cfg.rail_nominal_voltage)) >>> RAIL_POWER_SHIFT;
         end
         r_armed = (sample_current <= cfg.rail_current_limit[1]);
       end
@@ -374,7 +407,7 @@ module tb_hrt_rail_guard;
   // Peak output, registered at the end of the evaluation phase
   bit model_check;
   always @(negedge clk) begin
-    if (rst_n && model_check && u_dut.phase_q == '0) begin
+    if (rst_n && model_check && u_dut.u_model.phase_q == '0) begin
       check(longint'(peak) == m_peak_code, $sformatf(
             "peak %0d expected %0d", peak, m_peak_code));
     end
@@ -385,7 +418,7 @@ module tb_hrt_rail_guard;
     do begin
       @(posedge clk);
       #1;
-    end while (u_dut.phase_q != 5'd29);
+    end while (u_dut.u_model.phase_q != 5'd29);
   endtask
 
   // DRIVERS
@@ -424,6 +457,7 @@ module tb_hrt_rail_guard;
     cfg.rail_correct_shift    = 3'd1;
     cfg.rail_bias_shift       = 3'd3;
     cfg.rail_rise             = POWER_MAX;
+    cfg.rail_nominal_voltage  = VOLTAGE_W'(12'h6CD);
   endtask
 
   task automatic do_reset();
@@ -519,7 +553,7 @@ module tb_hrt_rail_guard;
     do begin
       @(posedge clk);
       #1;
-    end while (u_dut.phase_q != 5'(target));
+    end while (u_dut.u_model.phase_q != 5'(target));
   endtask
 
   // Flagged cores with a guaranteed portion of the given watts and guard level 10
@@ -569,7 +603,7 @@ module tb_hrt_rail_guard;
     quiet_cores();
     flag_cores(0, 7, 10, 2);
     for (int lane = 0; lane < CORES_PER_RAIL; lane++) activity[lane] = ACTIVITY_W'(40);
-    // 40 x 32 x 1676 / 2^10 + 361 = 2456 eighths, a guaranteed 2 W is 1204
+    // 40 x 32 x 1676 / 2^10 + 361 = 2456 eighths, 1043 at 0.85 V against a guaranteed 512
     keep_activity = 16;
     settle_model();
     set_limit(80 << CURRENT_FRAC);
@@ -685,8 +719,10 @@ module tb_hrt_rail_guard;
     settle_model();
     trips  = trip_count;
     guards = guard_count;
-    set_limit(1000);
-    idle(4);
+    // the limit moves ahead of phase 25, where the forecast excess takes it
+    to_phase(20);
+    cfg.rail_current_limit[1] = CURRENT_W'(1000);
+    idle(15);
     check(trip_count == trips + 1 && trip_level[7] == 4'd9, "no first-stage raise of every core");
     cfg.rail_current_limit[1] = CURRENT_W'(6000);
     send(6100, 1740);
@@ -740,6 +776,235 @@ module tb_hrt_rail_guard;
     cfg_default();
     idle(4 * Frame);
     report("sample_trip_per_excursion");
+  endtask
+
+  // With a model that sees no load and corrects fully on each sample, the
+  // first sample over the limit trips once. The later samples of the
+  // excursion neither escalate, because the forecast ahead stays under the
+  // limit, nor release the levels, because the last sample is over.
+  task automatic case_forecast_escalation();
+    int unsigned limit;
+    int unsigned trips;
+    int unsigned guards;
+    int unsigned holds;
+    quiet_cores();
+    activity = '0;
+    cfg_default();
+    do_reset();
+    trip_check             = 1;
+    cfg.rail_load_gain     = '0;
+    cfg.rail_load_offset   = '0;
+    cfg.rail_correct_shift = 3'd0;
+    cfg.rail_bias_shift    = 3'd7;
+    limit                  = cfg.rail_current_limit[1];
+    idle(4 * Frame);
+    trips  = trip_count;
+    guards = guard_count;
+    holds  = r_holds;
+    send(limit + 50, 1740);
+    idle(2 * Frame + 4);
+    check(trip_count == trips + 1 && guard_count == guards + 1,
+          "no escalation on the first sample over the limit with no candidate");
+    for (int k = 0; k < 6; k++) begin
+      send(limit + 200 + 40 * k, 1740);
+      idle(2 * Frame - 2);
+      check(peak < limit, $sformatf("forecast %0d over the limit %0d", peak, limit));
+      for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+        check(trip_level[lane] == cfg.trip_level, $sformatf(
+              "lane %0d trip level %0d while the last sample is over", lane, trip_level[lane]));
+      end
+    end
+    check(trip_count == trips + 1 && guard_count == guards + 1, $sformatf(
+          "%0d trips and %0d escalations in one excursion with the forecast under the limit",
+          trip_count - trips, guard_count - guards));
+    check(r_holds >= holds + 4, $sformatf("%0d evaluations held the levels", r_holds - holds));
+    send(limit - 10, 1740);
+    idle(2 * Frame + 4);
+    check(trip_level == '0, "trip levels kept after a sample under the limit");
+    cfg_default();
+    idle(4 * Frame);
+    report("escalation_on_forecast");
+  endtask
+
+  // Lane 3 draws more than lane 5 and has the larger guaranteed portion.
+  // At 0.85 V its live excess in power is the larger, at 0.60 V lane 5's is,
+  // so a commit of RAIL_NOMINAL_VOLTAGE changes which one a small excess
+  // raises. Lane 6 is live-above at 0.85 V only.
+  task automatic case_rank_voltage();
+    quiet_cores();
+    for (int lane = 3; lane <= 6; lane++) begin
+      if (lane != 4) begin
+        core_alloc[lane].budget = power_t'(4 << POWER_FRAC);
+        core_alloc[lane].above  = 1'b1;
+        guard_level[lane]       = level_t'(10);
+      end
+    end
+    core_alloc[3].guaranteed = power_t'(636);
+    core_alloc[5].guaranteed = power_t'(256);
+    core_alloc[6].guaranteed = power_t'(900);
+    activity                 = '0;
+    activity[3]              = ACTIVITY_W'(60);
+    activity[5]              = ACTIVITY_W'(40);
+    activity[6]              = ACTIVITY_W'(40);
+    settle_model();
+    check(live_above[3] && live_above[5] && live_above[6], $sformatf(
+          "live-above %b at 0.85 V", live_above));
+    // the settled drive is 1277 codes
+    set_limit(1260);
+    idle(Frame);
+    check(trip_level[3] == 4'd9 && trip_level[5] == 4'd0 && trip_level[6] == 4'd0, $sformatf(
+          "first raise at 0.85 V %p, expected lane 3 only", trip_level));
+    set_limit(16'hFFFF);
+    idle(2 * Frame);
+    to_config_phase();
+    cfg.rail_nominal_voltage = VOLTAGE_W'(1229);
+    idle(2 * Frame);
+    check(live_above[3] && live_above[5] && !live_above[6], $sformatf(
+          "live-above %b at 0.60 V", live_above));
+    set_limit(1260);
+    idle(Frame);
+    check(trip_level[5] == 4'd9 && trip_level[3] == 4'd0 && trip_level[6] == 4'd0, $sformatf(
+          "first raise at 0.60 V %p, expected lane 5 only", trip_level));
+    set_limit(16'hFFFF);
+    idle(2 * Frame);
+    to_config_phase();
+    cfg_default();
+    activity = '0;
+    idle(4 * Frame);
+    report("rank_after_voltage_change");
+  endtask
+
+  // NOMINAL DIE
+  // Power of one count a cycle of each e at 0.85 V, and the mixes
+  localparam real NominalVoltage = 0.85;
+  localparam real NominalLeakage = 0.6;
+  localparam real EventPower[NUM_EVENTS] = '{
+      1.10, 0.30, 0.55, 0.45, 0.90, 0.90, 0.90, 0.90,
+      0.20, 0.70, 1.30, 0.75, 0.60, 0.95, 0.30, 0.10
+  };
+
+  function automatic real standard_mix(int e);
+    case (e)
+      0: return 1.0;
+      1: return 0.50;
+      2: return 0.30;
+      3, 8: return 0.15;
+      10: return 0.02;
+      11: return 0.10;
+      13: return 0.01;
+      15: return 0.0;
+      default: return 0.05;
+    endcase
+  endfunction
+
+  function automatic real vector_mix(int e);
+    return (e >= 4 && e < 8) ? 0.70 : standard_mix(e);
+  endfunction
+
+  function automatic real virus_mix(int e);
+    if (e == 0) return 1.0;
+    return (e < 15) ? 0.55 : 0.0;
+  endfunction
+
+  function automatic longint round_half_up(real value);
+    return longint'($floor(value + 0.5 + 1.0e-9));
+  endfunction
+
+  // Every rail register at reset against the nominal die, then the reset
+  // model's prediction for eight cores of a heavy standard mix and of the
+  // virus against the die's current.
+  task automatic case_reset_values();
+    real vector_power;
+    real virus_power;
+    real heavy_power;
+    real mix_weight;
+    real die_current;
+    longint budget_max;
+    int unsigned trips;
+    virus_power  = 0.0;
+    vector_power = 0.0;
+    heavy_power  = 0.0;
+    for (int e = 0; e < NUM_EVENTS; e++) begin
+      check(longint'(reset_cfg.blame_weight[e]) == round_half_up(10.0 * EventPower[e]),
+            $sformatf("BLAME_WEIGHT[%0d] %0d", e, reset_cfg.blame_weight[e]));
+      virus_power  += EventPower[e] * virus_mix(e);
+      vector_power += EventPower[e] * vector_mix(e);
+      heavy_power  += EventPower[e] * standard_mix(e);
+    end
+    check(longint'(reset_cfg.rail_load_gain) == round_half_up(0.1 / NominalVoltage * 64.0 * 256.0),
+          $sformatf("RAIL_LOAD_GAIN %0d", reset_cfg.rail_load_gain));
+    check(longint'(reset_cfg.rail_load_offset) ==
+          round_half_up(8.0 * NominalLeakage / NominalVoltage * 64.0),
+          $sformatf("RAIL_LOAD_OFFSET %0d", reset_cfg.rail_load_offset));
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      check(longint'(reset_cfg.rail_current_limit[rail]) == 64 * round_half_up(
+            (8.0 * 3.0 * vector_power + 8.0 * NominalLeakage) / NominalVoltage),
+            $sformatf("RAIL_CURRENT_LIMIT[%0d] %0d", rail, reset_cfg.rail_current_limit[rail]));
+    end
+    check(longint'(reset_cfg.rail_margin) == longint'(reset_cfg.rail_current_limit[0]) / 10,
+          $sformatf("RAIL_MARGIN %0d", reset_cfg.rail_margin));
+    check(reset_cfg.rail_nominal_voltage == VOLTAGE_W'(12'h6CD), "RAIL_NOMINAL_VOLTAGE");
+    budget_max = (longint'(reset_cfg.rail_current_limit[0]) * longint'(12'h6CD)) >>>
+                 RAIL_POWER_SHIFT;
+    check(longint'(reset_cfg.rail_budget_max) == budget_max, $sformatf(
+          "RAIL_BUDGET_MAX %0d expected %0d", reset_cfg.rail_budget_max, budget_max));
+    check(longint'(reset_cfg.rail_rise) == budget_max / 4, $sformatf(
+          "RAIL_RISE %0d", reset_cfg.rail_rise));
+    // a 2,000-cycle ring with damping 0.3, steps of 32 and 128 cycles
+    check(longint'(reset_cfg.rail_model_a) == round_half_up(
+          (2.0 * 3.14159265358979 * 32.0 / 2000.0) ** 2 * 65536.0), "RAIL_MODEL_A");
+    check(longint'(reset_cfg.rail_model_b) == round_half_up(
+          4.0 * 3.14159265358979 * 0.3 * 32.0 / 2000.0 * 65536.0), "RAIL_MODEL_B");
+    check(longint'(reset_cfg.rail_ahead_a) == round_half_up(
+          (2.0 * 3.14159265358979 * 128.0 / 2000.0) ** 2 * 65536.0), "RAIL_AHEAD_A");
+    check(longint'(reset_cfg.rail_ahead_b) == round_half_up(
+          4.0 * 3.14159265358979 * 0.3 * 128.0 / 2000.0 * 65536.0), "RAIL_AHEAD_B");
+    check(reset_cfg.rail_ahead_shift == 2'd2, "RAIL_AHEAD_SHIFT");
+    report("reset_registers");
+
+    // eight cores at 2.4 instructions a cycle of the standard mix
+    quiet_cores();
+    cfg = reset_cfg;
+    do_reset();
+    cfg = reset_cfg;
+    trip_check  = 1;
+    model_check = 1;
+    mix_weight  = 0.0;
+    for (int e = 0; e < NUM_EVENTS; e++) begin
+      mix_weight += real'(reset_cfg.blame_weight[e]) * standard_mix(e);
+    end
+    for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+      activity[lane] = ACTIVITY_W'(round_half_up(2.4 * mix_weight));
+    end
+    idle(320 * Frame);
+    die_current = 8.0 * (2.4 * heavy_power + NominalLeakage) / NominalVoltage * 64.0;
+    check(real'(peak) > 0.98 * die_current && real'(peak) < 1.02 * die_current, $sformatf(
+          "heavy standard mix predicted at %0d codes against the die's %0.1f", peak, die_current));
+    check(real'(peak) < real'(reset_cfg.rail_current_limit[1] - reset_cfg.rail_margin),
+          "heavy standard mix over the setpoint");
+
+    // the virus: 2.9 instructions a cycle, trips on the forecast
+    mix_weight = 0.0;
+    for (int e = 0; e < NUM_EVENTS; e++) begin
+      mix_weight += real'(reset_cfg.blame_weight[e]) * virus_mix(e);
+    end
+    trips = trip_count;
+    for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
+      activity[lane] = ACTIVITY_W'(round_half_up(2.9 * mix_weight));
+    end
+    idle(4 * Frame);
+    check(trip_count > trips, "no trip on a virus at the reset values");
+    idle(316 * Frame);
+    die_current = 8.0 * (2.9 * virus_power + NominalLeakage) / NominalVoltage * 64.0;
+    check(real'(peak) > 0.98 * die_current && real'(peak) < 1.02 * die_current, $sformatf(
+          "virus predicted at %0d codes against the die's %0.1f", peak, die_current));
+    model_check = 0;
+    activity = '0;
+    quiet_cores();
+    to_config_phase();
+    cfg_default();
+    idle(4 * Frame);
+    report("reset_values_model");
   endtask
 
   // Pulses come from the evaluation phase only, and a guard break always
@@ -906,7 +1171,10 @@ module tb_hrt_rail_guard;
     case_escalation_order();
     case_sample_trip();
     case_sample_in_settle();
+    case_forecast_escalation();
+    case_rank_voltage();
     case_loop();
+    case_reset_values();
 
     if (failed_cases != 0) begin
       $fatal(1, "tb_hrt_rail_guard: %0d case(s) failed", failed_cases);
