@@ -43,7 +43,6 @@ module hrt_rail_guard
   logic        [CORES_PER_RAIL-1:0][CoreLoadWidth-1:0] core_load;
   logic signed [     CURRENT_W+9:0]                    forecast_peak;
   logic signed [   ExcessWidth-1:0]                    forecast_excess;
-  logic                                                raise;
 
   hrt_rail_model #(
       .FrameCycles(FrameCycles),
@@ -96,7 +95,6 @@ module hrt_rail_guard
       .forecast_excess_i(forecast_excess),
       .trip_level_o     (trip_level_o),
       .live_above_o     (live_above_o),
-      .raise_o          (raise),
       .trip_o           (trip_o),
       .guard_o          (guard_o)
   );
@@ -113,7 +111,7 @@ module hrt_rail_guard
       .rail_power_i    (rail_power_i),
       .withheld_i      (withheld_i),
       .rail_limited_i  (rail_limited_i),
-      .raise_i         (raise),
+      .raise_i         (trip_o),
       .current_limit_i (cfg_i.rail_current_limit[RailIndex]),
       .margin_i        (cfg_i.rail_margin),
       .rise_i          (cfg_i.rail_rise),

@@ -15,7 +15,7 @@ module hrt_rail_loop
     input  power_t                 rail_power_i,
     input  logic                   withheld_i,
     input  logic                   rail_limited_i,
-    input  logic                   raise_i,
+    input  logic                   raise_i,           // the cycle after the raise
     input  logic   [CURRENT_W-1:0] current_limit_i,
     input  logic   [CURRENT_W-1:0] margin_i,
     input  power_t                 rise_i,
@@ -123,19 +123,21 @@ module hrt_rail_loop
 
   // TRIP HOLD
   // Upward integration needs a rail cut by the last allocation with no
-  // trip raise in this interval or the four before it.
+  // trip raise in this interval or the four before it. The raise arrives a
+  // cycle late, so one that comes with a boundary belongs to the interval
+  // before it and already counts one interval of age.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trip_age_q <= TripAgeWidth'(TripHoldIntervals);
     end else if (raise_i) begin
-      trip_age_q <= '0;
+      trip_age_q <= t0_i ? TripAgeWidth'(1) : '0;
     end else if (t0_i && (trip_age_q != TripAgeWidth'(TripHoldIntervals))) begin
       trip_age_q <= trip_age_q + 1'b1;
     end
   end
 
   assign loop_start = start_q && !dropout_i && !loop_busy;
-  assign loop_up_en = rail_limited_i && !withheld_i &&
+  assign loop_up_en = rail_limited_i && !withheld_i && !raise_i &&
                       (trip_age_q == TripAgeWidth'(TripHoldIntervals));
 
   hrt_pi_loop #(

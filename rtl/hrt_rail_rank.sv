@@ -30,7 +30,6 @@ module hrt_rail_rank
     input  logic signed     [   ExcessWidth-1:0]                            forecast_excess_i,
     output level_t          [CORES_PER_RAIL-1:0]                            trip_level_o,
     output logic            [CORES_PER_RAIL-1:0]                            live_above_o,
-    output logic                                                            raise_o,
     output logic                                                            trip_o,
     output logic                                                            guard_o
 );
@@ -50,8 +49,8 @@ module hrt_rail_rank
   localparam int unsigned LaneWidth = $clog2(CORES_PER_RAIL);
   localparam int unsigned SumWidth = LiveWidth + LaneWidth;
   localparam int unsigned CompareWidth = SumWidth + 2;
-  localparam int unsigned SampleDiffWidth = CURRENT_W + 1;
-  localparam int unsigned SampleProductWidth = SampleDiffWidth + VOLTAGE_W + 1;
+  localparam int unsigned SamplePowerWidth = CURRENT_W + VOLTAGE_W;
+  localparam int unsigned SampleDiffWidth = SamplePowerWidth + 1;
 
   // Frame phases of the live figures, one lane a cycle, and of the order
   localparam int unsigned PhasePower = 3;
@@ -211,30 +210,33 @@ module hrt_rail_rank
   // Armed after reset and by a sample at or under the limit, so it fires
   // once per excursion. Its excess in power is formed in the sample's cycle
   // from the port register. A settle evaluation leaves it pending.
-  logic                                 sample_armed_q;  // last sample at or under the limit
-  logic                                 sample_pending_q;
-  logic signed [       ExcessWidth-1:0] sample_excess_q;
-  logic signed [SampleProductWidth-1:0] sample_product;
-  logic signed [   SampleDiffWidth-1:0] sample_diff;
-  logic                                 sample_trip;
-  logic                                 settle_q;
+  logic                               sample_armed_q;  // last sample at or under the limit
+  logic                               sample_pending_q;
+  logic        [SamplePowerWidth-1:0] sample_power_q;
+  logic        [SamplePowerWidth-1:0] limit_power_q;
+  logic signed [ SampleDiffWidth-1:0] sample_diff;
+  logic                               sample_trip;
+  logic                               settle_q;
 
   assign sample_trip = sample_valid_i && (sample_current_i > current_limit_i) && sample_armed_q;
-  assign sample_diff = $signed({1'b0, sample_current_i}) - $signed({1'b0, limit_q});
-  assign sample_product = sample_diff * $signed({1'b0, voltage_q});
+  // The sample's power is taken in its own cycle and the limit's power every
+  // cycle, so neither multiply sits behind the port or the other's subtract.
+  assign sample_diff = $signed({1'b0, sample_power_q}) - $signed({1'b0, limit_power_q});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sample_armed_q   <= 1'b1;
       sample_pending_q <= 1'b0;
-      sample_excess_q  <= '0;
+      sample_power_q   <= '0;
+      limit_power_q    <= '0;
     end else begin
+      limit_power_q <= SamplePowerWidth'(limit_q) * SamplePowerWidth'(voltage_q);
       if (sample_valid_i) begin
         sample_armed_q <= (sample_current_i <= current_limit_i);
       end
       if (sample_trip) begin
         sample_pending_q <= 1'b1;
-        sample_excess_q  <= ExcessWidth'(sample_product >>> RAIL_POWER_SHIFT);
+        sample_power_q   <= SamplePowerWidth'(sample_current_i) * SamplePowerWidth'(voltage_q);
       end else if ((phase_q == phase_t'(PhaseEvaluate)) && !settle_q) begin
         sample_pending_q <= 1'b0;
       end
@@ -281,7 +283,7 @@ module hrt_rail_rank
   assign raise = evaluate && over && !settle_q;
   assign first_stage = |candidate_q;
   assign forecast_reach = CompareWidth'(forecast_excess_i);
-  assign sample_reach = CompareWidth'(sample_excess_q);
+  assign sample_reach = CompareWidth'(sample_diff >>> RAIL_POWER_SHIFT);
   assign escalation_a_next = next_level(escalating_a_q, escalation_a_q, trip_level_i, trip_step_i);
   assign escalation_b_next = next_level(escalating_b_q, escalation_b_q, trip_level_i, trip_step_i);
 
@@ -352,7 +354,6 @@ module hrt_rail_rank
   end
 
   assign trip_level_o = trip_level_q;
-  assign raise_o = raise;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
