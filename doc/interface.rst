@@ -2029,10 +2029,12 @@ with current y are
 
   Ey = floor((y - RAIL_CURRENT_LIMIT[r]) x RAIL_NOMINAL_VOLTAGE / 2^9)
 
-E is formed from P in phases 25 and 26. Ey is formed in the cycle the sample
-is at the guard input. Both read the registered copies of the limit and the
-voltage, which follow a commit one cycle later. E is negative when the forecast
-stays at or under the limit.
+E is formed from P in phases 25 and 26. For Ey, y x RAIL_NOMINAL_VOLTAGE is
+taken in the cycle the sample is at the guard input and RAIL_CURRENT_LIMIT[r] x
+RAIL_NOMINAL_VOLTAGE in every cycle, and the evaluation uses their difference.
+All of these read the registered copies of the limit and the voltage, which
+follow a commit one cycle later. E is negative when the forecast stays at or
+under the limit.
 
 The guard turns a level into power in one place. A raise of candidate c to
 its keep level is counted as removing x(c) from the excess. By the rule of

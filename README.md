@@ -57,10 +57,13 @@ of the plan in `doc/design_review.rst`. The C register header is
   trim on short-window power. One rail guard per rail predicts the regulator
   current with a second-order model driven by the cores' live activity and
   corrected by every sample. In one evaluation it raises as many flagged
-  cores as the predicted excess needs, ranked by live excess, trips once per
-  excursion on a measured sample over the limit, and escalates the cores
-  above their guaranteed portions first. The rail registers reset to a
-  nominal rail of the die.
+  cores as the predicted excess needs, ranked by live excess in power at the
+  rail's nominal voltage, trips once per excursion on a measured sample over
+  the limit, escalates on the model's forecast alone, the cores above their
+  guaranteed portions first, and holds its trip levels while the last sample
+  is over the limit. Every rail register, the live-load event weights
+  included, resets to a nominal rail of the die. The guard is split into the
+  model, the ranking and trip, and the rail loop.
 - Thermal limiter: sensor capture with validity and staleness, hotspot
   maximum, a PI loop per hotspot with the same shared-resource order, and the
   critical limit to the emergency path.
@@ -164,7 +167,6 @@ Control loops and guarantees:
 - `closed_rail_reset_values` fails: with every rail register at reset, rail 0 stays over its 125 A limit for 7 consecutive samples (peak 144.4 A, seed 1, commit d09c2e5, `make test-top`). A sample over the setpoint now clamps the rail budget at the setpoint power, so the budget binds in 26 of 30 windows, but the rail draws 90 to 107 W before each trip against budgets of 51 to 77 W, and trips and grants still cycle every 4 to 5 intervals. The estimates the budget is compared with are likely below the plant's power, because the test leaves the calibration at its reset gain of 1.0 against an estimator programmed at 0.7, and a load that changes every window gives the calibration nothing to learn from. The reset model's load gain is that of the standard mix (1.883 W an instruction against about 6.4 W for the virus), so only the sample trip catches each rise. Resetting `RAIL_BUDGET_MAX` and `RAIL_RISE` to the nominal rail (106.26 W and 26.56 W), together with a clamp at the measured power over the setpoint, was tried earlier and left the test at 7 samples.
 - `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power settles in 30 intervals against 20 (seed 1, commit d09c2e5, `make test-top`; 30, 25 and 30 on seeds 1 to 3 before it). The rail budget falls from 37.8 W to 25.7 W while the rail draws 41 to 42 W, because the cores issue 2.07 of their 3 slots and are not cap-limited, and stage X converts a cut budget to levels as if their power fell with every level from level 0. The first levels leave them more slots than they use, so a budget between about 26 W and the rail power cuts nothing. Once they are slowed they become cap-limited, their demand reads 50 to 54 W, the budget climbs back and releases them, and the package swings between 67 W and 81 W with a period of about 13 intervals. Holding the budget at the setpoint power did not help (25 intervals, commit 19e7e86, `make top`), so the cause lies in the budget-to-level conversion, not in the rail loop.
 - With a small `RAIL_RISE` (8 W) the rail budgets can hold each other down through the package sum (seen in earlier rail tests, which now use 24 W).
-- The rail guard converts guaranteed portions to current at a fixed 0.85 V rather than at `RAIL_NOMINAL_VOLTAGE`, to avoid a divide, so a firmware change of the nominal voltage does not reach the guard's ranking.
 - `closed_virus_neighbor` fails on seed 2 (run as `make test-seeds` runs it): the thermal limit set 2 C under the settled hotspot holds the virus below its rail limit, so the rail and the hotspot bind together in 2 of 30 windows against the 20 the test needs, while the neighbour keeps 8.35 W against its 8 W minimum; seeds 1 and 3 bind in 30 of 30.
 - A neighbour's share follows the lower of its minimum and its demand, so it falls below the minimum in a window where its estimated demand reads below it (not seen on this revision, lowest share 8.11 W against 8 W in `closed_virus_neighbor`, `make test`).
 - The calibration gain learned from two load levels is a chord of a plant whose gain depends on load (1.384 heavy, 1.414 light on one rail), so it carries that spread (worst gain error 0.0206 against 0.0625, `make test`).
