@@ -508,6 +508,12 @@ escalation order
 ahead and the interval registered
 ``hrt_estimator_cluster_slice`` (bbae4f2), MAC        33,202   4,286.5   +234.4 (0)          -48.9    +782.9    -40.0
 difference, gain copy and tolerance shift registered
+``hrt_rail_model`` (ad8e1bc), rail model split from   14,855   1,897.4   +339.5 (0)          -48.9    +731.8    -40.0
+the guard, two-cycle look-ahead steps
+``hrt_rail_rank`` (218f2e3), live excess in power,    11,754   1,476.1   +147.4 (0)          -48.9    +744.2    -40.0
+forecast and sample excess
+``hrt_rail_loop`` (218f2e3), rail loop split from     6,965    900.9     +388.8 (0)          -48.9    +784.3    -40.0
+the guard
 ====================================================  =======  ========  ==================  =======  ========  =======
 
 Empty cells were not reported by the run. Every figure is from
