@@ -759,14 +759,16 @@ dir_rail_trip_stages            result                                      pass
 dir_gate_smoke                  result                                      pass            pass            pass
 ==============================  ==========================================  ==============  ==============  ==============
 
-``closed_rail_setpoint`` and ``closed_rail_reset_values`` fail on every seed
-run and are listed as known failures. With the rail loop's setpoint ceiling
-and the five-interval trip hold (commit d09c2e5, seed 1, ``make test-top``),
-package power settles in 30 intervals against 20, and rail 0 stays over its
-reset limit for 7 consecutive samples (peak 144.4 A) against 2. Seeds 2 and 3
-were not run on that commit. On bbae4f2, before it, the package settled in 29
-intervals on seeds 2 and 3, and rail 0 stayed over its limit for 7
-consecutive samples (measured peaks 147.3 A and 147.5 A).
+``closed_rail_setpoint`` fails on every seed run and is listed as a known
+failure. With the rail loop's setpoint ceiling and the five-interval trip hold
+(commit d09c2e5, seed 1, ``make test-top``), package power settles in 30
+intervals against 20. Seeds 2 and 3 were not run on that commit. On bbae4f2,
+before it, the package settled in 29 intervals on seeds 2 and 3.
+``closed_rail_reset_values`` failed on those commits, with rail 0 over its
+reset limit for 7 consecutive samples (peaks 144.4 A, 147.3 A and 147.5 A).
+With the rail registers reset to the nominal die (RTL of ad8e1bc, seed 1,
+``make top``) it passes with no sample over the limit and a measured peak of
+122.0 A. Seeds 2 and 3 were not run on it.
 ``closed_virus_neighbor`` fails on seed 2 alone, as in the table, and is not
 listed.
 

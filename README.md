@@ -135,7 +135,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Package power after a load step up and down | within 2% in 20 intervals, overshoot at most 5% | settled in 5 and 9 intervals, overshoot 2.19% and 1.78% | `make test` (`closed_load_step`) |
 | Package power while a rail loop binds after a load step | within 2% in 20 intervals | settled in 30 intervals (fails, see known issues) | `make test` (`closed_rail_setpoint`) |
 | Rail over its current limit, programmed rail model | at most 2 consecutive samples | 0 samples over on every rail with a virus, a load step, an integer-to-vector mix step, repeated trips, all eight cores stepping in one cycle (measured peak 56.5 A against 60 A), a flagged virus doubling its energy per instruction (38.0 A against 40 A) and a trip in every stage window | `make test` (`closed_rail_limit`, `_step`, `_mix`, `_repeat`, `_sync_step`, `_mix_neighbor`, `dir_rail_trip_stages`) |
-| Rail over its current limit, every rail register at reset | at most 2 consecutive samples | 7 consecutive samples over 125 A, peak 145.4 A (fails, see known issues) | `make test` (`closed_rail_reset_values`) |
+| Rail over its current limit, every rail register at reset | at most 2 consecutive samples | 0 samples over 125 A, measured peak 122.0 A, predicted peak 121.7 A, 7 trips and no escalation (seed 1, RTL of ad8e1bc); 7 consecutive samples over, peak 144.4 A before the rail registers reset to the nominal die (d09c2e5) | `make top` (`closed_rail_reset_values`) |
 | A virus never pushes another partition below its minimum, on a shared rail and hotspot | delivered power at or above the minimum | 8.98 W against 8 W with rail and hotspot binding in 30 of 30 windows, and 9.00 W against 8 W after the virus doubled its energy per instruction | `make test` (`closed_virus_neighbor`, `closed_rail_mix_neighbor`) |
 | Calibration gain of every rail | within 0.0625 of the plant's gain | worst gain error 0.0206, worst offset error 0.54 W | `make test` (`closed_calibration`) |
 | Every core back at its target after an emergency | the specification's release bound (15 intervals) | 8 to 10 intervals for a pulse in every stage window | `make test` (`dir_emergency_windows`) |
@@ -164,7 +164,6 @@ they run and are reported but do not fail `make test`.
 
 Control loops and guarantees:
 
-- `closed_rail_reset_values` fails: with every rail register at reset, rail 0 stays over its 125 A limit for 7 consecutive samples (peak 144.4 A, seed 1, commit d09c2e5, `make test-top`). A sample over the setpoint now clamps the rail budget at the setpoint power, so the budget binds in 26 of 30 windows, but the rail draws 90 to 107 W before each trip against budgets of 51 to 77 W, and trips and grants still cycle every 4 to 5 intervals. The estimates the budget is compared with are likely below the plant's power, because the test leaves the calibration at its reset gain of 1.0 against an estimator programmed at 0.7, and a load that changes every window gives the calibration nothing to learn from. The reset model's load gain is that of the standard mix (1.883 W an instruction against about 6.4 W for the virus), so only the sample trip catches each rise. Resetting `RAIL_BUDGET_MAX` and `RAIL_RISE` to the nominal rail (106.26 W and 26.56 W), together with a clamp at the measured power over the setpoint, was tried earlier and left the test at 7 samples.
 - `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power settles in 30 intervals against 20 (seed 1, commit d09c2e5, `make test-top`; 30, 25 and 30 on seeds 1 to 3 before it). The rail budget falls from 37.8 W to 25.7 W while the rail draws 41 to 42 W, because the cores issue 2.07 of their 3 slots and are not cap-limited, and stage X converts a cut budget to levels as if their power fell with every level from level 0. The first levels leave them more slots than they use, so a budget between about 26 W and the rail power cuts nothing. Once they are slowed they become cap-limited, their demand reads 50 to 54 W, the budget climbs back and releases them, and the package swings between 67 W and 81 W with a period of about 13 intervals. Holding the budget at the setpoint power did not help (25 intervals, commit 19e7e86, `make top`), so the cause lies in the budget-to-level conversion, not in the rail loop.
 - With a small `RAIL_RISE` (8 W) the rail budgets can hold each other down through the package sum (seen in earlier rail tests, which now use 24 W).
 - `closed_virus_neighbor` fails on seed 2 (run as `make test-seeds` runs it): the thermal limit set 2 C under the settled hotspot holds the virus below its rail limit, so the rail and the hotspot bind together in 2 of 30 windows against the 20 the test needs, while the neighbour keeps 8.35 W against its 8 W minimum; seeds 1 and 3 bind in 30 of 30.
