@@ -85,15 +85,15 @@ Limit controller (L)
   each rail (port register, power, window energy and dropout) is one
   ``hrt_limit_sample``, and the package averages and stage L are
   ``hrt_limit_package``. The rail loop and the trip of each rail sit in one
-  ``hrt_rail_guard`` per rail, which holds the frame counter and three blocks:
-  ``hrt_rail_model`` (frame loads, the model step, correction, look-ahead and
-  forecast excess), ``hrt_rail_rank`` (live excess, order, sample trip and
-  escalation) and ``hrt_rail_loop`` (the rail loop and its trip hold). The guard
-  takes the rail's samples, the cores' ``activity`` and slow levels,
-  ``core_alloc`` and ``guard_level_i``, and gives the rail budget,
-  ``trip_level_o`` (0 for a core that is not tripped), ``rail_trip_o`` and
-  ``rail_guard_o``, and the live-above bit of each core (``live_above_o``) for
-  the thermal limiter. Trip levels stay at or below the keep level
+  ``hrt_rail_guard`` per rail, which holds three blocks, each counting the same
+  frame phase from reset: ``hrt_rail_model`` (frame loads, the model step,
+  correction, look-ahead and forecast excess), ``hrt_rail_rank`` (live excess,
+  order, sample trip and escalation) and ``hrt_rail_loop`` (the rail loop and
+  its trip hold). The guard takes the rail's samples, the cores' ``activity``
+  and slow levels, ``core_alloc`` and ``guard_level_i``, and gives the rail
+  budget, ``trip_level_o`` (0 for a core that is not tripped), ``rail_trip_o``
+  and ``rail_guard_o``, and the live-above bit of each core (``live_above_o``)
+  for the thermal limiter. Trip levels stay at or below the keep level
   (``guard_level_i`` less one for a core with a guaranteed portion) except in an
   escalation, which pulses ``rail_guard_o``.
 
