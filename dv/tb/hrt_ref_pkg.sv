@@ -329,6 +329,73 @@ package hrt_ref_pkg;
     return estimate;
   endfunction
 
+  // DEMAND RATE
+  // Rates are in 1/128 of a core's peak issue rate, so 128.0 is the full
+  // rate, and the integer code of a rate is 256 times that. Slots are the
+  // available slots of the window, 128 a cycle at level 0 and P-state 0.
+  localparam real RATE_FULL_REAL = 128.0;
+
+  function automatic bit ref_cap_limited(input longint issued, input longint avail,
+                                         input int unsigned cap_tol_shift);
+    return avail != 0 && 128 * issued >= 3 * avail - ((3 * avail) >>> cap_tol_shift);
+  endfunction
+
+  // Issued slots per cycle, unrounded, held to 1.0 to 128.0. The scale is
+  // RATE_SCALE of the window set (16 / (3 x interval) with 20 fraction bits).
+  function automatic real ref_issue_rate_slots(input longint issued, input int unsigned rate_scale);
+    return clamp_real(real'(issued) * real'(rate_scale) / 131072.0, 1.0, RATE_FULL_REAL);
+  endfunction
+
+  // Demand rate of a window. A cap-limited core keeps the remembered rate
+  // (the code of the last rate) while its cap sits below it, and takes the
+  // full rate once its cap reaches it. The choice is an integer rule, the
+  // same in the exact model.
+  function automatic real ref_demand_rate(
+      input longint issued, input longint avail, input int unsigned interval,
+      input int unsigned rate_scale, input int unsigned cap_tol_shift, input longint memory);
+    if (!ref_cap_limited(issued, avail, cap_tol_shift))
+      return ref_issue_rate_slots(issued, rate_scale);
+    if (256 * avail >= memory * longint'(interval)) return RATE_FULL_REAL;
+    return real'(memory) / 256.0;
+  endfunction
+
+  // Calibrated dynamic power at the full rate, scaled from the rate the core
+  // ran at: its issue rate when not cap-limited, its cap otherwise
+  function automatic real ref_dyn_full(
+      input real dynamic_w, input real gain, input longint issued, input longint avail,
+      input int unsigned interval, input int unsigned rate_scale, input int unsigned cap_tol_shift);
+    real ratio;
+    if (!ref_cap_limited(issued, avail, cap_tol_shift)) begin
+      ratio = RATE_FULL_REAL / ref_issue_rate_slots(issued, rate_scale);
+    end else if (2 * avail <= longint'(interval)) begin
+      ratio = 256.0;
+    end else begin
+      ratio = real'(interval) * 128.0 / real'(avail);
+    end
+    return clamp_real(gain * dynamic_w * ratio, 0.0, 4096.0);
+  endfunction
+
+  // Power of a core of rate r at level L and P-state p: the leakage and the
+  // full-rate dynamic figure times the slots it would issue there
+  function automatic real ref_level_power(input real leak_w, input real dyn_full_w, input real rate,
+                                          input int level, input int unsigned pstate);
+    real slots;
+    slots = real'((16 - level) * (int'(PSTATE_STEPS) - int'(pstate)));
+    return leak_w + dyn_full_w * ((rate < slots) ? rate : slots) / RATE_FULL_REAL;
+  endfunction
+
+  // Demand capped by the non-budget level at the present P-state
+  function automatic real ref_demand(input real leak_w, input real dyn_full_w, input real rate,
+                                     input int nonbudget_level, input int unsigned pstate);
+    return clamp_real(
+        ref_level_power(
+            leak_w, dyn_full_w, rate, nonbudget_level, pstate
+        ),
+        0.0,
+        real'(POWER_MAX) * POWER_LSB
+    );
+  endfunction
+
   // ALLOCATION
   // Weighted max-min share per partition. With lo = min(minimum, D) and
   // hi = min(cap, D), an enabled partition gets clamp(weight x lambda, lo, hi)

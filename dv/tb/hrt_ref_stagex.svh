@@ -14,12 +14,14 @@
   } ref_level_range_t;
 
   // What stage X reads of one core: leakage in 1/256 W, full-rate dynamic
-  // figure in 1/4096 W and the budget in 1/256 W
+  // figure in 1/4096 W, demand rate in 1/32768 of the peak rate and the
+  // budget in 1/256 W
   typedef struct {
     longint leak_lo;
     longint leak_hi;
     longint dyn_lo;
     longint dyn_hi;
+    longint rate;
     longint budget;
     bit     cap_limited;
   } ref_stagex_core_t;
@@ -34,20 +36,32 @@
     return 2 * ref_rev4(core % 16) + 1;
   endfunction
 
-  // Smallest level whose draw at P-state p fits the budget, 15 when none does
+  // Dynamic power at a level in 1/2^19 of 1/256 W: the full-rate figure
+  // times the slots the core would issue there, the lower of its rate and
+  // the level's slots at P-state p
+  function automatic longint ref_level_dynamic(input longint dyn_full, input longint rate,
+                                               input int level, input int unsigned pstate);
+    longint slots;
+    slots = 256 * longint'(16 - level) * longint'(PSTATE_STEPS - pstate);
+    return dyn_full * ((rate < slots) ? rate : slots);
+  endfunction
+
+  // Smallest level whose candidate power at P-state p fits the budget, 15
+  // when none does. Without the spread this is the guard level search.
   function automatic int ref_budget_level(input longint budget, input longint leak,
-                                          input longint dyn_full, input int unsigned pstate,
-                                          input int unsigned core, input bit spread);
+                                          input longint dyn_full, input longint rate,
+                                          input int unsigned pstate, input int unsigned core,
+                                          input bit spread);
     longint d;
     longint room;
     d = dyn_full * longint'(PSTATE_STEPS - pstate);
     room = 0;
     if (budget >= leak) begin
-      room = (longint'(1) << 11) * (budget - leak);
-      if (spread) room += (d * longint'(ref_spread(core))) / 32;
+      room = (longint'(1) << 19) * (budget - leak);
+      if (spread) room += 8 * d * longint'(ref_spread(core));
     end
     for (int level = 0; level < 16; level++) begin
-      if (d * longint'(16 - level) <= room) return level;
+      if (ref_level_dynamic(dyn_full, rate, level, pstate) <= room) return level;
     end
     return 15;
   endfunction
@@ -58,8 +72,8 @@
                                                         input int unsigned pstate,
                                                         input int unsigned core);
     ref_level_range_t range;
-    range.lo = ref_budget_level(x.budget, x.leak_lo, x.dyn_lo, pstate, core, 1'b1);
-    range.hi = ref_budget_level(x.budget, x.leak_hi, x.dyn_hi, pstate, core, 1'b1);
+    range.lo = ref_budget_level(x.budget, x.leak_lo, x.dyn_lo, x.rate, pstate, core, 1'b1);
+    range.hi = ref_budget_level(x.budget, x.leak_hi, x.dyn_hi, x.rate, pstate, core, 1'b1);
     if (range.hi < range.lo) range.hi = range.lo;
     return range;
   endfunction
@@ -72,32 +86,34 @@
   endfunction
 
   // Stage E outputs that stage X reads, from the floating-point dynamic and
-  // leakage figures, the rail's calibration (gain UQ2.14, offset in 1/256 W)
-  // and the exact issued and available counts of the window
+  // leakage figures, the rail's calibration (gain UQ2.14, offset in 1/256 W),
+  // the exact issued and available counts of the window and the remembered
+  // rate code
   function automatic ref_stagex_core_t ref_stagex_inputs(
       input real dynamic_w, input real leak_w, input longint gain, input longint offset,
       input longint issued, input longint avail, input longint interval,
-      input int unsigned cap_tol_shift, input longint budget);
+      input int unsigned rate_scale, input int unsigned cap_tol_shift, input longint memory,
+      input longint budget);
     ref_stagex_core_t x;
-    longint ratio;
-    longint factor;
+    real gain_real;
     real leak_low;
     real leak_high;
     real dyn_low;
     real dyn_high;
 
-    x.cap_limited = avail != 0 && 128 * issued >= 3 * avail - ((3 * avail) >>> cap_tol_shift);
-    ratio = (2 * avail <= interval) ? (longint'(1) << 24) - 1
-          : (interval * (longint'(1) << 23)) / avail;
-    factor = x.cap_limited ? (gain * ratio + (longint'(1) << 13)) >>> 14 : gain * 4;
+    gain_real = real'(gain) / 16384.0;
+    x.cap_limited = ref_cap_limited(issued, avail, cap_tol_shift);
+    x.rate = ref_rate_code(issued, avail, interval, rate_scale, cap_tol_shift, memory);
 
     // Full-rate dynamic figure
-    dyn_low = (dynamic_w - STAGEX_DYNAMIC_TOL) * 4096.0;
-    dyn_high = (dynamic_w + STAGEX_DYNAMIC_TOL) * 4096.0;
+    dyn_low = dynamic_w - STAGEX_DYNAMIC_TOL;
+    dyn_high = dynamic_w + STAGEX_DYNAMIC_TOL;
     if (dyn_low < 0.0) dyn_low = 0.0;
-    x.dyn_lo = clamp_long(longint'($floor(dyn_low * real'(factor) / 65536.0)), 0,
+    x.dyn_lo = clamp_long(longint'($floor(4096.0 * ref_dyn_full(
+        dyn_low, gain_real, issued, avail, int'(interval), rate_scale, cap_tol_shift))), 0,
                           STAGEX_DPOWER_MAX);
-    x.dyn_hi = clamp_long(longint'($ceil(dyn_high * real'(factor) / 65536.0)), 0,
+    x.dyn_hi = clamp_long(longint'($ceil(4096.0 * ref_dyn_full(
+        dyn_high, gain_real, issued, avail, int'(interval), rate_scale, cap_tol_shift))), 0,
                           STAGEX_DPOWER_MAX);
 
     // Calibrated leakage
@@ -178,20 +194,39 @@
     return ref_round_shift(row_low * 65536 + (row_high - row_low) * ft, 20);
   endfunction
 
+  // Issue rate and demand rate codes of a window (1/32768 of the peak rate)
+  function automatic longint ref_issue_rate_code(input longint issued,
+                                                 input int unsigned rate_scale);
+    return clamp_long(ref_round_shift(issued * longint'(rate_scale), 9), 256, 32768);
+  endfunction
+
+  function automatic longint ref_rate_code(input longint issued, input longint avail,
+                                           input longint interval, input int unsigned rate_scale,
+                                           input int unsigned cap_tol_shift,
+                                           input longint memory);
+    if (!ref_cap_limited(issued, avail, cap_tol_shift))
+      return ref_issue_rate_code(issued, rate_scale);
+    if (256 * avail >= memory * interval) return 32768;
+    return memory;
+  endfunction
+
   // Stage X inputs from the exact raw figures, with every range closed
   function automatic ref_stagex_core_t ref_stagex_exact(
       input longint dynamic_code, input longint leak_code, input longint gain,
       input longint offset, input longint issued, input longint avail, input longint interval,
-      input int unsigned cap_tol_shift, input longint budget);
+      input int unsigned rate_scale, input int unsigned cap_tol_shift, input longint memory,
+      input longint budget);
     ref_stagex_core_t x;
     longint ratio;
     longint factor;
     longint leak_cal;
     longint dyn_full;
-    x.cap_limited = avail != 0 && 128 * issued >= 3 * avail - ((3 * avail) >>> cap_tol_shift);
-    ratio = (2 * avail <= interval) ? (longint'(1) << 24) - 1
-          : (interval * (longint'(1) << 23)) / avail;
-    factor = x.cap_limited ? (gain * ratio + (longint'(1) << 13)) >>> 14 : gain * 4;
+    x.cap_limited = ref_cap_limited(issued, avail, cap_tol_shift);
+    x.rate = ref_rate_code(issued, avail, interval, rate_scale, cap_tol_shift, memory);
+    if (!x.cap_limited) ratio = (longint'(1) << 31) / ref_issue_rate_code(issued, rate_scale);
+    else if (2 * avail <= interval) ratio = (longint'(1) << 24) - 1;
+    else ratio = (interval * (longint'(1) << 23)) / avail;
+    factor = ref_round_shift(gain * ratio, 14);
     dyn_full = clamp_long(ref_round_shift(dynamic_code * factor, 16), 0, STAGEX_DPOWER_MAX);
     leak_cal = clamp_long(ref_round_shift(gain * leak_code + offset * 2048, 14), 0,
                           STAGEX_POWER_MAX);
@@ -201,6 +236,16 @@
     x.leak_hi = leak_cal;
     x.budget = budget;
     return x;
+  endfunction
+
+  // Demand of stage E in 1/256 W at the non-budget level and P-state p
+  function automatic longint ref_demand_code(input ref_stagex_core_t x, input int nonbudget_level,
+                                             input int unsigned pstate);
+    longint slots;
+    longint reach;
+    slots = 256 * longint'(16 - nonbudget_level) * longint'(PSTATE_STEPS - pstate);
+    reach = (x.rate < slots) ? x.rate : slots;
+    return clamp_long(x.leak_lo + ref_round_shift(x.dyn_lo * reach, 19), 0, STAGEX_POWER_MAX);
   endfunction
 
   function automatic bit ref_stagex_within(input ref_stagex_core_t exact,

@@ -27,11 +27,23 @@ typedef struct {
   ref_level_range_t target[NUM_CORES];
   ref_level_range_t wide[NUM_CORES];  // from the accuracy bound alone
   ref_stagex_core_t inputs[NUM_CORES];
+  bit               demand_known[NUM_CORES];
+  longint           demand[NUM_CORES];  // exact, 1/256 W
+  real              demand_w[NUM_CORES];  // floating-point model
 } stagex_sequence_t;
 
 bit               stagex_run = 1'b0;
 bit               stagex_settle_enable = 1'b0;  // set by tests with no non-budget level
 stagex_sequence_t stagex_model[StagexHistory];
+
+// Non-budget level that caps each core's demand, where a test holds it
+// known, and -1 elsewhere. The demand is modelled only where it is known.
+int               stagex_nonbudget[NUM_CORES];
+
+// Remembered rate codes: the last rate of stage E, and the one before the
+// window that closed at the last boundary, which that window's stage E reads
+longint           stagex_memory[NUM_CORES];
+longint           stagex_memory_before[NUM_CORES];
 
 // Port state, sampled in the second half of every cycle
 longint              stagex_avail_sum[NUM_CORES];
@@ -72,13 +84,18 @@ function automatic void stagex_clear();
     stagex_level_since[c] = 0;
     stagex_level_last[c] = 15;
     stagex_request_since[c] = -1;
+    stagex_memory[c] = longint'(RATE_FULL);
+    stagex_memory_before[c] = longint'(RATE_FULL);
   end
   stagex_closed_at = -1;
   stagex_cal_for = -1;
   for (int i = 0; i < StagexHistory; i++) stagex_model[i].valid = 1'b0;
 endfunction
 
-initial stagex_clear();
+initial begin
+  stagex_clear();
+  for (int c = 0; c < NUM_CORES; c++) stagex_nonbudget[c] = -1;
+end
 
 // Present P-state of a core in a cycle
 function automatic int stagex_pstate_at(input int core, input longint at);
@@ -112,9 +129,18 @@ always @(negedge clk) begin
   end else if (cycle >= cycle0) begin
     if (cycle == boundary_cycle && stagex_closed_at != cycle) begin
       for (int c = 0; c < NUM_CORES; c++) begin
+        longint issued;
         stagex_avail[c] = (stagex_avail_sum[c] > StagexAvailMax) ? StagexAvailMax
                         : stagex_avail_sum[c];
         stagex_avail_sum[c] = 0;
+
+        // Remembered rate, updated by every stage E
+        issued = clamp_long(window_counts[c][window_set.issue_event], 0,
+                            (longint'(1) << COUNT_W) - 1);
+        stagex_memory_before[c] = stagex_memory[c];
+        stagex_memory[c] = ref_rate_code(issued, stagex_avail[c], longint'(window_set.interval),
+                                         window_set.rate_scale, window_active.cap_tol_shift,
+                                         stagex_memory[c]);
       end
       stagex_closed_at = cycle;
       stagex_emergency_last = stagex_emergency_window;
@@ -172,6 +198,7 @@ task automatic stagex_sequence();
   longint           offset        [NUM_RAILS];
   int unsigned      temp          [NUM_HOTSPOTS];
   longint           budget        [NUM_CORES];
+  longint           memory        [NUM_CORES];
   longint           limit;
   logic      [31:0] data;
   bit               ok;
@@ -191,6 +218,7 @@ task automatic stagex_sequence();
   #1ps;
   ok = stagex_closed_at == base && stagex_cal_for == index;
   avail = stagex_avail;
+  memory = stagex_memory_before;
   gain = stagex_gain;
   offset = stagex_offset;
   limit = next_boundary - StagexReadMargin;
@@ -255,14 +283,34 @@ task automatic stagex_sequence();
     dynamic = ref_dynamic(win, core_counts);
     leak = ref_leakage(act, voltage[c/CORES_PER_RAIL], temp[c/CORES_PER_CLUSTER]);
     range = ref_stagex_inputs(dynamic, leak, gain[c/CORES_PER_RAIL], offset[c/CORES_PER_RAIL],
-                              issued, avail[c], longint'(win.interval), act.cap_tol_shift,
-                              budget[c]);
+                              issued, avail[c], longint'(win.interval), win.rate_scale,
+                              act.cap_tol_shift, memory[c], budget[c]);
     model.inputs[c] = ref_stagex_exact(ref_dynamic_code(win, core_counts),
                                        ref_leak_code(act, voltage[c/CORES_PER_RAIL],
                                                      temp[c/CORES_PER_CLUSTER]),
                                        gain[c/CORES_PER_RAIL], offset[c/CORES_PER_RAIL], issued,
-                                       avail[c], longint'(win.interval), act.cap_tol_shift,
-                                       budget[c]);
+                                       avail[c], longint'(win.interval), win.rate_scale,
+                                       act.cap_tol_shift, memory[c], budget[c]);
+
+    // Demand at a known non-budget level and the P-state read at the start
+    // of stage E, exact and in floating point
+    model.demand_known[c] = stagex_nonbudget[c] >= 0
+                         && stagex_pstate_at(c, base - 2) == stagex_pstate_at(c, base + 4);
+    model.demand[c] = 0;
+    model.demand_w[c] = 0.0;
+    if (model.demand_known[c]) begin
+      real gain_real;
+      int unsigned pstate;
+      gain_real = real'(gain[c/CORES_PER_RAIL]) / 16384.0;
+      pstate = stagex_pstate_at(c, base + 1);
+      model.demand[c] = ref_demand_code(model.inputs[c], stagex_nonbudget[c], pstate);
+      model.demand_w[c] = ref_demand(
+          gain_real * leak + real'(offset[c/CORES_PER_RAIL]) / 2048.0,
+          ref_dyn_full(dynamic, gain_real, issued, avail[c], win.interval, win.rate_scale,
+                       act.cap_tol_shift),
+          ref_demand_rate(issued, avail[c], win.interval, win.rate_scale, act.cap_tol_shift,
+                          memory[c]), stagex_nonbudget[c], pstate);
+    end
 
     // The exact figures must sit inside the accuracy bound of the estimator
     if (!ref_stagex_within(model.inputs[c], range)) begin

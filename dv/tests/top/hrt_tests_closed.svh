@@ -161,6 +161,7 @@ endtask
 `include "test_closed_load_step.svh"
 `include "test_closed_rail_guard.svh"
 `include "test_closed_hotspot_order.svh"
+`include "test_closed_demand_rate.svh"
 
 // TEST PROCESSES
 // Each test runs in a process of its own. Called from one task, every test
@@ -318,6 +319,24 @@ initial begin : closed_hotspot_order_process
   closed_finished = 1'b1;
 end
 
+initial begin : closed_rate_budget_step_process
+  wait (closed_selected == 27);
+  test_closed_rate_budget_step();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_rate_thermal_process
+  wait (closed_selected == 28);
+  test_closed_rate_thermal();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_rate_rail_cut_process
+  wait (closed_selected == 29);
+  test_closed_rate_rail_cut();
+  closed_finished = 1'b1;
+end
+
 initial begin : closed_load_step_process
   wait (closed_selected == 22);
   test_closed_load_step();
@@ -353,6 +372,9 @@ task automatic run_closed_test(input string name, output bit found);
     "closed_pstate_grant_after_up": closed_selected = 24;
     "closed_pstate_up_levels":   closed_selected = 25;
     "closed_hotspot_order":      closed_selected = 26;
+    "closed_rate_budget_step":   closed_selected = 27;
+    "closed_rate_thermal":       closed_selected = 28;
+    "closed_rate_rail_cut":      closed_selected = 29;
     default: found = 1'b0;
   endcase
   if (!found) begin
