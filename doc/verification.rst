@@ -235,12 +235,28 @@ The model in ``hrt_ref_pkg`` evaluates the specification in floating point.
   regulator sample of the rail at the port up to T - 1, which the testbench
   reads at the port on the edge that ends T - 1, and the temperature is
   ``HOTSPOT_TEMP`` of the core's cluster.
+- Demand rate. A core that was not cap-limited has the rate it issued,
+  issued x ``RATE_SCALE`` x 2^-17 in 1/128 of its peak, unrounded and held to
+  1.0 to 128.0. A cap-limited core keeps the remembered rate while its cap,
+  the window's available slots per cycle, is below it, and takes 128.0
+  otherwise. The cap-limited test and this choice are the integer rules of the
+  specification, and the remembered rate is the integer rate the testbench
+  tracks from cycle 0 (next section).
+- Full-rate figure. The calibrated dynamic power is scaled to the full rate
+  by 128 over the issue rate for a core that was not cap-limited, and by
+  128 x interval over the available slots for one that was (256 when the
+  slots are half the interval or fewer).
+- Demand. A core of rate r at level L and P-state p is taken to draw
+  leak + dyn_full x min(r, (16 - L)(8 - p)) / 128, with the calibrated
+  leakage. The demand is that draw at the core's non-budget level and its
+  P-state at the start of stage E.
 - Shares. For each enabled partition lo = min(minimum, D) and
   hi = min(cap, D), where D is the sum of ``CORE_DEMAND`` over its cores by
   the active map. The share is clamp(weight x lambda, lo, hi) for the largest
   lambda whose shares fit the budget, found by bisection in reals. When the
   sum of lo exceeds the budget, every lo is scaled by budget over that sum.
-  The budget is ``PACKAGE_BUDGET``.
+  The budget is ``PACKAGE_BUDGET``. The demand-rate tests take D from the
+  model's own demands instead.
 - Split. Each share is divided among the partition's cores in proportion to
   their demand.
 - Ramp. The total issue rate of a window in sixteenths is 16 x issued /
@@ -545,6 +561,29 @@ closed_pstate_up_levels        Cores 16 to 31 at full demand and P-state 1 are s
                                target then drops to 0. Each core steps up once from its own level with
                                exactly the compensating level in the first cycle of the request, and
                                the core at level 15 never requests. Step-up checks below.
+closed_rate_budget_step        Core 0 issues 2.07 of its 3 instructions a cycle and is not cap-limited
+                               (at least 3 of 4 baseline windows). Alone in partition 1 on a 1,024-cycle
+                               interval, its budget is set by the partition cap to 90%, 70% and 50% of
+                               its unthrottled plant power. In each phase of 28 intervals its plant power
+                               must lie between one level step under the budget and its spread term
+                               (1/32 of a step) above it from interval 20 on, and its mid-window level
+                               must never turn back after settling. The level step is 8 slots of its
+                               plant dynamic power per issued slot. ``CORE_BUDGET`` must sit within 1% of
+                               the cap in every window, or the case was not set up.
+closed_rate_thermal            The same core with every sensor of hotspot 0 invalid and
+                               ``HOTSPOT_SAFE_LEVEL`` 3, which leaves it 104 slots against the 88 it
+                               issues. ``CORE_DEMAND`` within 1% of the floating-point demand of the
+                               model in each of 10 windows, the target level at 3 or above, and the
+                               demand that a cut by the level's slots alone would give at least 2% away
+                               from the model's.
+closed_rate_rail_cut           Rail 0 carries partition 0 (core 0 at 2.07 issues a cycle, cores 1 to 3 at
+                               the full rate) and partition 1 (cores 4 to 7 at the full rate), and a 36 W
+                               ``RAIL_BUDGET_MAX`` cuts it. After 10 intervals of constant demand, in
+                               each of 6 intervals, the share and the sum of the core budgets of every
+                               partition within 1% of the model, which takes the shares, the split and
+                               the rail cut from the model's own demands and the captured rail budget.
+                               No allocation may change by more than 1% twice in a row in opposite
+                               directions, rail 0 must be cut, and core 0 must keep its remembered rate.
 =============================  ============================================================================
 
 ``closed_hotspot_order`` fails for an escalation that follows the budget
@@ -590,20 +629,38 @@ Dynamic figure and leakage      Integer stage E equations of the specification o
                                 counts, the last regulator voltage and ``HOTSPOT_TEMP``
 Gain and offset                 ``CAL_GAIN`` and ``CAL_OFFSET`` read after stage C of the sequence
                                 before
+Demand rate                     Integer rule of the specification from the issued count, the
+                                available slots, ``RATE_SCALE`` of the window set and the
+                                remembered rate
+Remembered rate                 The rate of every window from cycle 0, 128.0 after reset, kept by
+                                the testbench at each boundary whether or not the sequence is
+                                modelled
 Budget                          ``CORE_BUDGET``
 Stage X start S                 ``STAGE_CYCLES`` of stages E to A
 P-state read in S + c           Acknowledges at the ports
 ==============================  =====================================================================
 
+The search follows the demand rate rule. The candidate power of level L is
+the calibrated leakage plus dyn_full x min(r, 256 (16 - L)(8 - p)) / 2^19 in
+1/256 W, with the rate r in 1/32768 of the peak rate. The model walks the 16
+levels against that power directly, rather than taking the two compares that
+the specification derives from it, so a fault in either compare shows as a
+different level.
+
 The specification fixes stage E to the bit: every intermediate is exact
 except at the roundings it names. The model therefore evaluates the feature,
-accumulator, leakage interpolation, calibration, ratio and factor equations in
-integers, and each target is a single level. The floating-point estimator
-model stays beside it as a check on the model itself. Its figures, widened by
-the 0.0197 W accuracy bound of the raw estimate on the dynamic and the leakage
-part separately, give a range of levels, and the exact leakage and full-rate
-dynamic figure must lie inside that range. A figure outside it counts as a
-violation.
+accumulator, leakage interpolation, calibration, issue rate, demand rate,
+ratio and factor equations in integers, and each target is a single level.
+The floating-point estimator model stays beside it as a check on the model
+itself. Its figures, widened by the 0.0197 W accuracy bound of the raw
+estimate on the dynamic and the leakage part separately, give a range of
+levels, and the exact leakage and full-rate dynamic figure must lie inside
+that range. A figure outside it counts as a violation.
+
+Where a test holds every non-budget level known (``stagex_nonbudget``), the
+model also gives each core's demand, both exact and in floating point, at
+that level and at the P-state the core held over the start of stage E. The
+demand-rate tests compare ``CORE_DEMAND`` and the allocation with it.
 
 The register reads wait for an idle bus and are given up 24 cycles before a
 boundary, so that the boundary read of ``INTERVAL_COUNT`` keeps its cycle. A

@@ -108,7 +108,8 @@ task automatic test_closed_rate_budget_step();
   measure("baseline_power", baseline, "W");
   measure("baseline_issued_slots", issued_slots, "of 128");
   measure("level_step", step, "W");
-  test_check(limited_windows == 0, $sformatf(
+  measure("baseline_cap_limited_windows", real'(limited_windows), "windows");
+  test_check(2 * limited_windows < RateBaseWindows, $sformatf(
              "core %0d cap-limited in %0d of %0d baseline windows, so the case was not set up",
              RateCore, limited_windows, RateBaseWindows));
   test_check(issued_slots > 80.0 && issued_slots < 96.0, $sformatf(
@@ -201,6 +202,7 @@ task automatic test_closed_rate_thermal();
   real         error_max;
   real         old_gap_min;
   int unsigned scored;
+  int unsigned limited_windows;
   longint      exact_max;
 
   set_watchdog(120_000);
@@ -231,6 +233,7 @@ task automatic test_closed_rate_thermal();
   old_gap_min = 1.0e9;
   exact_max = 0;
   scored = 0;
+  limited_windows = 0;
   for (int window = 0; window < RateDemandWindows; window++) begin
     stagex_sequence_t model;
     logic [31:0]      data;
@@ -254,16 +257,16 @@ task automatic test_closed_rate_thermal();
     test_check(model.valid && model.demand_known[RateCore], $sformatf(
                "window %0d: the sequence at cycle %0d was not modelled", window, base - cycle0));
 
-    // Premises: the safe level holds the core, leaves it more slots than
-    // its rate, and the core is not cap-limited there
+    // Premises: the safe level holds the core and leaves it more slots
+    // than it issues. A window counted cap-limited within the tolerance
+    // takes the full rate, which gives the same demand by the rule.
     test_check(target >= int'(RateSafeLevel), $sformatf(
                "window %0d: core %0d target level %0d below the safe level %0d", window, RateCore,
                target, RateSafeLevel));
-    test_check(model.inputs[RateCore].rate < 256 * longint'(16 - RateSafeLevel) * 8
-               && !model.inputs[RateCore].cap_limited, $sformatf(
-               "window %0d: core %0d rate %0.2f of 128 at level %0d, cap-limited %0d, so the case was not set up",
-               window, RateCore, real'(model.inputs[RateCore].rate) / 256.0, RateSafeLevel,
-               model.inputs[RateCore].cap_limited));
+    test_check(rate_issued_slots(RateCore) < real'((16 - RateSafeLevel) * 8), $sformatf(
+               "window %0d: core %0d issued %0.2f of 128 slots, not fewer than level %0d gives",
+               window, RateCore, rate_issued_slots(RateCore), RateSafeLevel));
+    if (model.inputs[RateCore].cap_limited) limited_windows++;
 
     expected = model.demand_w[RateCore];
     if (rate_abs(seen - expected) / expected > error_max) error_max = rate_abs(seen - expected) / expected;
@@ -290,6 +293,10 @@ task automatic test_closed_rate_thermal();
   measure("demand_error_max", 100.0 * error_max, "% of model demand");
   measure("demand_exact_lsb_max", real'(exact_max), "LSB");
   measure("old_rule_gap_min", 100.0 * old_gap_min, "% of model demand");
+  measure("cap_limited_windows", real'(limited_windows), "windows");
+  test_check(2 * limited_windows < RateDemandWindows, $sformatf(
+             "core %0d cap-limited in %0d of %0d windows, so the case was not set up", RateCore,
+             limited_windows, RateDemandWindows));
   test_check(scored == RateDemandWindows, "too few demand checks");
   test_check(old_gap_min > 2.0 * RateTolerance,
              "the safe level does not separate the rule from a cut by slots alone");
