@@ -566,8 +566,8 @@ closed_rate_budget_step        Core 0 issues 2.07 of its 3 instructions a cycle 
                                interval, its budget is set by the partition cap to 90%, 70% and 50% of
                                its unthrottled plant power. In each phase of 28 intervals its plant power
                                must lie between one level step under the budget and its spread term
-                               (1/32 of a step) above it from interval 20 on, and its mid-window level
-                               must never turn back after settling. The level step is 8 slots of its
+                               (1/32 of a step) above it from interval 20 on, and its target level
+                               (``CORE_LEVEL``) must never turn back after settling. The level step is 8 slots of its
                                plant dynamic power per issued slot. ``CORE_BUDGET`` must sit within 1% of
                                the cap in every window, or the case was not set up.
 closed_rate_thermal            The same core with every sensor of hotspot 0 invalid and

@@ -60,7 +60,9 @@ endfunction
 // sets its budget, is stepped to 90%, 70% and 50% of the power it draws
 // unthrottled. In each phase its plant power must settle between one level
 // step under the budget and the spread term of its core above it within 20
-// intervals, and not swing back and forth from there on.
+// intervals, and its target level must not swing back and forth from there
+// on. The target is read after stage X, away from droop throttle and the
+// staggered grants that move the output level.
 task automatic test_closed_rate_budget_step();
   real         baseline;
   real         issued_slots;
@@ -131,7 +133,8 @@ task automatic test_closed_rate_budget_step();
     budget = RateBudgetFraction[phase] * baseline;
     reg_write(REG_PART_CAP + 16'(4 * 1), watts(budget));
     commit_or_fail();
-    next_level = int'(core_rsp[RateCore].throttle);
+    reg_read(REG_CORE_LEVEL + 16'(4 * RateCore), data);
+    next_level = int'(data[11:8]);
     budget_off = 0;
     for (int window = 0; window < RatePhaseWindows; window++) begin
       wait_boundary();
@@ -142,8 +145,8 @@ task automatic test_closed_rate_budget_step();
       if (rate_abs(real'(data[POWER_W-1:0]) * POWER_LSB - budget) > RateTolerance * budget) begin
         budget_off++;
       end
-      wait_until_cycle(boundary_cycle + longint'(RateInterval) / 2 + 8);
-      next_level = int'(core_rsp[RateCore].throttle);
+      reg_read(REG_CORE_LEVEL + 16'(4 * RateCore), data);
+      next_level = int'(data[11:8]);
       $display("RATE %s phase %0d window %0d power %0.4f W budget %0.4f W level %0d",
                test_name, phase, window, power[window], budget, level[window]);
     end
@@ -155,8 +158,8 @@ task automatic test_closed_rate_budget_step();
       settle = window;
     end
 
-    // Swings: a move of the window level against the one before it, and the
-    // largest change of power from one window to the next once settled
+    // Swings: a move of the target level against the one before it, and
+    // the largest change of power from one window to the next once settled
     reversals = 0;
     direction = 0;
     swing_max = 0.0;
