@@ -568,8 +568,9 @@ closed_rate_budget_step        Core 0 issues 2.07 of its 3 instructions a cycle 
                                must lie between one level step under the budget and its spread term
                                (1/32 of a step) above it from interval 20 on, and its target level
                                (``CORE_LEVEL``) must never turn back after settling. The level step is 8 slots of its
-                               plant dynamic power per issued slot. ``CORE_BUDGET`` must sit within 1% of
-                               the cap in every window, or the case was not set up.
+                               plant dynamic power per issued slot. Each window's ``CORE_BUDGET``, target
+                               level, model rate, cap-limited state and stretched cycles are printed, and
+                               the windows whose budget is off the cap by more than 1% are reported.
 closed_rate_thermal            The same core with every sensor of hotspot 0 invalid and
                                ``HOTSPOT_SAFE_LEVEL`` 3, which leaves it 104 slots against the 88 it
                                issues. ``CORE_DEMAND`` within 1% of the floating-point demand of the

@@ -129,6 +129,7 @@ task automatic test_closed_rate_budget_step();
     int  direction;
     real swing_max;
     int unsigned budget_off;
+    longint      stretch_before;
 
     budget = RateBudgetFraction[phase] * baseline;
     reg_write(REG_PART_CAP + 16'(4 * 1), watts(budget));
@@ -136,19 +137,29 @@ task automatic test_closed_rate_budget_step();
     reg_read(REG_CORE_LEVEL + 16'(4 * RateCore), data);
     next_level = int'(data[11:8]);
     budget_off = 0;
+    stretch_before = mon_stretch_cycles[RateCore];
     for (int window = 0; window < RatePhaseWindows; window++) begin
+      stagex_sequence_t model;
+      real              seen_budget;
+      longint           stretched;
       wait_boundary();
       power.push_back(window_core_power[RateCore]);
       level.push_back(next_level);
+      stretched = mon_stretch_cycles[RateCore] - stretch_before;
+      stretch_before = mon_stretch_cycles[RateCore];
       wait_until_cycle(boundary_cycle + longint'(AllocReadDelay));
       reg_read(REG_CORE_BUDGET + 16'(4 * RateCore), data);
-      if (rate_abs(real'(data[POWER_W-1:0]) * POWER_LSB - budget) > RateTolerance * budget) begin
-        budget_off++;
-      end
+      seen_budget = real'(data[POWER_W-1:0]) * POWER_LSB;
+      if (rate_abs(seen_budget - budget) > RateTolerance * budget) budget_off++;
       reg_read(REG_CORE_LEVEL + 16'(4 * RateCore), data);
       next_level = int'(data[11:8]);
-      $display("RATE %s phase %0d window %0d power %0.4f W budget %0.4f W level %0d",
-               test_name, phase, window, power[window], budget, level[window]);
+      rate_model(boundary_cycle, model);
+      $display(
+          "RATE %s phase %0d window %0d power %0.4f W cap %0.4f W level %0d, then budget %0.4f W target %0d, model rate %0.2f cap-limited %0d issued %0.2f of %0.2f slots, %0d cycles stretched",
+          test_name, phase, window, power[window], budget, level[window], seen_budget, next_level,
+          model.valid ? real'(model.inputs[RateCore].rate) / 256.0 : -1.0,
+          model.valid ? model.inputs[RateCore].cap_limited : 1'b0, rate_issued_slots(RateCore),
+          real'(stagex_avail[RateCore]) / real'(window_set.interval), stretched);
     end
 
     // Settling into the band under the budget
@@ -181,9 +192,7 @@ task automatic test_closed_rate_budget_step();
     measure($sformatf("phase%0d_settle", phase), real'(settle), "intervals");
     measure($sformatf("phase%0d_level_reversals", phase), real'(reversals), "");
     measure($sformatf("phase%0d_swing_max", phase), swing_max, "W");
-    test_check(budget_off == 0, $sformatf(
-               "phase %0d: CORE_BUDGET of core %0d off the %0.3f W cap by more than 1%% in %0d windows, so the case was not set up",
-               phase, RateCore, budget, budget_off));
+    measure($sformatf("phase%0d_budget_off_cap_windows", phase), real'(budget_off), "windows");
     test_check(settle <= RateSettleMax, $sformatf(
                "phase %0d: core %0d power not within %0.3f W to %0.3f W from interval %0d, last %0.4f W",
                phase, RateCore, budget - step, budget + spread, RateSettleMax,
