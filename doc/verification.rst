@@ -864,8 +864,8 @@ closed_rate_rail_cut            share and allocation error, largest         0.13
 closed_rail_setpoint            package settle (intervals, target 20)       30 (fails)      30 (fails)      30 (fails)
 closed_limit_step               settled initial, down and up (intervals),   8, 6, 7,        not run         not run
                                 overshoot down and up                       1.79%, 2.16%
-closed_load_step                settled up (intervals), overshoot up        8, 1.70%        not run         not run
-                                                                            (fails later)
+closed_load_step                settled up (intervals), overshoot up,       8, 1.70%, 17    8, 1.34%, 16    not run
+                                window of the P-state step (fails)
 closed_main_path                estimate and share error                    0.044%,         not run         not run
                                                                             0.021%
 closed_share_clamps             share error, floor, lambda and cap shares   0.000%, 24.00,  not run         not run
@@ -903,12 +903,12 @@ The failures:
   while its cores' demand reads 34.8 W to 43.2 W at a constant workload, and
   the rail binds in 16 of 30 windows. No sample went over the limit.
 - ``closed_load_step``. After the load falls back on cores 0 to 7, core 0
-  is at P-state 1 in window 17, against the check that no P-state limit acts
-  (``PSTATE_LEVEL`` 15 and ``PSTATE_DOWN_INTERVALS`` 15). Its target level was
-  therefore 15 for 15 windows. A light core issues 25.6 of its 128 slots, so
-  by the rule only levels 13 to 15 cut its power, and a budget a quarter
-  under its demand gives level 14 or 15. Package power itself was within 2%
-  of the 90 W limit from window 9 of that phase.
+  is at P-state 1 in window 17 (16 on seed 2), against the check that no
+  P-state limit acts (``PSTATE_LEVEL`` 15 and ``PSTATE_DOWN_INTERVALS`` 15),
+  so its target level was 15 for 15 windows. A light core issues about 25.6
+  of its 128 slots, so by the rule only levels 13 to 15 cut its power, and a
+  budget under about three quarters of its demand gives it level 15. Package
+  power itself was within 2% of the 90 W limit from window 9 of that phase.
 
 Directed tests
 --------------
