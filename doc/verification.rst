@@ -697,6 +697,13 @@ We used these readings where the specification is silent:
 - A commit that moves a P-state field at boundary T leaves the decision at T
   open in the policy model, because "the configuration active in T" does not
   say whether a commit applied at T counts.
+- The P-state policy model is unchanged by the demand rate. Its high and
+  relief windows compare the slots of target levels, which the specification
+  keeps, and it follows the rule through the model's target levels.
+- The remembered rate is kept for every window, also when a sequence is
+  aborted. The specification leaves it unchanged by an aborted stage E, which
+  the model does not follow, so a test with aborts must not rely on the
+  demand model.
 
 Planted faults against the model
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
