@@ -574,9 +574,9 @@ closed_rate_budget_step        Core 0 issues 2.07 of its 3 instructions a cycle 
 closed_rate_thermal            The same core with every sensor of hotspot 0 invalid and
                                ``HOTSPOT_SAFE_LEVEL`` 3, which leaves it 104 slots against the 88 it
                                issues. ``CORE_DEMAND`` within 1% of the floating-point demand of the
-                               model in each of 10 windows, the target level at 3 or above, and the
-                               demand that a cut by the level's slots alone would give at least 2% away
-                               from the model's.
+                               model in each of 10 windows, the target level at 3 or above, the core
+                               uncapped in a majority of them, and the demand that a cut by the level's
+                               slots alone would give at least 2% away from the model's.
 closed_rate_rail_cut           Rail 0 carries partition 0 (core 0 at 2.07 issues a cycle, cores 1 to 3 at
                                the full rate) and partition 1 (cores 4 to 7 at the full rate), and a 36 W
                                ``RAIL_BUDGET_MAX`` cuts it. After 10 intervals of constant demand, in
