@@ -882,8 +882,8 @@ closed_share_clamps             share error, floor, lambda and cap shares   0.00
 In every run listed the stage X model found no violation and every exact
 stage E figure lay inside the accuracy bound. ``closed_pstate``, the three
 step-up tests, ``closed_hotspot_order``, ``closed_thermal``,
-``closed_wake_all`` and ``dir_gate_smoke`` passed on seed 1 in the same
-build. In ``closed_rate_thermal`` the
+``closed_virus_neighbor``, ``closed_wake_all`` and ``dir_gate_smoke`` passed
+on seed 1 in the same build. In ``closed_rate_thermal`` the
 demand read from ``CORE_DEMAND`` equals the exact model to the bit.
 
 The failures:
