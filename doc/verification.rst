@@ -853,8 +853,11 @@ brings in the rule (estimator at commit d0c18bf and stage X at commit
 seed. The table gives what that build measured. The later test commits only
 read the target level from ``CORE_LEVEL``, print each window, relax the
 premise of ``closed_rate_thermal`` to a majority of uncapped windows and turn
-the budget check of ``closed_rate_budget_step`` into a figure. They were not
-run before this revision.
+the budget check of ``closed_rate_budget_step`` into a figure. A second build
+of commit 31c708b with the estimator of commit 1a0c8d9 and stage X of commit
+2513a4f ran ``closed_rate_budget_step`` on seeds 1 and 2 (both fail on the
+settling check, settle 28 of 28) and ``closed_rate_thermal`` on seed 3
+(pass). Nothing else ran on that build.
 
 ==============================  ==========================================  ==============  ==============  ==============
 Test                            Figure                                      Seed 1          Seed 2          Seed 3
@@ -889,24 +892,30 @@ demand read from ``CORE_DEMAND`` equals the exact model to the bit.
 The failures:
 
 - ``closed_rate_budget_step``. Core 0 issues 81.6 to 82.8 of its 128 slots.
-  Under the 90% budget it holds level 7 inside the band (3.48 to 3.60 W
+  Under the 90% budget it holds level 7 inside the band (3.46 to 3.60 W
   against a band of 3.32 to 3.68 W on seed 1) for 13 intervals on seed 1, 20
-  on seed 2 and 9 on seed 3. Then its power leaves the band, at 3.69 to
-  3.85 W with output level 6, and once at its whole 4.17 to 4.20 W at output
-  level 2, before the target returns to 7. In the same windows ``CORE_BUDGET`` falls more than 1%
-  under the cap (1 window on seed 1, 3 on seeds 2 and 3), so the demand
-  the allocator read fell below the cap. The rule does that when one window
-  at level 7 counts as not cap-limited: the remembered rate falls to the rate
-  issued in that window, below the 72 slots of level 7, every level down to
-  0 then has the same candidate power, and the budget level is 0. The
-  next window at a cap above the fallen rate is cap-limited and takes the
-  full rate, and the target goes back to 7. The cause of the uncapped window
-  was not identified in these runs. A droop stretch would do it, because
-  stretched cycles issue nothing but count as available slots.
+  on seed 2 and 9 on seed 3. The test of the later commit, run on seeds 1
+  and 2 against the estimator of commit 1a0c8d9 and stage X of commit
+  2513a4f, prints every window and shows how it leaves. No cycle was
+  stretched. Stage X moves the target to 6 (80 slots), where the core issues
+  only 92% of its slots (73.9 of 80.0 on seed 1, 73.5 of 80.0 on seed 2) and
+  still counts as cap-limited within the 1/8 tolerance. Its cap of 80 is
+  below the remembered rate (82.75 and 81.04), so the rate is kept, but the
+  full-rate figure is scaled from the 80 slots it had, not the 74 it used,
+  and reads about 8% low. The demand then falls under the cap
+  (``CORE_BUDGET`` 3.645 W against 3.670 W on seed 1), the budget equals the
+  demand, and the budget level is 0. In the next window the core runs
+  unthrottled at its whole 4.20 W (4.18 W on seed 2). Later a window that is
+  cap-limited at 85.8 slots, above the remembered rate, gives it the full
+  rate 128.0, and it settles at level 6 drawing 3.69 to 3.85 W, above the
+  band, where the estimate of its power at level 6 sits within the budget.
+  On seed 2 the target also moved 6, 5, 6 in the last three windows.
 - ``closed_rate_thermal`` on seed 3. The premise of that build required core
   0 to be uncapped in every window, and window 2 counted as cap-limited at
   level 3 (rate 128.0). The rule gives the same demand in that case, and the
-  test now requires a majority of uncapped windows.
+  test of the later commit requires a majority of uncapped windows. It passes
+  seed 3 against the later RTL (0.145% demand error, 0 LSB against the exact
+  model, 1 cap-limited window of 10).
 - ``closed_rail_setpoint``. Package power swings between 70.4 W and 80.1 W
   with a period of 6 to 7 intervals on seed 1 (final mean 75.6 W, 74.98 W on
   seed 2, 76.5 W on seed 3). Rail 0's budget moves between 32.7 W and 51.6 W
