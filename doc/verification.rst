@@ -567,8 +567,8 @@ closed_rate_budget_step        Core 0 issues 2.07 of its 3 instructions a cycle 
                                its unthrottled plant power. In each phase of 28 intervals its plant power
                                must lie between one level step under the budget and its spread term
                                (1/32 of a step) above it from interval 20 on, and its target level
-                               (``CORE_LEVEL``) must never turn back after settling. The level step is 8 slots of its
-                               plant dynamic power per issued slot. Each window's ``CORE_BUDGET``, target
+                               (``CORE_LEVEL``) must never turn back after settling. The level step is
+                               8 slots of its plant dynamic power per issued slot. Each window's ``CORE_BUDGET``, target
                                level, model rate, cap-limited state and stretched cycles are printed, and
                                the windows whose budget is off the cap by more than 1% are reported.
 closed_rate_thermal            The same core with every sensor of hotspot 0 invalid and
@@ -908,7 +908,8 @@ The failures:
   unthrottled at its whole 4.20 W (4.18 W on seed 2). Later a window that is
   cap-limited at 85.8 slots, above the remembered rate, gives it the full
   rate 128.0, and it settles at level 6 drawing 3.69 to 3.85 W, above the
-  band, where the estimate of its power at level 6 sits within the budget.
+  band, although stage X found the candidate power of level 6 within the
+  budget and its spread term.
   On seed 2 the target also moved 6, 5, 6 in the last three windows.
 - ``closed_rate_thermal`` on seed 3. The premise of that build required core
   0 to be uncapped in every window, and window 2 counted as cap-limited at
