@@ -909,7 +909,9 @@ The failures:
   cap-limited at 85.8 slots, above the remembered rate, gives it the full
   rate 128.0, and it settles at level 6 drawing 3.69 to 3.85 W, above the
   band, although stage X found the candidate power of level 6 within the
-  budget and its spread term.
+  budget and its spread term. At the full rate that candidate is the core's
+  calibrated estimate at level 6, so the estimate reads 1% to 4% under the
+  plant power there.
   On seed 2 the target also moved 6, 5, 6 in the last three windows.
 - ``closed_rate_thermal`` on seed 3. The premise of that build required core
   0 to be uncapped in every window, and window 2 counted as cap-limited at
