@@ -855,9 +855,10 @@ read the target level from ``CORE_LEVEL``, print each window, relax the
 premise of ``closed_rate_thermal`` to a majority of uncapped windows and turn
 the budget check of ``closed_rate_budget_step`` into a figure. A second build
 of commit 31c708b with the estimator of commit 1a0c8d9 and stage X of commit
-2513a4f ran ``closed_rate_budget_step`` on seeds 1 and 2 (both fail on the
-settling check, settle 28 of 28) and ``closed_rate_thermal`` on seed 3
-(pass). Nothing else ran on that build.
+2513a4f ran ``closed_rate_budget_step`` on seeds 1 to 3 (each fails on the
+settling check, settle 28 of 28), ``closed_rate_thermal`` on seed 3 (pass),
+and ``closed_rate_rail_cut`` and ``closed_rail_setpoint`` on seed 1, with the
+same figures as the first build. Nothing else ran on that build.
 
 ==============================  ==========================================  ==============  ==============  ==============
 Test                            Figure                                      Seed 1          Seed 2          Seed 3
@@ -895,17 +896,17 @@ The failures:
   Under the 90% budget it holds level 7 inside the band (3.46 to 3.60 W
   against a band of 3.32 to 3.68 W on seed 1) for 13 intervals on seed 1, 20
   on seed 2 and 9 on seed 3. The test of the later commit, run on seeds 1
-  and 2 against the estimator of commit 1a0c8d9 and stage X of commit
+  to 3 against the estimator of commit 1a0c8d9 and stage X of commit
   2513a4f, prints every window and shows how it leaves. No cycle was
   stretched. Stage X moves the target to 6 (80 slots), where the core issues
-  only 92% of its slots (73.9 of 80.0 on seed 1, 73.5 of 80.0 on seed 2) and
+  only 92% of its slots (73.9, 73.5 and 73.7 of 80.0 on seeds 1 to 3) and
   still counts as cap-limited within the 1/8 tolerance. Its cap of 80 is
-  below the remembered rate (82.75 and 81.04), so the rate is kept, but the
-  full-rate figure is scaled from the 80 slots it had, not the 74 it used,
-  and reads about 8% low. The demand then falls under the cap
+  below the remembered rate (82.75, 81.04 and 82.00), so the rate is kept,
+  but the full-rate figure is scaled from the 80 slots it had, not the 74 it
+  used, and reads about 8% low. The demand then falls under the cap
   (``CORE_BUDGET`` 3.645 W against 3.670 W on seed 1), the budget equals the
   demand, and the budget level is 0. In the next window the core runs
-  unthrottled at its whole 4.20 W (4.18 W on seed 2). Later a window that is
+  unthrottled at its whole 4.17 to 4.20 W. Later a window that is
   cap-limited at 85.8 slots, above the remembered rate, gives it the full
   rate 128.0, and it settles at level 6 drawing 3.69 to 3.85 W, above the
   band, although stage X found the candidate power of level 6 within the
