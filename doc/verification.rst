@@ -572,8 +572,8 @@ closed_rate_budget_step        Core 0 issues 2.07 of its 3 instructions a cycle 
                                level, model rate, cap-limited state and stretched cycles are printed, and
                                the windows whose budget is off the cap by more than 1% are reported.
 closed_rate_thermal            The same core with every sensor of hotspot 0 invalid and
-                               ``HOTSPOT_SAFE_LEVEL`` 3, which leaves it 104 slots against the 88 it
-                               issues. ``CORE_DEMAND`` within 1% of the floating-point demand of the
+                               ``HOTSPOT_SAFE_LEVEL`` 3, which leaves it 104 slots against the 82 to 84
+                               it issues. ``CORE_DEMAND`` within 1% of the floating-point demand of the
                                model in each of 10 windows, the target level at 3 or above, the core
                                uncapped in a majority of them, and the demand that a cut by the level's
                                slots alone would give at least 2% away from the model's.
