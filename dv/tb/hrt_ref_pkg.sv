@@ -359,19 +359,13 @@ package hrt_ref_pkg;
     return real'(memory) / 256.0;
   endfunction
 
-  // Calibrated dynamic power at the full rate, scaled from the rate the core
-  // ran at: its issue rate when not cap-limited, its cap otherwise
+  // Calibrated dynamic power at the full rate, scaled from the issue rate of
+  // every core, cap-limited or not
   function automatic real ref_dyn_full(
       input real dynamic_w, input real gain, input longint issued, input longint avail,
       input int unsigned interval, input int unsigned rate_scale, input int unsigned cap_tol_shift);
     real ratio;
-    if (!ref_cap_limited(issued, avail, cap_tol_shift)) begin
-      ratio = RATE_FULL_REAL / ref_issue_rate_slots(issued, rate_scale);
-    end else if (2 * avail <= longint'(interval)) begin
-      ratio = 256.0;
-    end else begin
-      ratio = real'(interval) * 128.0 / real'(avail);
-    end
+    ratio = RATE_FULL_REAL / ref_issue_rate_slots(issued, rate_scale);
     return clamp_real(gain * dynamic_w * ratio, 0.0, 4096.0);
   endfunction
 

@@ -223,9 +223,7 @@
     longint dyn_full;
     x.cap_limited = ref_cap_limited(issued, avail, cap_tol_shift);
     x.rate = ref_rate_code(issued, avail, interval, rate_scale, cap_tol_shift, memory);
-    if (!x.cap_limited) ratio = (longint'(1) << 31) / ref_issue_rate_code(issued, rate_scale);
-    else if (2 * avail <= interval) ratio = (longint'(1) << 24) - 1;
-    else ratio = (interval * (longint'(1) << 23)) / avail;
+    ratio = (longint'(1) << 31) / ref_issue_rate_code(issued, rate_scale);
     factor = ref_round_shift(gain * ratio, 14);
     dyn_full = clamp_long(ref_round_shift(dynamic_code * factor, 16), 0, STAGEX_DPOWER_MAX);
     leak_cal = clamp_long(ref_round_shift(gain * leak_code + offset * 2048, 14), 0,
