@@ -235,12 +235,28 @@ The model in ``hrt_ref_pkg`` evaluates the specification in floating point.
   regulator sample of the rail at the port up to T - 1, which the testbench
   reads at the port on the edge that ends T - 1, and the temperature is
   ``HOTSPOT_TEMP`` of the core's cluster.
+- Demand rate. A core that was not cap-limited has the rate it issued,
+  issued x ``RATE_SCALE`` x 2^-17 in 1/128 of its peak, unrounded and held to
+  1.0 to 128.0. A cap-limited core keeps the remembered rate while its cap,
+  the window's available slots per cycle, is below it, and takes 128.0
+  otherwise. The cap-limited test and this choice are the integer rules of the
+  specification, and the remembered rate is the integer rate the testbench
+  tracks from cycle 0 (next section).
+- Full-rate figure. The calibrated dynamic power is scaled to the full rate
+  by 128 over the issue rate for a core that was not cap-limited, and by
+  128 x interval over the available slots for one that was (256 when the
+  slots are half the interval or fewer).
+- Demand. A core of rate r at level L and P-state p is taken to draw
+  leak + dyn_full x min(r, (16 - L)(8 - p)) / 128, with the calibrated
+  leakage. The demand is that draw at the core's non-budget level and its
+  P-state at the start of stage E.
 - Shares. For each enabled partition lo = min(minimum, D) and
   hi = min(cap, D), where D is the sum of ``CORE_DEMAND`` over its cores by
   the active map. The share is clamp(weight x lambda, lo, hi) for the largest
   lambda whose shares fit the budget, found by bisection in reals. When the
   sum of lo exceeds the budget, every lo is scaled by budget over that sum.
-  The budget is ``PACKAGE_BUDGET``.
+  The budget is ``PACKAGE_BUDGET``. The demand-rate tests take D from the
+  model's own demands instead.
 - Split. Each share is divided among the partition's cores in proportion to
   their demand.
 - Ramp. The total issue rate of a window in sixteenths is 16 x issued /
@@ -545,6 +561,30 @@ closed_pstate_up_levels        Cores 16 to 31 at full demand and P-state 1 are s
                                target then drops to 0. Each core steps up once from its own level with
                                exactly the compensating level in the first cycle of the request, and
                                the core at level 15 never requests. Step-up checks below.
+closed_rate_budget_step        Core 0 issues 2.07 of its 3 instructions a cycle and is not cap-limited
+                               (at least 3 of 4 baseline windows). Alone in partition 1 on a 1,024-cycle
+                               interval, its budget is set by the partition cap to 90%, 70% and 50% of
+                               its unthrottled plant power. In each phase of 28 intervals its plant power
+                               must lie between one level step under the budget and its spread term
+                               (1/32 of a step) above it from interval 20 on, and its target level
+                               (``CORE_LEVEL``) must never turn back after settling. The level step is
+                               8 slots of its plant dynamic power per issued slot. Each window's ``CORE_BUDGET``, target
+                               level, model rate, cap-limited state and stretched cycles are printed, and
+                               the windows whose budget is off the cap by more than 1% are reported.
+closed_rate_thermal            The same core with every sensor of hotspot 0 invalid and
+                               ``HOTSPOT_SAFE_LEVEL`` 3, which leaves it 104 slots against the 82 to 84
+                               it issues. ``CORE_DEMAND`` within 1% of the floating-point demand of the
+                               model in each of 10 windows, the target level at 3 or above, the core
+                               uncapped in a majority of them, and the demand that a cut by the level's
+                               slots alone would give at least 2% away from the model's.
+closed_rate_rail_cut           Rail 0 carries partition 0 (core 0 at 2.07 issues a cycle, cores 1 to 3 at
+                               the full rate) and partition 1 (cores 4 to 7 at the full rate), and a 36 W
+                               ``RAIL_BUDGET_MAX`` cuts it. After 10 intervals of constant demand, in
+                               each of 6 intervals, the share and the sum of the core budgets of every
+                               partition within 1% of the model, which takes the shares, the split and
+                               the rail cut from the model's own demands and the captured rail budget.
+                               No allocation may change by more than 1% twice in a row in opposite
+                               directions, rail 0 must be cut, and core 0 must keep its remembered rate.
 =============================  ============================================================================
 
 ``closed_hotspot_order`` fails for an escalation that follows the budget
@@ -590,20 +630,38 @@ Dynamic figure and leakage      Integer stage E equations of the specification o
                                 counts, the last regulator voltage and ``HOTSPOT_TEMP``
 Gain and offset                 ``CAL_GAIN`` and ``CAL_OFFSET`` read after stage C of the sequence
                                 before
+Demand rate                     Integer rule of the specification from the issued count, the
+                                available slots, ``RATE_SCALE`` of the window set and the
+                                remembered rate
+Remembered rate                 The rate of every window from cycle 0, 128.0 after reset, kept by
+                                the testbench at each boundary whether or not the sequence is
+                                modelled
 Budget                          ``CORE_BUDGET``
 Stage X start S                 ``STAGE_CYCLES`` of stages E to A
 P-state read in S + c           Acknowledges at the ports
 ==============================  =====================================================================
 
+The search follows the demand rate rule. The candidate power of level L is
+the calibrated leakage plus dyn_full x min(r, 256 (16 - L)(8 - p)) / 2^19 in
+1/256 W, with the rate r in 1/32768 of the peak rate. The model walks the 16
+levels against that power directly, rather than taking the two compares that
+the specification derives from it, so a fault in either compare shows as a
+different level.
+
 The specification fixes stage E to the bit: every intermediate is exact
 except at the roundings it names. The model therefore evaluates the feature,
-accumulator, leakage interpolation, calibration, ratio and factor equations in
-integers, and each target is a single level. The floating-point estimator
-model stays beside it as a check on the model itself. Its figures, widened by
-the 0.0197 W accuracy bound of the raw estimate on the dynamic and the leakage
-part separately, give a range of levels, and the exact leakage and full-rate
-dynamic figure must lie inside that range. A figure outside it counts as a
-violation.
+accumulator, leakage interpolation, calibration, issue rate, demand rate,
+ratio and factor equations in integers, and each target is a single level.
+The floating-point estimator model stays beside it as a check on the model
+itself. Its figures, widened by the 0.0197 W accuracy bound of the raw
+estimate on the dynamic and the leakage part separately, give a range of
+levels, and the exact leakage and full-rate dynamic figure must lie inside
+that range. A figure outside it counts as a violation.
+
+Where a test holds every non-budget level known (``stagex_nonbudget``), the
+model also gives each core's demand, both exact and in floating point, at
+that level and at the P-state the core held over the start of stage E. The
+demand-rate tests compare ``CORE_DEMAND`` and the allocation with it.
 
 The register reads wait for an idle bus and are given up 24 cycles before a
 boundary, so that the boundary read of ``INTERVAL_COUNT`` keeps its cycle. A
@@ -639,6 +697,13 @@ We used these readings where the specification is silent:
 - A commit that moves a P-state field at boundary T leaves the decision at T
   open in the policy model, because "the configuration active in T" does not
   say whether a commit applied at T counts.
+- The P-state policy model is unchanged by the demand rate. Its high and
+  relief windows compare the slots of target levels, which the specification
+  keeps, and it follows the rule through the model's target levels.
+- The remembered rate is kept for every window, also when a sequence is
+  aborted. The specification leaves it unchanged by an aborted stage E, which
+  the model does not follow, so a test with aborts must not rely on the
+  demand model.
 
 Planted faults against the model
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -779,6 +844,96 @@ seed 1 and fails on seeds 2 and 3 because one stepped frame stays under the
 ``make top-build``). With the 32 A limit of commit a3aeac5 the test passes on
 seeds 1, 2 and 3 (same commands), with 8 trips checked on each seed, 13, 10
 and 12 cores raised and 80, 66 and 76 pairs of cores decided by the order.
+
+Demand-rate runs
+~~~~~~~~~~~~~~~~
+
+The model and the tests of the demand rate were run against the RTL that
+brings in the rule (estimator at commit d0c18bf and stage X at commit
+74810d2, merged with this testbench at commit f25b242), from one
+``make top-build COVERAGE=0`` and ``scripts/run_top.sh`` for each test and
+seed. The table gives what that build measured. The later test commits only
+read the target level from ``CORE_LEVEL``, print each window, relax the
+premise of ``closed_rate_thermal`` to a majority of uncapped windows and turn
+the budget check of ``closed_rate_budget_step`` into a figure. A second build
+of commit 31c708b with the estimator of commit 1a0c8d9 and stage X of commit
+2513a4f ran ``closed_rate_budget_step`` on seeds 1 to 3 (each fails on the
+settling check, settle 28 of 28), ``closed_rate_thermal`` on seed 3 (pass),
+and ``closed_rate_rail_cut`` and ``closed_rail_setpoint`` on seed 1, with the
+same figures as the first build. Nothing else ran on that build.
+
+==============================  ==========================================  ==============  ==============  ==============
+Test                            Figure                                      Seed 1          Seed 2          Seed 3
+==============================  ==========================================  ==============  ==============  ==============
+closed_rate_budget_step         settled at 90% of the unthrottled power     28 of 28        28 of 28        28 of 28
+                                (intervals, target 20), windows at level    (fails), 13     (fails), 20     (fails), 9
+                                7 in the band before it left
+closed_rate_thermal             demand error against the model,             0.100%, 0,      0.117%, 0,      premise, see
+                                against the exact model (LSB), gap of the   15.8%           15.8%           below
+                                slots-only cut
+closed_rate_rail_cut            share and allocation error, largest         0.137%,         0.119%,         0.131%,
+                                change between windows, rail 0 cut ratio    0.204%,         0.191%,         0.182%,
+                                                                            0.968%, 0.770   0.908%, 0.769   0.978%, 0.771
+closed_rail_setpoint            package settle (intervals, target 20)       30 (fails)      30 (fails)      30 (fails)
+closed_limit_step               settled initial, down and up (intervals),   8, 6, 7,        not run         not run
+                                overshoot down and up                       1.79%, 2.16%
+closed_load_step                settled up (intervals), overshoot up,       8, 1.70%, 17    8, 1.34%, 16    not run
+                                window of the P-state step (fails)
+closed_main_path                estimate and share error                    0.044%,         not run         not run
+                                                                            0.021%
+closed_share_clamps             share error, floor, lambda and cap shares   0.000%, 24.00,  not run         not run
+                                                                            54.50, 15.00 W
+==============================  ==========================================  ==============  ==============  ==============
+
+In every run listed the stage X model found no violation and every exact
+stage E figure lay inside the accuracy bound. ``closed_pstate``, the three
+step-up tests, ``closed_hotspot_order``, ``closed_thermal``,
+``closed_virus_neighbor``, ``closed_wake_all`` and ``dir_gate_smoke`` passed
+on seed 1 in the same build. In ``closed_rate_thermal`` the
+demand read from ``CORE_DEMAND`` equals the exact model to the bit.
+
+The failures:
+
+- ``closed_rate_budget_step``. Core 0 issues 81.6 to 82.8 of its 128 slots.
+  Under the 90% budget it holds level 7 inside the band (3.46 to 3.60 W
+  against a band of 3.32 to 3.68 W on seed 1) for 13 intervals on seed 1, 20
+  on seed 2 and 9 on seed 3. The test of the later commit, run on seeds 1
+  to 3 against the estimator of commit 1a0c8d9 and stage X of commit
+  2513a4f, prints every window and shows how it leaves. No cycle was
+  stretched. Stage X moves the target to 6 (80 slots), where the core issues
+  only 92% of its slots (73.9, 73.5 and 73.7 of 80.0 on seeds 1 to 3) and
+  still counts as cap-limited within the 1/8 tolerance. Its cap of 80 is
+  below the remembered rate (82.75, 81.04 and 82.00), so the rate is kept,
+  but the full-rate figure is scaled from the 80 slots it had, not the 74 it
+  used, and reads about 8% low. The demand then falls under the cap
+  (``CORE_BUDGET`` 3.645 W against 3.670 W on seed 1), the budget equals the
+  demand, and the budget level is 0. In the next window the core runs
+  unthrottled at its whole 4.17 to 4.20 W. Later a window that is
+  cap-limited at 85.8 slots, above the remembered rate, gives it the full
+  rate 128.0, and it settles at level 6 drawing 3.69 to 3.85 W, above the
+  band, although stage X found the candidate power of level 6 within the
+  budget and its spread term. At the full rate that candidate is the core's
+  calibrated estimate at level 6, so the estimate reads 1% to 4% under the
+  plant power there.
+  On seed 2 the target also moved 6, 5, 6 in the last three windows.
+- ``closed_rate_thermal`` on seed 3. The premise of that build required core
+  0 to be uncapped in every window, and window 2 counted as cap-limited at
+  level 3 (rate 128.0). The rule gives the same demand in that case, and the
+  test of the later commit requires a majority of uncapped windows. It passes
+  seed 3 against the later RTL (0.145% demand error, 0 LSB against the exact
+  model, 1 cap-limited window of 10).
+- ``closed_rail_setpoint``. Package power swings between 70.4 W and 80.1 W
+  with a period of 6 to 7 intervals on seed 1 (final mean 75.6 W, 74.98 W on
+  seed 2, 76.5 W on seed 3). Rail 0's budget moves between 32.7 W and 51.6 W
+  while its cores' demand reads 34.8 W to 43.2 W at a constant workload, and
+  the rail binds in 16 of 30 windows. No sample went over the limit.
+- ``closed_load_step``. After the load falls back on cores 0 to 7, core 0
+  is at P-state 1 in window 17 (16 on seed 2), against the check that no
+  P-state limit acts (``PSTATE_LEVEL`` 15 and ``PSTATE_DOWN_INTERVALS`` 15),
+  so its target level was 15 for 15 windows. A light core issues about 25.6
+  of its 128 slots, so by the rule only levels 13 to 15 cut its power, and a
+  budget under about three quarters of its demand gives it level 15. Package
+  power itself was within 2% of the 90 W limit from window 9 of that phase.
 
 Directed tests
 --------------
