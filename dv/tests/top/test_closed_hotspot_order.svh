@@ -120,7 +120,7 @@ task automatic test_closed_hotspot_order();
     next_start.boundary = boundary_cycle;
     next_start.live_known = 1'b1;
     for (int i = 0; i < CORES_PER_CLUSTER; i++) begin
-      live_current_range(i, next_start.live_low[i], next_start.live_high[i]);
+      live_power_range(i, next_start.live_low[i], next_start.live_high[i]);
     end
 
     // Levels and allocation of the sequence that ended at this boundary
@@ -146,7 +146,7 @@ task automatic test_closed_hotspot_order();
         int budget_level;
         target = int'(level[i][11:8]);
         budget_level = model.target[i].lo;
-        guaranteed = live_guaranteed(longint'(alloc_before.budget[i][POWER_W-1:0]));
+        guaranteed = longint'(alloc_before.budget[i][POWER_W-1:0]);
         thermal_on[i] = target > budget_level;
         thermal_top[i] = target == 15 && budget_level < 15;
         text = {text, $sformatf(" core %0d target %0d budget level %0d live %0d..%0d guaranteed %0d;",

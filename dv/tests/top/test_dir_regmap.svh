@@ -79,6 +79,8 @@ endfunction
 // Shadow registers with their reset values, in address order
 function automatic void dir_build_regmap();
   int unsigned wd_reset[6] = '{96, 20, 16, 200, 40, 80};
+  // Event powers of the nominal die in tenths of a watt
+  int unsigned blame_reset[16] = '{11, 3, 6, 5, 9, 9, 9, 9, 2, 7, 13, 8, 6, 10, 3, 1};
 
   dir_regs.delete();
   dir_add("INTERVAL", 16'h0100, 1, 16, 512);
@@ -104,9 +106,9 @@ function automatic void dir_build_regmap();
   dir_add("RATE_SCALE", 16'h0210, 1, 16, 10923);
   dir_add("ISSUE_EVENT", 16'h0214, 1, 4, 0);
   dir_add("CAP_TOL_SHIFT", 16'h0218, 1, 3, 3);
-  dir_add("BLAME_WEIGHT[0]", 16'h021C, 1, 4, 1);
-  for (int unsigned event_index = 1; event_index < 16; event_index++) begin
-    dir_add($sformatf("BLAME_WEIGHT[%0d]", event_index), 16'h021C + 16'(4 * event_index), 1, 4, 0);
+  for (int unsigned event_index = 0; event_index < 16; event_index++) begin
+    dir_add($sformatf("BLAME_WEIGHT[%0d]", event_index), 16'h021C + 16'(4 * event_index), 1, 4,
+            blame_reset[event_index]);
   end
   dir_add("LEAK_TABLE", 16'h025C, 64, 20, 0);
   dir_add("LEAK_V_BASE", 16'h035C, 1, 12, 0);
@@ -130,7 +132,7 @@ function automatic void dir_build_regmap();
   dir_add("RAIL_CURRENT_LIMIT", 16'h03A4, 4, 16, 8000, 3);
   dir_add("RAIL_KP", 16'h03B4, 1, 16, 32'h0400);
   dir_add("RAIL_KI", 16'h03B8, 1, 16, 32'h0200);
-  dir_add("RAIL_BUDGET_MAX", 16'h03BC, 1, 20, 32'hFFFFF);
+  dir_add("RAIL_BUDGET_MAX", 16'h03BC, 1, 20, 27203);
   dir_add("TRIP_LEVEL", 16'h03C0, 1, 4, 10);
   dir_add("TRIP_STEP", 16'h03C4, 1, 4, 2);
   dir_add("DROPOUT_TIMEOUT", 16'h03C8, 1, 8, 192);
@@ -175,11 +177,11 @@ function automatic void dir_build_regmap();
   dir_add("RAIL_AHEAD_A", REG_RAIL_AHEAD_A, 1, 16, 32'h2965);
   dir_add("RAIL_AHEAD_B", REG_RAIL_AHEAD_B, 1, 16, 32'h3DC4);
   dir_add("RAIL_AHEAD_SHIFT", REG_RAIL_AHEAD_SHIFT, 1, 2, 2);
-  dir_add("RAIL_LOAD_GAIN", REG_RAIL_LOAD_GAIN, 1, 16, 36295);
+  dir_add("RAIL_LOAD_GAIN", REG_RAIL_LOAD_GAIN, 1, 16, 1928);
   dir_add("RAIL_LOAD_OFFSET", REG_RAIL_LOAD_OFFSET, 1, 16, 361);
   dir_add("RAIL_CORRECT_SHIFT", REG_RAIL_CORRECT_SHIFT, 1, 3, 0);
   dir_add("RAIL_BIAS_SHIFT", REG_RAIL_BIAS_SHIFT, 1, 3, 2);
-  dir_add("RAIL_RISE", REG_RAIL_RISE, 1, 20, 32'hFFFFF);
+  dir_add("RAIL_RISE", REG_RAIL_RISE, 1, 20, 6800);
   dir_add("CAL_SETTLE", REG_CAL_SETTLE, 1, 4, 5);
 endfunction
 
