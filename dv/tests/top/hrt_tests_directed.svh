@@ -82,6 +82,7 @@ endfunction
 `include "test_dir_droop_model.svh"
 `include "test_dir_rail_trip_stages.svh"
 `include "test_dir_rail_trip_order.svh"
+`include "test_dir_rail_trip_voltage.svh"
 `include "test_dir_gate.svh"
 `include "test_dir_leak_voltage.svh"
 `include "test_dir_mon_errors.svh"
@@ -201,6 +202,12 @@ initial begin : dir_rail_trip_order_process
   dir_finished = 1'b1;
 end
 
+initial begin : dir_rail_trip_voltage_process
+  wait (dir_selected == 44);
+  test_dir_rail_trip_voltage();
+  dir_finished = 1'b1;
+end
+
 initial begin : dir_droop_model_process
   wait (dir_selected == 32);
   test_dir_droop_model();
@@ -253,6 +260,7 @@ task automatic run_directed_test(input string name, output bit found);
     "dir_droop_model":       dir_selected = 32;
     "dir_rail_trip_stages":  dir_selected = 14;
     "dir_rail_trip_order":   dir_selected = 43;
+    "dir_rail_trip_voltage": dir_selected = 44;
     "dir_gate_smoke":        dir_selected = 33;
     "dir_leak_voltage":      dir_selected = 40;
     "dir_mon_errors":        dir_selected = 41;
