@@ -7,8 +7,11 @@
 // at once. That temperature moves by a few degrees with the seed, so the test
 // first runs the rail alone with the thermal limit at its reset value, takes
 // the mean HOTSPOT_TEMP of hotspot 0 once the node has settled and commits a
-// thermal limit NeighbourThermalBelow under it. In every window from
-// NeighbourFirstWindow on, the plant power of
+// thermal limit NeighbourThermalBelow under it. On some seeds that limit
+// holds rail 0 under its setpoint, so the mean rail 0 current is then taken
+// under both limits and the rail limit is lowered to that current plus
+// NeighbourRailAbove when that is under NeighbourRailLimit. In every window
+// from NeighbourFirstWindow on, the plant power of
 // the neighbour's two cores must stay at or above its minimum. In every window
 // read, its share must be at least its lo, the minimum or its demand when that
 // is lower, and its core budgets must keep lo through the rail cut. At least
@@ -25,6 +28,9 @@ localparam int unsigned NeighbourSettleWindows = 24;  // four time constants of 
 localparam int unsigned NeighbourTempWindows = 4;
 localparam int unsigned NeighbourThermalBelow = 2 * 16;  // 2 C
 localparam int unsigned NeighbourRailLimit = 40 * 64;
+localparam int unsigned NeighbourRailWindows = 8;  // under the thermal limit
+localparam int unsigned NeighbourRailMeanWindows = 4;
+localparam real NeighbourRailAbove = 4.0;  // A, a 1 A bite out of the 5 A margin
 localparam int unsigned NeighbourThermalKp = 'h1000;
 localparam int unsigned NeighbourThermalKi = 'h0400;
 localparam logic [15:0] NeighbourRegThermalKp = 16'h048C;
@@ -82,6 +88,8 @@ task automatic test_closed_virus_neighbor();
   int unsigned both_windows;
   int unsigned measured;
   real settled_temp;
+  real rail_amps;
+  int unsigned rail_limit;
 
   set_watchdog(180_000);
   set_workloads(0, 1, WorkVirus);
@@ -124,6 +132,29 @@ task automatic test_closed_virus_neighbor();
   neighbour_hotspot_integrator = 240 * 4096;
   begin
     logic [31:0] data;
+    reg_read(REG_HOTSPOT_TEMP, data);
+    void'(neighbour_hotspot_steps(data[TEMP_W-1:0]));
+  end
+
+  // Rail current under both limits
+  rail_amps = 0.0;
+  for (int window = 0; window < NeighbourRailWindows; window++) begin
+    logic [31:0] data;
+    wait_boundary();
+    reg_read(REG_HOTSPOT_TEMP, data);
+    void'(neighbour_hotspot_steps(data[TEMP_W-1:0]));
+    if (window < NeighbourRailWindows - NeighbourRailMeanWindows) continue;
+    rail_amps += window_rail_power[0] / (real'(window_voltage[0]) / 2048.0)
+               / real'(NeighbourRailMeanWindows);
+  end
+  rail_limit = int'((rail_amps + NeighbourRailAbove) * 64.0 + 0.5);
+  if (rail_limit > NeighbourRailLimit) rail_limit = NeighbourRailLimit;
+  measure("rail0_current_under_thermal_limit", rail_amps, "A");
+  measure("rail0_limit", real'(rail_limit) / 64.0, "A");
+  if (rail_limit != NeighbourRailLimit) begin
+    logic [31:0] data;
+    reg_write(REG_RAIL_CURRENT_LIMIT, rail_limit);
+    commit_or_fail();
     reg_read(REG_HOTSPOT_TEMP, data);
     void'(neighbour_hotspot_steps(data[TEMP_W-1:0]));
   end
