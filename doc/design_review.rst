@@ -314,3 +314,69 @@ cases below came out of that reading.
      - The current limit and margin of every rail reset to the values of the
        nominal rail.
      - ``closed_rail_reset_values``
+
+Third round of rule changes
+---------------------------
+
+Two closed-loop tests missed their targets, and both misses were traced to the
+plan. Stage X took a core's power to fall with every level from level 0, and
+at reset values a measured sample trip had nothing to escalate on. The rules
+of stage E, stage X and the rail trip were changed and read against the
+requirements once more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The rail rings with a period of 2,000 cycles, so a cut shows about 2%
+       of its size at the next sample and 8% at the one after. A step from 0.5
+       to 1.0 of the limit that the model misses keeps the rail over for 9 to
+       10 samples. Escalating at every later sample over the limit still
+       leaves 7 samples over and takes the rail down to a quarter of its
+       limit, below the guaranteed portions.
+     - high
+     - A later sample of an excursion does not escalate by itself. It
+       corrects the model, and escalation follows the forecast, which counts
+       the raises made. The trip levels are held while the last sample is
+       over the limit. The two-sample target rests on the prediction.
+     - ``closed_rail_reset_values``, ``closed_rail_reset_mix`` (at most 2
+       samples over at reset values), ``closed_rail_wrong_model`` (a load gain
+       a third of the plant's, with the samples over and the neighbour's
+       plant power reported, trip levels held while the last sample is over
+       and no escalation without a forecast over the limit)
+   * - A reset load gain taken from the highest-energy workload charges a
+       neighbour running the standard mix at its guaranteed portion 3.4 times
+       its real draw. It ranks as drawing above its portion and is escalated
+       to 15 first, which leaves it at 9% of its minimum.
+     - high
+     - There is no conservative gain. The live-load event weights and the
+       load gain reset to a nominal rail of the die, each event at its
+       nominal energy, and firmware programs them from the characterization
+       that sets the estimator.
+     - ``closed_rail_reset_neighbor`` (neighbour's plant power at or above its
+       minimum with every rail register at reset)
+   * - At reset the live load counted issued instructions only. Eight cores
+       moving from integer to vector code at the same issue rate (48 A to
+       88 A against 100 A) changed no input of the model, and a virus was
+       predicted 3.4 times too low.
+     - high
+     - The reset event weights are the nominal energies of the events, so the
+       reset model sees a change of mix and a virus as the plant draws them.
+     - ``closed_rail_reset_mix`` (integer to vector code at 2.9 issues a
+       cycle with every rail register at reset, at most 2 samples over)
+   * - A core at 2.07 of its 3 slots and cut to level 7 becomes cap-limited,
+       and its demand rate jumps to 3. The next allocation gives it level 4,
+       where it runs uncapped at 2.07 again, and so on. Another partition's
+       allocation then alternates between 9.84 W and 9.50 W at constant
+       demand, 3.5% against the 1% target.
+     - high
+     - A cap-limited core keeps the rate it last showed uncapped while its cap
+       lies below that rate. It takes its full rate only once it is
+       cap-limited at a cap that gave it at least that rate.
+     - The tests of partial issue rates under a rail cut in
+       doc/verification.rst (allocation within 1% of the model for 10
+       intervals of constant demand)
