@@ -377,6 +377,6 @@ requirements once more.
      - A cap-limited core keeps the rate it last showed uncapped while its cap
        lies below that rate. It takes its full rate only once it is
        cap-limited at a cap that gave it at least that rate.
-     - The tests of partial issue rates under a rail cut in
-       doc/verification.rst (allocation within 1% of the model for 10
-       intervals of constant demand)
+     - ``closed_rate_rail_cut`` (shares and core budgets within 1% of the
+       model after 10 intervals of constant demand under a rail cut),
+       ``closed_rate_budget_step``

@@ -425,7 +425,9 @@ closed_rail_limit              A virus on rail 0 under a 50 A limit. No rail ove
 closed_virus_neighbor          A virus partition and a neighbour with an 8 W minimum on rail 0 and
                                hotspot 0, the rail model programmed. The thermal limit is set 2 C under
                                the hotspot 0 temperature of a first run with only the rail binding (mean
-                               of ``HOTSPOT_TEMP`` over the last 4 of 24 windows). Both limits binding
+                               of ``HOTSPOT_TEMP`` over the last 4 of 24 windows). The rail 0 limit is
+                               then lowered from 40 A to the mean rail 0 current under both limits plus
+                               4 A (last 4 of 8 windows), when that is lower. Both limits binding
                                together in at least 20 of 30 windows read (a rail trip or the rail 0
                                budgets cut below their demands, and steps from a model of the hotspot
                                loop). The neighbour's plant power at or above its minimum in every
@@ -469,6 +471,29 @@ closed_rail_reset_values       A virus on rail 0, about 180 A of demand, with ev
                                rail budget below its cores' demand, a trip or a sample over the limit),
                                and no rail is over its limit for more than 2 consecutive samples over 30
                                intervals.
+closed_rail_reset_mix          The eight cores of rail 0 move from integer to vector code at 2.9 issues a
+                               cycle with every rail register at reset, about 57 A to 121 A against the
+                               125 A reset limit, with the ring above it. Every rail register read back
+                               against the register table, the load raised by half, a trip or a sample
+                               over the limit, and no rail over its limit for more than 2 consecutive
+                               samples over 16 intervals.
+closed_rail_reset_neighbor     A virus partition (cores 0 to 5) at 0.4 of the virus mix beside a
+                               neighbour (cores 6 and 7) with an 8 W minimum, every rail register at
+                               reset. In mid-window the virus moves to the full mix at the same issue
+                               rate, about 82 A to 148 A of load. Every rail register read back, the
+                               reset limit binding rail 0 (a trip, a sample over the limit or a rail
+                               cut), and the neighbour's plant power at or above its minimum in all 28
+                               windows from 4 before the change. The samples over the limit are
+                               reported.
+closed_rail_wrong_model        The layout of ``closed_rail_mix_neighbor`` with the rail model programmed
+                               from the plant except for a load gain of a third. The samples over the
+                               limit and the neighbour's plant power are reported. Checked: the
+                               neighbour at or above its minimum in all 28 windows, at least one trip
+                               raise, every core raised by a trip at or above its raised throttle until
+                               the first evaluation whose last sample is not over, and every
+                               EV_RAIL_GUARD entry explained by an evaluation that may have logged it,
+                               with a forecast of the testbench model within 1% of the limit or over it
+                               or a first sample over the limit in the two frames before it.
 closed_hotspot_escalation      Two tenants with minimums on hotspot 0, which carries 30 C of outside heat
                                against a 70 C limit. EV_HOTSPOT_GUARD for hotspot 0, ``GUARD_BREAK`` and
                                ``irq_o`` within 40 windows, and no guard entry before the heat.
@@ -700,7 +725,9 @@ The rail tests report, for every rail, the predicted peak of a testbench copy
 of the rail model, the highest sample at the port and the longest run of
 samples over the limit. The copy follows the model step, the correction and
 the look-ahead of the specification in integer arithmetic, from the events
-at the ports and the rail registers as the port wrote them. It takes the
+at the ports and the rail registers as the port wrote them, and its forecast
+is the largest of I1 to I8. Its reset set is the nominal die of the register
+table, and the reset tests read every rail register back against it. It takes the
 activity of a cycle from the events at the port two cycles earlier (the port
 register and the activity register). The specification leaves that latency to
 the unit note, so the predicted peak is a report figure and no check compares
@@ -723,6 +750,17 @@ states:
   after the same step.
 - With the rail loop binding, package power has no programmed target, so
   ``closed_rail_setpoint`` settles against the mean of its last 5 windows.
+- Trip levels reach no port or register. ``closed_rail_wrong_model`` takes
+  a core of the rail whose throttle rises above the droop level (8) in
+  phase 1 after an evaluation that may have logged a trip or guard entry as
+  raised to that throttle, and requires the throttle to stay there up to the
+  first evaluation whose last sample is not over the limit. A log entry may
+  come up to ``LOG_WAIT_MAX`` + 3 cycles after its evaluation, so every
+  evaluation in that span is taken as a possible source.
+- An escalation is allowed at an evaluation with a forecast of the copy
+  within 1% of the limit or over it, or with a sample that the armed sample
+  trip took in the two frames before it, because a pending sample trip is
+  kept across the evaluation that follows a raise.
 
 Figures by seed
 ~~~~~~~~~~~~~~~
@@ -886,6 +924,17 @@ dir_rail_trip_order    One trip on each rail in each of two rounds, from one gua
                        frame, every raised core at its keep level, no core left down that is
                        surely ahead of a raised one, one EV_RAIL_TRIP entry within the
                        arbitration wait and no guard break
+dir_rail_trip_voltage  Core 0 (virus) and core 1 (vector) of rail 0 issue 3 a cycle, both
+                       flagged. Core 0's partition minimum is the difference of their plant
+                       currents times 1.0 V, core 1 has none, and cores 2 to 7 are not flagged
+                       (minimum above demand). The limit is set 5 A over the highest forecast of
+                       the steady load, and three of cores 2 to 7 run one frame of the virus
+                       mix. Up to three trips at ``RAIL_NOMINAL_VOLTAGE`` of 0.55 V, where core
+                       1 leads by live excess, then a commit of 1.9 V and up to three trips
+                       where core 0 leads. A trip counts when both cores were at level 0, a
+                       core rose and the testbench order is known at every latency. Checked:
+                       the leading core raised, one EV_RAIL_TRIP entry, no guard break, and at
+                       each voltage at least one trip that raised the leading core alone
 =====================  ============================================================================
 
 ``dir_rail_trip_order`` fails for a guard that ranks its candidates by index
