@@ -781,8 +781,9 @@ closed_rail_limit               longest run over the limit, any rail        0   
 closed_rail_sync_step           measured peak against 60 A, longest run     56.5 A, 0       58.2 A, 0       56.0 A, 0
 closed_rail_mix_neighbor        neighbour's lowest power against 8 W,       9.01 W, 0       8.96 W, 0       9.01 W, 0
                                 longest run
-closed_virus_neighbor           neighbour's lowest power against 8 W,       8.92 W, 30      8.35 W, 2       8.91 W, 30
-                                windows with rail and hotspot binding                       (fails)
+closed_virus_neighbor           neighbour's lowest power against 8 W,       8.94 W, 30      8.97 W, 30      8.94 W, 30
+                                windows with rail and hotspot binding,      35.4 A          35.1 A          36.1 A
+                                rail 0 limit after the setup
 closed_pstate                   steps down and up per core                  7, 7            7, 7            7, 7
 closed_pstate_ack_grant         exact step ups, acknowledge-cycle grants    28, 22          28, 21          28, 22
                                 applied
@@ -805,8 +806,36 @@ reset limit for 7 consecutive samples (peak 144.4 A) against 2. Seeds 2 and 3
 were not run on that commit. On bbae4f2, before it, the package settled in 29
 intervals on seeds 2 and 3, and rail 0 stayed over its limit for 7
 consecutive samples (measured peaks 147.3 A and 147.5 A).
-``closed_virus_neighbor`` fails on seed 2 alone, as in the table, and is not
-listed.
+The ``closed_virus_neighbor`` row is from the test with the rail limit taken
+from the rail current under the thermal limit, run alone on each seed
+(``scripts/run_top.sh`` after ``make top-build COVERAGE=0``). On bbae4f2, with
+the fixed 40 A limit, seed 2 bound both limits in only 2 of 30 windows,
+because the thermal limit held rail 0 under its setpoint. The rail current
+under the thermal limit was 31.4 A, 31.1 A and 32.1 A on seeds 1 to 3, so the
+limit came down to about 4 A above it on every seed.
+
+``closed_rail_reset_mix``, ``closed_rail_reset_neighbor``,
+``closed_rail_wrong_model`` and ``dir_rail_trip_voltage`` have run only on
+seed 1 and only against the rail guard of 721b043, which predates the
+nominal-die reset values, the forecast-only escalation and the ranking in
+power, so each fails there and is listed as a known failure:
+
+- ``closed_rail_reset_mix``: 19 rail registers differ from the register
+  table, rail 0 stays over 125 A for 6 consecutive samples (peak 135.1 A).
+- ``closed_rail_reset_neighbor``: the neighbour draws 6.08 W against 8 W in
+  2 of 28 windows, 7 consecutive samples over (peak 143.8 A).
+- ``closed_rail_wrong_model``: the neighbour draws 2.72 W after 4
+  escalations, 7 consecutive samples over 40 A (peak 45.4 A). No raised
+  core fell while the last sample was over (17 raises, 3,936 cycles
+  checked), and every escalation had a forecast or a first sample over the
+  limit beside it.
+- ``dir_rail_trip_voltage``: at 0.55 V all three trips raise core 1 alone,
+  and at 1.9 V the first trip raises core 1 again instead of core 0.
+
+The changed reset values of ``BLAME_WEIGHT``, ``RAIL_LOAD_GAIN``,
+``RAIL_BUDGET_MAX`` and ``RAIL_RISE`` in the register map also make
+``dir_reset_values`` and ``dir_reg_rw`` fail against that rail guard, on the
+first of those registers they read.
 
 ``dir_rail_trip_order`` failed on seeds 2 and 3 in that run with the test of
 bbae4f2, in the same way as on seed 1. The test of commit 17dd606 passes on

@@ -165,7 +165,6 @@ Control loops and guarantees:
 - `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power settles in 30 intervals against 20 (seed 1, commit d09c2e5, `make test-top`; 30, 25 and 30 on seeds 1 to 3 before it). The rail budget falls from 37.8 W to 25.7 W while the rail draws 41 to 42 W, because the cores issue 2.07 of their 3 slots and are not cap-limited, and stage X converts a cut budget to levels as if their power fell with every level from level 0. The first levels leave them more slots than they use, so a budget between about 26 W and the rail power cuts nothing. Once they are slowed they become cap-limited, their demand reads 50 to 54 W, the budget climbs back and releases them, and the package swings between 67 W and 81 W with a period of about 13 intervals. Holding the budget at the setpoint power did not help (25 intervals, commit 19e7e86, `make top`), so the cause lies in the budget-to-level conversion, not in the rail loop.
 - With a small `RAIL_RISE` (8 W) the rail budgets can hold each other down through the package sum (seen in earlier rail tests, which now use 24 W).
 - The rail guard converts guaranteed portions to current at a fixed 0.85 V rather than at `RAIL_NOMINAL_VOLTAGE`, to avoid a divide, so a firmware change of the nominal voltage does not reach the guard's ranking.
-- `closed_virus_neighbor` fails on seed 2 (run as `make test-seeds` runs it): the thermal limit set 2 C under the settled hotspot holds the virus below its rail limit, so the rail and the hotspot bind together in 2 of 30 windows against the 20 the test needs, while the neighbour keeps 8.35 W against its 8 W minimum; seeds 1 and 3 bind in 30 of 30.
 - A neighbour's share follows the lower of its minimum and its demand, so it falls below the minimum in a window where its estimated demand reads below it (not seen on this revision, lowest share 8.11 W against 8 W in `closed_virus_neighbor`, `make test`).
 - The calibration gain learned from two load levels is a chord of a plant whose gain depends on load (1.384 heavy, 1.414 light on one rail), so it carries that spread (worst gain error 0.0206 against 0.0625, `make test`).
 - With `CAL_SETTLE` above 0, a load that changes by an eighth or more in every window leaves no window to learn from, and the gain and offset hold.
@@ -181,6 +180,8 @@ Control loops and guarantees:
 Testbench and simulator:
 
 - Planted fault 2 of the stage X search (guard level stuck at 0, in a copy of the RTL) survives `closed_hotspot_order`, because no core of that test is flagged, so every step is an escalation and no keep level is applied; `dir_rail_trip_stages` and `dir_rail_trip_order` kill it, and faults 1 and 3 are killed by `closed_pstate` (`make top` on a copy of bbae4f2, seed 1).
+- Trip levels reach no port or register, so `closed_rail_wrong_model` sees them only through throttles that rise above the droop level in the cycle a trip shows, and a trip level released too early shows only if a grant lowers the slow level under it before the last sample over the limit (3,936 cycles checked after 17 raises, seed 1, `make top`).
+- `closed_rail_wrong_model` takes every evaluation in the `LOG_WAIT_MAX` span before an EV_RAIL_GUARD entry as its possible source, so an escalation next to an evaluation whose forecast was over the limit is not caught.
 - `closed_rail_setpoint` separates a model trip from a sample trip with a testbench copy of the rail model within 1% of the limit, because no port or register shows the source of a trip.
 - `dir_commit_deferral` has not been run against the earlier five-cycle commit check, so its power to fail there is argued, not shown.
 - Verilator 5.052 can miss a fall of `rst_ni` made by a blocking assignment in a process that a falling clock edge resumed, so the reset tests drop `rst_ni` away from the clock edges while `reset_dut` still asserts it right after a falling edge.
