@@ -815,22 +815,29 @@ under the thermal limit was 31.4 A, 31.1 A and 32.1 A on seeds 1 to 3, so the
 limit came down to about 4 A above it on every seed.
 
 ``closed_rail_reset_mix``, ``closed_rail_reset_neighbor``,
-``closed_rail_wrong_model`` and ``dir_rail_trip_voltage`` have run only on
-seed 1 and only against the rail guard of 721b043, which predates the
-nominal-die reset values, the forecast-only escalation and the ranking in
-power, so each fails there and is listed as a known failure:
+``closed_rail_wrong_model`` and ``dir_rail_trip_voltage`` have run on seeds 1
+to 3 only against the rail guard of 721b043, which predates the nominal-die
+reset values, the forecast-only escalation and the ranking in power
+(``scripts/run_top.sh`` after ``make top-build COVERAGE=0``). Each fails there
+and is listed as a known failure.
 
-- ``closed_rail_reset_mix``: 19 rail registers differ from the register
-  table, rail 0 stays over 125 A for 6 consecutive samples (peak 135.1 A).
-- ``closed_rail_reset_neighbor``: the neighbour draws 6.08 W against 8 W in
-  2 of 28 windows, 7 consecutive samples over (peak 143.8 A).
-- ``closed_rail_wrong_model``: the neighbour draws 2.72 W after 4
-  escalations, 7 consecutive samples over 40 A (peak 45.4 A). No raised
-  core fell while the last sample was over (17 raises, 3,936 cycles
-  checked), and every escalation had a forecast or a first sample over the
-  limit beside it.
-- ``dir_rail_trip_voltage``: at 0.55 V all three trips raise core 1 alone,
-  and at 1.9 V the first trip raises core 1 again instead of core 0.
+==========================  ==========================================  ==============  ==============  ==============
+Test                        Figure                                      Seed 1          Seed 2          Seed 3
+==========================  ==========================================  ==============  ==============  ==============
+closed_rail_reset_mix       longest run over 125 A, measured peak       6, 135.1 A      6, 134.5 A      6, 135.0 A
+closed_rail_reset_neighbor  neighbour's lowest power against 8 W,       6.08 W, 7,      6.07 W, 7,      6.19 W, 7,
+                            longest run, measured peak                  143.8 A         145.3 A         145.1 A
+closed_rail_wrong_model     neighbour's lowest power against 8 W,       2.72 W, 7,      8.96 W, 7,      8.99 W, 7,
+                            longest run over 40 A, measured peak,       45.4 A, 4, 0    43.8 A, 1, 1    44.0 A, 2, 2
+                            escalations, escalations without forecast
+==========================  ==========================================  ==============  ==============  ==============
+
+Every reset test also reads 19 rail registers that differ from the register
+table. In ``closed_rail_wrong_model`` no raised core fell while the last
+sample was over the limit on any seed (17, 15 and 14 raises). In
+``dir_rail_trip_voltage`` all three trips at 0.55 V raise core 1 alone on
+every seed, and at 1.9 V the first trip raises core 1 again instead of
+core 0.
 
 The changed reset values of ``BLAME_WEIGHT``, ``RAIL_LOAD_GAIN``,
 ``RAIL_BUDGET_MAX`` and ``RAIL_RISE`` in the register map also make
