@@ -162,6 +162,8 @@ they run and are reported but do not fail `make test`.
 Control loops and guarantees:
 
 - `closed_rail_reset_values` fails: with every rail register at reset, rail 0 stays over its 125 A limit for 7 consecutive samples (peak 144.4 A, seed 1, commit d09c2e5, `make test-top`). A sample over the setpoint now clamps the rail budget at the setpoint power, so the budget binds in 26 of 30 windows, but the rail draws 90 to 107 W before each trip against budgets of 51 to 77 W, and trips and grants still cycle every 4 to 5 intervals. The estimates the budget is compared with are likely below the plant's power, because the test leaves the calibration at its reset gain of 1.0 against an estimator programmed at 0.7, and a load that changes every window gives the calibration nothing to learn from. The reset model's load gain is that of the standard mix (1.883 W an instruction against about 6.4 W for the virus), so only the sample trip catches each rise. Resetting `RAIL_BUDGET_MAX` and `RAIL_RISE` to the nominal rail (106.26 W and 26.56 W), together with a clamp at the measured power over the setpoint, was tried earlier and left the test at 7 samples.
+- `closed_rail_reset_mix`, `closed_rail_reset_neighbor`, `closed_rail_wrong_model` and `dir_rail_trip_voltage` have run only against the rail guard of 721b043, which has the earlier reset values, escalation on later samples and a guaranteed portion converted at a fixed 0.85 V, and fail there on seeds 1 to 3: 6 consecutive samples over 125 A after the integer-to-vector step at reset values, a neighbour at 6.07 to 6.19 W against its 8 W minimum at reset values, escalations with no forecast over the limit under a load gain of a third (the neighbour at 2.72 W on seed 1), and the trip after a commit of a 1.9 V nominal voltage raising the core that leads only at 0.85 V (`scripts/run_top.sh` after `make top-build COVERAGE=0`).
+- `dir_reset_values` and `dir_reg_rw` read the register table's nominal-die reset values of `BLAME_WEIGHT`, `RAIL_LOAD_GAIN`, `RAIL_BUDGET_MAX` and `RAIL_RISE`, so they fail against the rail guard of 721b043 (`BLAME_WEIGHT[0]` reads 1 against 11, `make top`).
 - `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power settles in 30 intervals against 20 (seed 1, commit d09c2e5, `make test-top`; 30, 25 and 30 on seeds 1 to 3 before it). The rail budget falls from 37.8 W to 25.7 W while the rail draws 41 to 42 W, because the cores issue 2.07 of their 3 slots and are not cap-limited, and stage X converts a cut budget to levels as if their power fell with every level from level 0. The first levels leave them more slots than they use, so a budget between about 26 W and the rail power cuts nothing. Once they are slowed they become cap-limited, their demand reads 50 to 54 W, the budget climbs back and releases them, and the package swings between 67 W and 81 W with a period of about 13 intervals. Holding the budget at the setpoint power did not help (25 intervals, commit 19e7e86, `make top`), so the cause lies in the budget-to-level conversion, not in the rail loop.
 - With a small `RAIL_RISE` (8 W) the rail budgets can hold each other down through the package sum (seen in earlier rail tests, which now use 24 W).
 - The rail guard converts guaranteed portions to current at a fixed 0.85 V rather than at `RAIL_NOMINAL_VOLTAGE`, to avoid a divide, so a firmware change of the nominal voltage does not reach the guard's ranking.
