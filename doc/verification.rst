@@ -441,7 +441,9 @@ closed_rail_limit              A virus on rail 0 under a 50 A limit. No rail ove
 closed_virus_neighbor          A virus partition and a neighbour with an 8 W minimum on rail 0 and
                                hotspot 0, the rail model programmed. The thermal limit is set 2 C under
                                the hotspot 0 temperature of a first run with only the rail binding (mean
-                               of ``HOTSPOT_TEMP`` over the last 4 of 24 windows). Both limits binding
+                               of ``HOTSPOT_TEMP`` over the last 4 of 24 windows). The rail 0 limit is
+                               then lowered from 40 A to the mean rail 0 current under both limits plus
+                               4 A (last 4 of 8 windows), when that is lower. Both limits binding
                                together in at least 20 of 30 windows read (a rail trip or the rail 0
                                budgets cut below their demands, and steps from a model of the hotspot
                                loop). The neighbour's plant power at or above its minimum in every
@@ -485,6 +487,29 @@ closed_rail_reset_values       A virus on rail 0, about 180 A of demand, with ev
                                rail budget below its cores' demand, a trip or a sample over the limit),
                                and no rail is over its limit for more than 2 consecutive samples over 30
                                intervals.
+closed_rail_reset_mix          The eight cores of rail 0 move from integer to vector code at 2.9 issues a
+                               cycle with every rail register at reset, about 57 A to 121 A against the
+                               125 A reset limit, with the ring above it. Every rail register read back
+                               against the register table, the load raised by half, a trip or a sample
+                               over the limit, and no rail over its limit for more than 2 consecutive
+                               samples over 16 intervals.
+closed_rail_reset_neighbor     A virus partition (cores 0 to 5) at 0.4 of the virus mix beside a
+                               neighbour (cores 6 and 7) with an 8 W minimum, every rail register at
+                               reset. In mid-window the virus moves to the full mix at the same issue
+                               rate, about 82 A to 148 A of load. Every rail register read back, the
+                               reset limit binding rail 0 (a trip, a sample over the limit or a rail
+                               cut), and the neighbour's plant power at or above its minimum in all 28
+                               windows from 4 before the change. The samples over the limit are
+                               reported.
+closed_rail_wrong_model        The layout of ``closed_rail_mix_neighbor`` with the rail model programmed
+                               from the plant except for a load gain of a third. The samples over the
+                               limit and the neighbour's plant power are reported. Checked: the
+                               neighbour at or above its minimum in all 28 windows, at least one trip
+                               raise, every core raised by a trip at or above its raised throttle until
+                               the first evaluation whose last sample is not over, and every
+                               EV_RAIL_GUARD entry explained by an evaluation that may have logged it,
+                               with a forecast of the testbench model within 1% of the limit or over it
+                               or a first sample over the limit in the two frames before it.
 closed_hotspot_escalation      Two tenants with minimums on hotspot 0, which carries 30 C of outside heat
                                against a 70 C limit. EV_HOTSPOT_GUARD for hotspot 0, ``GUARD_BREAK`` and
                                ``irq_o`` within 40 windows, and no guard entry before the heat.
@@ -765,7 +790,9 @@ The rail tests report, for every rail, the predicted peak of a testbench copy
 of the rail model, the highest sample at the port and the longest run of
 samples over the limit. The copy follows the model step, the correction and
 the look-ahead of the specification in integer arithmetic, from the events
-at the ports and the rail registers as the port wrote them. It takes the
+at the ports and the rail registers as the port wrote them, and its forecast
+is the largest of I1 to I8. Its reset set is the nominal die of the register
+table, and the reset tests read every rail register back against it. It takes the
 activity of a cycle from the events at the port two cycles earlier (the port
 register and the activity register). The specification leaves that latency to
 the unit note, so the predicted peak is a report figure and no check compares
@@ -788,6 +815,17 @@ states:
   after the same step.
 - With the rail loop binding, package power has no programmed target, so
   ``closed_rail_setpoint`` settles against the mean of its last 5 windows.
+- Trip levels reach no port or register. ``closed_rail_wrong_model`` takes
+  a core of the rail whose throttle rises above the droop level (8) in
+  phase 1 after an evaluation that may have logged a trip or guard entry as
+  raised to that throttle, and requires the throttle to stay there up to the
+  first evaluation whose last sample is not over the limit. A log entry may
+  come up to ``LOG_WAIT_MAX`` + 3 cycles after its evaluation, so every
+  evaluation in that span is taken as a possible source.
+- An escalation is allowed at an evaluation with a forecast of the copy
+  within 1% of the limit or over it, or with a sample that the armed sample
+  trip took in the two frames before it, because a pending sample trip is
+  kept across the evaluation that follows a raise.
 
 Figures by seed
 ~~~~~~~~~~~~~~~
@@ -808,8 +846,9 @@ closed_rail_limit               longest run over the limit, any rail        0   
 closed_rail_sync_step           measured peak against 60 A, longest run     56.5 A, 0       58.2 A, 0       56.0 A, 0
 closed_rail_mix_neighbor        neighbour's lowest power against 8 W,       9.01 W, 0       8.96 W, 0       9.01 W, 0
                                 longest run
-closed_virus_neighbor           neighbour's lowest power against 8 W,       8.92 W, 30      8.35 W, 2       8.91 W, 30
-                                windows with rail and hotspot binding                       (fails)
+closed_virus_neighbor           neighbour's lowest power against 8 W,       8.94 W, 30      8.97 W, 30      8.94 W, 30
+                                windows with rail and hotspot binding,      35.4 A          35.1 A          36.1 A
+                                rail 0 limit after the setup
 closed_pstate                   steps down and up per core                  7, 7            7, 7            7, 7
 closed_pstate_ack_grant         exact step ups, acknowledge-cycle grants    28, 22          28, 21          28, 22
                                 applied
@@ -836,6 +875,51 @@ With the rail registers reset to the nominal die (RTL of ad8e1bc, seed 1,
 122.0 A. Seeds 2 and 3 were not run on it.
 ``closed_virus_neighbor`` fails on seed 2 alone, as in the table, and is not
 listed.
+``closed_rail_setpoint`` and ``closed_rail_reset_values`` fail on every seed
+run and are listed as known failures. With the rail loop's setpoint ceiling
+and the five-interval trip hold (commit d09c2e5, seed 1, ``make test-top``),
+package power settles in 30 intervals against 20, and rail 0 stays over its
+reset limit for 7 consecutive samples (peak 144.4 A) against 2. Seeds 2 and 3
+were not run on that commit. On bbae4f2, before it, the package settled in 29
+intervals on seeds 2 and 3, and rail 0 stayed over its limit for 7
+consecutive samples (measured peaks 147.3 A and 147.5 A).
+The ``closed_virus_neighbor`` row is from the test with the rail limit taken
+from the rail current under the thermal limit, run alone on each seed
+(``scripts/run_top.sh`` after ``make top-build COVERAGE=0``). On bbae4f2, with
+the fixed 40 A limit, seed 2 bound both limits in only 2 of 30 windows,
+because the thermal limit held rail 0 under its setpoint. The rail current
+under the thermal limit was 31.4 A, 31.1 A and 32.1 A on seeds 1 to 3, so the
+limit came down to about 4 A above it on every seed.
+
+``closed_rail_reset_mix``, ``closed_rail_reset_neighbor``,
+``closed_rail_wrong_model`` and ``dir_rail_trip_voltage`` have run on seeds 1
+to 3 only against the rail guard of 721b043, which predates the nominal-die
+reset values, the forecast-only escalation and the ranking in power
+(``scripts/run_top.sh`` after ``make top-build COVERAGE=0``). Each fails there
+and is listed as a known failure.
+
+==========================  ==========================================  ==============  ==============  ==============
+Test                        Figure                                      Seed 1          Seed 2          Seed 3
+==========================  ==========================================  ==============  ==============  ==============
+closed_rail_reset_mix       longest run over 125 A, measured peak       6, 135.1 A      6, 134.5 A      6, 135.0 A
+closed_rail_reset_neighbor  neighbour's lowest power against 8 W,       6.08 W, 7,      6.07 W, 7,      6.19 W, 7,
+                            longest run, measured peak                  143.8 A         145.3 A         145.1 A
+closed_rail_wrong_model     neighbour's lowest power against 8 W,       2.72 W, 7,      8.96 W, 7,      8.99 W, 7,
+                            longest run over 40 A, measured peak,       45.4 A, 4, 0    43.8 A, 1, 1    44.0 A, 2, 2
+                            escalations, escalations without forecast
+==========================  ==========================================  ==============  ==============  ==============
+
+Every reset test also reads 19 rail registers that differ from the register
+table. In ``closed_rail_wrong_model`` no raised core fell while the last
+sample was over the limit on any seed (17, 15 and 14 raises). In
+``dir_rail_trip_voltage`` all three trips at 0.55 V raise core 1 alone on
+every seed, and at 1.9 V the first trip raises core 1 again instead of
+core 0.
+
+The changed reset values of ``BLAME_WEIGHT``, ``RAIL_LOAD_GAIN``,
+``RAIL_BUDGET_MAX`` and ``RAIL_RISE`` in the register map also make
+``dir_reset_values`` and ``dir_reg_rw`` fail against that rail guard, on the
+first of those registers they read.
 
 ``dir_rail_trip_order`` failed on seeds 2 and 3 in that run with the test of
 bbae4f2, in the same way as on seed 1. The test of commit 17dd606 passes on
@@ -1043,6 +1127,17 @@ dir_rail_trip_order    One trip on each rail in each of two rounds, from one gua
                        frame, every raised core at its keep level, no core left down that is
                        surely ahead of a raised one, one EV_RAIL_TRIP entry within the
                        arbitration wait and no guard break
+dir_rail_trip_voltage  Core 0 (virus) and core 1 (vector) of rail 0 issue 3 a cycle, both
+                       flagged. Core 0's partition minimum is the difference of their plant
+                       currents times 1.0 V, core 1 has none, and cores 2 to 7 are not flagged
+                       (minimum above demand). The limit is set 5 A over the highest forecast of
+                       the steady load, and three of cores 2 to 7 run one frame of the virus
+                       mix. Up to three trips at ``RAIL_NOMINAL_VOLTAGE`` of 0.55 V, where core
+                       1 leads by live excess, then a commit of 1.9 V and up to three trips
+                       where core 0 leads. A trip counts when both cores were at level 0, a
+                       core rose and the testbench order is known at every latency. Checked:
+                       the leading core raised, one EV_RAIL_TRIP entry, no guard break, and at
+                       each voltage at least one trip that raised the leading core alone
 =====================  ============================================================================
 
 ``dir_rail_trip_order`` fails for a guard that ranks its candidates by index

@@ -184,6 +184,8 @@ Control loops and guarantees:
 Testbench and simulator:
 
 - Planted fault 2 of the stage X search (guard level stuck at 0, in a copy of the RTL) survives `closed_hotspot_order`, because no core of that test is flagged, so every step is an escalation and no keep level is applied; `dir_rail_trip_stages` and `dir_rail_trip_order` kill it, and faults 1 and 3 are killed by `closed_pstate` (`make top` on a copy of bbae4f2, seed 1).
+- Trip levels reach no port or register, so `closed_rail_wrong_model` sees them only through throttles that rise above the droop level in the cycle a trip shows, and a trip level released too early shows only if a grant lowers the slow level under it before the last sample over the limit (3,936 cycles checked after 17 raises, seed 1, `make top`).
+- `closed_rail_wrong_model` takes every evaluation in the `LOG_WAIT_MAX` span before an EV_RAIL_GUARD entry as its possible source, so an escalation next to an evaluation whose forecast was over the limit is not caught.
 - `closed_rail_setpoint` separates a model trip from a sample trip with a testbench copy of the rail model within 1% of the limit, because no port or register shows the source of a trip.
 - `dir_commit_deferral` has not been run against the earlier five-cycle commit check, so its power to fail there is argued, not shown.
 - Verilator 5.052 can miss a fall of `rst_ni` made by a blocking assignment in a process that a falling clock edge resumed, so the reset tests drop `rst_ni` away from the clock edges while `reset_dut` still asserts it right after a falling edge.
