@@ -113,6 +113,9 @@ GATE_NETLIST ?= $(HRT_FLOW_FULL)/results/asap7/hrt_pmc/base/1_2_yosys.v
 GATE_TEST ?= dir_gate_smoke
 GATE_MEMORY_GB ?= 9
 GATE_HIER_CELLS ?= 0
+# Compile jobs of the gate-level model, 0 for one per 4 GB of the cap
+GATE_COMPILE_JOBS ?= 0
+GATE_OPT ?= -O0
 GATE_TOP ?= hrt_pmc
 
 .PHONY: synth pnr gate-sim gate-reset gate-build gate-equiv
@@ -125,7 +128,7 @@ pnr:
 
 gate-sim:
 	scripts/gate_sim.sh $(GATE_NETLIST) $(BUILD)/gate_sim $(GATE_TEST) $(JOBS) $(SEED) \
-	  $(GATE_MEMORY_GB) $(GATE_HIER_CELLS)
+	  $(GATE_MEMORY_GB) $(GATE_HIER_CELLS) $(GATE_COMPILE_JOBS) $(GATE_OPT)
 
 gate-reset:
 	scripts/gate_reset.sh $(GATE_NETLIST) $(BUILD)/gate_reset $(GATE_MEMORY_GB)
@@ -135,7 +138,7 @@ gate-reset:
 # the gate-level ones for a comparison.
 gate-build:
 	dv/gate/netlist_build.sh $(GATE_NETLIST) $(BUILD)/gate_build '$(GATE_TOP)' $(JOBS) $(GATE_MEMORY_GB) \
-	  '$(GATE_VERILATOR_FLAGS)'
+	  '$(GATE_VERILATOR_FLAGS)' $(GATE_COMPILE_JOBS) $(GATE_OPT)
 
 gate-equiv:
 	dv/gate/assigns_equiv.sh $(GATE_NETLIST) $(BUILD)/gate_equiv '$(GATE_TOP)'

@@ -8,6 +8,8 @@ jobs=${4:-2}
 seed=${5:-1}
 memory_gb=${6:-9}
 hier_cells=${7:-0}
+compile_jobs=${8:-0}
+optimization=${9:--O0}
 root=$(cd "$(dirname "$0")/.." && pwd)
 cells=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
 test -f "$netlist" || { echo "gate-sim: no netlist $netlist"; exit 1; }
@@ -75,62 +77,26 @@ done
 grep -q "begin : ${test}_process\$" "$lean"/*.svh || { echo "gate-sim: no process for $test in the test lists"; exit 1; }
 
 # BUILD
-# The build and the run each have a virtual memory cap, so that they fail on
-# their own instead of starving the shared machine. The build is sampled once
-# a minute, so that a run stopped at the cap or by hand shows how far it got.
+# dv/gate/model_build.sh verilates the model, and compiles it after the
+# front end has ended and freed its memory, each step under the cap.
+start=$(date +%s)
+status=0
+"$root/dv/gate/model_build.sh" "$build" "$memory_gb" "$jobs" "$compile_jobs" "$optimization" \
+  -j "$jobs" -f "$root/dv/gate/verilator.f" "${hier_flags[@]}" -o hrt_tb +incdir+"$lean" +incdir+dv/tests/top \
+  rtl/hrt_pkg.sv "$root/dv/gate/fakeram7_128x64.v" "$build/hrt_pmc_netlist.v" "$root/dv/gate/hrt_pmc_gate.sv" \
+  -f "$build/hrt_tb_gate.f" --top-module hrt_tb > "$build/build.log" 2>&1 || status=$?
+sed 's/^gate-build:/gate-sim:/' "$build/build.log"
+if [[ $status -ne 0 ]]; then
+  echo "gate-sim: build failed after $(($(date +%s) - start)) s"
+  exit 1
+fi
+echo "gate-sim: build $(($(date +%s) - start)) s"
+
+# RUN
 limit=$((memory_gb * 1024 * 1024))
 peak() {
   awk '/Maximum resident/ { print int($NF / 1024) }' "$1"
 }
-sample() {
-  local pid=$1 since=$2
-  while kill -0 "$pid" 2> /dev/null; do
-    sleep 60
-    ps -eo pid=,ppid=,rss=,comm= | awk -v top="$pid" -v elapsed=$(($(date +%s) - since)) \
-      -v objects="$(find "$build/obj" -name '*.o' 2> /dev/null | wc -l)" \
-      -v sources="$(find "$build/obj" -name '*.cpp' 2> /dev/null | wc -l)" '
-      { parent[$1] = $2; rss[$1] = $3; name[$1] = $4 }
-      END {
-        for (p in parent) {
-          q = p
-          while ((q in parent) && q != top && q > 1) q = parent[q]
-          if (q != top) continue
-          if (name[p] == "verilator_bin") front += rss[p]
-          if (name[p] == "cc1plus") { compilers++; compile += rss[p] }
-        }
-        printf "%d s: verilator_bin %d MB, %d compilers %d MB, objects %d of %d sources\n",
-          elapsed, front / 1024, compilers, compile / 1024, objects, sources
-      }'
-  done
-}
-
-start=$(date +%s)
-rm -rf "$build/obj"
-: > "$build/progress.log"
-(ulimit -v "$limit" && exec /usr/bin/time -v verilator --binary -j "$jobs" -f "$root/dv/gate/verilator.f" \
-  "${hier_flags[@]}" -Mdir "$build/obj" -o hrt_tb +incdir+"$lean" +incdir+dv/tests/top rtl/hrt_pkg.sv \
-  "$root/dv/gate/fakeram7_128x64.v" "$build/hrt_pmc_netlist.v" \
-  "$root/dv/gate/hrt_pmc_gate.sv" -f "$build/hrt_tb_gate.f" --top-module hrt_tb) > "$build/build.log" 2>&1 &
-builder=$!
-sample "$builder" "$start" >> "$build/progress.log" &
-sampler=$!
-status=0
-wait "$builder" || status=$?
-kill "$sampler" 2> /dev/null || true
-stats=$(find "$build/obj" -maxdepth 1 -name '*__stats.txt' | head -n 1)
-if [[ -n $stats ]]; then
-  echo "gate-sim: verilator $(awk '/Elapsed time \(sec\), TOTAL/ { print int($NF) }' "$stats") s," \
-    "peak memory $(awk '/Peak Memory Usage/ { print $NF }' "$stats") MB"
-fi
-if [[ $status -ne 0 ]]; then
-  grep -v '^\s' "$build/build.log" | grep -v '^-' | tail -n 30
-  tail -n 3 "$build/progress.log"
-  echo "gate-sim: build failed after $(($(date +%s) - start)) s, peak memory $(peak "$build/build.log") MB"
-  exit 1
-fi
-echo "gate-sim: build $(($(date +%s) - start)) s, peak memory $(peak "$build/build.log") MB"
-
-# RUN
 start=$(date +%s)
 status=0
 (ulimit -v "$limit" && exec /usr/bin/time -v timeout 7200 "$build/obj/hrt_tb" +test="$test" +seed="$seed" \

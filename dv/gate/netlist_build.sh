@@ -7,6 +7,8 @@ top=$3
 jobs=${4:-2}
 memory_gb=${5:-9}
 read -r -a extra <<< "${6:-}"
+compile_jobs=${7:-0}
+optimization=${8:--O0}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 gate=$root/dv/gate
 cells=${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/verilog/stdcell
@@ -28,22 +30,19 @@ awk 'length($0) > 10000 { gsub(/, /, ",\n") } { print }' "$build/netlist_assigns
 echo "gate-build: $top, $modules, $(tail -n 1 "$build/cells.txt"), $(($(date +%s) - start)) s"
 
 # VERILATE AND COMPILE
+# The model is linked with Verilator's own main, so the build ends in a
+# binary that is started once. With no stimulus it settles its initial state
+# at time 0 and ends.
 start=$(date +%s)
-rm -rf "$build/obj"
+"$gate/model_build.sh" "$build" "$memory_gb" "$jobs" "$compile_jobs" "$optimization" \
+  -j "$jobs" -f "$gate/verilator.f" "${extra[@]}" "$gate/fakeram7_128x64.v" "$build/netlist.v" \
+  --top-module "$plain_top" -o "$plain_top" || { echo "gate-build: failed after $(($(date +%s) - start)) s"; exit 1; }
+echo "gate-build: whole build $(($(date +%s) - start)) s"
+
+# RUN
 status=0
-(ulimit -v $((memory_gb * 1024 * 1024)) && exec /usr/bin/time -v verilator --cc --build -j "$jobs" \
-  -f "$gate/verilator.f" "${extra[@]}" -Mdir "$build/obj" "$gate/fakeram7_128x64.v" \
-  "$build/netlist.v" --top-module "$plain_top") > "$build/build.log" 2>&1 || status=$?
-stats=$(find "$build/obj" -maxdepth 1 -name '*__stats.txt' | head -n 1)
-total=$(($(date +%s) - start))
-peak=$(awk '/Maximum resident/ { print int($NF / 1024) }' "$build/build.log")
-if [[ $status -ne 0 || -z $stats ]]; then
-  grep -v '^\s' "$build/build.log" | grep -v '^-' | tail -n 20
-  echo "gate-build: failed after $total s, peak memory $peak MB"
-  exit 1
-fi
-front=$(awk '/Elapsed time \(sec\), TOTAL/ { print int($NF) }' "$stats")
-echo "gate-build: verilator $front s, peak memory $(awk '/Peak Memory Usage/ { print $NF }' "$stats") MB," \
-  "parse $(awk '/Memory current \(MB\), 001_cells/ { print int($NF) }' "$stats") MB"
-echo "gate-build: C++ $((total - front)) s, $(find "$build/obj" -name '*.cpp' | wc -l) files"
-echo "gate-build: whole build $total s, peak memory $peak MB"
+(ulimit -v $((memory_gb * 1024 * 1024)) && exec /usr/bin/time -v timeout 600 "$build/obj/$plain_top" \
+  +verilator+rand+reset+2) > "$build/run.log" 2>&1 < /dev/null || status=$?
+grep -q '^- S i m u l a t i o n   R e p o r t' "$build/run.log" && [[ $status -eq 0 ]] \
+  || { tail -n 20 "$build/run.log"; echo "gate-build: model run failed with status $status"; exit 1; }
+echo "gate-build: model ran, peak memory $(awk '/Maximum resident/ { print int($NF / 1024) }' "$build/run.log") MB"

@@ -16,5 +16,3 @@
 // Every output file includes the model header, which grows with the netlist, so fewer and larger files compile faster
 --output-split 20000
 --output-split-cfuncs 20000
-// The C++ is compiled without optimization, which keeps the compile of the large functions short for a test of a few thousand cycles
--CFLAGS -O0
