@@ -46,6 +46,27 @@ the modules they lie in. ``scripts/pnr_report.sh`` checks a routed unit and
 fails on a missing report or section, an unparsed line, an unrouted net, a
 router DRC count above zero or a negative slack in either corner.
 
+The statistics of a unit with no kept submodule hold one module and neither a
+design hierarchy section nor a top-module line, so the report takes that one
+module as the top (since d0c5512). A top module that only instantiates
+submodules has no cell line and counts as zero cells of its own (since
+36f0b9f). Any other statistics without a top module, and a missing timing
+report, scene or path line, still fail the report. Runs on 721b043:
+
+========================  ============  ======  =======  ========  =======  ========  =======  =========  ===========
+Unit                      Kept modules  Cells   Area     WC setup  WC hold  BC setup  BC hold  Wall time  Peak memory
+========================  ============  ======  =======  ========  =======  ========  =======  =========  ===========
+``hrt_sequencer``         1             907     130.0    +667.8    -42.5    +759.7    -36.5    67 s       299 MB
+``hrt_limit_sample``      1             1,980   256.8    +583.2    -48.9    +717.7    -40.0    51 s       290 MB
+``hrt_estimator_scale``   2             7,752   959.6    +421.0    -36.7    +782.9    -34.3    173 s      321 MB
+``hrt_calibration_rail``  1             19,817  2,494.5  +90.2     -17.4    +546.4    -26.1    394 s      382 MB
+========================  ============  ======  =======  ========  =======  ========  =======  =========  ===========
+
+Each row is one ``make synth UNIT=<unit> HRT_FLOW_CORES=2`` under
+``/usr/bin/time -v``, and each report step ended with status 0. The scale
+block keeps its divider (1,242 cells) as the one submodule, and its report
+lists both modules and their tree.
+
 Full design
 -----------
 
@@ -515,8 +536,8 @@ Empty cells were not reported by the run. Every figure is from
 behind the port register, a9a107a) synthesized to 79,012 cells and
 9,930.9 um2 on 94b89e7, but ``scripts/synth_report.sh`` stopped with "no top
 module" on its statistics, which list no submodule, so its slack was not read
-and that run counts as failed. The estimator counters were not synthesized
-after their change.
+and that run counts as failed. The report reads such statistics since
+d0c5512. The estimator counters were not synthesized after their change.
 
 Monitor energy path and ramp limiter split
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -799,8 +820,8 @@ one block, because the sequential check is far below the layout limit.
 sizes of the blocks from the hierarchical statistics of the same run. Its
 report step printed the timing and the block sizes, and then stopped with "no
 cells or area of hrt_config", because the unit's top module now holds no
-cells. That step counts as failed until ``scripts/synth_report.sh``
-reads a module without cells.
+cells. That step counts as failed. The report counts such a module as zero
+cells since 36f0b9f, but ``hrt_config`` was not synthesized again.
 
 =======================  =======  ========  ========  =======  ========  =======
 Module                   Cells    Area      WC setup  WC hold  BC setup  BC hold
@@ -1390,7 +1411,8 @@ build differs from a default one in three ways:
 Hierarchical blocks (``GATE_HIER_CELLS``) stay off. Verilator 5.052 hands
 every block run the whole file list, so each block run parses the whole
 netlist before it drops the other modules, and none needs less memory than
-the parse of the full design.
+the parse of the full design. With them, the block runs of Verilator sit in
+the generated makefile and run in the compile step, which has not been tried.
 
 In three earlier runs on full netlists (b74b410 once, 39eb107 twice), with
 the flops as instances of the behavioural modules, the front end reached 6.6
@@ -1443,6 +1465,60 @@ instead. The other candidates (``-fno-dfg``, ``-fno-gate``,
 large always blocks) were not tried, because the inline stage was the only
 one out of step on the units.
 
+Two build steps
+~~~~~~~~~~~~~~~
+
+Both targets build the model in two steps through ``dv/gate/model_build.sh``,
+each under its own memory cap, time limit and ``/usr/bin/time -v``:
+
+- ``verilate``: Verilator with ``--cc --exe --main`` and without ``--build``,
+  under the cap of ``GATE_MEMORY_GB``. The front end exits before anything
+  is compiled, so its memory is free for the compile.
+- ``compile``: ``make`` of the generated makefile with ``GATE_COMPILE_JOBS``
+  jobs at ``GATE_OPT`` (``-O0`` by default). Left at 0, the job count is one
+  per 4 GB of the cap and at most ``JOBS``, because each compiler of the full
+  netlist passed 3 GB on its first files. Every process of this step is
+  capped at the cap divided by the job count, so the jobs together stay
+  within ``GATE_MEMORY_GB``.
+
+Every 15 s the resident memory of the step's Verilator and compiler processes
+is summed into ``progress.log``. A step that exits non-zero, is killed by the
+kernel, hits its cap or passes its time limit (``GATE_STEP_TIMEOUT``, 6 hours
+by default) fails the target. ``make gate-build`` links the model with
+Verilator's own main and starts it once, which with no stimulus settles the
+initial state at time 0 and ends, so the build ends in a binary that runs.
+
+We measured the steps on units synthesized with ``make synth UNIT=`` on
+721b043, each with ``make gate-build GATE_TOP=<unit> GATE_NETLIST=<netlist>
+JOBS=2`` at the default cap (9 GB, two compile jobs of 4,608 MB each). The
+largest process is the peak of ``/usr/bin/time -v`` of the step, and the step
+total is the largest 15 s sample.
+
+========================  ======  =====  =====  ==========  ==========  ===========  ==========  =========
+Unit                      Cells   Flops  Files  Verilate    Front end   Compile      Largest     Step
+                                                time        peak        time         compiler    total
+========================  ======  =====  =====  ==========  ==========  ===========  ==========  =========
+``hrt_sequencer``         747     160    6      1 s         28 MB       26 s         291 MB      311 MB
+``hrt_calibration_rail``  18,663  1,154  20     42 s        178 MB      67 s         427 MB      502 MB
+========================  ======  =====  =====  ==========  ==========  ===========  ==========  =========
+
+Both models ran (the calibration rail block at 5 MB), and the whole build of
+the rail block took 110 s at a load average near 30. During the compile the
+samples show no Verilator process, where the single-step build kept the
+front end resident. The same build at ``GATE_OPT=-O1`` had compiled 2 of its
+20 files after 530 s, against all 20 in 67 s at ``-O0``, with the same
+426 MB for its two compilers, so ``-O0`` stays the default. We stopped that
+run by hand. Two runs on the rail block checked the failure paths:
+``GATE_STEP_TIMEOUT=10s`` stopped the compile with status 124, and
+``GATE_MEMORY_GB=1 GATE_COMPILE_JOBS=8`` (128 MB a process) ended the compile
+with "virtual memory exhausted". Both failed the target.
+
+Note that Verilator compiles the model header into a precompiled header that
+every compile job loads. By cell count the header of the full netlist should
+be about 50 times that of the rail block (795 kB), so a compiler of the full
+model needs far more than the unit figures above suggest. The split build has not been run on a full
+netlist, because none is on the machine at this revision.
+
 Full netlist
 ~~~~~~~~~~~~
 
@@ -1480,9 +1556,10 @@ memory 1,284 s into the build and killed the front end process (8.4 GB),
 while two compilers held 1.2 GB together. Left running, those two compilers
 grew to 3.0 and 3.2 GB on the first files of the model before we stopped
 them. The build therefore needs about 14.6 GB at ``JOBS=2``, more than its
-11 GB reservation and the 9 GB default cap. Running Verilator without
-``--build`` and the compile after it ends would free the 8.4 GB first. This
-is not in the scripts yet.
+11 GB reservation and the 9 GB default cap. The build now runs the front
+end and the compile as two steps (Two build steps above), so the 8.4 GB is
+free before the first compiler starts. At ``GATE_MEMORY_GB=11`` two compile
+jobs get 5.5 GB each. The full netlist has not been built that way yet.
 
 The full synthesis of bbae4f2 has 1,020,465 cells (929,590 rewritten and
 90,875 flops), in ``/tmp/full_synth2/results/asap7/hrt_pmc/base/1_2_yosys.v``.
