@@ -37,9 +37,13 @@ export CORE_ASPECT_RATIO   = 1
 endif
 export PLACE_DENSITY       = 0.55
 export MACRO_PLACE_HALO    = 2 2
-# Hold is repaired to 10 ps above zero. Slack repaired to exactly zero on
-# the global-route parasitics lost up to 5 ps once the detailed routes were
-# extracted (droop agent outputs at BC: +0.4 ps after repair, -4.5 ps
-# routed), so the margin covers that drift. Now that unit ports are timed from
-# a flop clock pin, a 10 ps margin stays far below the flow's buffer limit.
-export HOLD_SLACK_MARGIN   = 10
+# Hold is repaired to 20 ps above zero after the clock tree and at global
+# route, because no step repairs it after detailed routing. The global-route
+# estimate overstates the capacitance of some short nets, so a path whose
+# delay is mostly an x1 flop's output edge runs faster once routed. With a
+# 10 ps margin the droop agent failed BC hold by 0.2 ps at primed_q[1]. With
+# 20 ps the same path lost about 11 ps from global route to extraction (its
+# launch flop's QN net 7.1 fF estimated, 4.3 fF extracted) and ended at
+# +13.2 ps. The wider margin cost that unit 98 cells (6 percent) and 7.2 um2,
+# and no setup slack.
+export HOLD_SLACK_MARGIN   = 20
