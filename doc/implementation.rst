@@ -34,9 +34,9 @@ Unit run, every port            889 / 20            1,333 / -20         Each uni
 A unit's die is sized by ``syn/die_area.sh`` for its cells at 45 percent and
 for its port count, with pins on M4 to M7, because the shared configuration
 struct alone is 3,881 bits. ``make pnr`` stops after synthesis above 40,000
-cells. Hold is repaired with a 10 ps margin (``HOLD_SLACK_MARGIN``), because
-slack repaired to zero on the global-route parasitics moved by up to 11 ps
-once the detailed routes were extracted.
+cells. Hold is repaired with a 20 ps margin (``HOLD_SLACK_MARGIN``), because
+slack repaired on the global-route parasitics moved by up to 11 ps once the
+detailed routes were extracted (Droop agent hold, below).
 
 ``scripts/synth_report.sh`` times a synthesized netlist in both corners and
 lists the cells and area of each kept module. It also groups the worst 3,000
@@ -1187,6 +1187,60 @@ with three cores (``HRT_FLOW_CORES=3``).
      -
      -
      - waiting for a layout slot, not started
+   * - ``make pnr UNIT=hrt_droop_agent`` (RTL of 721b043), fourth attempt (20 ps hold margin, 23e788a)
+     - 1,669
+     - 193.7
+     - +295.4 / 0, +717.3 / 0
+     - +74.2 / 0, +8.8 / 0
+     - 0
+     - 0
+     - 5,220 s (5,341 s under ``/usr/bin/time -v``)
+     - 1,952 MB (1,999 MB under ``/usr/bin/time -v``)
+     - pass
+
+Droop agent hold
+~~~~~~~~~~~~~~~~
+
+The flow repairs hold twice, after the clock tree on placement parasitics and
+at global route on the global-route estimate, each time up to
+``HOLD_SLACK_MARGIN``. Nothing repairs hold after detailed routing, and the
+final report times the design on the extracted parasitics. The third attempt
+(10 ps margin) therefore ended at -0.2 ps on ``primed_q[1]``, an endpoint the
+repair aims to leave at 10 ps or more.
+
+The path is the two-flop shift of ``primed_q``. The launch flop is an x1 flop
+whose QN drives three loads, its hold buffer among them, so its output edge
+is most of the data delay. We timed the path of the fourth attempt at BC on
+the database after the clock tree, after global route (with the routing
+guides) and after extraction:
+
+=================================  ===========  ===========  ==========
+Figure                             Clock tree   Global       Extracted
+                                                route
+=================================  ===========  ===========  ==========
+QN net capacitance                 7.32 fF      7.12 fF      4.31 fF
+QN slew                            55.5 ps      54.9 ps      38.1 ps
+Clock to QN                        61.2 ps      60.0 ps      51.6 ps
+Hold buffer                        21.5 ps      21.0 ps      19.0 ps
+Data delay from the clock pin      87.9 ps      86.4 ps      75.2 ps
+Hold slack                         +25.8 ps     +24.8 ps     +13.2 ps
+=================================  ===========  ===========  ==========
+
+The skew between the two clock pins changed by less than 1 ps, so the 11 ps
+lost is the data path, on a net whose estimated capacitance was 65 percent
+above its extracted one. The RTL holds nothing to change here, because the
+path is a plain flop-to-flop shift, so the margin is now 20 ps
+(``syn/config.mk``). The worst BC hold endpoint of the fourth attempt is
+``history_q[3]`` at +8.8 ps, another shift of the same kind.
+
+The margin applies to every unit. On the droop agent the clock tree repair
+inserted 304 hold buffers for 117 endpoints and the global route repair 2
+more, and the routed unit has 98 cells (6 percent) and 7.2 um2 more than the
+third attempt, with no loss of setup slack. A unit with more port-fed or
+shift-register flops should pay in proportion, about one more buffer for each
+hold-critical endpoint, and its repair step will run longer. The other units
+have not been laid out with the new margin. The fourth attempt took
+three times as long as the third, because the load average stayed near 30.
 
 The cluster slice missed WC setup at placement on three paths that start at
 slice ports with the 889 ps unit budget:
@@ -1255,7 +1309,7 @@ The units and slices of layout are these:
    * - ``hrt_droop_agent``
      - 32
      - one agent
-     - fails BC hold by 0.2 ps
+     - passes with the 20 ps hold margin (fourth attempt), BC hold +8.8 ps
    * - ``hrt_sequencer``
      - 1
      - whole
