@@ -1552,17 +1552,18 @@ total is the largest 15 s sample.
 Unit                      Cells   Flops  Files  Verilate    Front end   Compile      Largest     Step
                                                 time        peak        time         compiler    total
 ========================  ======  =====  =====  ==========  ==========  ===========  ==========  =========
-``hrt_sequencer``         747     160    6      1 s         28 MB       26 s         291 MB      311 MB
-``hrt_calibration_rail``  18,663  1,154  20     42 s        178 MB      67 s         427 MB      502 MB
+``hrt_sequencer``         747     160    6      1 s         28 MB       16 s         291 MB
+``hrt_calibration_rail``  18,663  1,154  20     18 s        178 MB      35 s         427 MB      383 MB
 ========================  ======  =====  =====  ==========  ==========  ===========  ==========  =========
 
 Both models ran (the calibration rail block at 5 MB), and the whole build of
-the rail block took 110 s at a load average near 30. During the compile the
-samples show no Verilator process, where the single-step build kept the
-front end resident. The same build at ``GATE_OPT=-O1`` had compiled 2 of its
-20 files after 530 s, against all 20 in 67 s at ``-O0``, with the same
-426 MB for its two compilers, so ``-O0`` stays the default. We stopped that
-run by hand. Two runs on the rail block checked the failure paths:
+the rail block took 53 s at a load average near 22. The sequencer's
+verilate step ended before the first sample. During the compile the samples
+show no Verilator process, where the single-step build kept the front end
+resident. At a load average near 30 the rail block compiled all 20 files in
+67 s at ``-O0`` (502 MB for its two compilers), and then at ``GATE_OPT=-O1``
+only 2 of them in 530 s, with the same 426 MB for its two compilers, so
+``-O0`` stays the default. We stopped the ``-O1`` run by hand. Two runs on the rail block checked the failure paths:
 ``GATE_STEP_TIMEOUT=10s`` stopped the compile with status 124, and
 ``GATE_MEMORY_GB=1 GATE_COMPILE_JOBS=8`` (128 MB a process) ended the compile
 with "virtual memory exhausted". Both failed the target.

@@ -72,7 +72,8 @@ run_step() {
   wait "$sampler" 2> /dev/null || true
   local seconds=$(($(date +%s) - start))
   local most
-  most=$(awk -v step="$step" '$1 == step && $5 + $9 > m { m = $5 + $9 } END { print m + 0 }' "$build/progress.log")
+  most=$(awk -v step="$step" '$1 == step && $5 + $9 >= m { m = $5 + $9; n++ }
+    END { print n ? "sampled at " m " MB" : "not sampled" }' "$build/progress.log")
   if [[ $status -ne 0 ]]; then
     grep -v '^\s' "$log" | grep -v '^-' | tail -n 20
     tail -n 3 "$build/progress.log"
@@ -81,7 +82,7 @@ run_step() {
     echo "$label: $step failed with status $status after $seconds s, peak memory $(peak "$log") MB"
     return 1
   fi
-  echo "$label: $step $seconds s, largest process $(peak "$log") MB, sampled step total $most MB"
+  echo "$label: $step $seconds s, largest process $(peak "$log") MB, step total $most"
 }
 
 # VERILATE
