@@ -1557,22 +1557,25 @@ Unit                      Cells   Flops  Files  Verilate    Front end   Compile 
 ========================  ======  =====  =====  ==========  ==========  ===========  ==========  =========
 
 Both models ran (the calibration rail block at 5 MB), and the whole build of
-the rail block took 53 s at a load average near 22. The sequencer's
-verilate step ended before the first sample. During the compile the samples
-show no Verilator process, where the single-step build kept the front end
-resident. At a load average near 30 the rail block compiled all 20 files in
-67 s at ``-O0`` (502 MB for its two compilers), and then at ``GATE_OPT=-O1``
-only 2 of them in 530 s, with the same 426 MB for its two compilers, so
-``-O0`` stays the default. We stopped the ``-O1`` run by hand. Two runs on the rail block checked the failure paths:
-``GATE_STEP_TIMEOUT=10s`` stopped the compile with status 124, and
-``GATE_MEMORY_GB=1 GATE_COMPILE_JOBS=8`` (128 MB a process) ended the compile
-with "virtual memory exhausted". Both failed the target.
+the rail block took 53 s at a load average near 22. The sequencer's steps
+were too short for a useful sample. During the compile the samples show no
+Verilator process, where the single-step build kept the front end resident.
+At a load average near 30 the rail block compiled all 20 files in 67 s at
+``-O0`` (502 MB for its two compilers), and then at ``GATE_OPT=-O1`` only 2
+of them in 530 s, with the same 426 MB for its two compilers, so ``-O0``
+stays the default. We stopped the ``-O1`` run by hand.
+
+Two runs checked the failure paths. On the sequencer
+``GATE_STEP_TIMEOUT=10s`` stopped the compile with status 124, and on the
+rail block ``GATE_MEMORY_GB=1 GATE_COMPILE_JOBS=8`` (128 MB a process) ended
+the compile with "virtual memory exhausted". Both failed the target.
 
 Note that Verilator compiles the model header into a precompiled header that
 every compile job loads. By cell count the header of the full netlist should
 be about 50 times that of the rail block (795 kB), so a compiler of the full
-model needs far more than the unit figures above suggest. The split build has not been run on a full
-netlist, because none is on the machine at this revision.
+model needs far more than the unit figures above suggest. The split build
+has not been run on a full netlist, because none is on the machine at this
+revision.
 
 Full netlist
 ~~~~~~~~~~~~
