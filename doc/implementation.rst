@@ -34,9 +34,9 @@ Unit run, every port            889 / 20            1,333 / -20         Each uni
 A unit's die is sized by ``syn/die_area.sh`` for its cells at 45 percent and
 for its port count, with pins on M4 to M7, because the shared configuration
 struct alone is 3,881 bits. ``make pnr`` stops after synthesis above 40,000
-cells. Hold is repaired with a 10 ps margin (``HOLD_SLACK_MARGIN``), because
-slack repaired to zero on the global-route parasitics moved by up to 11 ps
-once the detailed routes were extracted.
+cells. Hold is repaired with a 20 ps margin (``HOLD_SLACK_MARGIN``), because
+slack repaired on the global-route parasitics moved by up to 11 ps once the
+detailed routes were extracted (Droop agent hold, below).
 
 ``scripts/synth_report.sh`` times a synthesized netlist in both corners and
 lists the cells and area of each kept module. It also groups the worst 3,000
@@ -45,6 +45,27 @@ replaced by a star, and prints the cells of the worst path of each group and
 the modules they lie in. ``scripts/pnr_report.sh`` checks a routed unit and
 fails on a missing report or section, an unparsed line, an unrouted net, a
 router DRC count above zero or a negative slack in either corner.
+
+The statistics of a unit with no kept submodule hold one module and neither a
+design hierarchy section nor a top-module line, so the report takes that one
+module as the top (since d0c5512). A top module that only instantiates
+submodules has no cell line and counts as zero cells of its own (since
+36f0b9f). Any other statistics without a top module, and a missing timing
+report, scene or path line, still fail the report. Runs on 721b043:
+
+========================  ============  ======  =======  ========  =======  ========  =======  =========  ===========
+Unit                      Kept modules  Cells   Area     WC setup  WC hold  BC setup  BC hold  Wall time  Peak memory
+========================  ============  ======  =======  ========  =======  ========  =======  =========  ===========
+``hrt_sequencer``         1             907     130.0    +667.8    -42.5    +759.7    -36.5    67 s       299 MB
+``hrt_limit_sample``      1             1,980   256.8    +583.2    -48.9    +717.7    -40.0    51 s       290 MB
+``hrt_estimator_scale``   2             7,752   959.6    +421.0    -36.7    +782.9    -34.3    173 s      321 MB
+``hrt_calibration_rail``  1             19,817  2,494.5  +90.2     -17.4    +546.4    -26.1    394 s      382 MB
+========================  ============  ======  =======  ========  =======  ========  =======  =========  ===========
+
+Each row is one ``make synth UNIT=<unit> HRT_FLOW_CORES=2`` under
+``/usr/bin/time -v``, and each report step ended with status 0. The scale
+block keeps its divider (1,242 cells) as the one submodule, and its report
+lists both modules and their tree.
 
 Full design
 -----------
@@ -523,8 +544,8 @@ Empty cells were not reported by the run. Every figure is from
 behind the port register, a9a107a) synthesized to 79,012 cells and
 9,930.9 um2 on 94b89e7, but ``scripts/synth_report.sh`` stopped with "no top
 module" on its statistics, which list no submodule, so its slack was not read
-and that run counts as failed. The estimator counters were not synthesized
-after their change.
+and that run counts as failed. The report reads such statistics since
+d0c5512. The estimator counters were not synthesized after their change.
 
 Monitor energy path and ramp limiter split
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -828,8 +849,8 @@ one block, because the sequential check is far below the layout limit.
 sizes of the blocks from the hierarchical statistics of the same run. Its
 report step printed the timing and the block sizes, and then stopped with "no
 cells or area of hrt_config", because the unit's top module now holds no
-cells. That step counts as failed until ``scripts/synth_report.sh``
-reads a module without cells.
+cells. That step counts as failed. The report counts such a module as zero
+cells since 36f0b9f, but ``hrt_config`` was not synthesized again.
 
 =======================  =======  ========  ========  =======  ========  =======
 Module                   Cells    Area      WC setup  WC hold  BC setup  BC hold
@@ -1195,6 +1216,60 @@ with three cores (``HRT_FLOW_CORES=3``).
      -
      -
      - waiting for a layout slot, not started
+   * - ``make pnr UNIT=hrt_droop_agent`` (RTL of 721b043), fourth attempt (20 ps hold margin, 23e788a)
+     - 1,669
+     - 193.7
+     - +295.4 / 0, +717.3 / 0
+     - +74.2 / 0, +8.8 / 0
+     - 0
+     - 0
+     - 5,220 s (5,341 s under ``/usr/bin/time -v``)
+     - 1,952 MB (1,999 MB under ``/usr/bin/time -v``)
+     - pass
+
+Droop agent hold
+~~~~~~~~~~~~~~~~
+
+The flow repairs hold twice, after the clock tree on placement parasitics and
+at global route on the global-route estimate, each time up to
+``HOLD_SLACK_MARGIN``. Nothing repairs hold after detailed routing, and the
+final report times the design on the extracted parasitics. The third attempt
+(10 ps margin) therefore ended at -0.2 ps on ``primed_q[1]``, an endpoint the
+repair aims to leave at 10 ps or more.
+
+The path is the two-flop shift of ``primed_q``. The launch flop is an x1 flop
+whose QN drives three loads, its hold buffer among them, so its output edge
+is most of the data delay. We timed the path of the fourth attempt at BC on
+the database after the clock tree, after global route (with the routing
+guides) and after extraction:
+
+=================================  ===========  ===========  ==========
+Figure                             Clock tree   Global       Extracted
+                                                route
+=================================  ===========  ===========  ==========
+QN net capacitance                 7.32 fF      7.12 fF      4.31 fF
+QN slew                            55.5 ps      54.9 ps      38.1 ps
+Clock to QN                        61.2 ps      60.0 ps      51.6 ps
+Hold buffer                        21.5 ps      21.0 ps      19.0 ps
+Data delay from the clock pin      87.9 ps      86.4 ps      75.2 ps
+Hold slack                         +25.8 ps     +24.8 ps     +13.2 ps
+=================================  ===========  ===========  ==========
+
+The skew between the two clock pins changed by less than 1 ps, so the 11 ps
+lost is the data path, on a net whose estimated capacitance was 65 percent
+above its extracted one. The RTL holds nothing to change here, because the
+path is a plain flop-to-flop shift, so the margin is now 20 ps
+(``syn/config.mk``). The worst BC hold endpoint of the fourth attempt is
+``history_q[3]`` at +8.8 ps, another shift of the same kind.
+
+The margin applies to every unit. On the droop agent the clock tree repair
+inserted 304 hold buffers for 117 endpoints and the global route repair 2
+more, and the routed unit has 98 cells (6 percent) and 7.2 um2 more than the
+third attempt, with no loss of setup slack. A unit with more port-fed or
+shift-register flops should pay in proportion, about one more buffer for each
+hold-critical endpoint, and its repair step will run longer. The other units
+have not been laid out with the new margin. The fourth attempt took
+three times as long as the third, because the load average stayed near 30.
 
 The cluster slice missed WC setup at placement on three paths that start at
 slice ports with the 889 ps unit budget:
@@ -1263,7 +1338,7 @@ The units and slices of layout are these:
    * - ``hrt_droop_agent``
      - 32
      - one agent
-     - fails BC hold by 0.2 ps
+     - passes with the 20 ps hold margin (fourth attempt), BC hold +8.8 ps
    * - ``hrt_sequencer``
      - 1
      - whole
@@ -1419,7 +1494,8 @@ build differs from a default one in three ways:
 Hierarchical blocks (``GATE_HIER_CELLS``) stay off. Verilator 5.052 hands
 every block run the whole file list, so each block run parses the whole
 netlist before it drops the other modules, and none needs less memory than
-the parse of the full design.
+the parse of the full design. With them, the block runs of Verilator sit in
+the generated makefile and run in the compile step, which has not been tried.
 
 In three earlier runs on full netlists (b74b410 once, 39eb107 twice), with
 the flops as instances of the behavioural modules, the front end reached 6.6
@@ -1472,6 +1548,64 @@ instead. The other candidates (``-fno-dfg``, ``-fno-gate``,
 large always blocks) were not tried, because the inline stage was the only
 one out of step on the units.
 
+Two build steps
+~~~~~~~~~~~~~~~
+
+Both targets build the model in two steps through ``dv/gate/model_build.sh``,
+each under its own memory cap, time limit and ``/usr/bin/time -v``:
+
+- ``verilate``: Verilator with ``--cc --exe --main`` and without ``--build``,
+  under the cap of ``GATE_MEMORY_GB``. The front end exits before anything
+  is compiled, so its memory is free for the compile.
+- ``compile``: ``make`` of the generated makefile with ``GATE_COMPILE_JOBS``
+  jobs at ``GATE_OPT`` (``-O0`` by default). Left at 0, the job count is one
+  per 4 GB of the cap and at most ``JOBS``, because each compiler of the full
+  netlist passed 3 GB on its first files. Every process of this step is
+  capped at the cap divided by the job count, so the jobs together stay
+  within ``GATE_MEMORY_GB``.
+
+Every 15 s the resident memory of the step's Verilator and compiler processes
+is summed into ``progress.log``. A step that exits non-zero, is killed by the
+kernel, hits its cap or passes its time limit (``GATE_STEP_TIMEOUT``, 6 hours
+by default) fails the target. ``make gate-build`` links the model with
+Verilator's own main and starts it once, which with no stimulus settles the
+initial state at time 0 and ends, so the build ends in a binary that runs.
+
+We measured the steps on units synthesized with ``make synth UNIT=`` on
+721b043, each with ``make gate-build GATE_TOP=<unit> GATE_NETLIST=<netlist>
+JOBS=2`` at the default cap (9 GB, two compile jobs of 4,608 MB each). The
+largest process is the peak of ``/usr/bin/time -v`` of the step, and the step
+total is the largest 15 s sample.
+
+========================  ======  =====  =====  ==========  ==========  ===========  ==========  =========
+Unit                      Cells   Flops  Files  Verilate    Front end   Compile      Largest     Step
+                                                time        peak        time         compiler    total
+========================  ======  =====  =====  ==========  ==========  ===========  ==========  =========
+``hrt_sequencer``         747     160    6      1 s         28 MB       16 s         291 MB
+``hrt_calibration_rail``  18,663  1,154  20     18 s        178 MB      35 s         427 MB      383 MB
+========================  ======  =====  =====  ==========  ==========  ===========  ==========  =========
+
+Both models ran (the calibration rail block at 5 MB), and the whole build of
+the rail block took 53 s at a load average near 22. The sequencer's steps
+were too short for a useful sample. During the compile the samples show no
+Verilator process, where the single-step build kept the front end resident.
+At a load average near 30 the rail block compiled all 20 files in 67 s at
+``-O0`` (502 MB for its two compilers), and then at ``GATE_OPT=-O1`` only 2
+of them in 530 s, with the same 426 MB for its two compilers, so ``-O0``
+stays the default. We stopped the ``-O1`` run by hand.
+
+Two runs checked the failure paths. On the sequencer
+``GATE_STEP_TIMEOUT=10s`` stopped the compile with status 124, and on the
+rail block ``GATE_MEMORY_GB=1 GATE_COMPILE_JOBS=8`` (128 MB a process) ended
+the compile with "virtual memory exhausted". Both failed the target.
+
+Note that Verilator compiles the model header into a precompiled header that
+every compile job loads. By cell count the header of the full netlist should
+be about 50 times that of the rail block (795 kB), so a compiler of the full
+model needs far more than the unit figures above suggest. The split build
+has not been run on a full netlist, because none is on the machine at this
+revision.
+
 Full netlist
 ~~~~~~~~~~~~
 
@@ -1509,9 +1643,10 @@ memory 1,284 s into the build and killed the front end process (8.4 GB),
 while two compilers held 1.2 GB together. Left running, those two compilers
 grew to 3.0 and 3.2 GB on the first files of the model before we stopped
 them. The build therefore needs about 14.6 GB at ``JOBS=2``, more than its
-11 GB reservation and the 9 GB default cap. Running Verilator without
-``--build`` and the compile after it ends would free the 8.4 GB first. This
-is not in the scripts yet.
+11 GB reservation and the 9 GB default cap. The build now runs the front
+end and the compile as two steps (Two build steps above), so the 8.4 GB is
+free before the first compiler starts. At ``GATE_MEMORY_GB=11`` two compile
+jobs get 5.5 GB each. The full netlist has not been built that way yet.
 
 The full synthesis of bbae4f2 has 1,020,465 cells (929,590 rewritten and
 90,875 flops), in ``/tmp/full_synth2/results/asap7/hrt_pmc/base/1_2_yosys.v``.
