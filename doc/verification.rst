@@ -766,7 +766,7 @@ intervals against 20. Seeds 2 and 3 were not run on that commit. On bbae4f2,
 before it, the package settled in 29 intervals on seeds 2 and 3.
 ``closed_rail_reset_values`` failed on those commits, with rail 0 over its
 reset limit for 7 consecutive samples (peaks 144.4 A, 147.3 A and 147.5 A).
-With the rail registers reset to the nominal die (RTL of ad8e1bc, seed 1,
+With the rail registers reset to the nominal die (RTL of 218f2e3, seed 1,
 ``make top``) it passes with no sample over the limit and a measured peak of
 122.0 A. Seeds 2 and 3 were not run on it.
 ``closed_virus_neighbor`` fails on seed 2 alone, as in the table, and is not

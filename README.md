@@ -135,7 +135,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Package power after a load step up and down | within 2% in 20 intervals, overshoot at most 5% | settled in 5 and 9 intervals, overshoot 2.19% and 1.78% | `make test` (`closed_load_step`) |
 | Package power while a rail loop binds after a load step | within 2% in 20 intervals | settled in 30 intervals (fails, see known issues) | `make test` (`closed_rail_setpoint`) |
 | Rail over its current limit, programmed rail model | at most 2 consecutive samples | 0 samples over on every rail with a virus, a load step, an integer-to-vector mix step, repeated trips, all eight cores stepping in one cycle (measured peak 56.5 A against 60 A), a flagged virus doubling its energy per instruction (38.0 A against 40 A) and a trip in every stage window | `make test` (`closed_rail_limit`, `_step`, `_mix`, `_repeat`, `_sync_step`, `_mix_neighbor`, `dir_rail_trip_stages`) |
-| Rail over its current limit, every rail register at reset | at most 2 consecutive samples | 0 samples over 125 A, measured peak 122.0 A, predicted peak 121.7 A, 7 trips and no escalation (seed 1, RTL of ad8e1bc); 7 consecutive samples over, peak 144.4 A before the rail registers reset to the nominal die (d09c2e5) | `make top` (`closed_rail_reset_values`) |
+| Rail over its current limit, every rail register at reset | at most 2 consecutive samples | 0 samples over 125 A, measured peak 122.0 A, predicted peak 121.7 A, 7 trips, no escalation and the rail budget binding in 30 of 30 windows (seed 1, RTL of 218f2e3); 7 consecutive samples over, peak 144.4 A before the rail registers reset to the nominal die (d09c2e5) | `make top` (`closed_rail_reset_values`) |
 | A virus never pushes another partition below its minimum, on a shared rail and hotspot | delivered power at or above the minimum | 8.98 W against 8 W with rail and hotspot binding in 30 of 30 windows, and 9.00 W against 8 W after the virus doubled its energy per instruction | `make test` (`closed_virus_neighbor`, `closed_rail_mix_neighbor`) |
 | Calibration gain of every rail | within 0.0625 of the plant's gain | worst gain error 0.0206, worst offset error 0.54 W | `make test` (`closed_calibration`) |
 | Every core back at its target after an emergency | the specification's release bound (15 intervals) | 8 to 10 intervals for a pulse in every stage window | `make test` (`dir_emergency_windows`) |
