@@ -1206,16 +1206,26 @@ with three cores (``HRT_FLOW_CORES=3``).
      - 1,489 s
      - 1,572 MB
      - pass
-   * - ``make pnr UNIT=hrt_calibration_rail`` (bbae4f2)
+   * - ``make pnr UNIT=hrt_calibration_rail`` (376657f, the same RTL as bbae4f2)
      - 19,817 after synthesis
      -
      -
      -
      -
      -
+     - 65 min to the stop, at a load average near 30
      -
-     -
-     - waiting for a layout slot, not started
+     - not finished, stopped in global placement to give the machine to the test builds
+   * - ``make pnr UNIT=hrt_allocator_search`` (376657f, unchanged since bbae4f2), 10 ps hold margin
+     - 15,647
+     - 1,906.0
+     - +98.3 / 0, +742.2 / 0
+     - +51.5 / 0, +3.7 / 0
+     - 0
+     - 0
+     - 4,218 s of stages (2:11:24 under ``time -v``, beside two other layouts and test builds)
+     - 4,115 MB
+     - pass
    * - ``make pnr UNIT=hrt_droop_agent`` (RTL of 721b043), fourth attempt (20 ps hold margin, 23e788a)
      - 1,669
      - 193.7
@@ -1366,7 +1376,7 @@ The units and slices of layout are these:
    * - ``hrt_allocator``
      - 1
      - ``hrt_allocator_divider_slice`` (the 4 dividers), ``hrt_allocator_search``, ``hrt_allocator_bank``
-     - the divider slice passes, the search and bank are synthesized only (bbae4f2, their layouts not started), the rest of the unit (53,085 cells) needs an RTL split, which stays out until its proof decides
+     - the divider slice passes, the search passes (376657f), the bank is synthesized only (bbae4f2) and its layout was started on this revision, the rest of the unit (53,085 cells) needs an RTL split, which stays out until its proof decides
    * - ``hrt_calibration``
      - 1
      - ``hrt_calibration_rail`` (one of four)

@@ -128,16 +128,21 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 |---|---|---|---|
 | Stretch latency, own and siblings | 2 and 3 cycles | 2 and 3 cycles, also in the commit cycle | `make test` (`dir_stretch_latency`, `unit-droop_agent`) |
 | Stretch outputs against the droop agent model | equal every cycle | equal in every top-level test | `make test` (droop scoreboard) |
-| Estimate against the floating-point model | 0.25% of full scale | 0.0384% of full scale | `make test` (`closed_main_path`) |
-| Share against the weighted max-min model | 1% | 0.0260%, and 0.0198% with a floor, a cap and lambda binding in one allocation | `make test` (`closed_main_path`, `closed_share_clamps`) |
+| Estimate against the floating-point model | 0.25% of full scale | 0.0386% of full scale | `make test` (`closed_main_path`) |
+| Share against the weighted max-min model | 1% | 0.0253%, and 0.0195% with a floor, a cap and lambda binding in one allocation | `make test` (`closed_main_path`, `closed_share_clamps`) |
 | Allocator cycles | under 200 | 172 | `make unit-allocator` |
 | Issue-rate invariant, all 32 cores waking | rise at most the step | held in every window, largest rise 110.8 sixteenths | `make test` (`closed_wake_all`) |
-| Package power after a PL1 step down and up | within 2% in 20 intervals, overshoot at most 5% | settled in 6 and 7 intervals, overshoot 1.25% and 1.65% (110 W to 77 W and back) | `make test` (`closed_limit_step`) |
-| Package power after a load step up and down | within 2% in 20 intervals, overshoot at most 5% | settled in 5 and 9 intervals, overshoot 2.19% and 1.78% | `make test` (`closed_load_step`) |
-| Package power while a rail loop binds after a load step | within 2% in 20 intervals | settled in 30 intervals (fails, see known issues) | `make test` (`closed_rail_setpoint`) |
+| Package power after a PL1 step down and up | within 2% in 20 intervals, overshoot at most 5% | settled in 6 and 7 intervals, overshoot 1.48% and 2.53% (110 W to 77 W and back) | `make test` (`closed_limit_step`) |
+| Package power after a load step up and down | within 2% in 20 intervals, overshoot at most 5% | step up settled in 8 intervals with 1.73% overshoot; the step down stops at window 17, when a light core moves to P-state 1 (fails, see known issues) | `make test` (`closed_load_step`) |
+| Package power while a rail loop binds after a load step | within 2% in 20 intervals | settled in 30 intervals, no sample over the limit (fails, see known issues) | `make test` (`closed_rail_setpoint`) |
+| Core at 82 of its 128 slots, budget stepped to 90% of its power | within one level step under the budget within 20 intervals, no oscillation | 3.46 to 3.60 W under a 3.67 W budget from the first window (level step 0.347 W), but the level turns back once (fails, see known issues) | `make test` (`closed_rate_budget_step`) |
+| Demand of a core below its slots under a thermal level, as the allocation sees it | within 1% of the reference model | 0.0998%, 0 LSB from the exact model (the old rule differs by 15.8%) | `make test` (`closed_rate_thermal`) |
+| Allocation with a rail cut over a core at 2.07 of 3 slots, demand held 10 intervals | within 1% of the reference model in each interval, no alternation | 0.204% largest error, 0.968% largest change between windows | `make test` (`closed_rate_rail_cut`) |
 | Rail over its current limit, programmed rail model | at most 2 consecutive samples | 0 samples over on every rail with a virus, a load step, an integer-to-vector mix step, repeated trips, all eight cores stepping in one cycle (measured peak 56.5 A against 60 A), a flagged virus doubling its energy per instruction (38.0 A against 40 A) and a trip in every stage window | `make test` (`closed_rail_limit`, `_step`, `_mix`, `_repeat`, `_sync_step`, `_mix_neighbor`, `dir_rail_trip_stages`) |
-| Rail over its current limit, every rail register at reset | at most 2 consecutive samples | 0 samples over 125 A, measured peak 122.0 A, predicted peak 121.7 A, 7 trips, no escalation and the rail budget binding in 30 of 30 windows (seed 1, RTL of 218f2e3); 7 consecutive samples over, peak 144.4 A before the rail registers reset to the nominal die (d09c2e5) | `make top` (`closed_rail_reset_values`) |
-| A virus never pushes another partition below its minimum, on a shared rail and hotspot | delivered power at or above the minimum | 8.98 W against 8 W with rail and hotspot binding in 30 of 30 windows, and 9.00 W against 8 W after the virus doubled its energy per instruction | `make test` (`closed_virus_neighbor`, `closed_rail_mix_neighbor`) |
+| Rail over its current limit, every rail register at reset | at most 2 consecutive samples | 0 samples over 125 A with eight virus cores (measured peak 119.1 A), 0 after eight cores step from the integer to the vector mix at a constant issue rate (peak 114.0 A), 0 with a virus beside a neighbour (peak 120.8 A); 7 consecutive samples over, peak 144.4 A, before the rail registers reset to the nominal die (d09c2e5) | `make test` (`closed_rail_reset_values`, `closed_rail_reset_mix`, `closed_rail_reset_neighbor`) |
+| Rail model programmed with a third of the plant's load gain, virus step | reported; neighbour at or above its minimum, trip levels held while a sample is over, no escalation without a forecast over the limit | 9 consecutive samples over 40 A, measured peak 44.7 A, neighbour at 8.57 W against 8 W, no escalation | `make test` (`closed_rail_wrong_model`) |
+| Trip order after a commit of a new nominal voltage | raises in the new order of live excess | 3 of 3 trips raise the core that leads at each voltage (0.55 V and 1.9 V) | `make test` (`dir_rail_trip_voltage`) |
+| A virus never pushes another partition below its minimum, on a shared rail and hotspot | delivered power at or above the minimum | 8.26 W against 8 W with rail and hotspot binding in 30 of 30 windows, 8.56 W at reset values of every rail register, and 9.00 W against 8 W after the virus doubled its energy per instruction | `make test` (`closed_virus_neighbor`, `closed_rail_mix_neighbor`) |
 | Calibration gain of every rail | within 0.0625 of the plant's gain | worst gain error 0.0206, worst offset error 0.54 W | `make test` (`closed_calibration`) |
 | Every core back at its target after an emergency | the specification's release bound (15 intervals) | 8 to 10 intervals for a pulse in every stage window | `make test` (`dir_emergency_windows`) |
 | P-state step up adds no issue slots | compensating level from the first cycle of the request, none at level 15, a grant in the acknowledge cycle applied | 28 of 28 step ups exact, 21 acknowledge-cycle grants applied, 15 of 15 levels exact and no request at level 15 | `make test` (`closed_pstate_ack_grant`, `closed_pstate_grant_after_up`, `closed_pstate_up_levels`) |
@@ -165,11 +170,16 @@ they run and are reported but do not fail `make test`.
 
 Control loops and guarantees:
 
-- `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power settles in 30 intervals against 20 (seed 1, commit d09c2e5, `make test-top`; 30, 25 and 30 on seeds 1 to 3 before it). The rail budget falls from 37.8 W to 25.7 W while the rail draws 41 to 42 W, because the cores issue 2.07 of their 3 slots and are not cap-limited, and stage X converts a cut budget to levels as if their power fell with every level from level 0. The first levels leave them more slots than they use, so a budget between about 26 W and the rail power cuts nothing. Once they are slowed they become cap-limited, their demand reads 50 to 54 W, the budget climbs back and releases them, and the package swings between 67 W and 81 W with a period of about 13 intervals. Holding the budget at the setpoint power did not help (25 intervals, commit 19e7e86, `make top`), so the cause lies in the budget-to-level conversion, not in the rail loop.
+- `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power settles in 30 intervals against 20 (seed 1, `make test`), with stage E, stage X and the reference model on the demand-rate rule and no sample over the limit. Stage X now cuts the cores that issue 2.07 of their 3 slots, and rail power follows the rail budget one window later, so the earlier 13-interval swing between 67 and 81 W has become a swing between about 71 and 80 W with a period of about 6 windows. The rail loop's gain, tuned against a plant that did not follow its budget, is the likely cause; it was not retuned.
+- `closed_rate_budget_step` fails: a core at 82 of its 128 slots whose budget is set to 90% of its power (3.67 W) draws 3.46 to 3.60 W from the first window, within one level step (0.347 W) under the budget, but its target level turns back once after settling (7, 6, 7 in windows 26 and 27, seed 1, `make test`), because its demand estimate moves across the edge between two levels and stage X has no hysteresis. The test stops at that first phase, so the 70% and 50% steps are not measured.
+- `closed_load_step` fails since the demand-rate rule: after the load falls back, the light cores issue about 25 of their 128 slots, so only levels 13 to 15 cut them, and the binding 90 W limit gives them target level 15. The P-state policy then lowers core 0 to P-state 1 after 15 such windows (load-down window 17, seed 1, `make test`), and the test's premise of P-state 0 in every window fails. The step up settled in 8 intervals with 1.73% overshoot. Whether a core that does not use its slots should count toward a P-state step down is a policy question that was not settled.
 - The demand rate is taken from the issued count times `RATE_SCALE`, so a scale that firmware rounds down by one LSB reads every issue rate low by up to 1.2% near 65,535 cycles (0.07% at 4,096). The demand of a core that was not cap-limited does not move, but a cap-limited core that keeps its remembered rate loses that fraction of its dynamic part (worked out from the register format, not measured; `make unit-estimator` checks the rule with the programmed scale).
+- A first-stage rail trip counts a raised core's whole live excess as removed, which can overstate the saving by up to one level's power for a core below its slots; the forecast two evaluations later raises more cores if the rail is still over (by design, stated in the specification).
+- The hotspot loop works in levels, so for a core that issues fewer slots than a level leaves it, the first raises cool nothing and the loop integrates through them before it reaches a level that cuts.
+- The rail guard reads the current limit for the forecast excess in phases 24 and 25 of its frame, so after a change of the limit at a boundary later in the frame, one evaluation raises only the first candidate and the rest follow two evaluations later (`make unit-rail_guard`).
 - With a small `RAIL_RISE` (8 W) the rail budgets can hold each other down through the package sum (seen in earlier rail tests, which now use 24 W).
-- `closed_virus_neighbor` fails on seed 2 (run as `make test-seeds` runs it): the thermal limit set 2 C under the settled hotspot holds the virus below its rail limit, so the rail and the hotspot bind together in 2 of 30 windows against the 20 the test needs, while the neighbour keeps 8.35 W against its 8 W minimum; seeds 1 and 3 bind in 30 of 30.
-- A neighbour's share follows the lower of its minimum and its demand, so it falls below the minimum in a window where its estimated demand reads below it (not seen on this revision, lowest share 8.11 W against 8 W in `closed_virus_neighbor`, `make test`).
+- `closed_rail_wrong_model` passes, but with the load gain a third of the plant's the measured samples stay over the limit for 9 consecutive samples (peak 44.7 A against 40 A, seed 1, `make test`), because only the once-per-excursion sample trip answers a model that misses the load. This is the measured figure the test reports, not a target it meets.
+- A neighbour's share follows the lower of its minimum and its demand, so it falls below the minimum in a window where its estimated demand reads below it (lowest share 7.88 W against 8 W in 1 of 30 windows of `closed_virus_neighbor`, where its demand read 7.88 W; its delivered power stayed at 8.26 W or above, `make test`).
 - The calibration gain learned from two load levels is a chord of a plant whose gain depends on load (1.384 heavy, 1.414 light on one rail), so it carries that spread (worst gain error 0.0206 against 0.0625, `make test`).
 - With `CAL_SETTLE` above 0, a load that changes by an eighth or more in every window leaves no window to learn from, and the gain and offset hold.
 - Once the long-window average has reached PL1, the package target returns to PL2 only after the average falls a sixteenth below PL1, by design of the hold.
@@ -204,16 +214,16 @@ Verification:
 
 Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 
-- The full design meets setup at synthesis on commit bbae4f2 (WC +86.0 ps, `make synth`), but the RTL changes made after it for layout (actuator search and levels, ramp clamp, configuration port and check, rail guard) were not synthesized as a full design, because one full run takes about two hours on this machine.
-- Only `hrt_limit_sample` (2,637 cells, WC +537.8 ps, BC hold +6.7 ps), and, on RTL older than b74b410, `hrt_sequencer`, `hrt_estimator_post`, `hrt_estimator_leakage` and `hrt_allocator_divider_slice` pass `make pnr`; every other unit and slice has synthesis figures only or an unfinished layout, because layouts of 15,000 to 38,000 cells took two to three hours each on this shared machine and the memory left room for two or three at a time. Every part below 40,000 cells meets WC setup at synthesis (`make synth UNIT=`), the tightest being `hrt_calibration_rail` (+90.2 ps) and `hrt_limit_package` (+95.7 ps).
-- `make pnr UNIT=hrt_droop_agent` fails BC hold by 0.2 ps on `primed_q[1]` after three attempts, with 0 DRC violations and 0 unrouted nets.
-- `make pnr UNIT=hrt_monitor` (bbae4f2, second attempt) meets WC setup after the clock tree (+104.5 ps) and had not finished; `make pnr UNIT=hrt_rail_guard` (bbae4f2) meets WC setup at global route by only +2.8 ps (`activity_i` into `activity_sum_q`) and was in detailed routing; neither has a routed result, and the rail guard's setpoint ceiling came after that run (+196.8 ps WC alone, `make synth UNIT=hrt_rail_guard`, d09c2e5).
-- `make pnr UNIT=hrt_actuator_search` (8f8358c, second attempt after the `start_i` fix) meets WC setup at global route (+62.4 ps) and was in detailed routing with no routed result; the first attempt missed WC setup by 21.7 ps at global route.
+- The full design meets setup at synthesis on commit bbae4f2 (WC +86.0 ps, `make synth`), but it was not synthesized again on this revision's RTL, which adds the demand rate to stage E and stage X, splits the rail guard and carries the layout fixes made after bbae4f2, because one full run takes about two hours on this machine. Each changed block meets WC setup alone at synthesis (`make synth UNIT=`): the estimator cluster slice +183.1 ps, the estimator post block +189.5 ps, the stage X search +687.8 ps, the rail model +339.5 ps, the rail ranking +147.4 ps, the rail loop +388.8 ps and the rail guard as a whole +106.5 ps.
+- Only `hrt_limit_sample` (2,637 cells, WC +537.8 ps, BC hold +6.7 ps), `hrt_droop_agent` (with the 20 ps hold margin, on 721b043), `hrt_allocator_search` (376657f, unchanged since) and, on RTL older than b74b410, `hrt_sequencer`, `hrt_estimator_post`, `hrt_estimator_leakage` and `hrt_allocator_divider_slice` pass `make pnr`; every other unit and slice has synthesis figures only or an unfinished layout, because layouts of 15,000 to 38,000 cells took one to three hours each on this shared machine. The estimator blocks, the stage X search and the rail guard blocks changed in this revision and have synthesis figures only on it.
+- `make pnr UNIT=hrt_droop_agent` passes with the hold margin raised from 10 to 20 ps (RTL of 721b043: BC hold +8.8 ps, WC setup +295.4 ps, 1,669 cells, 0 DRC, 0 unrouted, 5,220 s, 1,952 MB), because the global-route parasitics overstated the launch flop's output load, so the routed path ran about 11 ps faster than the repair assumed. The margin applies to every unit, and no other unit has been laid out with it yet.
+- `make pnr UNIT=hrt_monitor` (bbae4f2, second attempt) meets WC setup after the clock tree (+104.5 ps) and had not finished. The rail guard is now three blocks (`hrt_rail_model`, `hrt_rail_rank`, `hrt_rail_loop`), which have synthesis figures only.
+- `make pnr UNIT=hrt_actuator_search` has no routed result: its second attempt (8f8358c) met WC setup at global route (+62.4 ps) and did not finish, and the search gained the demand-rate multiply stage since (+687.8 ps WC at synthesis, `make synth UNIT=hrt_actuator_search`).
 - `make pnr UNIT=hrt_limit_package` (bbae4f2) meets WC setup at global route by only +0.5 ps (`pl1_shift_i` into `pl1_state_q`), and its router was killed by the kernel in its second pass when the machine ran out of memory.
 - `make pnr UNIT=hrt_estimator_cluster_slice` missed WC setup by 12.1 ps at global route on 39eb107; the slice meets WC setup by +234.4 ps at synthesis after the fix (`make synth UNIT=`, bbae4f2) and was not laid out again.
 - `hrt_config_shadow` and `hrt_config_active` have no slice wrapper, because their reset set is a parameter built by a function inside `hrt_config_regs`, so they were not synthesized or laid out alone.
 - The allocator still has 53,301 cells outside any slice (`make synth`, bbae4f2). Its split into demand, multiply and collection blocks stays out, because the allocator proof does not decide on it: the induction step stalls on regrouping the partition budget sums into the core total, which the proof on main also spends most of its 2,228 to 3,203 s on (`make formal`).
-- `make gate-sim` has no result on the full netlist of 39eb107. Its Verilator front end had stalled at 6.6 GB in three runs, and Verilator's inlining of flop instances grows faster than their square on the units, so the flops are now written as always blocks (ae4b036). With them the front end finished in about 18 minutes at 8.5 GB, but the kernel killed it in the C++ compile that `--binary` runs beneath it, because the build needs about 14.6 GB at `JOBS=2` against its 11 GB reservation.
+- `make gate-sim` has no result on a full netlist. The build now runs Verilator without `--build` and compiles its output after it ends, so the front end's 8.4 GB is freed before the compilers start (shown on unit netlists with `make gate-build`), but no full netlist of this revision exists, because the full synthesis was not run again.
 - `make gate-reset GATE_MEMORY_GB=11` on the full netlist of bbae4f2 (1,020,465 cells) has no result: the kernel killed its Icarus compile at 5,878 MB when the machine ran out of memory.
 - `make gate-reset GATE_MEMORY_GB=11` passes on the full netlist of 39eb107 (977,791 cells), with its Icarus compile at 9,125 MB, above the default 9 GB cap.
 - Every unit takes the whole configuration struct, so unit dies are set by their port count (3,907 port bits for the droop agent, 8,924 for the monitor).
