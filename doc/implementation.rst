@@ -1216,6 +1216,16 @@ with three cores (``HRT_FLOW_CORES=3``).
      - 65 min to the stop, at a load average near 30
      -
      - not finished, stopped in global placement to give the machine to the test builds
+   * - ``make pnr UNIT=hrt_actuator_slots`` (376657f, unchanged since bbae4f2), 10 ps hold margin
+     - 16,805
+     - 2,010.7
+     - +422.7 / 0, +731.3 / 0
+     - +48.9 / 0, +3.6 / 0
+     - 0
+     - 0
+     - 4,243 s of stages (2:33:49 under ``time -v``, beside two other layouts and test builds)
+     - 3,946 MB
+     - pass
    * - ``make pnr UNIT=hrt_allocator_search`` (376657f, unchanged since bbae4f2), 10 ps hold margin
      - 15,647
      - 1,906.0
@@ -1368,7 +1378,7 @@ The units and slices of layout are these:
    * - ``hrt_actuator``
      - 1
      - ``hrt_actuator_levels``, ``hrt_actuator_slots``, ``hrt_actuator_search``, ``hrt_actuator_pstate_slice`` (the 32 P-state blocks)
-     - every block is synthesized and meets WC setup by 172.0 ps or more at synthesis, the search meets WC setup by 62.4 ps at global route in its second attempt (not finished), the levels block waits for a layout slot, the slots block and the P-state slice have not been laid out
+     - the slots block passes (376657f), every block is synthesized and meets WC setup by 172.0 ps or more at synthesis, the search (now with the demand-rate stage, +687.8 ps at synthesis) has no routed result, the levels block and the P-state slice have not been laid out
    * - ``hrt_thermal_limiter``
      - 1
      - ``hrt_thermal_levels``, ``hrt_thermal_hotspot_slice`` (the 8 hotspot loops)
