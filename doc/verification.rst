@@ -863,63 +863,58 @@ dir_rail_trip_stages            result                                      pass
 dir_gate_smoke                  result                                      pass            pass            pass
 ==============================  ==========================================  ==============  ==============  ==============
 
-``closed_rail_setpoint`` fails on every seed run and is listed as a known
-failure. With the rail loop's setpoint ceiling and the five-interval trip hold
-(commit d09c2e5, seed 1, ``make test-top``), package power settles in 30
-intervals against 20. Seeds 2 and 3 were not run on that commit. On bbae4f2,
-before it, the package settled in 29 intervals on seeds 2 and 3.
-``closed_rail_reset_values`` failed on those commits, with rail 0 over its
-reset limit for 7 consecutive samples (peaks 144.4 A, 147.3 A and 147.5 A).
-With the rail registers reset to the nominal die (RTL of 218f2e3, seed 1,
-``make top``) it passes with no sample over the limit and a measured peak of
-122.0 A. Seeds 2 and 3 were not run on it.
-``closed_virus_neighbor`` fails on seed 2 alone, as in the table, and is not
-listed.
-``closed_rail_setpoint`` and ``closed_rail_reset_values`` fail on every seed
-run and are listed as known failures. With the rail loop's setpoint ceiling
-and the five-interval trip hold (commit d09c2e5, seed 1, ``make test-top``),
-package power settles in 30 intervals against 20, and rail 0 stays over its
-reset limit for 7 consecutive samples (peak 144.4 A) against 2. Seeds 2 and 3
-were not run on that commit. On bbae4f2, before it, the package settled in 29
-intervals on seeds 2 and 3, and rail 0 stayed over its limit for 7
-consecutive samples (measured peaks 147.3 A and 147.5 A).
-The ``closed_virus_neighbor`` row is from the test with the rail limit taken
-from the rail current under the thermal limit, run alone on each seed
-(``scripts/run_top.sh`` after ``make top-build COVERAGE=0``). On bbae4f2, with
-the fixed 40 A limit, seed 2 bound both limits in only 2 of 30 windows,
-because the thermal limit held rail 0 under its setpoint. The rail current
-under the thermal limit was 31.4 A, 31.1 A and 32.1 A on seeds 1 to 3, so the
-limit came down to about 4 A above it on every seed.
+Figures of the demand-rate rule and the nominal rail
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``closed_rail_reset_mix``, ``closed_rail_reset_neighbor``,
-``closed_rail_wrong_model`` and ``dir_rail_trip_voltage`` have run on seeds 1
-to 3 only against the rail guard of 721b043, which predates the nominal-die
-reset values, the forecast-only escalation and the ranking in power
-(``scripts/run_top.sh`` after ``make top-build COVERAGE=0``). Each fails there
-and is listed as a known failure.
+The stage E and stage X rule by the slots a core would issue, and the rail
+guard with every rail register reset to the nominal die, ran from one build
+without coverage of commit a877f46 (``scripts/run_top.sh`` after
+``make top-build COVERAGE=0``). Seed 1 ran every test in the table; seeds 2
+and 3 ran the rail and rate tests alone, at a low priority beside the CI run.
+Seed 1 of every other test comes from ``make test`` in ``.ci/run``.
 
 ==========================  ==========================================  ==============  ==============  ==============
 Test                        Figure                                      Seed 1          Seed 2          Seed 3
 ==========================  ==========================================  ==============  ==============  ==============
-closed_rail_reset_mix       longest run over 125 A, measured peak       6, 135.1 A      6, 134.5 A      6, 135.0 A
-closed_rail_reset_neighbor  neighbour's lowest power against 8 W,       6.08 W, 7,      6.07 W, 7,      6.19 W, 7,
-                            longest run, measured peak                  143.8 A         145.3 A         145.1 A
-closed_rail_wrong_model     neighbour's lowest power against 8 W,       2.72 W, 7,      8.96 W, 7,      8.99 W, 7,
-                            longest run over 40 A, measured peak,       45.4 A, 4, 0    43.8 A, 1, 1    44.0 A, 2, 2
-                            escalations, escalations without forecast
+closed_rail_reset_values    longest run over 125 A, measured peak       0, 119.1 A      0, 122.5 A      0, 122.1 A
+closed_rail_reset_mix       longest run over 125 A, measured peak       0, 114.0 A      0, 115.8 A      0, 115.2 A
+closed_rail_reset_neighbor  neighbour's lowest power against 8 W,       8.56 W, 0,      8.83 W, 0,      8.73 W, 0,
+                            longest run, measured peak                  120.8 A         119.8 A         120.0 A
+closed_rail_wrong_model     neighbour's lowest power against 8 W,       8.57 W, 9,      8.58 W, 10,     8.50 W, 9,
+                            longest run over 40 A, measured peak,       44.7 A, 0       45.7 A, 0       46.0 A, 0
+                            escalations without a forecast
+dir_rail_trip_voltage       trips raising the leading core alone, at    3, 3            3, 3            2, 2
+                            0.55 V and at 1.9 V
+closed_virus_neighbor       neighbour's lowest power against 8 W,       8.26 W, 30      8.20 W, 30      8.33 W, 30
+                            windows with rail and hotspot binding
+closed_rate_thermal         demand error against the model              0.0998%         0.117%          0.145%
+closed_rate_rail_cut        largest allocation error, largest change    0.204%, 0.968%  0.191%, 0.908%  0.182%, 0.978%
+                            between windows
+closed_rate_budget_step     result                                      fail            fail            fail
+closed_rail_setpoint        package settling (intervals)                30, fail        30, fail        30, fail
+closed_limit_step           settled down and up (intervals),            6, 7,           not run         not run
+                            overshoot down and up                       1.48%, 2.53%
+closed_load_step            result                                      fail            not run         not run
 ==========================  ==========================================  ==============  ==============  ==============
 
-Every reset test also reads 19 rail registers that differ from the register
-table. In ``closed_rail_wrong_model`` no raised core fell while the last
-sample was over the limit on any seed (17, 15 and 14 raises). In
-``dir_rail_trip_voltage`` all three trips at 0.55 V raise core 1 alone on
-every seed, and at 1.9 V the first trip raises core 1 again instead of
-core 0.
+``closed_rail_reset_values`` passes since the rail registers reset to the
+nominal die. Before, with the issue event alone in the live load, rail 0
+stayed over its reset limit for 7 consecutive samples (peaks 144.4 A,
+147.3 A and 147.5 A on seeds 1 to 3, commits d09c2e5 and bbae4f2).
+``closed_rail_setpoint``, ``closed_rate_budget_step`` and
+``closed_load_step`` fail and are listed as known failures, with their causes
+in the README. ``closed_load_step`` failed on its premise, a light core moving
+to P-state 1 in window 17 after the load fell back, after the step up had
+settled in 8 intervals with 1.73% overshoot.
 
-The changed reset values of ``BLAME_WEIGHT``, ``RAIL_LOAD_GAIN``,
-``RAIL_BUDGET_MAX`` and ``RAIL_RISE`` in the register map also make
-``dir_reset_values`` and ``dir_reg_rw`` fail against that rail guard, on the
-first of those registers they read.
+The four rail tests at reset values and ``dir_rail_trip_voltage`` also ran on
+seeds 1 to 3 against the rail guard of 721b043, with the earlier reset values,
+escalation on later samples and guaranteed portions converted at a fixed
+0.85 V, and failed there: 6 consecutive samples over 125 A after the
+integer-to-vector step, a neighbour at 6.07 to 6.19 W against its 8 W
+minimum, escalations with no forecast over the limit under a load gain of a
+third, and the trip after a commit of a 1.9 V nominal voltage raising the core
+that leads only at 0.85 V.
 
 ``dir_rail_trip_order`` failed on seeds 2 and 3 in that run with the test of
 bbae4f2, in the same way as on seed 1. The test of commit 17dd606 passes on

@@ -171,7 +171,7 @@ they run and are reported but do not fail `make test`.
 Control loops and guarantees:
 
 - `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power settles in 30 intervals against 20 (seed 1, `make test`), with stage E, stage X and the reference model on the demand-rate rule and no sample over the limit. Stage X now cuts the cores that issue 2.07 of their 3 slots, and rail power follows the rail budget one window later, so the earlier 13-interval swing between 67 and 81 W has become a swing between about 71 and 80 W with a period of about 6 windows. The rail loop's gain, tuned against a plant that did not follow its budget, is the likely cause; it was not retuned.
-- `closed_rate_budget_step` fails: a core at 82 of its 128 slots whose budget is set to 90% of its power (3.67 W) draws 3.46 to 3.60 W from the first window, within one level step (0.347 W) under the budget, but its target level turns back once after settling (7, 6, 7 in windows 26 and 27, seed 1, `make test`), because its demand estimate moves across the edge between two levels and stage X has no hysteresis. The test stops at that first phase, so the 70% and 50% steps are not measured.
+- `closed_rate_budget_step` fails: a core at 82 of its 128 slots whose budget is set to 90% of its power (3.67 W) draws 3.46 to 3.60 W from the first window, within one level step (0.347 W) under the budget, but its target level turns back once after settling (7, 6, 7 in windows 26 and 27, seed 1, `make test`), because its demand estimate moves across the edge between two levels and stage X has no hysteresis. The test stops at that first phase, so the 70% and 50% steps are not measured on seed 1; seed 2 stops in the 70% phase with the core at 2.95 W against a band of 2.49 to 2.85 W at interval 20, and seed 3 in the 90% phase (`scripts/run_top.sh`).
 - `closed_load_step` fails since the demand-rate rule: after the load falls back, the light cores issue about 25 of their 128 slots, so only levels 13 to 15 cut them, and the binding 90 W limit gives them target level 15. The P-state policy then lowers core 0 to P-state 1 after 15 such windows (load-down window 17, seed 1, `make test`), and the test's premise of P-state 0 in every window fails. The step up settled in 8 intervals with 1.73% overshoot. Whether a core that does not use its slots should count toward a P-state step down is a policy question that was not settled.
 - The demand rate is taken from the issued count times `RATE_SCALE`, so a scale that firmware rounds down by one LSB reads every issue rate low by up to 1.2% near 65,535 cycles (0.07% at 4,096). The demand of a core that was not cap-limited does not move, but a cap-limited core that keeps its remembered rate loses that fraction of its dynamic part (worked out from the register format, not measured; `make unit-estimator` checks the rule with the programmed scale).
 - A first-stage rail trip counts a raised core's whole live excess as removed, which can overstate the saving by up to one level's power for a core below its slots; the forecast two evaluations later raises more cores if the rail is still over (by design, stated in the specification).
