@@ -71,7 +71,7 @@ module hrt_estimator_scale
       end
       for (int core = 0; core < CORES_PER_CLUSTER; core++) begin
         if (start_i) begin
-          triple[core]   <= TripleW'(avail_i[core]) + TripleW'({avail_i[core], 1'b0});
+          triple[core] <= TripleW'(avail_i[core]) + TripleW'({avail_i[core], 1'b0});
         end
         if (test_step[0]) begin
           threshold[core] <= triple[core] - (triple[core] >> tol_shift);
