@@ -927,6 +927,14 @@ and 12 cores raised and 80, 66 and 76 pairs of cores decided by the order.
 Demand-rate runs
 ~~~~~~~~~~~~~~~~
 
+The runs below came before the estimator scaled a cap-limited core's
+full-rate figure from its issued slots rather than from its cap (commit
+acaa535), which the first failure below led to. The figures of this revision
+are those of the table in "Figures of the demand-rate rule and the nominal
+rail" above. With the change, the core of ``closed_rate_budget_step`` draws
+3.46 to 3.60 W under its 3.67 W budget from the first window on seed 1, and
+the test now fails on one turn of its level after settling.
+
 The model and the tests of the demand rate were run against the RTL that
 brings in the rule (estimator at commit d0c18bf and stage X at commit
 74810d2, merged with this testbench at commit f25b242), from one
