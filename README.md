@@ -128,22 +128,22 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 |---|---|---|---|
 | Stretch latency, own and siblings | 2 and 3 cycles | 2 and 3 cycles, also in the commit cycle | `make test` (`dir_stretch_latency`, `unit-droop_agent`) |
 | Stretch outputs against the droop agent model | equal every cycle | equal in every top-level test | `make test` (droop scoreboard) |
-| Estimate against the floating-point model | 0.25% of full scale | 0.0386% of full scale | `make test` (`closed_main_path`) |
-| Share against the weighted max-min model | 1% | 0.0253%, and 0.0195% with a floor, a cap and lambda binding in one allocation | `make test` (`closed_main_path`, `closed_share_clamps`) |
+| Estimate against the floating-point model | 0.25% of full scale | 0.0451% of full scale | `make test` (`closed_main_path`) |
+| Share against the weighted max-min model | 1% | 0.0256%, and 0.0267% with a floor, a cap and lambda binding in one allocation | `make test` (`closed_main_path`, `closed_share_clamps`) |
 | Allocator cycles | under 200 | 172 | `make unit-allocator` |
-| Issue-rate invariant, all 32 cores waking | rise at most the step | held in every window, largest rise 110.8 sixteenths | `make test` (`closed_wake_all`) |
-| Package power after a PL1 step down and up | within 2% in 20 intervals, overshoot at most 5% | settled in 6 and 7 intervals, overshoot 1.48% and 2.53% (110 W to 77 W and back) | `make test` (`closed_limit_step`) |
-| Package power after a load step up and down | within 2% in 20 intervals, overshoot at most 5% | step up settled in 8 intervals with 1.73% overshoot; the step down stops at window 17, when a light core moves to P-state 1 (fails, see known issues) | `make test` (`closed_load_step`) |
-| Package power while a rail loop binds after a load step | within 2% in 20 intervals | settled in 30 intervals, no sample over the limit (fails, see known issues) | `make test` (`closed_rail_setpoint`) |
-| Core at 82 of its 128 slots, budget stepped to 90% of its power | within one level step under the budget within 20 intervals, no oscillation | 3.46 to 3.60 W under a 3.67 W budget from the first window (level step 0.347 W), but the level turns back once (fails, see known issues) | `make test` (`closed_rate_budget_step`) |
-| Demand of a core below its slots under a thermal level, as the allocation sees it | within 1% of the reference model | 0.0998%, 0 LSB from the exact model (the old rule differs by 15.8%) | `make test` (`closed_rate_thermal`) |
-| Allocation with a rail cut over a core at 2.07 of 3 slots, demand held 10 intervals | within 1% of the reference model in each interval, no alternation | 0.204% largest error, 0.968% largest change between windows | `make test` (`closed_rate_rail_cut`) |
-| Rail over its current limit, programmed rail model | at most 2 consecutive samples | 0 samples over on every rail with a virus, a load step, an integer-to-vector mix step, repeated trips, all eight cores stepping in one cycle (measured peak 56.5 A against 60 A), a flagged virus doubling its energy per instruction (38.0 A against 40 A) and a trip in every stage window | `make test` (`closed_rail_limit`, `_step`, `_mix`, `_repeat`, `_sync_step`, `_mix_neighbor`, `dir_rail_trip_stages`) |
-| Rail over its current limit, every rail register at reset | at most 2 consecutive samples | 0 samples over 125 A with eight virus cores (measured peak 119.1 A), 0 after eight cores step from the integer to the vector mix at a constant issue rate (peak 114.0 A), 0 with a virus beside a neighbour (peak 120.8 A); 7 consecutive samples over, peak 144.4 A, before the rail registers reset to the nominal die (d09c2e5) | `make test` (`closed_rail_reset_values`, `closed_rail_reset_mix`, `closed_rail_reset_neighbor`) |
-| Rail model programmed with a third of the plant's load gain, virus step | reported; neighbour at or above its minimum, trip levels held while a sample is over, no escalation without a forecast over the limit | 9 consecutive samples over 40 A, measured peak 44.7 A, neighbour at 8.57 W against 8 W, no escalation | `make test` (`closed_rail_wrong_model`) |
+| Issue-rate invariant, all 32 cores waking | rise at most the step | held in every window, largest rise 92.0 sixteenths | `make test` (`closed_wake_all`) |
+| Package power after a PL1 step down and up | within 2% in 20 intervals, overshoot at most 5% | settled in 6 and 7 intervals, overshoot 1.55% and 1.89% (110 W to 77 W and back) | `make test` (`closed_limit_step`) |
+| Package power after a load step up and down | within 2% in 20 intervals, overshoot at most 5% | step up settled in 8 intervals with 1.52% overshoot; the step down stops at window 16, when a light core moves to P-state 1 (fails, see known issues) | `make test` (`closed_load_step`) |
+| Package power while a rail loop binds after a load step | within 2% in 20 intervals | settled in 24 intervals, no sample over the limit (fails, see known issues) | `make test` (`closed_rail_setpoint`) |
+| Core at 82 of its 128 slots, budget stepped to 90% of its power | within one level step under the budget within 20 intervals, no oscillation | at 90%, 3.49 W under a 3.67 W budget from the second window with no turn of the level; at 70%, 2.94 W against a band of 2.51 to 2.87 W at interval 20 (fails, see known issues) | `make test` (`closed_rate_budget_step`) |
+| Demand of a core below its slots under a thermal level, as the allocation sees it | within 1% of the reference model | 0.0847% (the old rule differs by about 15.8%) | `make test` (`closed_rate_thermal`) |
+| Allocation with a rail cut over a core at 2.07 of 3 slots, demand held 10 intervals | within 1% of the reference model in each interval, no alternation | 0.214% largest error, 1.50% largest change of one partition between two windows, with no alternation | `make test` (`closed_rate_rail_cut`) |
+| Rail over its current limit, programmed rail model | at most 2 consecutive samples | 0 samples over on every rail with a virus, a load step, an integer-to-vector mix step, repeated trips, all eight cores stepping in one cycle (measured peak 58.5 A against 60 A) and a flagged virus doubling its energy per instruction (39.0 A against 40 A); the trip in every stage window fails its timing check (see known issues) | `make test` (`closed_rail_limit`, `_step`, `_mix`, `_repeat`, `_sync_step`, `_mix_neighbor`, `dir_rail_trip_stages`) |
+| Rail over its current limit, every rail register at reset | at most 2 consecutive samples | 0 samples over 125 A with eight virus cores (measured peak 120.5 A), 0 after eight cores step from the integer to the vector mix at a constant issue rate (peak 118.5 A), 0 with a virus beside a neighbour (peak 122.6 A); 7 consecutive samples over, peak 144.4 A, before the rail registers reset to the nominal die (d09c2e5) | `make test` (`closed_rail_reset_values`, `closed_rail_reset_mix`, `closed_rail_reset_neighbor`) |
+| Rail model programmed with a third of the plant's load gain, virus step | reported; neighbour at or above its minimum, trip levels held while a sample is over, no escalation without a forecast over the limit | 10 consecutive samples over 40 A, measured peak 46.0 A, neighbour at 8.61 W against 8 W, no escalation without a forecast over the limit | `make test` (`closed_rail_wrong_model`) |
 | Trip order after a commit of a new nominal voltage | raises in the new order of live excess | 3 of 3 trips raise the core that leads at each voltage (0.55 V and 1.9 V) | `make test` (`dir_rail_trip_voltage`) |
-| A virus never pushes another partition below its minimum, on a shared rail and hotspot | delivered power at or above the minimum | 8.26 W against 8 W with rail and hotspot binding in 30 of 30 windows, 8.56 W at reset values of every rail register, and 9.00 W against 8 W after the virus doubled its energy per instruction | `make test` (`closed_virus_neighbor`, `closed_rail_mix_neighbor`) |
-| Calibration gain of every rail | within 0.0625 of the plant's gain | worst gain error 0.0206, worst offset error 0.54 W | `make test` (`closed_calibration`) |
+| A virus never pushes another partition below its minimum, on a shared rail and hotspot | delivered power at or above the minimum | 8.37 W against 8 W with rail and hotspot binding together in 26 of 30 windows, 8.64 W at reset values of every rail register, and 8.44 W against 8 W after the virus doubled its energy per instruction | `make test` (`closed_virus_neighbor`, `closed_rail_mix_neighbor`) |
+| Calibration gain of every rail | within 0.0625 of the plant's gain | worst gain error 0.0176, worst offset error 0.51 W | `make test` (`closed_calibration`) |
 | Every core back at its target after an emergency | the specification's release bound (15 intervals) | 8 to 10 intervals for a pulse in every stage window | `make test` (`dir_emergency_windows`) |
 | P-state step up adds no issue slots | compensating level from the first cycle of the request, none at level 15, a grant in the acknowledge cycle applied | 28 of 28 step ups exact, 21 acknowledge-cycle grants applied, 15 of 15 levels exact and no request at level 15 | `make test` (`closed_pstate_ack_grant`, `closed_pstate_grant_after_up`, `closed_pstate_up_levels`) |
 | P-state policy against the stage X model | every request predicted | 7 steps down and 7 up per core, 37 boundaries predicted per core, timeout interrupt after 302 cycles | `make test` (`closed_pstate`) |
@@ -170,9 +170,9 @@ they run and are reported but do not fail `make test`.
 
 Control loops and guarantees:
 
-- `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power settles in 30 intervals against 20 (seed 1, `make test`), with stage E, stage X and the reference model on the demand-rate rule and no sample over the limit. Stage X now cuts the cores that issue 2.07 of their 3 slots, and rail power follows the rail budget one window later, so the earlier 13-interval swing between 67 and 81 W has become a swing between about 71 and 80 W with a period of about 6 windows. The rail loop's gain, tuned against a plant that did not follow its budget, is the likely cause; it was not retuned.
-- `closed_rate_budget_step` fails: a core at 82 of its 128 slots whose budget is set to 90% of its power (3.67 W) draws 3.46 to 3.60 W from the first window, within one level step (0.347 W) under the budget, but its target level turns back once after settling (7, 6, 7 in windows 26 and 27, seed 1, `make test`), because its demand estimate moves across the edge between two levels and stage X has no hysteresis. The test stops at that first phase, so the 70% and 50% steps are not measured on seed 1; seed 2 stops in the 70% phase with the core at 2.95 W against a band of 2.49 to 2.85 W at interval 20, and seed 3 in the 90% phase (`scripts/run_top.sh`).
-- `closed_load_step` fails since the demand-rate rule: after the load falls back, the light cores issue about 25 of their 128 slots, so only levels 13 to 15 cut them, and the binding 90 W limit gives them target level 15. The P-state policy then lowers core 0 to P-state 1 after 15 such windows (load-down window 17, seed 1, `make test`), and the test's premise of P-state 0 in every window fails. The step up settled in 8 intervals with 1.73% overshoot. Whether a core that does not use its slots should count toward a P-state step down is a policy question that was not settled.
+- `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power settles in 24 intervals against 20 (seed 1, `make test`; 30 on seeds 1 to 3 in a build without coverage), with stage E, stage X and the reference model on the demand-rate rule and no sample over the limit. Stage X now cuts the cores that issue 2.07 of their 3 slots, and rail power follows the rail budget one window later, so the earlier 13-interval swing between 67 and 81 W has become a swing between about 71 and 80 W with a period of about 6 windows. The rail loop's gain, tuned against a plant that did not follow its budget, is the likely cause; it was not retuned.
+- `closed_rate_budget_step` fails: a core at 82 of its 128 slots settles under a budget of 90% of its power (3.49 W against 3.67 W, seed 1, `make test`), but under 70% it draws 2.94 W against a band of 2.51 to 2.87 W at interval 20. In a build without coverage the same seed settled at 90% and then turned its level back once (7, 6, 7), because its demand estimate moves across the edge between two levels and stage X has no hysteresis; seeds 2 and 3 fail in the 70% and 90% phases (`scripts/run_top.sh`).
+- `closed_load_step` fails since the demand-rate rule: after the load falls back, the light cores issue about 25 of their 128 slots, so only levels 13 to 15 cut them, and the binding 90 W limit gives them target level 15. The P-state policy then lowers core 0 to P-state 1 after 15 such windows (load-down window 16, seed 1, `make test`), and the test's premise of P-state 0 in every window fails. The step up settled in 8 intervals with 1.52% overshoot. Whether a core that does not use its slots should count toward a P-state step down is a policy question that was not settled.
 - The demand rate is taken from the issued count times `RATE_SCALE`, so a scale that firmware rounds down by one LSB reads every issue rate low by up to 1.2% near 65,535 cycles (0.07% at 4,096). The demand of a core that was not cap-limited does not move, but a cap-limited core that keeps its remembered rate loses that fraction of its dynamic part (worked out from the register format, not measured; `make unit-estimator` checks the rule with the programmed scale).
 - A first-stage rail trip counts a raised core's whole live excess as removed, which can overstate the saving by up to one level's power for a core below its slots; the forecast two evaluations later raises more cores if the rail is still over (by design, stated in the specification).
 - The hotspot loop works in levels, so for a core that issues fewer slots than a level leaves it, the first raises cool nothing and the loop integrates through them before it reaches a level that cuts.
@@ -180,9 +180,9 @@ Control loops and guarantees:
 - With a small `RAIL_RISE` (8 W) the rail budgets can hold each other down through the package sum (seen in earlier rail tests, which now use 24 W).
 - `dir_mon_irq` fails since the demand-rate rule and the nominal rail reset values came in: in the quiet check ahead of the sensor-fault case, `IRQ_STATUS` reads `LOG_NONEMPTY` although the log had just been drained, so a log entry arrives between the test's two reads (seed 1, `make test`). The source of that entry was not found; no interrupt check of the other sources was reached after it.
 - `dir_rail_trip_stages` fails since the same change: core 4 of rail 0 is raised to level 11 in cycle 5665, 95 cycles before the trip the test aims at the calibrate stage, so the cycle of the aimed raise is not measured (seed 1, `make test`). The source of the earlier raise was not found.
-- `closed_rail_wrong_model` passes, but with the load gain a third of the plant's the measured samples stay over the limit for 9 consecutive samples (peak 44.7 A against 40 A, seed 1, `make test`), because only the once-per-excursion sample trip answers a model that misses the load. This is the measured figure the test reports, not a target it meets.
-- A neighbour's share follows the lower of its minimum and its demand, so it falls below the minimum in a window where its estimated demand reads below it (lowest share 7.88 W against 8 W in 1 of 30 windows of `closed_virus_neighbor`, where its demand read 7.88 W; its delivered power stayed at 8.26 W or above, `make test`).
-- The calibration gain learned from two load levels is a chord of a plant whose gain depends on load (1.384 heavy, 1.414 light on one rail), so it carries that spread (worst gain error 0.0206 against 0.0625, `make test`).
+- `closed_rail_wrong_model` passes, but with the load gain a third of the plant's the measured samples stay over the limit for 10 consecutive samples (peak 46.0 A against 40 A, seed 1, `make test`), because only the once-per-excursion sample trip answers a model that misses the load. This is the measured figure the test reports, not a target it meets.
+- A neighbour's share follows the lower of its minimum and its demand, so it falls below the minimum in a window where its estimated demand reads below it (lowest share 7.88 W against 8 W in 1 of 30 windows of `closed_virus_neighbor` in a build without coverage, where its demand read 7.88 W; its delivered power stayed at 8.26 W or above, `scripts/run_top.sh`).
+- The calibration gain learned from two load levels is a chord of a plant whose gain depends on load (1.384 heavy, 1.414 light on one rail), so it carries that spread (worst gain error 0.0176 against 0.0625, `make test`).
 - With `CAL_SETTLE` above 0, a load that changes by an eighth or more in every window leaves no window to learn from, and the gain and offset hold.
 - Once the long-window average has reached PL1, the package target returns to PL2 only after the average falls a sixteenth below PL1, by design of the hold.
 - Stage X dithers each core's budget by up to 31/32 of a level step, so one core may draw that much above its own budget; the guard-level search has no dither.
