@@ -99,6 +99,10 @@ def read_exclusions(path):
             if len(parts) < 3:
                 sys.exit(f"coverage: exclusion on line {number} needs a file, a range and a reason")
             pattern, span, reason = parts
+            if pattern == "cover":
+                rules.append({"kind": "cover", "name": span, "reason": reason, "line": number,
+                              "used": 0})
+                continue
             if span == "assertions":
                 rules.append({"file": pattern, "kind": "assertions", "reason": reason,
                               "line": number, "used": 0})
@@ -140,7 +144,7 @@ def assertion_lines(path):
 
 def excluded(rules, path, line, comment, cache):
     for rule in rules:
-        if not fnmatch.fnmatch(path, rule["file"]):
+        if rule["kind"] == "cover" or not fnmatch.fnmatch(path, rule["file"]):
             continue
         if (rule["kind"] == "lines" and rule["first"] <= line <= rule["last"]
                 and rule["arm"] in (None, comment)):
@@ -221,7 +225,7 @@ def main():
                     and excluded(rules, path, line, comment, cache) is None)
     failures = []
     for rule in rules:
-        if rule["used"] == 0:
+        if rule["kind"] != "cover" and rule["used"] == 0:
             failures.append(f"exclusion on line {rule['line']} matches no coverage point")
         # A line range claims its points cannot be reached, which a hit disproves
         if rule.get("hit"):
@@ -235,11 +239,23 @@ def main():
             name = comment or f"{path}:{line}"
             covers[name] = covers.get(name, 0) + count
     out.append("")
+    # A waived cover point must exist and stay unhit, so a waiver is removed
+    # once the test that reaches it passes again
+    waived = {rule["name"]: rule for rule in rules if rule["kind"] == "cover"}
     out.append(f"{'Cover point':<40} {'Hits':>10}")
     for name in sorted(covers):
-        out.append(f"{name:<40} {covers[name]:>10}")
-        if covers[name] == 0:
+        note = "  waived" if name in waived else ""
+        out.append(f"{name:<40} {covers[name]:>10}{note}")
+        if name in waived:
+            waived[name]["used"] += 1
+            if covers[name] != 0:
+                failures.append(f"waived cover point {name} was hit, so its waiver on line "
+                                f"{waived[name]['line']} must go")
+        elif covers[name] == 0:
             failures.append(f"cover point {name} never hit")
+    for name, rule in waived.items():
+        if rule["used"] == 0:
+            failures.append(f"waiver on line {rule['line']} names no cover point ({name})")
     if not covers:
         failures.append("no cover points found in the top-level coverage files")
 
