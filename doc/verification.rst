@@ -1293,7 +1293,10 @@ took from 13 s to 83 s, depending on the load. The allocator proof took
 ``scripts/formal.sh`` stops a proof after 600 s, or after the ``timeout`` of
 its ``.sby`` file plus 60 s, and counts that as a failure. The allocator asks
 for 3600 s, because in a ``make ci`` run beside the tests and the mutant copies
-it went past 1800 s.
+it went past 1800 s. The commit proof asks for 1500 s, because in a
+``.ci/run`` at a load average near 20 its front end alone took more than 8
+minutes and the proof was stopped at 600 s. In the next ``.ci/run`` it took
+236 s, and 242 s alone.
 
 Allocator proof on the layout split
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
