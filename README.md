@@ -160,7 +160,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Latches, loops, undriven and multiply driven nets | none, and no warning | none, and no warning | `make elab` |
 | Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +86.0 ps, BC +1,006.1 ps, 1,020,467 cells and 129,665.4 um2 on commit bbae4f2 (hold is repaired only in layout); the layout fixes made after it were not synthesized as a full design | `make synth` |
 | Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 39eb107 | `make gate-reset GATE_MEMORY_GB=11` |
-| `.ci/run` wall time | about half an hour | 54 min 39 s for the landing of bbae4f2 on the CI machine. On this revision's tree before its last document-only commits (e92974b), from a clean clone with an empty HOME beside three layouts, 74 min 51 s and passing: lint, elab, coverage (209 passed, the 2 listed failures), formal (8 of 8, allocator 2,228 s) and mutants (25 killed, 3 proved equivalent, 2 waived, among them the moved rows m08, m09, m31 and m35 killed) | `.ci/run` |
+| `.ci/run` wall time | about half an hour | 48 min 55 s from a clean clone of e324165 with an empty HOME, beside one layout at low priority: lint, elab, formal (8 of 8, allocator 969 s) and mutants (25 killed, 3 proved equivalent, 2 waived) passed, and coverage failed because `dir_mon_irq` and `dir_rail_trip_stages` were not yet listed and `cover_rail_trip_in_limits` was not reached. The summary and coverage scripts of this revision, re-run on that run's results, pass (219 passed, 5 failed, all listed; 18 of 19 cover points with 1 waived). No full `.ci/run` was made on this revision's tree, whose later commits change only the known-failure list, the coverage waiver and its script, documents and the whitespace of one RTL line | `.ci/run` |
 
 ## Known issues
 
@@ -211,7 +211,7 @@ Verification:
 - The allocator budget sum is proved only at 8 cores, 4 partitions, 2 rails and a 4-bit power, with the lambda search and the divider lanes cut to their contracts; the 32-core case is argued from the parameterized one.
 - The ramp proof covers the stage R trim, and the trim of the delivered grants at the boundary is checked in simulation only.
 - Mutants m25 and m26 are waived (equivalent by reading, deeper than eqy's induction reaches over the ramp limiter).
-- `.ci/run` takes about 55 minutes against the half hour it aims at, because the mutant copies run after the tests and the allocator proof alone takes 2,228 to 3,203 s; run beside the tests in an earlier setup, the mutants pushed that proof past its time-out.
+- `.ci/run` takes about 49 minutes against the half hour it aims at (48 min 55 s on e324165, beside one layout), because the mutant copies run after the tests (1,547 s) and the allocator proof alone takes 969 to 3,203 s.
 - Verilator 5.052 emits no coverage counter for an `if` arm whose body is a function `return`; those arms of the monitor log are excluded and the same arms elsewhere count as unhit.
 
 Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
