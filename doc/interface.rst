@@ -64,7 +64,12 @@ Ports
 -----
 
 Per-core and per-rail ports are packed arrays of structs whose types are
-parameters of ``hrt_pmc`` with defaults from ``hrt_pkg``.
+parameters of ``hrt_pmc`` with defaults from ``hrt_pkg``. Two more type
+parameters reach no port: ``cfg_t`` (default ``hrt_cfg_t``), the configuration
+struct, and ``win_t`` (default ``hrt_win_t``), the window set. ``hrt_pmc``
+hands each unit the members of ``cfg_t`` that it reads, with each member type
+taken from ``cfg_t`` (``type(cfg.droop)``), so an override of ``cfg_t``
+reaches every unit (see Configuration struct below).
 
 =================  =========  ======================  ======================================================
 Port               Direction  Type                    Content
@@ -878,6 +883,108 @@ set that every unit uses, and the window set that the interval stages use for
 the window that has just ended. The sequencer divides time into control
 intervals and walks the stages of each interval in order under a watchdog.
 
+Configuration struct
+~~~~~~~~~~~~~~~~~~~~
+
+The shadow and active sets are one struct, ``hrt_cfg_t``, made of member
+structs. Each member holds the fields that one unit reads, under the names of
+their registers in lower case, so the active ``DROOP_TH1`` is
+``cfg.droop.droop_th1``. A member gathers its fields from wherever their
+registers sit, so the grouping changes neither the register map nor the
+commit. Each member type is in ``hrt_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - member
+     - type
+     - fields
+     - taken whole by
+   * - ``sequencer``
+     - ``hrt_sequencer_cfg_t``
+     - ``interval``, ``wd_limit``
+     - sequencer, commit check
+   * - ``droop``
+     - ``hrt_droop_cfg_t``
+     - ``droop_th1``, ``droop_th2``, ``droop_hyst1``, ``droop_hyst2``,
+       ``droop_hold``, ``code_valid_min``, ``code_valid_max``, ``fault_time``,
+       ``stuck_time``, ``fault_clear_time``
+     - droop agents
+   * - ``estimator``
+     - ``hrt_estimator_cfg_t``
+     - ``issue_event``, ``cap_tol_shift``, ``blame_weight``, ``leak_table``,
+       ``leak_v_base``, ``leak_v_shift``, ``leak_t_base``, ``leak_t_shift``
+     - activity estimator
+   * - ``model``
+     - ``hrt_model_cfg_t``
+     - ``est_offset``, ``est_scale``, ``est_weight``, ``est_bias``
+     - the window set copy (the estimator reads them from the window set)
+   * - ``calibration``
+     - ``hrt_calibration_cfg_t``
+     - ``cal_gain_min``, ``cal_gain_max``, ``cal_gain_step``,
+       ``cal_offset_max``, ``cal_offset_step``, ``cal_settle``
+     - calibration
+   * - ``limit``
+     - ``hrt_limit_cfg_t``
+     - ``pl1_limit``, ``pl2_limit``, ``reserve``, ``pl1_shift``,
+       ``pl2_shift``, ``pl1_kp``, ``pl1_ki``, ``pl2_kp``, ``pl2_ki``,
+       ``rail_current_limit``, ``dropout_timeout``, ``rail_nominal_voltage``
+     - none: the limit controller takes every field but
+       ``rail_nominal_voltage``, which only the commit check reads
+   * - ``rail``
+     - ``hrt_rail_cfg_t``
+     - ``rail_kp``, ``rail_ki``, ``rail_budget_max``, ``trip_level``,
+       ``trip_step``, ``rail_margin``, ``rail_model_a``, ``rail_model_b``,
+       ``rail_ahead_a``, ``rail_ahead_b``, ``rail_ahead_shift``,
+       ``rail_load_gain``, ``rail_load_offset``, ``rail_correct_shift``,
+       ``rail_bias_shift``, ``rail_rise``
+     - limit controller, each rail guard
+   * - ``thermal``
+     - ``hrt_thermal_cfg_t``
+     - ``sensor_hotspot``, ``sensor_enable``, ``temp_valid_min``,
+       ``temp_valid_max``, ``temp_stale_time``, ``thermal_limit``,
+       ``thermal_margin``, ``critical_limit``, ``thermal_kp``, ``thermal_ki``,
+       ``hotspot_safe_level``
+     - thermal limiter
+   * - ``partition``
+     - ``hrt_partition_cfg_t``
+     - ``core_part``, ``part_enable``, ``part_weight``, ``part_min``,
+       ``part_cap``
+     - allocator
+   * - ``ramp``
+     - ``hrt_ramp_cfg_t``
+     - ``rate_scale``, ``part_allowance``, ``ramp_step``, ``ramp_headroom``,
+       ``core_rate_limit``, ``blame_count``, ``blame_intervals``,
+       ``penalty_shift``, ``penalty_intervals``
+     - ramp limiter
+   * - ``actuator``
+     - ``hrt_actuator_cfg_t``
+     - ``droop_level``, ``fault_level``, ``emergency_level``, ``stagger``,
+       ``pstate_target``, ``pstate_level``, ``pstate_down_intervals``,
+       ``pstate_up_intervals``, ``pstate_timeout``
+     - actuator
+
+A unit that reads every field of a member takes it whole on its port
+``cfg_i``, whose type is the unit's parameter ``cfg_t`` with the member type
+of ``hrt_pkg`` as its default. A unit takes a field of another member, or a
+part of a member, as a port of its own named after the field:
+
+- the actuator takes ``core_part`` and ``part_enable`` beside its member,
+- the ramp limiter takes ``core_part`` and ``part_enable`` beside its member,
+  and hands its grant block ``core_part``, ``part_enable``,
+  ``core_rate_limit``, ``part_allowance`` and ``penalty_shift`` and its blame
+  block ``core_part``, ``blame_count``, ``blame_intervals`` and
+  ``penalty_intervals``,
+- the limit controller takes the ``limit`` fields it reads and the ``rail``
+  member (``rail_cfg_i``), and hands each rail guard the ``rail`` member and
+  its own element of ``rail_current_limit`` (``current_limit_i``),
+- the commit check takes the ``sequencer`` member and the 22 fields it checks,
+- the monitor takes no configuration.
+
+The window set copies ``sequencer.interval``, the ``model`` member,
+``ramp.rate_scale`` and ``partition.core_part``, and ``hrt_win_t`` keeps its
+fields.
+
 Cycle t is the cycle between rising edges t and t+1. An input in cycle t is
 sampled at edge t+1, and an output in cycle t is valid from edge t. Cycle 0 is
 the first cycle in which the internal reset is released.
@@ -1146,10 +1253,10 @@ Ports
      - all fields written at the clock edge that raises ``done_o``
    * - ``issue_live_o``
      - out
-     - registered running count of ``cfg.issue_event`` in the present window
+     - registered running count of ``cfg.estimator.issue_event`` in the present window
    * - ``activity_o``
      - out
-     - registered sum over events of count times ``cfg.blame_weight``
+     - registered sum over events of count times ``cfg.estimator.blame_weight``
    * - ``done_o``
      - out
      - one-cycle pulse, 86 cycles after start
@@ -1188,12 +1295,12 @@ cycle, which is 196,605 and below 2^18. A counter that would pass
 2^18 - 1 holds there. This can only happen if boundaries stop arriving.
 
 ``issue_live_o[c]`` is registered from the next value of the counter selected
-by ``cfg.issue_event``, so it equals that counter. The issued count of the
+by ``cfg.estimator.issue_event``, so it equals that counter. The issued count of the
 ended window (``est_o.issued``) is taken from it at t0, which is before a
-commit can change ``cfg.issue_event``.
+commit can change ``cfg.estimator.issue_event``.
 
 ``activity_o[c]`` is the sum over the 16 events of the event input times
-``cfg.blame_weight[e]``, registered once. It is at most 16 x 3 x 15 = 720, which
+``cfg.estimator.blame_weight[e]``, registered once. It is at most 16 x 3 x 15 = 720, which
 fits ``ACTIVITY_W`` = 10 bits.
 
 Stage E
@@ -1284,7 +1391,7 @@ With g the rail gain (UQ2.14), o the rail offset (``spower_t``), N =
 
    estimate    = sat[0, 2^20 - 1]( round(dynamic * 2^-4) + leak )
    leak_cal    = sat[0, 2^20 - 1]( round( g * leak * 2^-14 + o / 8 ) )
-   cap_limited = A != 0 and 128 * issued >= 3A - ((3A) >> cfg.cap_tol_shift)
+   cap_limited = A != 0 and 128 * issued >= 3A - ((3A) >> cfg.estimator.cap_tol_shift)
    ratio       = 2^24 - 1                   when 2A <= N
                = floor( N * 2^7 * 2^16 / A ) otherwise
    factor      = round( g * ratio * 2^-14 ) when cap_limited
@@ -1653,7 +1760,7 @@ measured against a plant with a known gain and offset.
        reset with zero counts, then normal windows
      - pass
    * - ``issue_event_commit``
-     - ``cfg.issue_event`` changed after a t0 cycle, the ended window keeps the
+     - ``cfg.estimator.issue_event`` changed after a t0 cycle, the ended window keeps the
        old event and ``issue_live_o`` follows the new one
      - pass
    * - ``abort_mid_stage``
@@ -2423,8 +2530,8 @@ Ports
 =====================  ===  ==========================================================
 Port                   Dir  Use
 =====================  ===  ==========================================================
-``cfg_i``              in   ``core_part``, ``part_enable``, ``part_weight``,
-                            ``part_min``, ``part_cap``
+``cfg_i``              in   the ``partition`` member: ``core_part``, ``part_enable``,
+                            ``part_weight``, ``part_min``, ``part_cap``
 ``seq_i``              in   ``start[STAGE_ALLOCATE]`` and ``abort``
 ``est_i``              in   ``demand`` of every core
 ``package_budget_i``   in   package budget, already less the reserve
@@ -2952,7 +3059,10 @@ Ports
 ===================  =========  ==============================================
 Port                 Direction  Use
 ===================  =========  ==============================================
-``cfg_i``            in         Ramp, partition and blame fields, rate scale
+``cfg_i``            in         The ``ramp`` member: ramp, allowance and blame
+                                fields, rate scale
+``core_part_i``      in         Partition of each core
+``part_enable_i``    in         Partition enables
 ``win_i``            in         ``rate_scale`` for stage R
 ``seq_i``            in         ``start[STAGE_RAMP]``, ``pre_t0``, ``t0``,
                                 ``abort``

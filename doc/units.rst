@@ -34,8 +34,9 @@ Fast path
 
 Droop agent
   ``rsp_o.stretch`` goes to the core port directly. ``rsp_o.throttle`` asks for
-  ``cfg.droop_level`` on the agent's core and already includes the throttle
-  propagated from the siblings. ``rsp_o.fault`` asks for ``cfg.fault_level``.
+  ``cfg.actuator.droop_level`` on the agent's core and already includes the
+  throttle propagated from the siblings. ``rsp_o.fault`` asks for
+  ``cfg.actuator.fault_level``.
   ``rsp_o.droop_event`` is a one-cycle pulse on the agent's own threshold 2
   crossing (a propagated stretch is not an event). ``deep``, ``shallow`` and
   ``changed`` are registered and go to the three siblings. A faulted agent drives
@@ -50,7 +51,7 @@ Actuator
   compensating level in the cycle after a P-state step up is issued. It falls
   only by the grants of ``grant_i``, counted in slots, latched at
   ``grant_valid_i`` and applied from the next ``t0``, one core every
-  ``cfg.stagger`` cycles from core 0 upward. A grant lowers the slow level by
+  ``cfg.actuator.stagger`` cycles from core 0 upward. A grant lowers the slow level by
   its whole levels at the slot P-state and never below the core's target level
   converted to that P-state. Grants not applied by the next ``t0`` are dropped.
 
@@ -70,7 +71,7 @@ Estimator (E)
   ``nonbudget_level_i`` sampled at start), ``issued`` (captured issue-event
   count) and ``cap_limited``. ``issue_live_o`` is the running issue count of the
   present window. ``activity_o`` is the per-cycle blame activity, the sum over
-  events of count times ``cfg.blame_weight``, registered once.
+  events of count times ``cfg.estimator.blame_weight``, registered once.
 
 Calibration (C)
   Per rail, compares the captured rail energy with the sum of the rail's raw
@@ -103,7 +104,7 @@ Thermal limiter (beside E)
 
 Allocator (A)
   Reads ``est_i.demand``, ``package_budget_i``, ``rail_budget_i`` and the
-  partition fields of ``cfg``. Writes ``core_alloc_o`` and ``share_o``, raises
+  ``partition`` member of ``cfg``. Writes ``core_alloc_o`` and ``share_o``, raises
   ``rail_limited_o`` for every rail whose budget cut its cores, pulses
   ``min_scaled_o`` and holds ``min_scaled_flag_o`` while the minimums are
   scaled. The sum of the core budgets never exceeds ``package_budget_i``.
