@@ -2,7 +2,7 @@
 module hrt_activity_estimator
   import hrt_pkg::*;
 #(
-    parameter type cfg_t = hrt_pkg::hrt_cfg_t,
+    parameter type cfg_t = hrt_pkg::hrt_estimator_cfg_t,
     parameter type win_t = hrt_pkg::hrt_win_t,
     parameter type est_t = hrt_pkg::hrt_core_est_t
 ) (
@@ -11,9 +11,9 @@ module hrt_activity_estimator
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                                     rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the estimator fields of the shared structs are read here
-    /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                                                     cfg_i,
+    // Only the estimator fields of the window set and the sequence are read here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  win_t                                                     win_i,
     input  hrt_seq_t                                                 seq_i,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -2,16 +2,18 @@
 module hrt_actuator
   import hrt_pkg::*;
 #(
-    parameter type cfg_t = hrt_cfg_t
+    parameter type cfg_t = hrt_actuator_cfg_t
 ) (
     input  logic                            clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
     input  logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the actuator, partition and P-state fields of the configuration are used
-    /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                            cfg_i,
+    input  logic            [NUM_CORES-1:0][PART_IDX_W-1:0] core_part_i,
+    input  logic            [NUM_PARTS-1:0] part_enable_i,
+    // Only t0, the stage X start and the abort of the sequence are used
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hrt_seq_t                        seq_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            emergency_i,
@@ -73,8 +75,8 @@ module hrt_actuator
       .emergency_level_i(cfg_i.emergency_level),
       .droop_level_i    (cfg_i.droop_level),
       .fault_level_i    (cfg_i.fault_level),
-      .part_enable_i    (cfg_i.part_enable),
-      .core_part_i      (cfg_i.core_part),
+      .part_enable_i    (part_enable_i),
+      .core_part_i      (core_part_i),
       .stagger_i        (cfg_i.stagger),
       .droop_throttle_i (droop_throttle),
       .droop_fault_i    (droop_fault),

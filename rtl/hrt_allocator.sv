@@ -2,7 +2,7 @@
 module hrt_allocator
   import hrt_pkg::*;
 #(
-    parameter type         cfg_t    = hrt_cfg_t,
+    parameter type         cfg_t    = hrt_partition_cfg_t,
     parameter type         est_t    = hrt_core_est_t,
     parameter type         alloc_t  = hrt_core_alloc_t,
     parameter int unsigned NumCores = NUM_CORES,
@@ -15,9 +15,9 @@ module hrt_allocator
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the partition fields of the configuration and the demand of the estimate are read
-    /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                                cfg_i,
+    // Only the stage A start and the abort of the sequence and the demand of the estimate are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hrt_seq_t                            seq_i,
     input  est_t     [NumCores-1:0]             est_i,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -2,7 +2,7 @@
 module hrt_calibration
   import hrt_pkg::*;
 #(
-    parameter type cfg_t = hrt_pkg::hrt_cfg_t,
+    parameter type cfg_t = hrt_pkg::hrt_calibration_cfg_t,
     parameter type est_t = hrt_pkg::hrt_core_est_t
 ) (
     input  logic                                         clk_i,
@@ -10,9 +10,9 @@ module hrt_calibration
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                         rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the calibration fields of the shared structs are read here
-    /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                                         cfg_i,
+    // Only the stage C start and the abort of the sequence and the raw estimates are read here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hrt_seq_t                                     seq_i,
     input  est_t     [NUM_CORES-1:0]                     est_i,
     /* verilator lint_on UNUSEDSIGNAL */

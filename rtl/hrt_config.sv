@@ -63,14 +63,36 @@ module hrt_config
   logic [3:0] check_code;
 
   hrt_config_check #(
-      .cfg_t(cfg_t)
+      .sequencer_cfg_t(type(shadow.sequencer))
   ) u_check (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .start_i (commit_request),
-      .shadow_i(shadow),
-      .done_o  (check_done),
-      .code_o  (check_code)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .start_i               (commit_request),
+      .sequencer_cfg_i       (shadow.sequencer),
+      .droop_th1_i           (shadow.droop.droop_th1),
+      .droop_th2_i           (shadow.droop.droop_th2),
+      .droop_hold_i          (shadow.droop.droop_hold),
+      .code_valid_min_i      (shadow.droop.code_valid_min),
+      .code_valid_max_i      (shadow.droop.code_valid_max),
+      .fault_time_i          (shadow.droop.fault_time),
+      .cal_gain_min_i        (shadow.calibration.cal_gain_min),
+      .cal_gain_max_i        (shadow.calibration.cal_gain_max),
+      .pl1_limit_i           (shadow.limit.pl1_limit),
+      .pl2_limit_i           (shadow.limit.pl2_limit),
+      .reserve_i             (shadow.limit.reserve),
+      .rail_current_limit_i  (shadow.limit.rail_current_limit),
+      .rail_nominal_voltage_i(shadow.limit.rail_nominal_voltage),
+      .rail_margin_i         (shadow.rail.rail_margin),
+      .temp_valid_min_i      (shadow.thermal.temp_valid_min),
+      .temp_valid_max_i      (shadow.thermal.temp_valid_max),
+      .core_part_i           (shadow.partition.core_part),
+      .part_enable_i         (shadow.partition.part_enable),
+      .part_min_i            (shadow.partition.part_min),
+      .part_cap_i            (shadow.partition.part_cap),
+      .ramp_step_i           (shadow.ramp.ramp_step),
+      .ramp_headroom_i       (shadow.ramp.ramp_headroom),
+      .done_o                (check_done),
+      .code_o                (check_code)
   );
 
   // APB4 PORT

@@ -19,13 +19,13 @@ module hrt_config_active
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic win_t window_of(cfg_t settings);
     win_t window;
-    window.interval   = settings.interval;
-    window.est_offset = settings.est_offset;
-    window.est_scale  = settings.est_scale;
-    window.est_weight = settings.est_weight;
-    window.est_bias   = settings.est_bias;
-    window.rate_scale = settings.rate_scale;
-    window.core_part  = settings.core_part;
+    window.interval   = settings.sequencer.interval;
+    window.est_offset = settings.model.est_offset;
+    window.est_scale  = settings.model.est_scale;
+    window.est_weight = settings.model.est_weight;
+    window.est_bias   = settings.model.est_bias;
+    window.rate_scale = settings.ramp.rate_scale;
+    window.core_part  = settings.partition.core_part;
     return window;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

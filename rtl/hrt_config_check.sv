@@ -2,20 +2,40 @@
 module hrt_config_check
   import hrt_pkg::*;
 #(
-    parameter type cfg_t = hrt_cfg_t
+    parameter type sequencer_cfg_t = hrt_sequencer_cfg_t
 ) (
-    input  logic       clk_i,
+    input  logic                                           clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic       rst_ni,
+    input  logic                                           rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic       start_i,
-    // Only the checked fields of the configuration are used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t       shadow_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic       done_o,
-    output logic [3:0] code_o
+    input  logic                                           start_i,
+    // The checked fields of the shadow set
+    input  sequencer_cfg_t                                 sequencer_cfg_i,
+    input  logic           [   CODE_W-1:0]                 droop_th1_i,
+    input  logic           [   CODE_W-1:0]                 droop_th2_i,
+    input  logic           [          7:0]                 droop_hold_i,
+    input  logic           [   CODE_W-1:0]                 code_valid_min_i,
+    input  logic           [   CODE_W-1:0]                 code_valid_max_i,
+    input  logic           [         15:0]                 fault_time_i,
+    input  gain_t                                          cal_gain_min_i,
+    input  gain_t                                          cal_gain_max_i,
+    input  power_t                                         pl1_limit_i,
+    input  power_t                                         pl2_limit_i,
+    input  power_t                                         reserve_i,
+    input  logic           [NUM_RAILS-1:0][ CURRENT_W-1:0] rail_current_limit_i,
+    input  logic           [VOLTAGE_W-1:0]                 rail_nominal_voltage_i,
+    input  logic           [CURRENT_W-1:0]                 rail_margin_i,
+    input  temp_t                                          temp_valid_min_i,
+    input  temp_t                                          temp_valid_max_i,
+    input  logic           [NUM_CORES-1:0][PART_IDX_W-1:0] core_part_i,
+    input  logic           [NUM_PARTS-1:0]                 part_enable_i,
+    input  power_t         [NUM_PARTS-1:0]                 part_min_i,
+    input  power_t         [NUM_PARTS-1:0]                 part_cap_i,
+    input  logic           [   STEP_W-1:0]                 ramp_step_i,
+    input  logic           [          3:0]                 ramp_headroom_i,
+    output logic                                           done_o,
+    output logic           [          3:0]                 code_o
 );
 
   localparam int unsigned SumW = POWER_W + $clog2(NUM_PARTS + 1);  // reserve and eight minimums
@@ -146,26 +166,26 @@ module hrt_config_check
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_STAGES; s++) begin
-      wd_short[s] = shadow_i.wd_limit[s] < WD_LIMIT_W'(WcLimit[s]);
+      wd_short[s] = sequencer_cfg_i.wd_limit[s] < WD_LIMIT_W'(WcLimit[s]);
     end
 
     // 32 x (headroom + 1)
-    step_floor = {1'b0, shadow_i.ramp_headroom, 5'd0} + STEP_W'(32);
+    step_floor = {1'b0, ramp_headroom_i, 5'd0} + STEP_W'(32);
 
     // Bit i is reject code i + 3. MIN_CAP is found by the partition walk.
     // ISSUE_EVENT is four bits wide, so it can never exceed 15 and needs no
     // compare.
     field_bad = {
-      (shadow_i.code_valid_min > shadow_i.code_valid_max)
-          || (shadow_i.temp_valid_min > shadow_i.temp_valid_max)
-          || (shadow_i.cal_gain_min > shadow_i.cal_gain_max),
+      (code_valid_min_i > code_valid_max_i)
+          || (temp_valid_min_i > temp_valid_max_i)
+          || (cal_gain_min_i > cal_gain_max_i),
       |wd_short,
-      shadow_i.ramp_step < step_floor,
-      shadow_i.fault_time <= 16'(shadow_i.droop_hold),
+      ramp_step_i < step_floor,
+      fault_time_i <= 16'(droop_hold_i),
       1'b0,
-      shadow_i.droop_hold < 8'd8,
-      shadow_i.droop_th2 >= shadow_i.droop_th1,
-      shadow_i.interval < interval_t'(INTERVAL_MIN)
+      droop_hold_i < 8'd8,
+      droop_th2_i >= droop_th1_i,
+      sequencer_cfg_i.interval < interval_t'(INTERVAL_MIN)
     };
   end
 
@@ -180,10 +200,10 @@ module hrt_config_check
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       for (int unsigned p = 0; p < NUM_PARTS; p++) begin
-        walk_min[p] <= shadow_i.part_enable[p] ? shadow_i.part_min[p] : '0;
+        walk_min[p] <= part_enable_i[p] ? part_min_i[p] : '0;
       end
-      walk_part    <= shadow_i.core_part;
-      walk_voltage <= shadow_i.rail_nominal_voltage;
+      walk_part    <= core_part_i;
+      walk_voltage <= rail_nominal_voltage_i;
     end
   end
 
@@ -210,8 +230,8 @@ module hrt_config_check
       if (start_i) begin
         field_bad_q <= field_bad;
         min_cap_q   <= 1'b0;
-      end else if (low_step && shadow_i.part_enable[part]
-                   && (part_min > shadow_i.part_cap[part])) begin
+      end else if (low_step && part_enable_i[part]
+                   && (part_min > part_cap_i[part])) begin
         min_cap_q <= 1'b1;
       end
     end
@@ -224,7 +244,7 @@ module hrt_config_check
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      demand_q <= SumW'(shadow_i.reserve);
+      demand_q <= SumW'(reserve_i);
     end else if (low_step) begin
       demand_q <= demand_q + SumW'(part_min);
     end
@@ -293,8 +313,8 @@ module hrt_config_check
 
   always_ff @(posedge clk_i) begin
     if (rail_first) begin
-      current_room_q <= (shadow_i.rail_current_limit[rail] > shadow_i.rail_margin) ?
-          shadow_i.rail_current_limit[rail] - shadow_i.rail_margin : '0;
+      current_room_q <= (rail_current_limit_i[rail] > rail_margin_i) ?
+          rail_current_limit_i[rail] - rail_margin_i : '0;
     end
     if (room_step) begin
       room_q <= RoomW'(product >> RAIL_POWER_SHIFT);
@@ -323,10 +343,10 @@ module hrt_config_check
 
   assign last_step = busy_q && (step_q == StepW'(LastStep));
   assign field_fail = field_bad_q | (FieldChecks'(min_cap_q) << MinCapBit);
-  assign reserve_bad = (shadow_i.reserve >= shadow_i.pl1_limit)
-                     || (shadow_i.reserve >= shadow_i.pl2_limit);
-  assign min_sum_bad = (demand_q > SumW'(shadow_i.pl1_limit))
-                     || (demand_q > SumW'(shadow_i.pl2_limit));
+  assign reserve_bad = (reserve_i >= pl1_limit_i)
+                     || (reserve_i >= pl2_limit_i);
+  assign min_sum_bad = (demand_q > SumW'(pl1_limit_i))
+                     || (demand_q > SumW'(pl2_limit_i));
 
   // RESERVE goes first because the demand compare assumes it passed
   always_comb begin
@@ -363,7 +383,7 @@ module hrt_config_check
   function automatic int unsigned cores_of(logic [PART_IDX_W-1:0] p);
     int unsigned count = 0;
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
-      if (shadow_i.core_part[c] == p) count++;
+      if (core_part_i[c] == p) count++;
     end
     return count;
   endfunction
@@ -378,14 +398,20 @@ module hrt_config_check
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> step_q <= StepW'(LastStep));
 
   a_shadow_frozen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> $stable(shadow_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_q |-> $stable({
+      sequencer_cfg_i, droop_th1_i, droop_th2_i, droop_hold_i, code_valid_min_i,
+      code_valid_max_i, fault_time_i, cal_gain_min_i, cal_gain_max_i, pl1_limit_i, pl2_limit_i,
+      reserve_i, rail_current_limit_i, rail_nominal_voltage_i, rail_margin_i, temp_valid_min_i,
+      temp_valid_max_i, core_part_i, part_enable_i, part_min_i, part_cap_i, ramp_step_i,
+      ramp_headroom_i
+  }));
 
   // Every core share against a plain division of the minimum by the count
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_share_check
     a_share_exact :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (busy_q && step_q == StepW'(CoreFirst)) |-> share_q[p] == ((cores_of(p) == 0) ? '0
-          : (shadow_i.part_enable[p] ? shadow_i.part_min[p] : '0) / POWER_W'(cores_of(p))));
+          : (part_enable_i[p] ? part_min_i[p] : '0) / POWER_W'(cores_of(p))));
   end
 `endif
 

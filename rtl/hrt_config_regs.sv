@@ -26,102 +26,102 @@ module hrt_config_regs
 
   function automatic cfg_t reset_config();
     cfg_t settings;
-    settings          = '0;
-    settings.interval = interval_t'(INTERVAL_MIN);
+    settings                    = '0;
+    settings.sequencer.interval = interval_t'(INTERVAL_MIN);
     for (int unsigned s = 0; s < NUM_STAGES; s++) begin
-      settings.wd_limit[s] = WD_LIMIT_W'(WdReset[s]);
+      settings.sequencer.wd_limit[s] = WD_LIMIT_W'(WdReset[s]);
     end
-    settings.droop_th1          = 8'd96;
-    settings.droop_th2          = 8'd64;
-    settings.droop_hyst1        = 8'd8;
-    settings.droop_hyst2        = 8'd8;
-    settings.droop_hold         = 8'd255;
-    settings.droop_level        = 4'd8;
-    settings.code_valid_min     = 8'd16;
-    settings.code_valid_max     = 8'd250;
-    settings.fault_time         = 16'd1024;
-    settings.stuck_time         = 16'd4096;
-    settings.fault_clear_time   = 16'd1024;
-    settings.fault_level        = 4'd12;
+    settings.droop.droop_th1        = 8'd96;
+    settings.droop.droop_th2        = 8'd64;
+    settings.droop.droop_hyst1      = 8'd8;
+    settings.droop.droop_hyst2      = 8'd8;
+    settings.droop.droop_hold       = 8'd255;
+    settings.actuator.droop_level   = 4'd8;
+    settings.droop.code_valid_min   = 8'd16;
+    settings.droop.code_valid_max   = 8'd250;
+    settings.droop.fault_time       = 16'd1024;
+    settings.droop.stuck_time       = 16'd4096;
+    settings.droop.fault_clear_time = 16'd1024;
+    settings.actuator.fault_level   = 4'd12;
 
     // 16 / (3 x 512) with 20 fraction bits, rounded
-    settings.rate_scale         = 16'd10923;
-    settings.cap_tol_shift      = 3'd3;
-    settings.blame_weight[0]    = 4'd1;
-    settings.leak_v_shift       = 4'd8;
-    settings.leak_t_shift       = 4'd8;
+    settings.ramp.rate_scale           = 16'd10923;
+    settings.estimator.cap_tol_shift   = 3'd3;
+    settings.estimator.blame_weight[0] = 4'd1;
+    settings.estimator.leak_v_shift    = 4'd8;
+    settings.estimator.leak_t_shift    = 4'd8;
 
-    settings.cal_gain_min       = 16'h2000;
-    settings.cal_gain_max       = 16'h8000;
-    settings.cal_gain_step      = 16'h0040;
-    settings.cal_offset_max     = 20'h01000;
-    settings.cal_offset_step    = 20'h00010;
-    settings.cal_settle         = 4'd5;
+    settings.calibration.cal_gain_min    = 16'h2000;
+    settings.calibration.cal_gain_max    = 16'h8000;
+    settings.calibration.cal_gain_step   = 16'h0040;
+    settings.calibration.cal_offset_max  = 20'h01000;
+    settings.calibration.cal_offset_step = 20'h00010;
+    settings.calibration.cal_settle      = 4'd5;
 
-    settings.pl1_limit          = POWER_MAX;
-    settings.pl2_limit          = POWER_MAX;
-    settings.pl1_shift          = 4'd8;
-    settings.pl2_shift          = 4'd5;
-    settings.pl1_kp             = 16'h0000;
-    settings.pl1_ki             = 16'h0400;
-    settings.pl2_kp             = 16'h0000;
-    settings.pl2_ki             = 16'h0400;
-    settings.rail_current_limit = {NUM_RAILS{CURRENT_W'(8000)}};  // 125 A
-    settings.rail_kp            = 16'h0400;
-    settings.rail_ki            = 16'h0200;
-    settings.rail_budget_max    = POWER_MAX;
-    settings.trip_level         = 4'd10;
-    settings.trip_step          = 4'd2;
-    settings.dropout_timeout    = 8'd192;
-    settings.rail_margin        = CURRENT_W'(800);  // 12.5 A
-    settings.rail_nominal_voltage = VOLTAGE_W'(12'h6CD);  // 0.85 V
+    settings.limit.pl1_limit            = POWER_MAX;
+    settings.limit.pl2_limit            = POWER_MAX;
+    settings.limit.pl1_shift            = 4'd8;
+    settings.limit.pl2_shift            = 4'd5;
+    settings.limit.pl1_kp               = 16'h0000;
+    settings.limit.pl1_ki               = 16'h0400;
+    settings.limit.pl2_kp               = 16'h0000;
+    settings.limit.pl2_ki               = 16'h0400;
+    settings.limit.rail_current_limit   = {NUM_RAILS{CURRENT_W'(8000)}};  // 125 A
+    settings.rail.rail_kp               = 16'h0400;
+    settings.rail.rail_ki               = 16'h0200;
+    settings.rail.rail_budget_max       = POWER_MAX;
+    settings.rail.trip_level            = 4'd10;
+    settings.rail.trip_step             = 4'd2;
+    settings.limit.dropout_timeout      = 8'd192;
+    settings.rail.rail_margin           = CURRENT_W'(800);  // 12.5 A
+    settings.limit.rail_nominal_voltage = VOLTAGE_W'(12'h6CD);  // 0.85 V
     // Nominal rail: a 2,000-cycle ring with damping 0.3, 2.215 A per issued
     // instruction and 5.65 A of leakage
-    settings.rail_model_a = 16'd662;
-    settings.rail_model_b = 16'd3953;
-    settings.rail_ahead_a = 16'd10597;
-    settings.rail_ahead_b = 16'd15812;
-    settings.rail_ahead_shift = 2'd2;
-    settings.rail_load_gain = 16'd36295;
-    settings.rail_load_offset = CURRENT_W'(361);
-    settings.rail_correct_shift = 3'd0;
-    settings.rail_bias_shift = 3'd2;
-    settings.rail_rise = POWER_MAX;
+    settings.rail.rail_model_a = 16'd662;
+    settings.rail.rail_model_b = 16'd3953;
+    settings.rail.rail_ahead_a = 16'd10597;
+    settings.rail.rail_ahead_b = 16'd15812;
+    settings.rail.rail_ahead_shift = 2'd2;
+    settings.rail.rail_load_gain = 16'd36295;
+    settings.rail.rail_load_offset = CURRENT_W'(361);
+    settings.rail.rail_correct_shift = 3'd0;
+    settings.rail.rail_bias_shift = 3'd2;
+    settings.rail.rail_rise = POWER_MAX;
 
     for (int unsigned i = 0; i < NUM_SENSORS; i++) begin
-      settings.sensor_hotspot[i] = HOTSPOT_IDX_W'(i / 5);
+      settings.thermal.sensor_hotspot[i] = HOTSPOT_IDX_W'(i / 5);
     end
-    settings.sensor_enable      = '1;
-    settings.temp_valid_min     = 12'h010;
-    settings.temp_valid_max     = 12'hFF0;
-    settings.temp_stale_time    = 16'd4096;
-    settings.thermal_limit      = 12'h5F0;
-    settings.thermal_margin     = 12'h050;
-    settings.critical_limit     = 12'h6E0;
-    settings.thermal_kp         = 16'h0400;
-    settings.thermal_ki         = 16'h0100;
-    settings.hotspot_safe_level = 4'd8;
-    settings.emergency_level    = 4'd15;
+    settings.thermal.sensor_enable      = '1;
+    settings.thermal.temp_valid_min     = 12'h010;
+    settings.thermal.temp_valid_max     = 12'hFF0;
+    settings.thermal.temp_stale_time    = 16'd4096;
+    settings.thermal.thermal_limit      = 12'h5F0;
+    settings.thermal.thermal_margin     = 12'h050;
+    settings.thermal.critical_limit     = 12'h6E0;
+    settings.thermal.thermal_kp         = 16'h0400;
+    settings.thermal.thermal_ki         = 16'h0100;
+    settings.thermal.hotspot_safe_level = 4'd8;
+    settings.actuator.emergency_level   = 4'd15;
 
-    settings.part_enable        = 8'h01;
+    settings.partition.part_enable = 8'h01;
     for (int unsigned p = 0; p < NUM_PARTS; p++) begin
-      settings.part_weight[p]    = 8'd16;
-      settings.part_cap[p]       = POWER_MAX;
-      settings.part_allowance[p] = 8'd128;
+      settings.partition.part_weight[p] = 8'd16;
+      settings.partition.part_cap[p]    = POWER_MAX;
+      settings.ramp.part_allowance[p]   = 8'd128;
     end
 
-    settings.ramp_step             = 10'd128;
-    settings.ramp_headroom         = 4'd1;
-    settings.core_rate_limit       = 4'd4;
-    settings.stagger               = 8'd1;
-    settings.blame_count           = 4'd4;
-    settings.blame_intervals       = 4'd8;
-    settings.penalty_shift         = 2'd1;
-    settings.penalty_intervals     = 8'd16;
-    settings.pstate_level          = 4'd12;
-    settings.pstate_down_intervals = 4'd4;
-    settings.pstate_up_intervals   = 4'd4;
-    settings.pstate_timeout        = 16'd1024;
+    settings.ramp.ramp_step                 = 10'd128;
+    settings.ramp.ramp_headroom             = 4'd1;
+    settings.ramp.core_rate_limit           = 4'd4;
+    settings.actuator.stagger               = 8'd1;
+    settings.ramp.blame_count               = 4'd4;
+    settings.ramp.blame_intervals           = 4'd8;
+    settings.ramp.penalty_shift             = 2'd1;
+    settings.ramp.penalty_intervals         = 8'd16;
+    settings.actuator.pstate_level          = 4'd12;
+    settings.actuator.pstate_down_intervals = 4'd4;
+    settings.actuator.pstate_up_intervals   = 4'd4;
+    settings.actuator.pstate_timeout        = 16'd1024;
     return settings;
   endfunction
 

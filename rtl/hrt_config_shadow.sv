@@ -148,177 +148,270 @@ module hrt_config_shadow
       shadow <= Reset;
     end else if (write_i) begin
       // Sequencer
-      if (hit(Interval)) shadow.interval <= interval_t'(merge(32'(shadow.interval)));
+      if (hit(Interval)) begin
+        shadow.sequencer.interval <= interval_t'(merge(32'(shadow.sequencer.interval)));
+      end
       for (int unsigned s = 0; s < NUM_STAGES; s++) begin
         if (hit(WdLimit + s)) begin
-          shadow.wd_limit[s] <= WD_LIMIT_W'(merge(32'(shadow.wd_limit[s])));
+          shadow.sequencer.wd_limit[s] <= WD_LIMIT_W'(merge(32'(shadow.sequencer.wd_limit[s])));
         end
       end
 
       // Droop agents
-      if (hit(DroopTh1)) shadow.droop_th1 <= CODE_W'(merge(32'(shadow.droop_th1)));
-      if (hit(DroopTh2)) shadow.droop_th2 <= CODE_W'(merge(32'(shadow.droop_th2)));
-      if (hit(DroopHyst1)) shadow.droop_hyst1 <= CODE_W'(merge(32'(shadow.droop_hyst1)));
-      if (hit(DroopHyst2)) shadow.droop_hyst2 <= CODE_W'(merge(32'(shadow.droop_hyst2)));
-      if (hit(DroopHold)) shadow.droop_hold <= 8'(merge(32'(shadow.droop_hold)));
-      if (hit(DroopLevel)) shadow.droop_level <= level_t'(merge(32'(shadow.droop_level)));
-      if (hit(CodeValidMin)) shadow.code_valid_min <= CODE_W'(merge(32'(shadow.code_valid_min)));
-      if (hit(CodeValidMax)) shadow.code_valid_max <= CODE_W'(merge(32'(shadow.code_valid_max)));
-      if (hit(FaultTime)) shadow.fault_time <= 16'(merge(32'(shadow.fault_time)));
-      if (hit(StuckTime)) shadow.stuck_time <= 16'(merge(32'(shadow.stuck_time)));
-      if (hit(FaultClearTime)) shadow.fault_clear_time <= 16'(merge(32'(shadow.fault_clear_time)));
-      if (hit(FaultLevel)) shadow.fault_level <= level_t'(merge(32'(shadow.fault_level)));
+      if (hit(DroopTh1)) shadow.droop.droop_th1 <= CODE_W'(merge(32'(shadow.droop.droop_th1)));
+      if (hit(DroopTh2)) shadow.droop.droop_th2 <= CODE_W'(merge(32'(shadow.droop.droop_th2)));
+      if (hit(DroopHyst1)) begin
+        shadow.droop.droop_hyst1 <= CODE_W'(merge(32'(shadow.droop.droop_hyst1)));
+      end
+      if (hit(DroopHyst2)) begin
+        shadow.droop.droop_hyst2 <= CODE_W'(merge(32'(shadow.droop.droop_hyst2)));
+      end
+      if (hit(DroopHold)) shadow.droop.droop_hold <= 8'(merge(32'(shadow.droop.droop_hold)));
+      if (hit(DroopLevel)) begin
+        shadow.actuator.droop_level <= level_t'(merge(32'(shadow.actuator.droop_level)));
+      end
+      if (hit(CodeValidMin)) begin
+        shadow.droop.code_valid_min <= CODE_W'(merge(32'(shadow.droop.code_valid_min)));
+      end
+      if (hit(CodeValidMax)) begin
+        shadow.droop.code_valid_max <= CODE_W'(merge(32'(shadow.droop.code_valid_max)));
+      end
+      if (hit(FaultTime)) shadow.droop.fault_time <= 16'(merge(32'(shadow.droop.fault_time)));
+      if (hit(StuckTime)) shadow.droop.stuck_time <= 16'(merge(32'(shadow.droop.stuck_time)));
+      if (hit(FaultClearTime)) begin
+        shadow.droop.fault_clear_time <= 16'(merge(32'(shadow.droop.fault_clear_time)));
+      end
+      if (hit(FaultLevel)) begin
+        shadow.actuator.fault_level <= level_t'(merge(32'(shadow.actuator.fault_level)));
+      end
 
       // Estimator
       for (int unsigned e = 0; e < NUM_EVENTS; e++) begin
         if (hit(EstOffset + e)) begin
-          shadow.est_offset[e] <= COUNT_W'(merge(32'(shadow.est_offset[e])));
+          shadow.model.est_offset[e] <= COUNT_W'(merge(32'(shadow.model.est_offset[e])));
         end
         if (hit(EstScale + e)) begin
-          shadow.est_scale[e] <= EST_SCALE_W'(merge(32'(shadow.est_scale[e])));
+          shadow.model.est_scale[e] <= EST_SCALE_W'(merge(32'(shadow.model.est_scale[e])));
         end
         if (hit(EstWeight + e)) begin
-          shadow.est_weight[e] <= EST_WEIGHT_W'(merge(32'(shadow.est_weight[e])));
+          shadow.model.est_weight[e] <= EST_WEIGHT_W'(merge(32'(shadow.model.est_weight[e])));
         end
         if (hit(BlameWeight + e)) begin
-          shadow.blame_weight[e] <= BLAME_WEIGHT_W'(merge(32'(shadow.blame_weight[e])));
+          shadow.estimator.blame_weight[e] <=
+              BLAME_WEIGHT_W'(merge(32'(shadow.estimator.blame_weight[e])));
         end
       end
-      if (hit(EstBias)) shadow.est_bias <= EST_BIAS_W'(merge(32'(shadow.est_bias)));
-      if (hit(RateScale)) shadow.rate_scale <= RATE_SCALE_W'(merge(32'(shadow.rate_scale)));
-      if (hit(IssueEvent)) shadow.issue_event <= EVENT_IDX_W'(merge(32'(shadow.issue_event)));
-      if (hit(CapTolShift)) shadow.cap_tol_shift <= 3'(merge(32'(shadow.cap_tol_shift)));
+      if (hit(EstBias)) shadow.model.est_bias <= EST_BIAS_W'(merge(32'(shadow.model.est_bias)));
+      if (hit(RateScale)) begin
+        shadow.ramp.rate_scale <= RATE_SCALE_W'(merge(32'(shadow.ramp.rate_scale)));
+      end
+      if (hit(IssueEvent)) begin
+        shadow.estimator.issue_event <= EVENT_IDX_W'(merge(32'(shadow.estimator.issue_event)));
+      end
+      if (hit(CapTolShift)) begin
+        shadow.estimator.cap_tol_shift <= 3'(merge(32'(shadow.estimator.cap_tol_shift)));
+      end
       for (int unsigned e = 0; e < LeakEntries; e++) begin
         if (hit(LeakTable + e)) begin
-          shadow.leak_table[e/LEAK_POINTS][e%LEAK_POINTS] <=
-              POWER_W'(merge(32'(shadow.leak_table[e/LEAK_POINTS][e%LEAK_POINTS])));
+          shadow.estimator.leak_table[e/LEAK_POINTS][e%LEAK_POINTS] <=
+              POWER_W'(merge(32'(shadow.estimator.leak_table[e/LEAK_POINTS][e%LEAK_POINTS])));
         end
       end
-      if (hit(LeakVBase)) shadow.leak_v_base <= VOLTAGE_W'(merge(32'(shadow.leak_v_base)));
-      if (hit(LeakVShift)) shadow.leak_v_shift <= LEAK_SHIFT_W'(merge(32'(shadow.leak_v_shift)));
-      if (hit(LeakTBase)) shadow.leak_t_base <= temp_t'(merge(32'(shadow.leak_t_base)));
-      if (hit(LeakTShift)) shadow.leak_t_shift <= LEAK_SHIFT_W'(merge(32'(shadow.leak_t_shift)));
+      if (hit(LeakVBase)) begin
+        shadow.estimator.leak_v_base <= VOLTAGE_W'(merge(32'(shadow.estimator.leak_v_base)));
+      end
+      if (hit(LeakVShift)) begin
+        shadow.estimator.leak_v_shift <= LEAK_SHIFT_W'(merge(32'(shadow.estimator.leak_v_shift)));
+      end
+      if (hit(LeakTBase)) begin
+        shadow.estimator.leak_t_base <= temp_t'(merge(32'(shadow.estimator.leak_t_base)));
+      end
+      if (hit(LeakTShift)) begin
+        shadow.estimator.leak_t_shift <= LEAK_SHIFT_W'(merge(32'(shadow.estimator.leak_t_shift)));
+      end
 
       // Calibration
-      if (hit(CalGainMin)) shadow.cal_gain_min <= gain_t'(merge(32'(shadow.cal_gain_min)));
-      if (hit(CalGainMax)) shadow.cal_gain_max <= gain_t'(merge(32'(shadow.cal_gain_max)));
-      if (hit(CalGainStep)) shadow.cal_gain_step <= gain_t'(merge(32'(shadow.cal_gain_step)));
-      if (hit(CalOffsetMax)) shadow.cal_offset_max <= power_t'(merge(32'(shadow.cal_offset_max)));
-      if (hit(CalOffsetStep))
-        shadow.cal_offset_step <= power_t'(merge(32'(shadow.cal_offset_step)));
-      if (hit(CalSettle)) shadow.cal_settle <= CAL_SETTLE_W'(merge(32'(shadow.cal_settle)));
+      if (hit(CalGainMin)) begin
+        shadow.calibration.cal_gain_min <= gain_t'(merge(32'(shadow.calibration.cal_gain_min)));
+      end
+      if (hit(CalGainMax)) begin
+        shadow.calibration.cal_gain_max <= gain_t'(merge(32'(shadow.calibration.cal_gain_max)));
+      end
+      if (hit(CalGainStep)) begin
+        shadow.calibration.cal_gain_step <= gain_t'(merge(32'(shadow.calibration.cal_gain_step)));
+      end
+      if (hit(CalOffsetMax)) begin
+        shadow.calibration.cal_offset_max <=
+            power_t'(merge(32'(shadow.calibration.cal_offset_max)));
+      end
+      if (hit(CalOffsetStep)) begin
+        shadow.calibration.cal_offset_step <=
+            power_t'(merge(32'(shadow.calibration.cal_offset_step)));
+      end
+      if (hit(CalSettle)) begin
+        shadow.calibration.cal_settle <= CAL_SETTLE_W'(merge(32'(shadow.calibration.cal_settle)));
+      end
 
       // Limits
-      if (hit(Pl1Limit)) shadow.pl1_limit <= power_t'(merge(32'(shadow.pl1_limit)));
-      if (hit(Pl2Limit)) shadow.pl2_limit <= power_t'(merge(32'(shadow.pl2_limit)));
-      if (hit(Reserve)) shadow.reserve <= power_t'(merge(32'(shadow.reserve)));
-      if (hit(Pl1Shift)) shadow.pl1_shift <= 4'(merge(32'(shadow.pl1_shift)));
-      if (hit(Pl2Shift)) shadow.pl2_shift <= 4'(merge(32'(shadow.pl2_shift)));
-      if (hit(Pl1Kp)) shadow.pl1_kp <= gain_t'(merge(32'(shadow.pl1_kp)));
-      if (hit(Pl1Ki)) shadow.pl1_ki <= gain_t'(merge(32'(shadow.pl1_ki)));
-      if (hit(Pl2Kp)) shadow.pl2_kp <= gain_t'(merge(32'(shadow.pl2_kp)));
-      if (hit(Pl2Ki)) shadow.pl2_ki <= gain_t'(merge(32'(shadow.pl2_ki)));
+      if (hit(Pl1Limit)) shadow.limit.pl1_limit <= power_t'(merge(32'(shadow.limit.pl1_limit)));
+      if (hit(Pl2Limit)) shadow.limit.pl2_limit <= power_t'(merge(32'(shadow.limit.pl2_limit)));
+      if (hit(Reserve)) shadow.limit.reserve <= power_t'(merge(32'(shadow.limit.reserve)));
+      if (hit(Pl1Shift)) shadow.limit.pl1_shift <= 4'(merge(32'(shadow.limit.pl1_shift)));
+      if (hit(Pl2Shift)) shadow.limit.pl2_shift <= 4'(merge(32'(shadow.limit.pl2_shift)));
+      if (hit(Pl1Kp)) shadow.limit.pl1_kp <= gain_t'(merge(32'(shadow.limit.pl1_kp)));
+      if (hit(Pl1Ki)) shadow.limit.pl1_ki <= gain_t'(merge(32'(shadow.limit.pl1_ki)));
+      if (hit(Pl2Kp)) shadow.limit.pl2_kp <= gain_t'(merge(32'(shadow.limit.pl2_kp)));
+      if (hit(Pl2Ki)) shadow.limit.pl2_ki <= gain_t'(merge(32'(shadow.limit.pl2_ki)));
       for (int unsigned r = 0; r < NUM_RAILS; r++) begin
         if (hit(RailCurrentLimit + r)) begin
-          shadow.rail_current_limit[r] <= CURRENT_W'(merge(32'(shadow.rail_current_limit[r])));
+          shadow.limit.rail_current_limit[r] <=
+              CURRENT_W'(merge(32'(shadow.limit.rail_current_limit[r])));
         end
       end
-      if (hit(RailKp)) shadow.rail_kp <= gain_t'(merge(32'(shadow.rail_kp)));
-      if (hit(RailKi)) shadow.rail_ki <= gain_t'(merge(32'(shadow.rail_ki)));
-      if (hit(RailBudgetMax))
-        shadow.rail_budget_max <= power_t'(merge(32'(shadow.rail_budget_max)));
-      if (hit(TripLevel)) shadow.trip_level <= level_t'(merge(32'(shadow.trip_level)));
-      if (hit(TripStep)) shadow.trip_step <= level_t'(merge(32'(shadow.trip_step)));
-      if (hit(DropoutTimeout)) shadow.dropout_timeout <= 8'(merge(32'(shadow.dropout_timeout)));
-      if (hit(RailMargin)) shadow.rail_margin <= CURRENT_W'(merge(32'(shadow.rail_margin)));
-      if (hit(RailNominalVoltage)) begin
-        shadow.rail_nominal_voltage <= VOLTAGE_W'(merge(32'(shadow.rail_nominal_voltage)));
+      if (hit(RailKp)) shadow.rail.rail_kp <= gain_t'(merge(32'(shadow.rail.rail_kp)));
+      if (hit(RailKi)) shadow.rail.rail_ki <= gain_t'(merge(32'(shadow.rail.rail_ki)));
+      if (hit(RailBudgetMax)) begin
+        shadow.rail.rail_budget_max <= power_t'(merge(32'(shadow.rail.rail_budget_max)));
       end
-      if (hit(RailModelA)) shadow.rail_model_a <= 16'(merge(32'(shadow.rail_model_a)));
-      if (hit(RailModelB)) shadow.rail_model_b <= 16'(merge(32'(shadow.rail_model_b)));
-      if (hit(RailAheadA)) shadow.rail_ahead_a <= 16'(merge(32'(shadow.rail_ahead_a)));
-      if (hit(RailAheadB)) shadow.rail_ahead_b <= 16'(merge(32'(shadow.rail_ahead_b)));
-      if (hit(RailAheadShift)) shadow.rail_ahead_shift <= 2'(merge(32'(shadow.rail_ahead_shift)));
-      if (hit(RailLoadGain)) shadow.rail_load_gain <= 16'(merge(32'(shadow.rail_load_gain)));
-      if (hit(RailLoadOffset)) shadow.rail_load_offset <= 16'(merge(32'(shadow.rail_load_offset)));
-      if (hit(RailCorrectShift)) shadow.rail_correct_shift <= 3'(merge(32'(shadow.rail_correct_shift)));
-      if (hit(RailBiasShift)) shadow.rail_bias_shift <= 3'(merge(32'(shadow.rail_bias_shift)));
-      if (hit(RailRise)) shadow.rail_rise <= power_t'(merge(32'(shadow.rail_rise)));
+      if (hit(TripLevel)) shadow.rail.trip_level <= level_t'(merge(32'(shadow.rail.trip_level)));
+      if (hit(TripStep)) shadow.rail.trip_step <= level_t'(merge(32'(shadow.rail.trip_step)));
+      if (hit(DropoutTimeout)) begin
+        shadow.limit.dropout_timeout <= 8'(merge(32'(shadow.limit.dropout_timeout)));
+      end
+      if (hit(RailMargin)) begin
+        shadow.rail.rail_margin <= CURRENT_W'(merge(32'(shadow.rail.rail_margin)));
+      end
+      if (hit(RailNominalVoltage)) begin
+        shadow.limit.rail_nominal_voltage <=
+            VOLTAGE_W'(merge(32'(shadow.limit.rail_nominal_voltage)));
+      end
+      if (hit(RailModelA)) shadow.rail.rail_model_a <= 16'(merge(32'(shadow.rail.rail_model_a)));
+      if (hit(RailModelB)) shadow.rail.rail_model_b <= 16'(merge(32'(shadow.rail.rail_model_b)));
+      if (hit(RailAheadA)) shadow.rail.rail_ahead_a <= 16'(merge(32'(shadow.rail.rail_ahead_a)));
+      if (hit(RailAheadB)) shadow.rail.rail_ahead_b <= 16'(merge(32'(shadow.rail.rail_ahead_b)));
+      if (hit(RailAheadShift)) begin
+        shadow.rail.rail_ahead_shift <= 2'(merge(32'(shadow.rail.rail_ahead_shift)));
+      end
+      if (hit(RailLoadGain)) begin
+        shadow.rail.rail_load_gain <= 16'(merge(32'(shadow.rail.rail_load_gain)));
+      end
+      if (hit(RailLoadOffset)) begin
+        shadow.rail.rail_load_offset <= 16'(merge(32'(shadow.rail.rail_load_offset)));
+      end
+      if (hit(RailCorrectShift)) begin
+        shadow.rail.rail_correct_shift <= 3'(merge(32'(shadow.rail.rail_correct_shift)));
+      end
+      if (hit(RailBiasShift)) begin
+        shadow.rail.rail_bias_shift <= 3'(merge(32'(shadow.rail.rail_bias_shift)));
+      end
+      if (hit(RailRise)) shadow.rail.rail_rise <= power_t'(merge(32'(shadow.rail.rail_rise)));
 
       // Thermal
       for (int unsigned i = 0; i < NUM_SENSORS; i++) begin
         if (hit(SensorHotspot + i)) begin
-          shadow.sensor_hotspot[i] <= HOTSPOT_IDX_W'(merge(32'(shadow.sensor_hotspot[i])));
+          shadow.thermal.sensor_hotspot[i] <=
+              HOTSPOT_IDX_W'(merge(32'(shadow.thermal.sensor_hotspot[i])));
         end
       end
       if (hit(SensorEnable)) begin
-        shadow.sensor_enable[LowSensors-1:0] <= merge(shadow.sensor_enable[LowSensors-1:0]);
+        shadow.thermal.sensor_enable[LowSensors-1:0] <=
+            merge(shadow.thermal.sensor_enable[LowSensors-1:0]);
       end
       if (hit(SensorEnable + 1)) begin
-        shadow.sensor_enable[NUM_SENSORS-1:LowSensors] <=
-            HighSensors'(merge(32'(shadow.sensor_enable[NUM_SENSORS-1:LowSensors])));
+        shadow.thermal.sensor_enable[NUM_SENSORS-1:LowSensors] <=
+            HighSensors'(merge(32'(shadow.thermal.sensor_enable[NUM_SENSORS-1:LowSensors])));
       end
-      if (hit(TempValidMin)) shadow.temp_valid_min <= temp_t'(merge(32'(shadow.temp_valid_min)));
-      if (hit(TempValidMax)) shadow.temp_valid_max <= temp_t'(merge(32'(shadow.temp_valid_max)));
-      if (hit(TempStaleTime)) shadow.temp_stale_time <= 16'(merge(32'(shadow.temp_stale_time)));
-      if (hit(ThermalLimit)) shadow.thermal_limit <= temp_t'(merge(32'(shadow.thermal_limit)));
-      if (hit(ThermalMargin)) shadow.thermal_margin <= temp_t'(merge(32'(shadow.thermal_margin)));
-      if (hit(CriticalLimit)) shadow.critical_limit <= temp_t'(merge(32'(shadow.critical_limit)));
-      if (hit(ThermalKp)) shadow.thermal_kp <= gain_t'(merge(32'(shadow.thermal_kp)));
-      if (hit(ThermalKi)) shadow.thermal_ki <= gain_t'(merge(32'(shadow.thermal_ki)));
+      if (hit(TempValidMin)) begin
+        shadow.thermal.temp_valid_min <= temp_t'(merge(32'(shadow.thermal.temp_valid_min)));
+      end
+      if (hit(TempValidMax)) begin
+        shadow.thermal.temp_valid_max <= temp_t'(merge(32'(shadow.thermal.temp_valid_max)));
+      end
+      if (hit(TempStaleTime)) begin
+        shadow.thermal.temp_stale_time <= 16'(merge(32'(shadow.thermal.temp_stale_time)));
+      end
+      if (hit(ThermalLimit)) begin
+        shadow.thermal.thermal_limit <= temp_t'(merge(32'(shadow.thermal.thermal_limit)));
+      end
+      if (hit(ThermalMargin)) begin
+        shadow.thermal.thermal_margin <= temp_t'(merge(32'(shadow.thermal.thermal_margin)));
+      end
+      if (hit(CriticalLimit)) begin
+        shadow.thermal.critical_limit <= temp_t'(merge(32'(shadow.thermal.critical_limit)));
+      end
+      if (hit(ThermalKp)) begin
+        shadow.thermal.thermal_kp <= gain_t'(merge(32'(shadow.thermal.thermal_kp)));
+      end
+      if (hit(ThermalKi)) begin
+        shadow.thermal.thermal_ki <= gain_t'(merge(32'(shadow.thermal.thermal_ki)));
+      end
       if (hit(HotspotSafeLevel)) begin
-        shadow.hotspot_safe_level <= level_t'(merge(32'(shadow.hotspot_safe_level)));
+        shadow.thermal.hotspot_safe_level <=
+            level_t'(merge(32'(shadow.thermal.hotspot_safe_level)));
       end
       if (hit(EmergencyLevel)) begin
-        shadow.emergency_level <= level_t'(merge(32'(shadow.emergency_level)));
+        shadow.actuator.emergency_level <= level_t'(merge(32'(shadow.actuator.emergency_level)));
       end
 
       // Partitions
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
         if (hit(CorePart + c)) begin
-          shadow.core_part[c] <= PART_IDX_W'(merge(32'(shadow.core_part[c])));
+          shadow.partition.core_part[c] <= PART_IDX_W'(merge(32'(shadow.partition.core_part[c])));
         end
         if (hit(PstateTarget + c)) begin
-          shadow.pstate_target[c] <= pstate_t'(merge(32'(shadow.pstate_target[c])));
+          shadow.actuator.pstate_target[c] <=
+              pstate_t'(merge(32'(shadow.actuator.pstate_target[c])));
         end
       end
-      if (hit(PartEnable)) shadow.part_enable <= NUM_PARTS'(merge(32'(shadow.part_enable)));
+      if (hit(PartEnable)) begin
+        shadow.partition.part_enable <= NUM_PARTS'(merge(32'(shadow.partition.part_enable)));
+      end
       for (int unsigned p = 0; p < NUM_PARTS; p++) begin
         if (hit(PartWeight + p)) begin
-          shadow.part_weight[p] <= PART_WEIGHT_W'(merge(32'(shadow.part_weight[p])));
+          shadow.partition.part_weight[p] <=
+              PART_WEIGHT_W'(merge(32'(shadow.partition.part_weight[p])));
         end
         if (hit(PartMin + p)) begin
-          shadow.part_min[p] <= power_t'(merge(32'(shadow.part_min[p])));
+          shadow.partition.part_min[p] <= power_t'(merge(32'(shadow.partition.part_min[p])));
         end
         if (hit(PartCap + p)) begin
-          shadow.part_cap[p] <= power_t'(merge(32'(shadow.part_cap[p])));
+          shadow.partition.part_cap[p] <= power_t'(merge(32'(shadow.partition.part_cap[p])));
         end
         if (hit(PartAllowance + p)) begin
-          shadow.part_allowance[p] <= ALLOWANCE_W'(merge(32'(shadow.part_allowance[p])));
+          shadow.ramp.part_allowance[p] <= ALLOWANCE_W'(merge(32'(shadow.ramp.part_allowance[p])));
         end
       end
 
       // Ramp and droop blame
-      if (hit(RampStep)) shadow.ramp_step <= STEP_W'(merge(32'(shadow.ramp_step)));
-      if (hit(RampHeadroom)) shadow.ramp_headroom <= 4'(merge(32'(shadow.ramp_headroom)));
-      if (hit(CoreRateLimit)) shadow.core_rate_limit <= 4'(merge(32'(shadow.core_rate_limit)));
-      if (hit(Stagger)) shadow.stagger <= 8'(merge(32'(shadow.stagger)));
-      if (hit(BlameCount)) shadow.blame_count <= 4'(merge(32'(shadow.blame_count)));
-      if (hit(BlameIntervals)) shadow.blame_intervals <= 4'(merge(32'(shadow.blame_intervals)));
-      if (hit(PenaltyShift)) shadow.penalty_shift <= 2'(merge(32'(shadow.penalty_shift)));
+      if (hit(RampStep)) shadow.ramp.ramp_step <= STEP_W'(merge(32'(shadow.ramp.ramp_step)));
+      if (hit(RampHeadroom)) shadow.ramp.ramp_headroom <= 4'(merge(32'(shadow.ramp.ramp_headroom)));
+      if (hit(CoreRateLimit)) begin
+        shadow.ramp.core_rate_limit <= 4'(merge(32'(shadow.ramp.core_rate_limit)));
+      end
+      if (hit(Stagger)) shadow.actuator.stagger <= 8'(merge(32'(shadow.actuator.stagger)));
+      if (hit(BlameCount)) shadow.ramp.blame_count <= 4'(merge(32'(shadow.ramp.blame_count)));
+      if (hit(BlameIntervals)) begin
+        shadow.ramp.blame_intervals <= 4'(merge(32'(shadow.ramp.blame_intervals)));
+      end
+      if (hit(PenaltyShift)) shadow.ramp.penalty_shift <= 2'(merge(32'(shadow.ramp.penalty_shift)));
       if (hit(PenaltyIntervals)) begin
-        shadow.penalty_intervals <= 8'(merge(32'(shadow.penalty_intervals)));
+        shadow.ramp.penalty_intervals <= 8'(merge(32'(shadow.ramp.penalty_intervals)));
       end
 
       // P-state
-      if (hit(PstateLevel)) shadow.pstate_level <= level_t'(merge(32'(shadow.pstate_level)));
+      if (hit(PstateLevel)) begin
+        shadow.actuator.pstate_level <= level_t'(merge(32'(shadow.actuator.pstate_level)));
+      end
       if (hit(PstateDownIntervals)) begin
-        shadow.pstate_down_intervals <= 4'(merge(32'(shadow.pstate_down_intervals)));
+        shadow.actuator.pstate_down_intervals <=
+            4'(merge(32'(shadow.actuator.pstate_down_intervals)));
       end
       if (hit(PstateUpIntervals)) begin
-        shadow.pstate_up_intervals <= 4'(merge(32'(shadow.pstate_up_intervals)));
+        shadow.actuator.pstate_up_intervals <= 4'(merge(32'(shadow.actuator.pstate_up_intervals)));
       end
-      if (hit(PstateTimeout)) shadow.pstate_timeout <= 16'(merge(32'(shadow.pstate_timeout)));
+      if (hit(PstateTimeout)) begin
+        shadow.actuator.pstate_timeout <= 16'(merge(32'(shadow.actuator.pstate_timeout)));
+      end
     end
   end
 
@@ -328,121 +421,121 @@ module hrt_config_shadow
       words_o[i] = '0;
     end
 
-    words_o[Interval] = 32'(shadow.interval);
+    words_o[Interval] = 32'(shadow.sequencer.interval);
     for (int unsigned s = 0; s < NUM_STAGES; s++) begin
-      words_o[WdLimit+s] = 32'(shadow.wd_limit[s]);
+      words_o[WdLimit+s] = 32'(shadow.sequencer.wd_limit[s]);
     end
 
-    words_o[DroopTh1]       = 32'(shadow.droop_th1);
-    words_o[DroopTh2]       = 32'(shadow.droop_th2);
-    words_o[DroopHyst1]     = 32'(shadow.droop_hyst1);
-    words_o[DroopHyst2]     = 32'(shadow.droop_hyst2);
-    words_o[DroopHold]      = 32'(shadow.droop_hold);
-    words_o[DroopLevel]     = 32'(shadow.droop_level);
-    words_o[CodeValidMin]   = 32'(shadow.code_valid_min);
-    words_o[CodeValidMax]   = 32'(shadow.code_valid_max);
-    words_o[FaultTime]      = 32'(shadow.fault_time);
-    words_o[StuckTime]      = 32'(shadow.stuck_time);
-    words_o[FaultClearTime] = 32'(shadow.fault_clear_time);
-    words_o[FaultLevel]     = 32'(shadow.fault_level);
+    words_o[DroopTh1]       = 32'(shadow.droop.droop_th1);
+    words_o[DroopTh2]       = 32'(shadow.droop.droop_th2);
+    words_o[DroopHyst1]     = 32'(shadow.droop.droop_hyst1);
+    words_o[DroopHyst2]     = 32'(shadow.droop.droop_hyst2);
+    words_o[DroopHold]      = 32'(shadow.droop.droop_hold);
+    words_o[DroopLevel]     = 32'(shadow.actuator.droop_level);
+    words_o[CodeValidMin]   = 32'(shadow.droop.code_valid_min);
+    words_o[CodeValidMax]   = 32'(shadow.droop.code_valid_max);
+    words_o[FaultTime]      = 32'(shadow.droop.fault_time);
+    words_o[StuckTime]      = 32'(shadow.droop.stuck_time);
+    words_o[FaultClearTime] = 32'(shadow.droop.fault_clear_time);
+    words_o[FaultLevel]     = 32'(shadow.actuator.fault_level);
 
     for (int unsigned e = 0; e < NUM_EVENTS; e++) begin
-      words_o[EstOffset+e]   = 32'(shadow.est_offset[e]);
-      words_o[EstScale+e]    = 32'(shadow.est_scale[e]);
-      words_o[EstWeight+e]   = 32'(shadow.est_weight[e]);
-      words_o[BlameWeight+e] = 32'(shadow.blame_weight[e]);
+      words_o[EstOffset+e]   = 32'(shadow.model.est_offset[e]);
+      words_o[EstScale+e]    = 32'(shadow.model.est_scale[e]);
+      words_o[EstWeight+e]   = 32'(shadow.model.est_weight[e]);
+      words_o[BlameWeight+e] = 32'(shadow.estimator.blame_weight[e]);
     end
-    words_o[EstBias]     = 32'(shadow.est_bias);
-    words_o[RateScale]   = 32'(shadow.rate_scale);
-    words_o[IssueEvent]  = 32'(shadow.issue_event);
-    words_o[CapTolShift] = 32'(shadow.cap_tol_shift);
+    words_o[EstBias]     = 32'(shadow.model.est_bias);
+    words_o[RateScale]   = 32'(shadow.ramp.rate_scale);
+    words_o[IssueEvent]  = 32'(shadow.estimator.issue_event);
+    words_o[CapTolShift] = 32'(shadow.estimator.cap_tol_shift);
     for (int unsigned e = 0; e < LeakEntries; e++) begin
-      words_o[LeakTable+e] = 32'(shadow.leak_table[e/LEAK_POINTS][e%LEAK_POINTS]);
+      words_o[LeakTable+e] = 32'(shadow.estimator.leak_table[e/LEAK_POINTS][e%LEAK_POINTS]);
     end
-    words_o[LeakVBase]  = 32'(shadow.leak_v_base);
-    words_o[LeakVShift] = 32'(shadow.leak_v_shift);
-    words_o[LeakTBase]  = 32'(shadow.leak_t_base);
-    words_o[LeakTShift] = 32'(shadow.leak_t_shift);
+    words_o[LeakVBase]  = 32'(shadow.estimator.leak_v_base);
+    words_o[LeakVShift] = 32'(shadow.estimator.leak_v_shift);
+    words_o[LeakTBase]  = 32'(shadow.estimator.leak_t_base);
+    words_o[LeakTShift] = 32'(shadow.estimator.leak_t_shift);
 
-    words_o[CalGainMin]    = 32'(shadow.cal_gain_min);
-    words_o[CalGainMax]    = 32'(shadow.cal_gain_max);
-    words_o[CalGainStep]   = 32'(shadow.cal_gain_step);
-    words_o[CalOffsetMax]  = 32'(shadow.cal_offset_max);
-    words_o[CalOffsetStep] = 32'(shadow.cal_offset_step);
-    words_o[CalSettle]     = 32'(shadow.cal_settle);
+    words_o[CalGainMin]    = 32'(shadow.calibration.cal_gain_min);
+    words_o[CalGainMax]    = 32'(shadow.calibration.cal_gain_max);
+    words_o[CalGainStep]   = 32'(shadow.calibration.cal_gain_step);
+    words_o[CalOffsetMax]  = 32'(shadow.calibration.cal_offset_max);
+    words_o[CalOffsetStep] = 32'(shadow.calibration.cal_offset_step);
+    words_o[CalSettle]     = 32'(shadow.calibration.cal_settle);
 
-    words_o[Pl1Limit] = 32'(shadow.pl1_limit);
-    words_o[Pl2Limit] = 32'(shadow.pl2_limit);
-    words_o[Reserve]  = 32'(shadow.reserve);
-    words_o[Pl1Shift] = 32'(shadow.pl1_shift);
-    words_o[Pl2Shift] = 32'(shadow.pl2_shift);
-    words_o[Pl1Kp]    = 32'(shadow.pl1_kp);
-    words_o[Pl1Ki]    = 32'(shadow.pl1_ki);
-    words_o[Pl2Kp]    = 32'(shadow.pl2_kp);
-    words_o[Pl2Ki]    = 32'(shadow.pl2_ki);
+    words_o[Pl1Limit] = 32'(shadow.limit.pl1_limit);
+    words_o[Pl2Limit] = 32'(shadow.limit.pl2_limit);
+    words_o[Reserve]  = 32'(shadow.limit.reserve);
+    words_o[Pl1Shift] = 32'(shadow.limit.pl1_shift);
+    words_o[Pl2Shift] = 32'(shadow.limit.pl2_shift);
+    words_o[Pl1Kp]    = 32'(shadow.limit.pl1_kp);
+    words_o[Pl1Ki]    = 32'(shadow.limit.pl1_ki);
+    words_o[Pl2Kp]    = 32'(shadow.limit.pl2_kp);
+    words_o[Pl2Ki]    = 32'(shadow.limit.pl2_ki);
     for (int unsigned r = 0; r < NUM_RAILS; r++) begin
-      words_o[RailCurrentLimit+r] = 32'(shadow.rail_current_limit[r]);
+      words_o[RailCurrentLimit+r] = 32'(shadow.limit.rail_current_limit[r]);
     end
-    words_o[RailKp]         = 32'(shadow.rail_kp);
-    words_o[RailKi]         = 32'(shadow.rail_ki);
-    words_o[RailBudgetMax]  = 32'(shadow.rail_budget_max);
-    words_o[TripLevel]      = 32'(shadow.trip_level);
-    words_o[TripStep]       = 32'(shadow.trip_step);
-    words_o[DropoutTimeout] = 32'(shadow.dropout_timeout);
-    words_o[RailMargin]     = 32'(shadow.rail_margin);
-    words_o[RailNominalVoltage] = 32'(shadow.rail_nominal_voltage);
-    words_o[RailModelA] = 32'(shadow.rail_model_a);
-    words_o[RailModelB] = 32'(shadow.rail_model_b);
-    words_o[RailAheadA] = 32'(shadow.rail_ahead_a);
-    words_o[RailAheadB] = 32'(shadow.rail_ahead_b);
-    words_o[RailAheadShift] = 32'(shadow.rail_ahead_shift);
-    words_o[RailLoadGain] = 32'(shadow.rail_load_gain);
-    words_o[RailLoadOffset] = 32'(shadow.rail_load_offset);
-    words_o[RailCorrectShift] = 32'(shadow.rail_correct_shift);
-    words_o[RailBiasShift] = 32'(shadow.rail_bias_shift);
-    words_o[RailRise] = 32'(shadow.rail_rise);
+    words_o[RailKp]             = 32'(shadow.rail.rail_kp);
+    words_o[RailKi]             = 32'(shadow.rail.rail_ki);
+    words_o[RailBudgetMax]      = 32'(shadow.rail.rail_budget_max);
+    words_o[TripLevel]          = 32'(shadow.rail.trip_level);
+    words_o[TripStep]           = 32'(shadow.rail.trip_step);
+    words_o[DropoutTimeout]     = 32'(shadow.limit.dropout_timeout);
+    words_o[RailMargin]         = 32'(shadow.rail.rail_margin);
+    words_o[RailNominalVoltage] = 32'(shadow.limit.rail_nominal_voltage);
+    words_o[RailModelA]         = 32'(shadow.rail.rail_model_a);
+    words_o[RailModelB]         = 32'(shadow.rail.rail_model_b);
+    words_o[RailAheadA]         = 32'(shadow.rail.rail_ahead_a);
+    words_o[RailAheadB]         = 32'(shadow.rail.rail_ahead_b);
+    words_o[RailAheadShift]     = 32'(shadow.rail.rail_ahead_shift);
+    words_o[RailLoadGain]       = 32'(shadow.rail.rail_load_gain);
+    words_o[RailLoadOffset]     = 32'(shadow.rail.rail_load_offset);
+    words_o[RailCorrectShift]   = 32'(shadow.rail.rail_correct_shift);
+    words_o[RailBiasShift]      = 32'(shadow.rail.rail_bias_shift);
+    words_o[RailRise]           = 32'(shadow.rail.rail_rise);
 
     for (int unsigned i = 0; i < NUM_SENSORS; i++) begin
-      words_o[SensorHotspot+i] = 32'(shadow.sensor_hotspot[i]);
+      words_o[SensorHotspot+i] = 32'(shadow.thermal.sensor_hotspot[i]);
     end
-    words_o[SensorEnable]     = shadow.sensor_enable[LowSensors-1:0];
-    words_o[SensorEnable+1]   = 32'(shadow.sensor_enable[NUM_SENSORS-1:LowSensors]);
-    words_o[TempValidMin]     = 32'(shadow.temp_valid_min);
-    words_o[TempValidMax]     = 32'(shadow.temp_valid_max);
-    words_o[TempStaleTime]    = 32'(shadow.temp_stale_time);
-    words_o[ThermalLimit]     = 32'(shadow.thermal_limit);
-    words_o[ThermalMargin]    = 32'(shadow.thermal_margin);
-    words_o[CriticalLimit]    = 32'(shadow.critical_limit);
-    words_o[ThermalKp]        = 32'(shadow.thermal_kp);
-    words_o[ThermalKi]        = 32'(shadow.thermal_ki);
-    words_o[HotspotSafeLevel] = 32'(shadow.hotspot_safe_level);
-    words_o[EmergencyLevel]   = 32'(shadow.emergency_level);
+    words_o[SensorEnable]     = shadow.thermal.sensor_enable[LowSensors-1:0];
+    words_o[SensorEnable+1]   = 32'(shadow.thermal.sensor_enable[NUM_SENSORS-1:LowSensors]);
+    words_o[TempValidMin]     = 32'(shadow.thermal.temp_valid_min);
+    words_o[TempValidMax]     = 32'(shadow.thermal.temp_valid_max);
+    words_o[TempStaleTime]    = 32'(shadow.thermal.temp_stale_time);
+    words_o[ThermalLimit]     = 32'(shadow.thermal.thermal_limit);
+    words_o[ThermalMargin]    = 32'(shadow.thermal.thermal_margin);
+    words_o[CriticalLimit]    = 32'(shadow.thermal.critical_limit);
+    words_o[ThermalKp]        = 32'(shadow.thermal.thermal_kp);
+    words_o[ThermalKi]        = 32'(shadow.thermal.thermal_ki);
+    words_o[HotspotSafeLevel] = 32'(shadow.thermal.hotspot_safe_level);
+    words_o[EmergencyLevel]   = 32'(shadow.actuator.emergency_level);
 
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
-      words_o[CorePart+c]     = 32'(shadow.core_part[c]);
-      words_o[PstateTarget+c] = 32'(shadow.pstate_target[c]);
+      words_o[CorePart+c]     = 32'(shadow.partition.core_part[c]);
+      words_o[PstateTarget+c] = 32'(shadow.actuator.pstate_target[c]);
     end
-    words_o[PartEnable] = 32'(shadow.part_enable);
+    words_o[PartEnable] = 32'(shadow.partition.part_enable);
     for (int unsigned p = 0; p < NUM_PARTS; p++) begin
-      words_o[PartWeight+p]    = 32'(shadow.part_weight[p]);
-      words_o[PartMin+p]       = 32'(shadow.part_min[p]);
-      words_o[PartCap+p]       = 32'(shadow.part_cap[p]);
-      words_o[PartAllowance+p] = 32'(shadow.part_allowance[p]);
+      words_o[PartWeight+p]    = 32'(shadow.partition.part_weight[p]);
+      words_o[PartMin+p]       = 32'(shadow.partition.part_min[p]);
+      words_o[PartCap+p]       = 32'(shadow.partition.part_cap[p]);
+      words_o[PartAllowance+p] = 32'(shadow.ramp.part_allowance[p]);
     end
 
-    words_o[RampStep]            = 32'(shadow.ramp_step);
-    words_o[RampHeadroom]        = 32'(shadow.ramp_headroom);
-    words_o[CoreRateLimit]       = 32'(shadow.core_rate_limit);
-    words_o[Stagger]             = 32'(shadow.stagger);
-    words_o[BlameCount]          = 32'(shadow.blame_count);
-    words_o[BlameIntervals]      = 32'(shadow.blame_intervals);
-    words_o[PenaltyShift]        = 32'(shadow.penalty_shift);
-    words_o[PenaltyIntervals]    = 32'(shadow.penalty_intervals);
+    words_o[RampStep]         = 32'(shadow.ramp.ramp_step);
+    words_o[RampHeadroom]     = 32'(shadow.ramp.ramp_headroom);
+    words_o[CoreRateLimit]    = 32'(shadow.ramp.core_rate_limit);
+    words_o[Stagger]          = 32'(shadow.actuator.stagger);
+    words_o[BlameCount]       = 32'(shadow.ramp.blame_count);
+    words_o[BlameIntervals]   = 32'(shadow.ramp.blame_intervals);
+    words_o[PenaltyShift]     = 32'(shadow.ramp.penalty_shift);
+    words_o[PenaltyIntervals] = 32'(shadow.ramp.penalty_intervals);
 
-    words_o[PstateLevel]         = 32'(shadow.pstate_level);
-    words_o[PstateDownIntervals] = 32'(shadow.pstate_down_intervals);
-    words_o[PstateUpIntervals]   = 32'(shadow.pstate_up_intervals);
-    words_o[PstateTimeout]       = 32'(shadow.pstate_timeout);
+    words_o[PstateLevel]         = 32'(shadow.actuator.pstate_level);
+    words_o[PstateDownIntervals] = 32'(shadow.actuator.pstate_down_intervals);
+    words_o[PstateUpIntervals]   = 32'(shadow.actuator.pstate_up_intervals);
+    words_o[PstateTimeout]       = 32'(shadow.actuator.pstate_timeout);
   end
 
   assign shadow_o = shadow;

@@ -2,17 +2,14 @@
 module hrt_droop_agent
   import hrt_pkg::*;
 #(
-    parameter type cfg_t = hrt_cfg_t
+    parameter type cfg_t = hrt_droop_cfg_t
 ) (
     input  logic                                   clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the droop fields of the configuration are used here
-    /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                                   cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [           CODE_W-1:0] code_i,
     input  logic           [CORES_PER_CLUSTER-2:0] sib_deep_i,
     input  logic           [CORES_PER_CLUSTER-2:0] sib_shallow_i,

@@ -2,14 +2,26 @@
 module hrt_limit_controller
   import hrt_pkg::*;
 #(
-    parameter type cfg_t       = hrt_cfg_t,
+    parameter type rail_cfg_t  = hrt_rail_cfg_t,
     parameter type vr_sample_t = hrt_vr_sample_t
 ) (
     input  logic                                                clk_i,
     input  logic                                                rst_ni,
-    // Only the limit fields of the configuration are used here, and pre_t0 is not needed
+    // Every limit field but the nominal rail voltage, which only the commit check reads
+    input  power_t                                              pl1_limit_i,
+    input  power_t                                              pl2_limit_i,
+    input  power_t                                              reserve_i,
+    input  logic            [          3:0]                     pl1_shift_i,
+    input  logic            [          3:0]                     pl2_shift_i,
+    input  gain_t                                               pl1_kp_i,
+    input  gain_t                                               pl1_ki_i,
+    input  gain_t                                               pl2_kp_i,
+    input  gain_t                                               pl2_ki_i,
+    input  logic            [NUM_RAILS-1:0][     CURRENT_W-1:0] rail_current_limit_i,
+    input  logic            [          7:0]                     dropout_timeout_i,
+    input  rail_cfg_t                                           rail_cfg_i,
+    // pre_t0 is not needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                                                cfg_i,
     input  hrt_seq_t                                            seq_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  vr_sample_t      [NUM_RAILS-1:0]                     vr_i,
@@ -53,7 +65,7 @@ module hrt_limit_controller
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .t0_i             (seq_i.t0),
-        .dropout_timeout_i(cfg_i.dropout_timeout),
+        .dropout_timeout_i(dropout_timeout_i),
         .vr_i             (vr_i[r]),
         .sample_o         (sample[r]),
         .power_valid_o    (rail_power_valid[r]),
@@ -67,12 +79,12 @@ module hrt_limit_controller
 
     /* verilator lint_off PINCONNECTEMPTY */
     hrt_rail_guard #(
-        .cfg_t    (cfg_t),
-        .RailIndex(r)
+        .cfg_t(rail_cfg_t)
     ) u_rail_guard (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
-        .cfg_i           (cfg_i),
+        .cfg_i           (rail_cfg_i),
+        .current_limit_i (rail_current_limit_i[r]),
         .core_alloc_i    (core_alloc_i[FirstCore+:CORES_PER_RAIL]),
         .t0_i            (seq_i.t0),
         .sample_valid_i  (sample[r].valid),
@@ -101,15 +113,15 @@ module hrt_limit_controller
       .rst_ni            (rst_ni),
       .start_i           (seq_i.start[STAGE_LIMITS]),
       .abort_i           (seq_i.abort),
-      .pl1_limit_i       (cfg_i.pl1_limit),
-      .pl2_limit_i       (cfg_i.pl2_limit),
-      .reserve_i         (cfg_i.reserve),
-      .pl1_shift_i       (cfg_i.pl1_shift),
-      .pl2_shift_i       (cfg_i.pl2_shift),
-      .pl1_kp_i          (cfg_i.pl1_kp),
-      .pl1_ki_i          (cfg_i.pl1_ki),
-      .pl2_kp_i          (cfg_i.pl2_kp),
-      .pl2_ki_i          (cfg_i.pl2_ki),
+      .pl1_limit_i       (pl1_limit_i),
+      .pl2_limit_i       (pl2_limit_i),
+      .reserve_i         (reserve_i),
+      .pl1_shift_i       (pl1_shift_i),
+      .pl2_shift_i       (pl2_shift_i),
+      .pl1_kp_i          (pl1_kp_i),
+      .pl1_ki_i          (pl1_ki_i),
+      .pl2_kp_i          (pl2_kp_i),
+      .pl2_ki_i          (pl2_ki_i),
       .rail_power_valid_i(rail_power_valid),
       .rail_power_i      (rail_power_o),
       .dropout_i         (dropout_o),

@@ -2,7 +2,6 @@
 module hrt_monitor
   import hrt_pkg::*;
 #(
-    parameter type cfg_t = hrt_cfg_t,
     parameter type win_t = hrt_win_t
 ) (
     input  logic                                             clk_i,
@@ -10,10 +9,6 @@ module hrt_monitor
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                             rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // The monitor has no configuration fields of its own
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                                             cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  win_t                                             win_i,
     input  hrt_seq_t                                         seq_i,
     input  hrt_regbus_req_t                                  reg_req_i,

@@ -382,116 +382,19 @@ package hrt_pkg;
     logic [15:0]                               pstate_timeout;
   } hrt_actuator_cfg_t;
 
+  // Configuration set, one member per unit
   typedef struct packed {
-    // Sequencer
-    interval_t                                 interval;
-    logic [NUM_STAGES-1:0][WD_LIMIT_W-1:0]     wd_limit;       // indexed by stage_e
-
-    // Droop agents
-    logic [CODE_W-1:0]                         droop_th1;
-    logic [CODE_W-1:0]                         droop_th2;
-    logic [CODE_W-1:0]                         droop_hyst1;
-    logic [CODE_W-1:0]                         droop_hyst2;
-    logic [7:0]                                droop_hold;
-    level_t                                    droop_level;
-    logic [CODE_W-1:0]                         code_valid_min;
-    logic [CODE_W-1:0]                         code_valid_max;
-    logic [15:0]                               fault_time;
-    logic [15:0]                               stuck_time;
-    logic [15:0]                               fault_clear_time;
-    level_t                                    fault_level;
-
-    // Estimator
-    logic [NUM_EVENTS-1:0][COUNT_W-1:0]        est_offset;
-    logic [NUM_EVENTS-1:0][EST_SCALE_W-1:0]    est_scale;
-    logic [NUM_EVENTS-1:0][EST_WEIGHT_W-1:0]   est_weight;
-    logic [EST_BIAS_W-1:0]                     est_bias;
-    logic [RATE_SCALE_W-1:0]                   rate_scale;
-    logic [EVENT_IDX_W-1:0]                    issue_event;
-    logic [2:0]                                cap_tol_shift;
-    logic [NUM_EVENTS-1:0][BLAME_WEIGHT_W-1:0] blame_weight;
-    logic [LEAK_POINTS-1:0][LEAK_POINTS-1:0][POWER_W-1:0] leak_table;  // [temperature][voltage]
-    logic [VOLTAGE_W-1:0]                      leak_v_base;
-    logic [LEAK_SHIFT_W-1:0]                   leak_v_shift;
-    temp_t                                     leak_t_base;
-    logic [LEAK_SHIFT_W-1:0]                   leak_t_shift;
-
-    // Calibration
-    gain_t                                     cal_gain_min;
-    gain_t                                     cal_gain_max;
-    gain_t                                     cal_gain_step;
-    power_t                                    cal_offset_max;  // symmetric range
-    power_t                                    cal_offset_step;
-    logic [CAL_SETTLE_W-1:0]                   cal_settle;  // windows skipped from a load change
-
-    // Limits
-    power_t                                    pl1_limit;
-    power_t                                    pl2_limit;
-    power_t                                    reserve;
-    logic [3:0]                                pl1_shift;       // EMA alpha 2^-k per sample
-    logic [3:0]                                pl2_shift;
-    gain_t                                     pl1_kp;
-    gain_t                                     pl1_ki;
-    gain_t                                     pl2_kp;
-    gain_t                                     pl2_ki;
-    logic [NUM_RAILS-1:0][CURRENT_W-1:0]       rail_current_limit;
-    gain_t                                     rail_kp;
-    gain_t                                     rail_ki;
-    power_t                                    rail_budget_max;
-    level_t                                    trip_level;
-    level_t                                    trip_step;
-    logic [7:0]                                dropout_timeout;
-    logic [CURRENT_W-1:0]                      rail_margin;      // setpoint below each rail limit
-    logic [VOLTAGE_W-1:0]                      rail_nominal_voltage;
-    logic [RAIL_COEF_W-1:0]                    rail_model_a;     // UQ0.16 per model step
-    logic [RAIL_COEF_W-1:0]                    rail_model_b;
-    logic [RAIL_COEF_W-1:0]                    rail_ahead_a;     // UQ0.16 per look-ahead step
-    logic [RAIL_COEF_W-1:0]                    rail_ahead_b;
-    logic [1:0]                                rail_ahead_shift; // look-ahead step 2^n model steps
-    logic [RAIL_COEF_W-1:0]                    rail_load_gain;   // UQ8.8 current codes per activity
-    logic [CURRENT_W-1:0]                      rail_load_offset;
-    logic [2:0]                                rail_correct_shift;
-    logic [2:0]                                rail_bias_shift;
-    power_t                                    rail_rise;        // rail budget above rail power
-
-    // Thermal
-    logic [NUM_SENSORS-1:0][HOTSPOT_IDX_W-1:0] sensor_hotspot;
-    logic [NUM_SENSORS-1:0]                    sensor_enable;
-    temp_t                                     temp_valid_min;
-    temp_t                                     temp_valid_max;
-    logic [15:0]                               temp_stale_time;
-    temp_t                                     thermal_limit;
-    temp_t                                     thermal_margin;
-    temp_t                                     critical_limit;
-    gain_t                                     thermal_kp;
-    gain_t                                     thermal_ki;
-    level_t                                    hotspot_safe_level;
-    level_t                                    emergency_level;
-
-    // Partitions
-    logic [NUM_CORES-1:0][PART_IDX_W-1:0]      core_part;
-    logic [NUM_PARTS-1:0]                      part_enable;
-    logic [NUM_PARTS-1:0][PART_WEIGHT_W-1:0]   part_weight;
-    logic [NUM_PARTS-1:0][POWER_W-1:0]         part_min;
-    logic [NUM_PARTS-1:0][POWER_W-1:0]         part_cap;
-    logic [NUM_PARTS-1:0][ALLOWANCE_W-1:0]     part_allowance;
-
-    // Ramp and droop blame
-    logic [STEP_W-1:0]                         ramp_step;
-    logic [3:0]                                ramp_headroom;
-    logic [3:0]                                core_rate_limit;
-    logic [7:0]                                stagger;
-    logic [3:0]                                blame_count;
-    logic [3:0]                                blame_intervals;
-    logic [1:0]                                penalty_shift;
-    logic [7:0]                                penalty_intervals;
-
-    // P-state
-    logic [NUM_CORES-1:0][PSTATE_W-1:0]        pstate_target;
-    level_t                                    pstate_level;
-    logic [3:0]                                pstate_down_intervals;
-    logic [3:0]                                pstate_up_intervals;
-    logic [15:0]                               pstate_timeout;
+    hrt_sequencer_cfg_t   sequencer;
+    hrt_droop_cfg_t       droop;
+    hrt_estimator_cfg_t   estimator;
+    hrt_model_cfg_t       model;
+    hrt_calibration_cfg_t calibration;
+    hrt_limit_cfg_t       limit;
+    hrt_rail_cfg_t        rail;
+    hrt_thermal_cfg_t     thermal;
+    hrt_partition_cfg_t   partition;
+    hrt_ramp_cfg_t        ramp;
+    hrt_actuator_cfg_t    actuator;
   } hrt_cfg_t;
 
   // SEQUENCING
@@ -505,8 +408,8 @@ package hrt_pkg;
   // INTER-UNIT STRUCTS
   typedef struct packed {
     logic    stretch;       // clock-stretch request
-    logic    throttle;      // droop throttle request at cfg.droop_level
-    logic    fault;         // sensor faulted, requesting cfg.fault_level
+    logic    throttle;      // droop throttle request at cfg.actuator.droop_level
+    logic    fault;         // sensor faulted, requesting cfg.actuator.fault_level
     logic    droop_event;   // own threshold 2 crossing, one-cycle pulse
     logic    deep;          // registered threshold 2 compare, to siblings
     logic    shallow;       // registered threshold 1 compare, to siblings

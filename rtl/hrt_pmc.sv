@@ -36,7 +36,13 @@ module hrt_pmc
   );
 
   // SHARED STATE
+  // Each unit takes the members of cfg it reads, with their types taken from
+  // cfg_t. The active model member is read only by the window set copy inside
+  // the configuration unit, and the active nominal rail voltage by no unit,
+  // since the commit check reads the shadow one.
+  /* verilator lint_off UNUSEDSIGNAL */
   cfg_t            cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
   win_t            win;
   hrt_seq_t        seq;
   hrt_status_t     status;
@@ -150,11 +156,11 @@ module hrt_pmc
     localparam int unsigned Sib2 = Base + ((Lane + 3) % CORES_PER_CLUSTER);
 
     hrt_droop_agent #(
-      .cfg_t(cfg_t)
+      .cfg_t(type(cfg.droop))
     ) u_droop_agent (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
-      .cfg_i        (cfg),
+      .cfg_i        (cfg.droop),
       .code_i       (sensor_code[core]),
       .sib_deep_i   ({droop[Sib2].deep, droop[Sib1].deep, droop[Sib0].deep}),
       .sib_shallow_i({droop[Sib2].shallow, droop[Sib1].shallow, droop[Sib0].shallow}),
@@ -167,11 +173,11 @@ module hrt_pmc
 
   // SEQUENCER
   hrt_sequencer #(
-    .cfg_t(cfg_t)
+    .cfg_t(type(cfg.sequencer))
   ) u_sequencer (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
-    .cfg_i           (cfg),
+    .cfg_i           (cfg.sequencer),
     .done_i          (stage_done),
     .thermal_done_i  (thermal_done),
     .seq_o           (seq),
@@ -205,12 +211,12 @@ module hrt_pmc
 
   // ACTIVITY ESTIMATOR
   hrt_activity_estimator #(
-    .cfg_t(cfg_t),
+    .cfg_t(type(cfg.estimator)),
     .win_t(win_t)
   ) u_activity_estimator (
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
-    .cfg_i             (cfg),
+    .cfg_i             (cfg.estimator),
     .win_i             (win),
     .seq_i             (seq),
     .events_i          (core_events),
@@ -228,11 +234,11 @@ module hrt_pmc
 
   // CALIBRATION
   hrt_calibration #(
-    .cfg_t(cfg_t)
+    .cfg_t(type(cfg.calibration))
   ) u_calibration (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
-    .cfg_i          (cfg),
+    .cfg_i          (cfg.calibration),
     .seq_i          (seq),
     .est_i          (core_est),
     .rail_energy_i  (rail_energy),
@@ -246,49 +252,60 @@ module hrt_pmc
 
   // LIMIT CONTROLLER
   hrt_limit_controller #(
-    .cfg_t      (cfg_t),
+    .rail_cfg_t (type(cfg.rail)),
     .vr_sample_t(vr_sample_t)
   ) u_limit_controller (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .cfg_i           (cfg),
-    .seq_i           (seq),
-    .vr_i            (vr_i),
-    .rail_estimate_i (rail_estimate),
-    .withheld_i      (withheld),
-    .rail_limited_i  (rail_limited),
-    .core_alloc_i    (core_alloc),
-    .guard_level_i   (guard_level),
-    .slow_level_i    (slow_level),
-    .activity_i      (activity),
-    .trip_level_o    (trip_level),
-    .live_above_o    (live_above),
-    .package_budget_o(package_budget),
-    .pl1_budget_o    (pl1_budget),
-    .pl2_budget_o    (pl2_budget),
-    .rail_budget_o   (rail_budget),
-    .pl1_power_o     (pl1_power),
-    .pl2_power_o     (pl2_power),
-    .rail_power_o    (rail_power),
-    .rail_voltage_o  (rail_voltage),
-    .rail_energy_o   (rail_energy),
-    .rail_samples_o  (rail_samples),
-    .rail_dropped_o  (rail_dropped),
-    .dropout_o       (dropout),
-    .rail_trip_o     (rail_trip),
-    .rail_guard_o    (rail_guard),
-    .binding_o       (binding),
-    .done_o          (stage_done[STAGE_LIMITS])
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .pl1_limit_i         (cfg.limit.pl1_limit),
+    .pl2_limit_i         (cfg.limit.pl2_limit),
+    .reserve_i           (cfg.limit.reserve),
+    .pl1_shift_i         (cfg.limit.pl1_shift),
+    .pl2_shift_i         (cfg.limit.pl2_shift),
+    .pl1_kp_i            (cfg.limit.pl1_kp),
+    .pl1_ki_i            (cfg.limit.pl1_ki),
+    .pl2_kp_i            (cfg.limit.pl2_kp),
+    .pl2_ki_i            (cfg.limit.pl2_ki),
+    .rail_current_limit_i(cfg.limit.rail_current_limit),
+    .dropout_timeout_i   (cfg.limit.dropout_timeout),
+    .rail_cfg_i          (cfg.rail),
+    .seq_i               (seq),
+    .vr_i                (vr_i),
+    .rail_estimate_i     (rail_estimate),
+    .withheld_i          (withheld),
+    .rail_limited_i      (rail_limited),
+    .core_alloc_i        (core_alloc),
+    .guard_level_i       (guard_level),
+    .slow_level_i        (slow_level),
+    .activity_i          (activity),
+    .trip_level_o        (trip_level),
+    .live_above_o        (live_above),
+    .package_budget_o    (package_budget),
+    .pl1_budget_o        (pl1_budget),
+    .pl2_budget_o        (pl2_budget),
+    .rail_budget_o       (rail_budget),
+    .pl1_power_o         (pl1_power),
+    .pl2_power_o         (pl2_power),
+    .rail_power_o        (rail_power),
+    .rail_voltage_o      (rail_voltage),
+    .rail_energy_o       (rail_energy),
+    .rail_samples_o      (rail_samples),
+    .rail_dropped_o      (rail_dropped),
+    .dropout_o           (dropout),
+    .rail_trip_o         (rail_trip),
+    .rail_guard_o        (rail_guard),
+    .binding_o           (binding),
+    .done_o              (stage_done[STAGE_LIMITS])
   );
 
   // THERMAL LIMITER
   hrt_thermal_limiter #(
-    .cfg_t  (cfg_t),
+    .cfg_t  (type(cfg.thermal)),
     .therm_t(therm_t)
   ) u_thermal_limiter (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
-    .cfg_i            (cfg),
+    .cfg_i            (cfg.thermal),
     .seq_i            (seq),
     .therm_i          (therm_i),
     .core_alloc_i     (core_alloc),
@@ -305,11 +322,11 @@ module hrt_pmc
 
   // ALLOCATOR
   hrt_allocator #(
-    .cfg_t(cfg_t)
+    .cfg_t(type(cfg.partition))
   ) u_allocator (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
-    .cfg_i           (cfg),
+    .cfg_i           (cfg.partition),
     .seq_i           (seq),
     .est_i           (core_est),
     .package_budget_i(package_budget),
@@ -324,11 +341,13 @@ module hrt_pmc
 
   // ACTUATOR
   hrt_actuator #(
-    .cfg_t(cfg_t)
+    .cfg_t(type(cfg.actuator))
   ) u_actuator (
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
-    .cfg_i             (cfg),
+    .cfg_i             (cfg.actuator),
+    .core_part_i       (cfg.partition.core_part),
+    .part_enable_i     (cfg.partition.part_enable),
     .seq_i             (seq),
     .emergency_i       (emergency_i),
     .droop_i           (droop),
@@ -359,12 +378,14 @@ module hrt_pmc
 
   // RAMP LIMITER
   hrt_ramp_limiter #(
-    .cfg_t(cfg_t),
+    .cfg_t(type(cfg.ramp)),
     .win_t(win_t)
   ) u_ramp_limiter (
     .clk_i         (clk_i),
     .rst_ni        (rst_n),
-    .cfg_i         (cfg),
+    .cfg_i         (cfg.ramp),
+    .core_part_i   (cfg.partition.core_part),
+    .part_enable_i (cfg.partition.part_enable),
     .win_i         (win),
     .seq_i         (seq),
     .est_i         (core_est),
@@ -415,12 +436,10 @@ module hrt_pmc
   end
 
   hrt_monitor #(
-    .cfg_t(cfg_t),
     .win_t(win_t)
   ) u_monitor (
     .clk_i         (clk_i),
     .rst_ni        (rst_n),
-    .cfg_i         (cfg),
     .win_i         (win),
     .seq_i         (seq),
     .reg_req_i     (mon_req),

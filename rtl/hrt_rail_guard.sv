@@ -2,17 +2,17 @@
 module hrt_rail_guard
   import hrt_pkg::*;
 #(
-    parameter type         cfg_t     = hrt_cfg_t,
-    parameter int unsigned RailIndex = 0
+    parameter type cfg_t = hrt_rail_cfg_t
 ) (
     input  logic                                                 clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                                 rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the rail fields of the configuration are used here
-    /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                                                 cfg_i,
+    input  logic            [     CURRENT_W-1:0]                 current_limit_i,   // this rail's limit
+    // Only the guaranteed portion and the above bit of each allocation are used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hrt_core_alloc_t [CORES_PER_RAIL-1:0]                 core_alloc_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                                 t0_i,
@@ -238,7 +238,7 @@ module hrt_rail_guard
   state_t                               peak_final;
   state_t                               limit_state;
 
-  assign current_limit = cfg_i.rail_current_limit[RailIndex];
+  assign current_limit = current_limit_i;
   assign ahead_busy = (phase_q > phase_t'(PhaseAhead)) && (phase_q <= phase_t'(PhaseAheadLast));
   assign model_multiply = (phase_q == phase_t'(PhaseMultiply));
   assign ahead_multiply = ahead_busy && (ahead_sub_q == 2'd0);

@@ -1,17 +1,18 @@
 // Droop blame: rise in activity per rail, serialized charges and allowance penalties.
 module hrt_ramp_blame
   import hrt_pkg::*;
-#(
-    parameter type cfg_t = hrt_cfg_t
-) (
+(
     input  logic                                            clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the blame fields and t0 are used here
+    input  logic           [ NUM_CORES-1:0][PART_IDX_W-1:0] core_part_i,
+    input  logic           [           3:0]                 blame_count_i,
+    input  logic           [           3:0]                 blame_intervals_i,
+    input  logic           [           7:0]                 penalty_intervals_i,
+    // Only t0 of the sequence is used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                                            cfg_i,
     input  hrt_seq_t                                        seq_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [ NUM_CORES-1:0][ACTIVITY_W-1:0] activity_i,
@@ -116,7 +117,7 @@ module hrt_ramp_blame
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
       blame_part[core] = leader_rose[core/CORES_PER_RAIL]
-                       ? cfg_i.core_part[leader[core/CORES_PER_RAIL]] : cfg_i.core_part[core];
+                       ? core_part_i[leader[core/CORES_PER_RAIL]] : core_part_i[core];
     end
   end
 
@@ -208,7 +209,7 @@ module hrt_ramp_blame
   logic  [ NUM_PARTS-1:0][  WindowSumW-1:0]               older_sum;
   logic  [ NUM_PARTS-1:0][  WindowSumW-1:0]               older_sum_q;
   logic  [ NUM_PARTS-1:0]                                 cut_q;  // history cleared last cycle
-  logic  [$bits(cfg_i.blame_intervals)-1:0]              intervals_q;
+  logic  [$bits(blame_intervals_i)-1:0]                   intervals_q;
   logic  [ NUM_PARTS-1:0]                                 charged;
   logic  [ NUM_PARTS-1:0][    HistoryW-1:0]               present;
   logic  [WindowSumW-1:0]                                 window_older;
@@ -230,8 +231,8 @@ module hrt_ramp_blame
   assign window_older  = cut_q[charge_part_o] ? '0 : older_sum_q[charge_part_o];
   assign window_sum    = window_older + WindowSumW'(history[charge_part_o][0]);
   assign threshold_hit = charge_valid_o
-                      && (window_sum + 1'b1 >= WindowSumW'(cfg_i.blame_count))
-                      && cfg_i.penalty_intervals != '0;
+                      && (window_sum + 1'b1 >= WindowSumW'(blame_count_i))
+                      && penalty_intervals_i != '0;
   assign cut_starts = threshold_hit && !penalized_o[charge_part_o];
 
   always_comb begin
@@ -250,7 +251,7 @@ module hrt_ramp_blame
       cut_q       <= '0;
       intervals_q <= '0;
     end else begin
-      intervals_q <= cfg_i.blame_intervals;
+      intervals_q <= blame_intervals_i;
       older_sum_q <= older_sum;
       cut_q       <= charged & {NUM_PARTS{threshold_hit}};
     end
@@ -274,7 +275,7 @@ module hrt_ramp_blame
         end
 
         if (charged[part] && threshold_hit) begin
-          penalty_left[part] <= cfg_i.penalty_intervals;
+          penalty_left[part] <= penalty_intervals_i;
           penalty_o[part]    <= cut_starts;
         end else if (seq_i.t0 && penalty_left[part] != '0) begin
           penalty_left[part] <= penalty_left[part] - 1'b1;
@@ -311,7 +312,7 @@ module hrt_ramp_blame
   always_comb begin
     window_direct = '0;
     for (int depth = 0; depth < HistoryDepth; depth++) begin
-      if (depth == 0 || depth < int'(cfg_i.blame_intervals)) begin
+      if (depth == 0 || depth < int'(blame_intervals_i)) begin
         window_direct += WindowSumW'(history[charge_part_o][depth]);
       end
     end

@@ -2,35 +2,34 @@
 module hrt_ramp_grant
   import hrt_pkg::*;
   import hrt_ramp_pkg::*;
-#(
-    parameter type cfg_t = hrt_cfg_t
-) (
-    input  logic                             clk_i,
+(
+    input  logic                                              clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                             rst_ni,
+    input  logic                                              rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the partition fields and the rate limit are used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                             cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                             abort_i,
-    input  level_t [          NUM_CORES-1:0] slow_level_i,
-    input  level_t [          NUM_CORES-1:0] target_level_i,
-    input  logic   [          NUM_CORES-1:0] cap_limited_i,
-    input  logic   [          NUM_PARTS-1:0] penalized_i,
-    input  step_t                            budget_i,
-    input  logic                             caps_i,
-    input  logic                             pass1_i,
-    input  logic                             pool_i,
-    input  logic                             pass2_i,
-    input  logic                             finish_i,
-    output logic   [         CORE_IDX_W-1:0] pass_step_o,
-    output logic   [$clog2(NUM_CORES/2)-1:0] pair_step_o,
-    output logic                             pair_busy_o,
-    output level_t [          NUM_CORES-1:0] grant_o,
-    output step_t  [          NUM_CORES-1:0] prefix_o,
-    output logic                             cut_o
+    input  logic   [          NUM_CORES-1:0][ PART_IDX_W-1:0] core_part_i,
+    input  logic   [          NUM_PARTS-1:0]                  part_enable_i,
+    input  logic   [                    3:0]                  core_rate_limit_i,
+    input  logic   [          NUM_PARTS-1:0][ALLOWANCE_W-1:0] part_allowance_i,
+    input  logic   [                    1:0]                  penalty_shift_i,
+    input  logic                                              abort_i,
+    input  level_t [          NUM_CORES-1:0]                  slow_level_i,
+    input  level_t [          NUM_CORES-1:0]                  target_level_i,
+    input  logic   [          NUM_CORES-1:0]                  cap_limited_i,
+    input  logic   [          NUM_PARTS-1:0]                  penalized_i,
+    input  step_t                                             budget_i,
+    input  logic                                              caps_i,
+    input  logic                                              pass1_i,
+    input  logic                                              pool_i,
+    input  logic                                              pass2_i,
+    input  logic                                              finish_i,
+    output logic   [         CORE_IDX_W-1:0]                  pass_step_o,
+    output logic   [$clog2(NUM_CORES/2)-1:0]                  pair_step_o,
+    output logic                                              pair_busy_o,
+    output level_t [          NUM_CORES-1:0]                  grant_o,
+    output step_t  [          NUM_CORES-1:0]                  prefix_o,
+    output logic                                              cut_o
 );
 
   localparam int unsigned PoolW = ALLOWANCE_W + PART_IDX_W;
@@ -54,8 +53,8 @@ module hrt_ramp_grant
       core_part   <= '0;
       part_enable <= '0;
     end else begin
-      core_part   <= cfg_i.core_part;
-      part_enable <= cfg_i.part_enable;
+      core_part   <= core_part_i;
+      part_enable <= part_enable_i;
     end
   end
 
@@ -94,7 +93,7 @@ module hrt_ramp_grant
       room_start[core] = '0;
       if (cap_limited_i[core] && slow_level_i[core] > target_level_i[core]) begin
         automatic level_t gap = slow_level_i[core] - target_level_i[core];
-        room_start[core] = (gap > cfg_i.core_rate_limit) ? cfg_i.core_rate_limit : gap;
+        room_start[core] = (gap > core_rate_limit_i) ? core_rate_limit_i : gap;
       end
     end
   end
@@ -168,7 +167,7 @@ module hrt_ramp_grant
     pool_t [NUM_PARTS-1:0] term;
     term = '0;
     for (int part = 0; part < NUM_PARTS; part++) begin
-      if (cfg_i.part_enable[part]) begin
+      if (part_enable_i[part]) begin
         term[part] = pool_t'(allowance_left[part]);
       end
     end
@@ -199,8 +198,8 @@ module hrt_ramp_grant
         grant <= '0;
         for (int part = 0; part < NUM_PARTS; part++) begin
           allowance_left[part] <= penalized_i[part]
-                                ? cfg_i.part_allowance[part] >> cfg_i.penalty_shift
-                                : cfg_i.part_allowance[part];
+                                ? part_allowance_i[part] >> penalty_shift_i
+                                : part_allowance_i[part];
         end
         pointer_next <= pointer;
       end
@@ -303,7 +302,7 @@ module hrt_ramp_grant
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core_checks
     a_grant_within_rate :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      finish_i |-> grant[core] <= cfg_i.core_rate_limit);
+      finish_i |-> grant[core] <= core_rate_limit_i);
   end
 `endif
 

@@ -3,7 +3,7 @@ module hrt_ramp_limiter
   import hrt_pkg::*;
   import hrt_ramp_pkg::*;
 #(
-    parameter type cfg_t = hrt_cfg_t,
+    parameter type cfg_t = hrt_ramp_cfg_t,
     parameter type win_t = hrt_win_t
 ) (
     input  logic                                            clk_i,
@@ -11,9 +11,11 @@ module hrt_ramp_limiter
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the ramp and partition fields are used here, and only the scale of the window set
-    /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                                            cfg_i,
+    input  logic           [ NUM_CORES-1:0][PART_IDX_W-1:0] core_part_i,
+    input  logic           [ NUM_PARTS-1:0]                 part_enable_i,
+    // Only the scale of the window set is used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  win_t                                            win_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  hrt_seq_t                                        seq_i,
@@ -188,29 +190,31 @@ module hrt_ramp_limiter
   step_t  [NUM_CORES-1:0] prefix;
   logic                   ramp_cut;
 
-  hrt_ramp_grant #(
-      .cfg_t(cfg_t)
-  ) u_grant (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cfg_i         (cfg_i),
-      .abort_i       (seq_i.abort),
-      .slow_level_i  (slow_level_i),
-      .target_level_i(target_level_i),
-      .cap_limited_i (cap_limited),
-      .penalized_i   (penalized_o),
-      .budget_i      (ramp_budget),
-      .caps_i        (ramp_caps),
-      .pass1_i       (state == RAMP_PASS1),
-      .pool_i        (state == RAMP_POOL),
-      .pass2_i       (state == RAMP_PASS2),
-      .finish_i      (ramp_finish),
-      .pass_step_o   (pass_step),
-      .pair_step_o   (pair_step),
-      .pair_busy_o   (pair_busy),
-      .grant_o       (grant),
-      .prefix_o      (prefix),
-      .cut_o         (ramp_cut)
+  hrt_ramp_grant u_grant (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .core_part_i      (core_part_i),
+      .part_enable_i    (part_enable_i),
+      .core_rate_limit_i(cfg_i.core_rate_limit),
+      .part_allowance_i (cfg_i.part_allowance),
+      .penalty_shift_i  (cfg_i.penalty_shift),
+      .abort_i          (seq_i.abort),
+      .slow_level_i     (slow_level_i),
+      .target_level_i   (target_level_i),
+      .cap_limited_i    (cap_limited),
+      .penalized_i      (penalized_o),
+      .budget_i         (ramp_budget),
+      .caps_i           (ramp_caps),
+      .pass1_i          (state == RAMP_PASS1),
+      .pool_i           (state == RAMP_POOL),
+      .pass2_i          (state == RAMP_PASS2),
+      .finish_i         (ramp_finish),
+      .pass_step_o      (pass_step),
+      .pair_step_o      (pair_step),
+      .pair_busy_o      (pair_busy),
+      .grant_o          (grant),
+      .prefix_o         (prefix),
+      .cut_o            (ramp_cut)
   );
 
   // BOUNDARY CLAMP AND DELIVERY
@@ -254,20 +258,21 @@ module hrt_ramp_limiter
   end
 
   // DROOP BLAME
-  hrt_ramp_blame #(
-      .cfg_t(cfg_t)
-  ) u_blame (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cfg_i         (cfg_i),
-      .seq_i         (seq_i),
-      .activity_i    (activity_i),
-      .droop_i       (droop_i),
-      .charge_valid_o(charge_valid_o),
-      .charge_part_o (charge_part_o),
-      .blamed_part_o (blamed_part_o),
-      .penalized_o   (penalized_o),
-      .penalty_o     (penalty_o)
+  hrt_ramp_blame u_blame (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .core_part_i        (core_part_i),
+      .blame_count_i      (cfg_i.blame_count),
+      .blame_intervals_i  (cfg_i.blame_intervals),
+      .penalty_intervals_i(cfg_i.penalty_intervals),
+      .seq_i              (seq_i),
+      .activity_i         (activity_i),
+      .droop_i            (droop_i),
+      .charge_valid_o     (charge_valid_o),
+      .charge_part_o      (charge_part_o),
+      .blamed_part_o      (blamed_part_o),
+      .penalized_o        (penalized_o),
+      .penalty_o          (penalty_o)
   );
 
   // ASSERTIONS

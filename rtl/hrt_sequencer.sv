@@ -2,17 +2,14 @@
 module hrt_sequencer
   import hrt_pkg::*;
 #(
-    parameter type cfg_t = hrt_cfg_t
+    parameter type cfg_t = hrt_sequencer_cfg_t
 ) (
     input  logic                                      clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                      rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the interval and the watchdog limits are used here
-    /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                                      cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic     [NUM_STAGES-1:0]                 done_i,
     input  logic                                      thermal_done_i,
     output hrt_seq_t                                  seq_o,

@@ -2,7 +2,7 @@
 module hrt_thermal_limiter
   import hrt_pkg::*;
 #(
-    parameter type cfg_t   = hrt_cfg_t,
+    parameter type cfg_t   = hrt_thermal_cfg_t,
     parameter type therm_t = hrt_therm_sample_t
 ) (
     input  logic                               clk_i,
@@ -10,9 +10,9 @@ module hrt_thermal_limiter
     /* verilator lint_off SYNCASYNCNET */
     input  logic                               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the thermal fields of the configuration are used here, and pre_t0 is not needed
-    /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                               cfg_i,
+    // pre_t0 and the other stage starts are not needed
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hrt_seq_t                           seq_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  therm_t                             therm_i,
