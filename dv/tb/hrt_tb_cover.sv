@@ -40,13 +40,13 @@ module hrt_tb_cover
   logic                                              window_seen_q;
   logic                                              counter_at_max;
 
-  assign idle_bound = COUNT_W'((3 * 32'(cfg_i.interval)) >> 3);
+  assign idle_bound = COUNT_W'((3 * 32'(cfg_i.sequencer.interval)) >> 3);
 
   always_comb begin
     counter_at_max = 1'b0;
     for (int c = 0; c < NUM_CORES; c++) begin
-      rose[c]     = count_q[c][cfg_i.issue_event] > issued_last_q[c];
-      idle_now[c] = count_q[c][cfg_i.issue_event] < idle_bound;
+      rose[c]     = count_q[c][cfg_i.estimator.issue_event] > issued_last_q[c];
+      idle_now[c] = count_q[c][cfg_i.estimator.issue_event] < idle_bound;
       for (int e = 0; e < NUM_EVENTS; e++) begin
         if (count_q[c][e] == COUNT_W'(CountMax)) counter_at_max = 1'b1;
       end
@@ -72,7 +72,7 @@ module hrt_tb_cover
         end
       end
       if (seq_i.t0) begin
-        for (int c = 0; c < NUM_CORES; c++) issued_last_q[c] <= count_q[c][cfg_i.issue_event];
+        for (int c = 0; c < NUM_CORES; c++) issued_last_q[c] <= count_q[c][cfg_i.estimator.issue_event];
         idle_last_q   <= idle_now;
         window_seen_q <= 1'b1;
       end
@@ -100,15 +100,15 @@ module hrt_tb_cover
   always_comb begin
     deleted_throttled = 1'b0;
     for (int c = 0; c < NUM_CORES; c++) begin
-      if (cfg_last_q.part_enable[cfg_last_q.core_part[c]] && !cfg_i.part_enable[cfg_i.core_part[c]]
+      if (cfg_last_q.partition.part_enable[cfg_last_q.partition.core_part[c]] && !cfg_i.partition.part_enable[cfg_i.partition.core_part[c]]
           && throttled_last_q[c]) begin
         deleted_throttled = 1'b1;
       end
     end
   end
 
-  assign interval_and_weights = (cfg_i.interval != cfg_last_q.interval)
-      && (cfg_i.est_weight != cfg_last_q.est_weight);
+  assign interval_and_weights = (cfg_i.sequencer.interval != cfg_last_q.sequencer.interval)
+      && (cfg_i.model.est_weight != cfg_last_q.model.est_weight);
 
   // DROOP IN A BUDGET THROTTLE
   logic droop_in_throttle;
@@ -156,7 +156,7 @@ module hrt_tb_cover
     at_cap    = 1'b0;
     on_lambda = 1'b0;
     for (int p = 0; p < NUM_PARTS; p++) begin
-      if (cfg_i.part_enable[p] && (alloc_lo_i[p] < alloc_hi_i[p])) begin
+      if (cfg_i.partition.part_enable[p] && (alloc_lo_i[p] < alloc_hi_i[p])) begin
         if ((share_i[p] == alloc_lo_i[p]) && (alloc_lo_i[p] != '0)) at_floor = 1'b1;
         if (share_i[p] == alloc_hi_i[p]) at_cap = 1'b1;
         if ((share_i[p] > alloc_lo_i[p]) && (share_i[p] < alloc_hi_i[p])) on_lambda = 1'b1;
@@ -236,7 +236,7 @@ module hrt_tb_cover
 
   cover_binding_pl1 :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    seq_i.t0 && (binding_i == 2'd0) && (status_i.package_budget < cfg_i.pl1_limit));
+    seq_i.t0 && (binding_i == 2'd0) && (status_i.package_budget < cfg_i.limit.pl1_limit));
 
   cover_binding_rail :
   cover property (@(posedge clk_i) disable iff (!rst_ni) seq_i.t0 && (binding_i == 2'd2));

@@ -2,13 +2,13 @@
 module hrt_formal_hold
   import hrt_pkg::*;
 (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input hrt_cfg_t                         cfg_i,
-    input logic     [           CODE_W-1:0] code_i,
-    input logic     [CORES_PER_CLUSTER-2:0] sib_deep_i,
-    input logic     [CORES_PER_CLUSTER-2:0] sib_shallow_i,
-    input logic     [CORES_PER_CLUSTER-2:0] sib_changed_i
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input hrt_droop_cfg_t                         cfg_i,
+    input logic           [           CODE_W-1:0] code_i,
+    input logic           [CORES_PER_CLUSTER-2:0] sib_deep_i,
+    input logic           [CORES_PER_CLUSTER-2:0] sib_shallow_i,
+    input logic           [CORES_PER_CLUSTER-2:0] sib_changed_i
 );
 
   localparam int unsigned HoldMin = 8;
@@ -21,7 +21,7 @@ module hrt_formal_hold
   hrt_droop_rsp_t rsp;
 
   hrt_droop_agent #(
-      .cfg_t(hrt_cfg_t)
+      .cfg_t(hrt_droop_cfg_t)
   ) u_agent (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -4,15 +4,15 @@ module tb_hrt_formal_hold;
 
   localparam int Cycles = 200_000;
 
-  logic                             clk;
-  logic                             rst_n;
-  hrt_cfg_t                         cfg;
-  logic     [           CODE_W-1:0] code;
-  logic     [CORES_PER_CLUSTER-2:0] sib_deep;
-  logic     [CORES_PER_CLUSTER-2:0] sib_shallow;
-  logic     [CORES_PER_CLUSTER-2:0] sib_changed;
-  int                               releases;
-  int                               deep_codes;
+  logic                                   clk;
+  logic                                   rst_n;
+  hrt_droop_cfg_t                         cfg;
+  logic           [           CODE_W-1:0] code;
+  logic           [CORES_PER_CLUSTER-2:0] sib_deep;
+  logic           [CORES_PER_CLUSTER-2:0] sib_shallow;
+  logic           [CORES_PER_CLUSTER-2:0] sib_changed;
+  int                                     releases;
+  int                                     deep_codes;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;

@@ -46,7 +46,6 @@ module hrt_formal_monitor
   hrt_monitor u_mon (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .cfg_i         ('0),
       .win_i         (win_i),
       .seq_i         (seq_i),
       .reg_req_i     (reg_req_i),

@@ -4,7 +4,9 @@ module hrt_formal_ramp
 (
     input logic                                            clk_i,
     input logic                                            rst_ni,
-    input hrt_cfg_t                                        cfg_i,
+    input hrt_ramp_cfg_t                                   cfg_i,
+    input logic           [ NUM_CORES-1:0][PART_IDX_W-1:0] core_part_i,
+    input logic           [ NUM_PARTS-1:0]                 part_enable_i,
     input hrt_win_t                                        win_i,
     input hrt_seq_t                                        seq_i,
     input hrt_core_est_t  [ NUM_CORES-1:0]                 est_i,
@@ -44,12 +46,14 @@ module hrt_formal_ramp
   logic                                  done;
 
   hrt_ramp_limiter #(
-      .cfg_t(hrt_cfg_t),
+      .cfg_t(hrt_ramp_cfg_t),
       .win_t(hrt_win_t)
   ) u_ramp (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .cfg_i         (cfg_i),
+      .core_part_i   (core_part_i),
+      .part_enable_i (part_enable_i),
       .win_i         (win_i),
       .seq_i         (seq_i),
       .est_i         (est_i),

@@ -18,12 +18,12 @@ module hrt_formal_sequencer
   // formal front end cannot reach a member of a local enum through the hierarchy.
   localparam logic SeqRun = 1'b1;
 
-  hrt_cfg_t                                  cfg;
-  hrt_seq_t                                  seq;
-  logic                                      watchdog;
-  logic     [           2:0]                 watchdog_stage;
-  logic     [NUM_STAGES-1:0][WD_LIMIT_W-1:0] stage_cycles;
-  logic     [          31:0]                 interval_count;
+  hrt_sequencer_cfg_t                                  cfg;
+  hrt_seq_t                                            seq;
+  logic                                                watchdog;
+  logic               [           2:0]                 watchdog_stage;
+  logic               [NUM_STAGES-1:0][WD_LIMIT_W-1:0] stage_cycles;
+  logic               [          31:0]                 interval_count;
 
   always_comb begin
     cfg          = '0;
@@ -32,7 +32,7 @@ module hrt_formal_sequencer
   end
 
   hrt_sequencer #(
-      .cfg_t(hrt_cfg_t)
+      .cfg_t(hrt_sequencer_cfg_t)
   ) u_sequencer (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

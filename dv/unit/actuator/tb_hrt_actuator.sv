@@ -43,11 +43,13 @@ module tb_hrt_actuator;
   always #5 clk = ~clk;
 
   hrt_actuator #(
-      .cfg_t(hrt_cfg_t)
+      .cfg_t(hrt_actuator_cfg_t)
   ) dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
-      .cfg_i            (cfg),
+      .cfg_i            (cfg.actuator),
+      .core_part_i      (cfg.partition.core_part),
+      .part_enable_i    (cfg.partition.part_enable),
       .seq_i            (seq),
       .emergency_i      (emergency_in),
       .droop_i          (droop),
@@ -222,9 +224,9 @@ module tb_hrt_actuator;
         int down;
         hr = m_high_flag[c] ? (m_high_run[c] < 15 ? m_high_run[c] + 1 : 15) : 0;
         zr = m_relief_flag[c] ? (m_relief_run[c] < 15 ? m_relief_run[c] + 1 : 15) : 0;
-        fw = int'(cfg.pstate_target[c]);
-        down = hr >= imax(int'(cfg.pstate_down_intervals), 1) && m_pcurrent[c] != 7;
-        if (!down && fw <= m_pcurrent[c] && zr >= imax(int'(cfg.pstate_up_intervals), 1)
+        fw = int'(cfg.actuator.pstate_target[c]);
+        down = hr >= imax(int'(cfg.actuator.pstate_down_intervals), 1) && m_pcurrent[c] != 7;
+        if (!down && fw <= m_pcurrent[c] && zr >= imax(int'(cfg.actuator.pstate_up_intervals), 1)
             && m_pcurrent[c] > fw && m_level[c] != 15) begin
           issue_up[c] = 1;
         end
@@ -233,8 +235,8 @@ module tb_hrt_actuator;
     end
 
     emergency_active = m_sync2 || critical;
-    emergency_level = emergency_active ? int'(cfg.emergency_level) : 0;
-    stagger = (cfg.stagger == 0) ? 1 : int'(cfg.stagger);
+    emergency_level = emergency_active ? int'(cfg.actuator.emergency_level) : 0;
+    stagger = (cfg.actuator.stagger == 0) ? 1 : int'(cfg.actuator.stagger);
 
     // Grant application this cycle
     apply_core = -1;
@@ -254,10 +256,10 @@ module tb_hrt_actuator;
       int fault_level;
       int source;
       int park;
-      fault_level = droop[c].fault ? int'(cfg.fault_level) : 0;
+      fault_level = droop[c].fault ? int'(cfg.actuator.fault_level) : 0;
       source = imax(
           imax(
-              droop[c].throttle ? int'(cfg.droop_level) : 0, fault_level
+              droop[c].throttle ? int'(cfg.actuator.droop_level) : 0, fault_level
           ),
           imax(
               int'(trip[c]), emergency_level)
@@ -275,7 +277,7 @@ module tb_hrt_actuator;
       end
       if (raise_valid) lv = imax(lv, int'(raise_level[c]));
       next_level[c] = imax(lv, source);
-      park = cfg.part_enable[cfg.core_part[c]] ? 0 : 15;
+      park = cfg.partition.part_enable[cfg.partition.core_part[c]] ? 0 : 15;
       // Rail and hotspot levels cap the demand at most one level below the guard level
       begin
         int shared;
@@ -321,11 +323,11 @@ module tb_hrt_actuator;
       int high;
       int relief;
       int timeout_next;
-      high = m_target[c] >= int'(cfg.pstate_level);
+      high = m_target[c] >= int'(cfg.actuator.pstate_level);
       relief = (16 - m_target[c]) * (8 - m_pcurrent[c])
-             >= (19 - int'(cfg.pstate_level)) * (9 - m_pcurrent[c]);
+             >= (19 - int'(cfg.actuator.pstate_level)) * (9 - m_pcurrent[c]);
       pstate_before[c] = m_pcurrent[c];
-      timeout_next = m_pvalid[c] && !ack[c] && (m_wait[c] + 1 == int'(cfg.pstate_timeout));
+      timeout_next = m_pvalid[c] && !ack[c] && (m_wait[c] + 1 == int'(cfg.actuator.pstate_timeout));
       if (m_pvalid[c]) begin
         if (ack[c]) begin
           m_pvalid[c]   = 0;
@@ -343,16 +345,16 @@ module tb_hrt_actuator;
         int req;
         hr   = m_high_flag[c] ? (m_high_run[c] < 15 ? m_high_run[c] + 1 : 15) : 0;
         zr   = m_relief_flag[c] ? (m_relief_run[c] < 15 ? m_relief_run[c] + 1 : 15) : 0;
-        fw   = int'(cfg.pstate_target[c]);
+        fw   = int'(cfg.actuator.pstate_target[c]);
         // the request decision reads the state before this edge's acknowledge
         cur  = pstate_before[c];
         req  = 0;
         want = cur;
-        if ((hr >= imax(int'(cfg.pstate_down_intervals), 1) && cur != 7) || fw > cur) begin
+        if ((hr >= imax(int'(cfg.actuator.pstate_down_intervals), 1) && cur != 7) || fw > cur) begin
           req  = 1;
-          want = cur + ((hr >= imax(int'(cfg.pstate_down_intervals), 1) && cur != 7) ? 1 : 0);
+          want = cur + ((hr >= imax(int'(cfg.actuator.pstate_down_intervals), 1) && cur != 7) ? 1 : 0);
           if (fw > want) want = fw;
-        end else if (zr >= imax(int'(cfg.pstate_up_intervals), 1) && cur > fw
+        end else if (zr >= imax(int'(cfg.actuator.pstate_up_intervals), 1) && cur > fw
                      && m_level[c] != 15) begin
           req  = 1;
           want = cur - 1;
@@ -540,15 +542,15 @@ module tb_hrt_actuator;
   function automatic hrt_cfg_t default_cfg();
     hrt_cfg_t c;
     c = '0;
-    c.droop_level = 4'd8;
-    c.fault_level = 4'd12;
-    c.emergency_level = 4'd15;
-    c.part_enable = 8'h01;
-    c.stagger = 8'd1;
-    c.pstate_level = 4'd12;
-    c.pstate_down_intervals = 4'd4;
-    c.pstate_up_intervals = 4'd4;
-    c.pstate_timeout = 16'd1024;
+    c.actuator.droop_level = 4'd8;
+    c.actuator.fault_level = 4'd12;
+    c.actuator.emergency_level = 4'd15;
+    c.partition.part_enable = 8'h01;
+    c.actuator.stagger = 8'd1;
+    c.actuator.pstate_level = 4'd12;
+    c.actuator.pstate_down_intervals = 4'd4;
+    c.actuator.pstate_up_intervals = 4'd4;
+    c.actuator.pstate_timeout = 16'd1024;
     return c;
   endfunction
 
@@ -660,7 +662,7 @@ module tb_hrt_actuator;
     hrt_cfg_t c;
     start_case("grants");
     c = default_cfg();
-    c.stagger = 8'd3;
+    c.actuator.stagger = 8'd3;
     do_reset(c);
     run_stage_x();
     // Grants of 5 levels, latched before t0, applied from core 0 at t0 + 3c
@@ -691,7 +693,7 @@ module tb_hrt_actuator;
       fail($sformatf("raise with grant gave %0d, expected 12", throttle[0]));
     // Stagger 255 in a 600-cycle interval: only cores 0 to 2 get theirs
     c = cfg;
-    c.stagger = 8'd255;
+    c.actuator.stagger = 8'd255;
     cfg = c;
     tick(300);
     grant_valid = 1'b1;
@@ -716,8 +718,8 @@ module tb_hrt_actuator;
     int t_done;
     start_case("stage_x");
     c = default_cfg();
-    c.part_enable = 8'b0000_0101;
-    for (int core = 0; core < N; core++) c.core_part[core] = 3'(core % 4);
+    c.partition.part_enable = 8'b0000_0101;
+    for (int core = 0; core < N; core++) c.partition.core_part[core] = 3'(core % 4);
     do_reset(c);
     for (int round = 0; round < 40; round++) begin
       for (int core = 0; core < N; core++) begin
@@ -780,7 +782,7 @@ module tb_hrt_actuator;
     for (int core = 0; core < N; core++) begin
       int g = core % 16;
       int expected = (g == 0) ? 0 : g - 1;
-      if (core == 5) expected = (expected > int'(c.fault_level)) ? expected : int'(c.fault_level);
+      if (core == 5) expected = (expected > int'(c.actuator.fault_level)) ? expected : int'(c.actuator.fault_level);
       if (guard[core] !== level_t'(g)) fail($sformatf("core %0d guard %0d, expected %0d", core,
                                                       guard[core], g));
       if (nonbudget[core] !== level_t'(expected)) begin
@@ -802,9 +804,9 @@ module tb_hrt_actuator;
     hrt_cfg_t c;
     start_case("pstate");
     c = default_cfg();
-    c.pstate_down_intervals = 4'd2;
-    c.pstate_up_intervals = 4'd3;
-    c.pstate_timeout = 16'd40;
+    c.actuator.pstate_down_intervals = 4'd2;
+    c.actuator.pstate_up_intervals = 4'd3;
+    c.actuator.pstate_timeout = 16'd40;
     do_reset(c);
     // Level 15 after reset: steps down, acknowledged after 10 cycles
     for (int interval = 0; interval < 12; interval++) begin
@@ -817,7 +819,7 @@ module tb_hrt_actuator;
     end
     // Firmware target slower than current goes straight out
     c = cfg;
-    c.pstate_target[3] = 3'd7;
+    c.actuator.pstate_target[3] = 3'd7;
     cfg = c;
     tick(560);
     seq.t0 = 1'b1;
@@ -827,7 +829,7 @@ module tb_hrt_actuator;
     ack = '0;
     // Open the cores and walk back toward target 0 except core 3
     c = cfg;
-    c.pstate_target[3] = 3'd0;
+    c.actuator.pstate_target[3] = 3'd0;
     cfg = c;
     run_stage_x();
     for (int interval = 0; interval < 30; interval++) begin
@@ -856,10 +858,10 @@ module tb_hrt_actuator;
   function automatic hrt_cfg_t step_cfg();
     hrt_cfg_t c;
     c = default_cfg();
-    c.pstate_down_intervals = 4'd15;
-    c.pstate_up_intervals = 4'd1;
-    c.pstate_timeout = 16'd0;
-    for (int core = 0; core < N; core++) c.pstate_target[core] = 3'd7;
+    c.actuator.pstate_down_intervals = 4'd15;
+    c.actuator.pstate_up_intervals = 4'd1;
+    c.actuator.pstate_timeout = 16'd0;
+    for (int core = 0; core < N; core++) c.actuator.pstate_target[core] = 3'd7;
     return c;
   endfunction
 
@@ -879,14 +881,14 @@ module tb_hrt_actuator;
   task automatic hold_pstates();
     hrt_cfg_t c;
     c = cfg;
-    for (int core = 0; core < N; core++) c.pstate_target[core] = pcurrent[core];
+    for (int core = 0; core < N; core++) c.actuator.pstate_target[core] = pcurrent[core];
     cfg = c;
   endtask
 
   task automatic release_pstates(int target);
     hrt_cfg_t c;
     c = cfg;
-    for (int core = 0; core < N; core++) c.pstate_target[core] = 3'(target);
+    for (int core = 0; core < N; core++) c.actuator.pstate_target[core] = 3'(target);
     cfg = c;
   endtask
 
@@ -1060,7 +1062,7 @@ module tb_hrt_actuator;
     start_case($sformatf("random_%0d", seed));
     void'($urandom(seed));
     c = default_cfg();
-    c.stagger = 8'd2;
+    c.actuator.stagger = 8'd2;
     do_reset(c);
     interval = 520;
     phase = 0;
@@ -1072,19 +1074,19 @@ module tb_hrt_actuator;
         seq.t0 = 1'b1;
         if ($urandom_range(0, 3) == 0) begin
           c = cfg;
-          c.stagger = 8'($urandom_range(0, 20));
-          c.droop_level = 4'($urandom_range(0, 15));
-          c.fault_level = 4'($urandom_range(0, 15));
-          c.emergency_level = 4'($urandom_range(8, 15));
-          c.part_enable = 8'($urandom_range(0, 255)) | 8'h01;
+          c.actuator.stagger = 8'($urandom_range(0, 20));
+          c.actuator.droop_level = 4'($urandom_range(0, 15));
+          c.actuator.fault_level = 4'($urandom_range(0, 15));
+          c.actuator.emergency_level = 4'($urandom_range(8, 15));
+          c.partition.part_enable = 8'($urandom_range(0, 255)) | 8'h01;
           for (int core = 0; core < N; core++) begin
-            c.core_part[core] = 3'($urandom_range(0, 7));
-            c.pstate_target[core] = 3'($urandom_range(0, 7));
+            c.partition.core_part[core] = 3'($urandom_range(0, 7));
+            c.actuator.pstate_target[core] = 3'($urandom_range(0, 7));
           end
-          c.pstate_level = 4'($urandom_range(4, 15));
-          c.pstate_down_intervals = 4'($urandom_range(0, 4));
-          c.pstate_up_intervals = 4'($urandom_range(0, 4));
-          c.pstate_timeout = 16'($urandom_range(0, 300));
+          c.actuator.pstate_level = 4'($urandom_range(4, 15));
+          c.actuator.pstate_down_intervals = 4'($urandom_range(0, 4));
+          c.actuator.pstate_up_intervals = 4'($urandom_range(0, 4));
+          c.actuator.pstate_timeout = 16'($urandom_range(0, 300));
           cfg = c;
         end
       end

@@ -21,11 +21,11 @@ module tb_hrt_allocator;
   logic                            done;
 
   hrt_allocator #(
-      .cfg_t(hrt_cfg_t)
+      .cfg_t(hrt_partition_cfg_t)
   ) dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
-      .cfg_i            (cfg),
+      .cfg_i            (cfg.partition),
       .seq_i            (seq),
       .est_i            (est),
       .package_budget_i (package_budget),
@@ -193,17 +193,17 @@ module tb_hrt_allocator;
   task automatic apply_inputs();
     cfg = '0;
     for (int c = 0; c < NUM_CORES; c++) begin
-      cfg.core_part[c] = PART_IDX_W'(core_part[c]);
+      cfg.partition.core_part[c] = PART_IDX_W'(core_part[c]);
       est[c]           = '0;
       est[c].demand    = power_t'(demand[c]);
       est[c].estimate  = power_t'($urandom);  // fields the allocator must ignore
       est[c].leak      = power_t'($urandom);
     end
     for (int p = 0; p < NUM_PARTS; p++) begin
-      cfg.part_enable[p] = enable[p];
-      cfg.part_weight[p] = PART_WEIGHT_W'(weight[p]);
-      cfg.part_min[p]    = power_t'(minimum[p]);
-      cfg.part_cap[p]    = power_t'(cap[p]);
+      cfg.partition.part_enable[p] = enable[p];
+      cfg.partition.part_weight[p] = PART_WEIGHT_W'(weight[p]);
+      cfg.partition.part_min[p]    = power_t'(minimum[p]);
+      cfg.partition.part_cap[p]    = power_t'(cap[p]);
     end
     package_budget = power_t'(budget);
     for (int r = 0; r < NUM_RAILS; r++) rail_budget[r] = power_t'(rail[r]);

@@ -32,11 +32,11 @@ module tb_hrt_droop_agent;
     localparam int Sib2 = (lane + 3) % Lanes;
 
     hrt_droop_agent #(
-        .cfg_t(hrt_cfg_t)
+        .cfg_t(hrt_droop_cfg_t)
     ) u_agent (
         .clk_i        (clk),
         .rst_ni       (rst_n),
-        .cfg_i        (cfg),
+        .cfg_i        (cfg.droop),
         .code_i       (code[lane]),
         .sib_deep_i   ({rsp[Sib2].deep, rsp[Sib1].deep, rsp[Sib0].deep}),
         .sib_shallow_i({rsp[Sib2].shallow, rsp[Sib1].shallow, rsp[Sib0].shallow}),
@@ -126,8 +126,8 @@ module tb_hrt_droop_agent;
 
       filtered = m.code;
       for (int i = 0; i < 3; i++) filtered = min_int(filtered, m.past[i]);
-      rel_deep    = min_int(int'(cfg.droop_th2) + int'(cfg.droop_hyst2), 255);
-      rel_shallow = min_int(int'(cfg.droop_th1) + int'(cfg.droop_hyst1), 255);
+      rel_deep    = min_int(int'(cfg.droop.droop_th2) + int'(cfg.droop.droop_hyst2), 255);
+      rel_shallow = min_int(int'(cfg.droop.droop_th1) + int'(cfg.droop.droop_hyst1), 255);
 
       sibling_deep    = 0;
       sibling_shallow = 0;
@@ -139,19 +139,19 @@ module tb_hrt_droop_agent;
       end
 
       // Sensor health
-      in_range = (m.code >= int'(cfg.code_valid_min)) && (m.code <= int'(cfg.code_valid_max));
+      in_range = (m.code >= int'(cfg.droop.code_valid_min)) && (m.code <= int'(cfg.droop.code_valid_max));
       changing = m.changed || (k - m.last_change) <= SpanCycles - 1;
       if (!m.fault) begin
-        to_fault = (k >= 1 && !in_range && m.out_run >= int'(cfg.fault_time)) ||
-                   (!m.changed && sibling_changed && m.stuck_run + 1 >= int'(cfg.stuck_time));
+        to_fault = (k >= 1 && !in_range && m.out_run >= int'(cfg.droop.fault_time)) ||
+                   (!m.changed && sibling_changed && m.stuck_run + 1 >= int'(cfg.droop.stuck_time));
       end else begin
-        to_fault = !(in_range && changing && m.clear_run + 1 >= int'(cfg.fault_clear_time));
+        to_fault = !(in_range && changing && m.clear_run + 1 >= int'(cfg.droop.fault_clear_time));
       end
 
       // Requests
-      raise[OwnStretch]     = !m.fault && (m.code < int'(cfg.droop_th2));
+      raise[OwnStretch]     = !m.fault && (m.code < int'(cfg.droop.droop_th2));
       raise[SibStretch]     = sibling_deep;
-      raise[OwnThrottle]    = !m.fault && (filtered < int'(cfg.droop_th1));
+      raise[OwnThrottle]    = !m.fault && (filtered < int'(cfg.droop.droop_th1));
       raise[SibThrottle]    = sibling_shallow;
       clear_ok[OwnStretch]  = m.fault || (m.code >= rel_deep);
       clear_ok[SibStretch]  = 1;
@@ -163,7 +163,7 @@ module tb_hrt_droop_agent;
         if (raise[r]) begin
           next[a].active[r]    = 1;
           next[a].raised_at[r] = k;
-          next[a].hold[r]      = int'(cfg.droop_hold);
+          next[a].hold[r]      = int'(cfg.droop.droop_hold);
         end else if (m.active[r] && clear_ok[r] && (k >= m.raised_at[r] + m.hold[r])) begin
           next[a].active[r] = 0;
         end
@@ -268,18 +268,18 @@ module tb_hrt_droop_agent;
   function automatic hrt_cfg_t default_cfg();
     hrt_cfg_t c;
     c                  = '0;
-    c.droop_th1        = 8'd96;
-    c.droop_th2        = 8'd64;
-    c.droop_hyst1      = 8'd8;
-    c.droop_hyst2      = 8'd8;
-    c.droop_hold       = 8'd255;
-    c.droop_level      = 4'd8;
-    c.code_valid_min   = 8'd16;
-    c.code_valid_max   = 8'd250;
-    c.fault_time       = 16'd1024;
-    c.stuck_time       = 16'd4096;
-    c.fault_clear_time = 16'd1024;
-    c.fault_level      = 4'd12;
+    c.droop.droop_th1        = 8'd96;
+    c.droop.droop_th2        = 8'd64;
+    c.droop.droop_hyst1      = 8'd8;
+    c.droop.droop_hyst2      = 8'd8;
+    c.droop.droop_hold       = 8'd255;
+    c.actuator.droop_level      = 4'd8;
+    c.droop.code_valid_min   = 8'd16;
+    c.droop.code_valid_max   = 8'd250;
+    c.droop.fault_time       = 16'd1024;
+    c.droop.stuck_time       = 16'd4096;
+    c.droop.fault_clear_time = 16'd1024;
+    c.actuator.fault_level      = 4'd12;
     return c;
   endfunction
 
@@ -369,8 +369,8 @@ module tb_hrt_droop_agent;
     tick();  // t+1, commit cycle
     code[1] = 8'd200;
     c = cfg;
-    c.droop_th2 = 8'd80;
-    c.droop_th1 = 8'd120;
+    c.droop.droop_th2 = 8'd80;
+    c.droop.droop_th1 = 8'd120;
     cfg = c;
     tick();  // t+2
     expect_bit("own stretch at t+2 after commit", rsp[1].stretch, 1'b1);
@@ -383,8 +383,8 @@ module tb_hrt_droop_agent;
     code[2] = 8'd70;
     tick();
     c = cfg;
-    c.droop_th2 = 8'd64;
-    c.droop_th1 = 8'd96;
+    c.droop.droop_th2 = 8'd64;
+    c.droop.droop_th1 = 8'd96;
     cfg = c;
     for (int i = 0; i < 40; i++) begin
       tick();
@@ -395,8 +395,8 @@ module tb_hrt_droop_agent;
     // A commit with the code above both old and new thresholds must not glitch
     tick(400);
     c = cfg;
-    c.droop_th2 = 8'd90;
-    c.droop_th1 = 8'd99;
+    c.droop.droop_th2 = 8'd90;
+    c.droop.droop_th1 = 8'd99;
     code[3] = 8'd100;
     tick();
     cfg = c;
@@ -412,7 +412,7 @@ module tb_hrt_droop_agent;
     hrt_cfg_t c;
     start_case("hysteresis");
     c = default_cfg();
-    c.droop_hold = 8'd8;
+    c.droop.droop_hold = 8'd8;
     reset_cluster(c);
     code[0] = 8'd40;
     tick();
@@ -447,7 +447,7 @@ module tb_hrt_droop_agent;
     int sib_first;
     start_case(name);
     c = default_cfg();
-    c.droop_hold = 8'(hold);
+    c.droop.droop_hold = 8'(hold);
     reset_cluster(c);
     code[0] = 8'd40;
     tick();
@@ -511,8 +511,8 @@ module tb_hrt_droop_agent;
     int fault_at;
     start_case("deep_long");
     c = default_cfg();
-    c.droop_hold = 8'd255;
-    c.fault_time = 16'd300;
+    c.droop.droop_hold = 8'd255;
+    c.droop.fault_time = 16'd300;
     reset_cluster(c);
     code[0]  = 8'd0;  // cycle t
     own_drop = -1;
@@ -543,8 +543,8 @@ module tb_hrt_droop_agent;
     int start;
     start_case("stuck_idle");
     c                  = default_cfg();
-    c.stuck_time       = 16'd50;
-    c.fault_clear_time = 16'd200;
+    c.droop.stuck_time       = 16'd50;
+    c.droop.fault_clear_time = 16'd200;
     reset_cluster(c);
     for (int i = 0; i < 3000; i++) begin
       tick();
@@ -588,8 +588,8 @@ module tb_hrt_droop_agent;
     hrt_cfg_t c;
     start_case("dead_sensor");
     c = default_cfg();
-    c.droop_hold = 8'd100;
-    c.fault_time = 16'd400;
+    c.droop.droop_hold = 8'd100;
+    c.droop.fault_time = 16'd400;
     cfg = c;
     for (int a = 0; a < Lanes; a++) code[a] = 8'd200;
     code[1] = 8'd0;
@@ -650,10 +650,10 @@ module tb_hrt_droop_agent;
     stretched = 0;
     void'($urandom(seed));
     c                  = default_cfg();
-    c.droop_hold       = 8'd12;
-    c.fault_time       = 16'd60;
-    c.stuck_time       = 16'd40;
-    c.fault_clear_time = 16'd30;
+    c.droop.droop_hold       = 8'd12;
+    c.droop.fault_time       = 16'd60;
+    c.droop.stuck_time       = 16'd40;
+    c.droop.fault_clear_time = 16'd30;
     reset_cluster(c);
     for (int a = 0; a < Lanes; a++) level[a] = 150;
     for (int i = 0; i < cycles; i++) begin
@@ -669,16 +669,16 @@ module tb_hrt_droop_agent;
       end
       if ($urandom_range(0, 299) == 0) begin
         c                  = cfg;
-        c.droop_th2        = 8'($urandom_range(20, 120));
-        c.droop_th1        = 8'(c.droop_th2 + $urandom_range(1, 60));
-        c.droop_hyst1      = 8'($urandom_range(0, 30));
-        c.droop_hyst2      = 8'($urandom_range(0, 30));
-        c.droop_hold       = 8'($urandom_range(8, 40));
-        c.fault_time       = 16'(c.droop_hold + $urandom_range(1, 80));
-        c.stuck_time       = 16'($urandom_range(1, 80));
-        c.fault_clear_time = 16'($urandom_range(0, 80));
-        c.code_valid_min   = 8'($urandom_range(0, 30));
-        c.code_valid_max   = 8'($urandom_range(220, 255));
+        c.droop.droop_th2        = 8'($urandom_range(20, 120));
+        c.droop.droop_th1        = 8'(c.droop.droop_th2 + $urandom_range(1, 60));
+        c.droop.droop_hyst1      = 8'($urandom_range(0, 30));
+        c.droop.droop_hyst2      = 8'($urandom_range(0, 30));
+        c.droop.droop_hold       = 8'($urandom_range(8, 40));
+        c.droop.fault_time       = 16'(c.droop.droop_hold + $urandom_range(1, 80));
+        c.droop.stuck_time       = 16'($urandom_range(1, 80));
+        c.droop.fault_clear_time = 16'($urandom_range(0, 80));
+        c.droop.code_valid_min   = 8'($urandom_range(0, 30));
+        c.droop.code_valid_max   = 8'($urandom_range(220, 255));
         cfg                = c;
       end
       if ($urandom_range(0, 9999) == 0) begin

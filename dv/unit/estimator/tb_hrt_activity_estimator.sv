@@ -26,12 +26,12 @@ module tb_hrt_activity_estimator;
   logic                                                          est_done;
 
   hrt_activity_estimator #(
-      .cfg_t(hrt_cfg_t),
+      .cfg_t(hrt_estimator_cfg_t),
       .win_t(hrt_win_t)
   ) u_estimator (
       .clk_i            (clk),
       .rst_ni           (rst_n),
-      .cfg_i            (cfg),
+      .cfg_i            (cfg.estimator),
       .win_i            (win),
       .seq_i            (seq),
       .events_i         (events),
@@ -58,11 +58,11 @@ module tb_hrt_activity_estimator;
   logic                                              cal_done;
 
   hrt_calibration #(
-      .cfg_t(hrt_cfg_t)
+      .cfg_t(hrt_calibration_cfg_t)
   ) u_calibration (
       .clk_i          (clk),
       .rst_ni         (rst_n),
-      .cfg_i          (cfg),
+      .cfg_i          (cfg.calibration),
       .seq_i          (seq),
       .est_i          (cal_est),
       .rail_energy_i  (rail_energy),
@@ -210,12 +210,12 @@ module tb_hrt_activity_estimator;
     real tf;
     real low;
     real high;
-    axis(w.voltage[cluster/2], cfg.leak_v_base, cfg.leak_v_shift, vi, vf);
-    axis(w.temp[cluster], cfg.leak_t_base, cfg.leak_t_shift, ti, tf);
+    axis(w.voltage[cluster/2], cfg.estimator.leak_v_base, cfg.estimator.leak_v_shift, vi, vf);
+    axis(w.temp[cluster], cfg.estimator.leak_t_base, cfg.estimator.leak_t_shift, ti, tf);
     vn = (vi == 7) ? 7 : vi + 1;
     tn = (ti == 7) ? 7 : ti + 1;
-    low  = real'(cfg.leak_table[ti][vi]) + (real'(cfg.leak_table[ti][vn]) - real'(cfg.leak_table[ti][vi])) * vf;
-    high = real'(cfg.leak_table[tn][vi]) + (real'(cfg.leak_table[tn][vn]) - real'(cfg.leak_table[tn][vi])) * vf;
+    low  = real'(cfg.estimator.leak_table[ti][vi]) + (real'(cfg.estimator.leak_table[ti][vn]) - real'(cfg.estimator.leak_table[ti][vi])) * vf;
+    high = real'(cfg.estimator.leak_table[tn][vi]) + (real'(cfg.estimator.leak_table[tn][vn]) - real'(cfg.estimator.leak_table[tn][vi])) * vf;
     return (low + (high - low) * tf) * PowerLsb;
   endfunction
 
@@ -276,7 +276,7 @@ module tb_hrt_activity_estimator;
       leak_cal = clip(gain * leak + real'(w.offset[rail]) * PowerLsb / 8.0, 0.0, PowerMaxW);
       dyn_cal = gain * dynamic;
       issued = counted(w.target[core][w.issue_event]);
-      cap = model_cap_limited(w.slots[core], issued, cfg.cap_tol_shift);
+      cap = model_cap_limited(w.slots[core], issued, cfg.estimator.cap_tol_shift);
       dyn_full = cap ?
           dyn_cal * ratio_limit(128.0 * real'(w.coeffs.interval) / real'(w.slots[core])) : dyn_cal;
       dyn_full = clip(dyn_full, 0.0, DynMaxW);
@@ -356,13 +356,13 @@ module tb_hrt_activity_estimator;
   task automatic random_table();
     for (int t = 0; t < LEAK_POINTS; t++) begin
       for (int v = 0; v < LEAK_POINTS; v++) begin
-        cfg.leak_table[t][v] = power_t'(rnd_range(0, (generator == GenFullRange) ? 1048575 : 1536));
+        cfg.estimator.leak_table[t][v] = power_t'(rnd_range(0, (generator == GenFullRange) ? 1048575 : 1536));
       end
     end
-    cfg.leak_v_base  = 12'(rnd_range(0, 1200));
-    cfg.leak_v_shift = 4'(rnd_range(4, 9));
-    cfg.leak_t_base  = temp_t'(rnd_range(0, 600));
-    cfg.leak_t_shift = 4'(rnd_range(3, 8));
+    cfg.estimator.leak_v_base  = 12'(rnd_range(0, 1200));
+    cfg.estimator.leak_v_shift = 4'(rnd_range(4, 9));
+    cfg.estimator.leak_t_base  = temp_t'(rnd_range(0, 600));
+    cfg.estimator.leak_t_shift = 4'(rnd_range(3, 8));
   endtask
 
   task automatic generate_window();
@@ -374,7 +374,7 @@ module tb_hrt_activity_estimator;
       default: length = int'(rnd_range(512, 4096));
     endcase
     current.length = length;
-    current.issue_event = cfg.issue_event;
+    current.issue_event = cfg.estimator.issue_event;
 
     // Coefficients
     for (int e = 0; e < NUM_EVENTS; e++) begin
@@ -424,9 +424,9 @@ module tb_hrt_activity_estimator;
         longint unsigned top;
         top = (3 * longint'(current.slots[core]) + 127) / 128;
         if (rnd_range(0, 3) != 0) begin
-          current.target[core][cfg.issue_event] = int'(top - rnd_range(0, top / 200));
+          current.target[core][cfg.estimator.issue_event] = int'(top - rnd_range(0, top / 200));
         end else begin
-          current.target[core][cfg.issue_event] = int'(rnd_range(0, top * 3 / 4));
+          current.target[core][cfg.estimator.issue_event] = int'(rnd_range(0, top * 3 / 4));
         end
       end
     end
@@ -437,7 +437,7 @@ module tb_hrt_activity_estimator;
     if (generator == GenRealistic) begin
       current.slots[30] = avail_t'(rnd_range(1, length / 2));
       current.slots[31] = '0;
-      current.target[30][cfg.issue_event] = int'((3 * longint'(current.slots[30]) + 127) / 128);
+      current.target[30][cfg.estimator.issue_event] = int'((3 * longint'(current.slots[30]) + 127) / 128);
     end
 
     // Rail and hotspot inputs for stage E
@@ -487,14 +487,14 @@ module tb_hrt_activity_estimator;
       int unsigned sum;
       sum = 0;
       for (int e = 0; e < NUM_EVENTS; e++) begin
-        sum += int'(events[core][e]) * int'(cfg.blame_weight[e]);
+        sum += int'(events[core][e]) * int'(cfg.estimator.blame_weight[e]);
       end
       activity_expect[core] = ACTIVITY_W'(sum);
       for (int e = 0; e < NUM_EVENTS; e++) begin
         if (t0) issue_model[core][e] = 0;
         issue_model[core][e] = counted(issue_model[core][e] + int'(events[core][e]));
       end
-      issue_expect[core] = issue_model[core][cfg.issue_event];
+      issue_expect[core] = issue_model[core][cfg.estimator.issue_event];
     end
     @(posedge clk);
     #1;
@@ -563,7 +563,7 @@ module tb_hrt_activity_estimator;
       seq.abort = (abort_at >= 0) && (cycle == start_cycle + abort_at);
       tick(cycle == 0, check && cycle == start_cycle);
       if (cycle == 0 && switch_issue_event >= 0) begin
-        cfg.issue_event = EVENT_IDX_W'(switch_issue_event);
+        cfg.estimator.issue_event = EVENT_IDX_W'(switch_issue_event);
         current.issue_event = switch_issue_event;
         switch_issue_event = -1;
       end
@@ -656,7 +656,7 @@ module tb_hrt_activity_estimator;
   endfunction
 
   function automatic bit window_quiet(input int rail, input longint sum);
-    return load_changed(rail, sum) ? (cfg.cal_settle == 0) : (settle[rail] == 0);
+    return load_changed(rail, sum) ? (cfg.calibration.cal_settle == 0) : (settle[rail] == 0);
   endfunction
 
   function automatic void advance_history(input int rail, input longint sum, input longint energy,
@@ -665,7 +665,7 @@ module tb_hrt_activity_estimator;
     bit keep;
     changed = load_changed(rail, sum);
     keep = window_quiet(rail, sum) && !dropped && samples != 0 && (energy >> POWER_W) < samples;
-    if (changed) settle[rail] = (cfg.cal_settle == 0) ? 0 : longint'(cfg.cal_settle) - 1;
+    if (changed) settle[rail] = (cfg.calibration.cal_settle == 0) ? 0 : longint'(cfg.calibration.cal_settle) - 1;
     else if (settle[rail] != 0) settle[rail]--;
     if (changed && level_count[rail] != 0) begin
       ref_load[rail]  = level_load[rail];
@@ -709,11 +709,11 @@ module tb_hrt_activity_estimator;
     longint      gain_min;
     longint      gain_max;
     longint      offset_max;
-    gain_step_max = longint'(cfg.cal_gain_step);
-    offset_step_max = longint'(cfg.cal_offset_step);
-    gain_min = longint'(cfg.cal_gain_min);
-    gain_max = longint'(cfg.cal_gain_max);
-    offset_max = longint'(cfg.cal_offset_max);
+    gain_step_max = longint'(cfg.calibration.cal_gain_step);
+    offset_step_max = longint'(cfg.calibration.cal_offset_step);
+    gain_min = longint'(cfg.calibration.cal_gain_min);
+    gain_max = longint'(cfg.calibration.cal_gain_max);
+    offset_max = longint'(cfg.calibration.cal_offset_max);
     predicted = ((gain * sum + 8192) >>> 14) + offset;
     result.estimate = (predicted < 0) ? 0 : (predicted > longint'(POWER_MAX)) ? longint'(POWER_MAX) : predicted;
     result.gain = gain;
@@ -772,8 +772,8 @@ module tb_hrt_activity_estimator;
       rail_dropped[rail] = dropped[rail];
       gain_before[rail] = cal_gain[rail];
       offset_before[rail] = cal_offset[rail];
-      offset_bound[rail] = longint'(cfg.cal_offset_step)
-                           + ((longint'(cfg.cal_gain_step) * level_load[rail] + 8192) >>> 14);
+      offset_bound[rail] = longint'(cfg.calibration.cal_offset_step)
+                           + ((longint'(cfg.calibration.cal_gain_step) * level_load[rail] + 8192) >>> 14);
       expect_result[rail] = model_calibration(
           rail,
           cal_gain[rail],
@@ -824,7 +824,7 @@ module tb_hrt_activity_estimator;
       end
       gain_move   = longint'(cal_gain[rail]) - longint'(gain_before[rail]);
       offset_move = longint'(cal_offset[rail]) - longint'(offset_before[rail]);
-      if (gain_move > longint'(cfg.cal_gain_step) || -gain_move > longint'(cfg.cal_gain_step)) begin
+      if (gain_move > longint'(cfg.calibration.cal_gain_step) || -gain_move > longint'(cfg.calibration.cal_gain_step)) begin
         error($sformatf("rail %0d gain moved by %0d", rail, gain_move));
       end
       if (offset_move > offset_bound[rail] || -offset_move > offset_bound[rail]) begin
@@ -841,16 +841,16 @@ module tb_hrt_activity_estimator;
   // DEFAULT CONFIGURATION
   task automatic default_config();
     cfg = '0;
-    cfg.issue_event = EVENT_IDX_W'(rnd_range(0, 15));
-    cfg.cap_tol_shift = 3'(rnd_range(3, 6));
+    cfg.estimator.issue_event = EVENT_IDX_W'(rnd_range(0, 15));
+    cfg.estimator.cap_tol_shift = 3'(rnd_range(3, 6));
     for (int e = 0; e < NUM_EVENTS; e++) begin
-      cfg.blame_weight[e] = BLAME_WEIGHT_W'(rnd_range(0, 15));
+      cfg.estimator.blame_weight[e] = BLAME_WEIGHT_W'(rnd_range(0, 15));
     end
-    cfg.cal_gain_min    = 16'h2000;
-    cfg.cal_gain_max    = 16'h8000;
-    cfg.cal_gain_step   = 16'd512;
-    cfg.cal_offset_max  = power_t'(8 * 256);
-    cfg.cal_offset_step = power_t'(64);
+    cfg.calibration.cal_gain_min    = 16'h2000;
+    cfg.calibration.cal_gain_max    = 16'h8000;
+    cfg.calibration.cal_gain_step   = 16'd512;
+    cfg.calibration.cal_offset_max  = power_t'(8 * 256);
+    cfg.calibration.cal_offset_step = power_t'(64);
     random_table();
   endtask
 
@@ -1100,7 +1100,7 @@ module tb_hrt_activity_estimator;
       generate_window();
       run_window(1'b0, -1);
       for (int trial = 0; trial < 3; trial++) begin
-        old_event = int'(cfg.issue_event);
+        old_event = int'(cfg.estimator.issue_event);
         window_index++;
         previous = current;
         generate_window();
@@ -1199,7 +1199,7 @@ module tb_hrt_activity_estimator;
       longint samples[NUM_RAILS];
       bit     dropped[NUM_RAILS];
 
-      cfg.cal_settle = 4'd3;
+      cfg.calibration.cal_settle = 4'd3;
       for (int interval = 0; interval < 20; interval++) begin
         for (int rail = 0; rail < NUM_RAILS; rail++) begin
           sums[rail]    = rnd_range(0, 200 * 256);

@@ -46,36 +46,47 @@ module tb_hrt_limit_controller;
   logic                                                done;
 
   hrt_limit_controller u_dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .cfg_i           (cfg),
-      .seq_i           (seq),
-      .vr_i            (vr),
-      .rail_estimate_i (rail_estimate),
-      .withheld_i      (withheld),
-      .rail_limited_i  (rail_limited),
-      .core_alloc_i    (core_alloc),
-      .guard_level_i   (guard_level),
-      .slow_level_i    (slow_level),
-      .activity_i      (activity),
-      .trip_level_o    (trip_level),
-      .live_above_o    (live_above),
-      .package_budget_o(package_budget),
-      .pl1_budget_o    (pl1_budget),
-      .pl2_budget_o    (pl2_budget),
-      .rail_budget_o   (rail_budget),
-      .pl1_power_o     (pl1_power),
-      .pl2_power_o     (pl2_power),
-      .rail_power_o    (rail_power),
-      .rail_voltage_o  (rail_voltage),
-      .rail_energy_o   (rail_energy),
-      .rail_samples_o  (rail_samples),
-      .rail_dropped_o  (rail_dropped),
-      .dropout_o       (dropout),
-      .rail_trip_o     (rail_trip),
-      .rail_guard_o    (rail_guard),
-      .binding_o       (binding),
-      .done_o          (done)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .pl1_limit_i         (cfg.limit.pl1_limit),
+      .pl2_limit_i         (cfg.limit.pl2_limit),
+      .reserve_i           (cfg.limit.reserve),
+      .pl1_shift_i         (cfg.limit.pl1_shift),
+      .pl2_shift_i         (cfg.limit.pl2_shift),
+      .pl1_kp_i            (cfg.limit.pl1_kp),
+      .pl1_ki_i            (cfg.limit.pl1_ki),
+      .pl2_kp_i            (cfg.limit.pl2_kp),
+      .pl2_ki_i            (cfg.limit.pl2_ki),
+      .rail_current_limit_i(cfg.limit.rail_current_limit),
+      .dropout_timeout_i   (cfg.limit.dropout_timeout),
+      .rail_cfg_i          (cfg.rail),
+      .seq_i               (seq),
+      .vr_i                (vr),
+      .rail_estimate_i     (rail_estimate),
+      .withheld_i          (withheld),
+      .rail_limited_i      (rail_limited),
+      .core_alloc_i        (core_alloc),
+      .guard_level_i       (guard_level),
+      .slow_level_i        (slow_level),
+      .activity_i          (activity),
+      .trip_level_o        (trip_level),
+      .live_above_o        (live_above),
+      .package_budget_o    (package_budget),
+      .pl1_budget_o        (pl1_budget),
+      .pl2_budget_o        (pl2_budget),
+      .rail_budget_o       (rail_budget),
+      .pl1_power_o         (pl1_power),
+      .pl2_power_o         (pl2_power),
+      .rail_power_o        (rail_power),
+      .rail_voltage_o      (rail_voltage),
+      .rail_energy_o       (rail_energy),
+      .rail_samples_o      (rail_samples),
+      .rail_dropped_o      (rail_dropped),
+      .dropout_o           (dropout),
+      .rail_trip_o         (rail_trip),
+      .rail_guard_o        (rail_guard),
+      .binding_o           (binding),
+      .done_o              (done)
   );
 
   // CLOCK
@@ -323,7 +334,7 @@ module tb_hrt_limit_controller;
         end
       end else begin
         m_gap[r]++;
-        if (m_gap[r] > int'(cfg.dropout_timeout)) begin
+        if (m_gap[r] > int'(cfg.limit.dropout_timeout)) begin
           m_dropout[r] = 1;
           m_good[r]    = 0;
         end
@@ -340,8 +351,8 @@ module tb_hrt_limit_controller;
       for (int r = 0; r < NUM_RAILS; r++) begin
         package_power += m_dropout[r] ? longint'(rail_estimate[r]) : p_power[r];
       end
-      m_pl1_state = ema_step(m_pl1_state, package_power, int'(cfg.pl1_shift));
-      m_pl2_state = ema_step(m_pl2_state, package_power, int'(cfg.pl2_shift));
+      m_pl1_state = ema_step(m_pl1_state, package_power, int'(cfg.limit.pl1_shift));
+      m_pl2_state = ema_step(m_pl2_state, package_power, int'(cfg.limit.pl2_shift));
       r_ema_v[slot(now-1+LatEma)] = 1;
       r_pl1[slot(now-1+LatEma)] = ema_out(m_pl1_state);
       r_pl2[slot(now-1+LatEma)] = ema_out(m_pl2_state);
@@ -355,7 +366,7 @@ module tb_hrt_limit_controller;
       if (vr[r].valid) begin
         longint current = longint'(vr[r].current);
         longint voltage = longint'(vr[r].voltage);
-        longint limit = longint'(cfg.rail_current_limit[r]);
+        longint limit = longint'(cfg.limit.rail_current_limit[r]);
         bit     over = current > limit;
         any_sample                           = 1;
         m_power[r]                           = (current * voltage) >>> RAIL_POWER_SHIFT;
@@ -486,23 +497,23 @@ module tb_hrt_limit_controller;
     #1;
     up1 = m_pl1_min && (!withheld || (e_pl1_budget < e_pl2_power));
     up2 = m_pl2_min && (!withheld || (e_pl2_budget < e_pl2_power));
-    m_pl1_reached = e_pl1_power >= longint'(cfg.pl1_limit)
+    m_pl1_reached = e_pl1_power >= longint'(cfg.limit.pl1_limit)
                  || (m_pl1_reached
-                     && e_pl1_power >= longint'(cfg.pl1_limit) - (longint'(cfg.pl1_limit) >>> 4));
-    target1 = (m_pl1_reached && cfg.pl1_limit <= cfg.pl2_limit)
-            ? longint'(cfg.pl1_limit) : longint'(cfg.pl2_limit);
+                     && e_pl1_power >= longint'(cfg.limit.pl1_limit) - (longint'(cfg.limit.pl1_limit) >>> 4));
+    target1 = (m_pl1_reached && cfg.limit.pl1_limit <= cfg.limit.pl2_limit)
+            ? longint'(cfg.limit.pl1_limit) : longint'(cfg.limit.pl2_limit);
     pl1_int = m_pl1_integral;
     pl2_int = m_pl2_integral;
     // The trim skips a new target, the two stage L after a budget set by a new
     // target or the ceiling, and every stage L while a rail is dropped out
     change1 = target1 != m_pl1_target;
-    change2 = longint'(cfg.pl2_limit) != m_pl2_target;
-    ki1 = (m_pl1_forced == 0 && !change1 && dropout == '0) ? longint'(cfg.pl1_ki) : 0;
-    ki2 = (m_pl2_forced == 0 && !change2 && dropout == '0) ? longint'(cfg.pl2_ki) : 0;
+    change2 = longint'(cfg.limit.pl2_limit) != m_pl2_target;
+    ki1 = (m_pl1_forced == 0 && !change1 && dropout == '0) ? longint'(cfg.limit.pl1_ki) : 0;
+    ki2 = (m_pl2_forced == 0 && !change2 && dropout == '0) ? longint'(cfg.limit.pl2_ki) : 0;
     m_pl1_target = target1;
-    m_pl2_target = longint'(cfg.pl2_limit);
-    trim_step(pl1_int, out1, target1, e_pl2_power, e_pl1_budget, cfg.pl1_kp, ki1, up1, ceil1);
-    trim_step(pl2_int, out2, longint'(cfg.pl2_limit), e_pl2_power, e_pl2_budget, cfg.pl2_kp, ki2,
+    m_pl2_target = longint'(cfg.limit.pl2_limit);
+    trim_step(pl1_int, out1, target1, e_pl2_power, e_pl1_budget, cfg.limit.pl1_kp, ki1, up1, ceil1);
+    trim_step(pl2_int, out2, longint'(cfg.limit.pl2_limit), e_pl2_power, e_pl2_budget, cfg.limit.pl2_kp, ki2,
               up2, ceil2);
     rail_sum = 0;
     // The rail budgets come from the rail guards, which have a bench of their own
@@ -545,7 +556,7 @@ module tb_hrt_limit_controller;
     e_pl1_budget   = out1;
     e_pl2_budget   = out2;
     e_binding      = term;
-    e_package      = (minimum > longint'(cfg.reserve)) ? minimum - longint'(cfg.reserve) : 0;
+    e_package      = (minimum > longint'(cfg.limit.reserve)) ? minimum - longint'(cfg.limit.reserve) : 0;
     @(posedge clk);
     #1;
     check(!done, "done longer than one cycle");
@@ -554,23 +565,23 @@ module tb_hrt_limit_controller;
   // CONFIGURATION
   task automatic cfg_default();
     cfg                 = '0;
-    cfg.pl1_limit       = power_t'(200 << POWER_FRAC);
-    cfg.pl2_limit       = power_t'(260 << POWER_FRAC);
-    cfg.reserve         = power_t'(4 << POWER_FRAC);
-    cfg.pl1_shift       = 4'd6;
-    cfg.pl2_shift       = 4'd2;
-    cfg.pl1_kp          = gain_t'(16'h0400);
-    cfg.pl1_ki          = gain_t'(16'h0100);
-    cfg.pl2_kp          = gain_t'(16'h0800);
-    cfg.pl2_ki          = gain_t'(16'h0200);
-    cfg.rail_kp         = gain_t'(16'h0200);
-    cfg.rail_ki         = gain_t'(16'h0080);
-    cfg.rail_budget_max = power_t'(120 << POWER_FRAC);
-    cfg.trip_level      = level_t'(6);
-    cfg.trip_step       = level_t'(4);
-    cfg.dropout_timeout = 8'd100;
-    cfg.rail_rise       = POWER_MAX;
-    for (int r = 0; r < NUM_RAILS; r++) cfg.rail_current_limit[r] = CURRENT_W'(80 << CURRENT_FRAC);
+    cfg.limit.pl1_limit       = power_t'(200 << POWER_FRAC);
+    cfg.limit.pl2_limit       = power_t'(260 << POWER_FRAC);
+    cfg.limit.reserve         = power_t'(4 << POWER_FRAC);
+    cfg.limit.pl1_shift       = 4'd6;
+    cfg.limit.pl2_shift       = 4'd2;
+    cfg.limit.pl1_kp          = gain_t'(16'h0400);
+    cfg.limit.pl1_ki          = gain_t'(16'h0100);
+    cfg.limit.pl2_kp          = gain_t'(16'h0800);
+    cfg.limit.pl2_ki          = gain_t'(16'h0200);
+    cfg.rail.rail_kp         = gain_t'(16'h0200);
+    cfg.rail.rail_ki         = gain_t'(16'h0080);
+    cfg.rail.rail_budget_max = power_t'(120 << POWER_FRAC);
+    cfg.rail.trip_level      = level_t'(6);
+    cfg.rail.trip_step       = level_t'(4);
+    cfg.limit.dropout_timeout = 8'd100;
+    cfg.rail.rail_rise       = POWER_MAX;
+    for (int r = 0; r < NUM_RAILS; r++) cfg.limit.rail_current_limit[r] = CURRENT_W'(80 << CURRENT_FRAC);
   endtask
 
   task automatic do_reset();
@@ -618,8 +629,8 @@ module tb_hrt_limit_controller;
 
   task automatic case_ema();
     for (int k = 0; k < 12; k++) begin
-      cfg.pl1_shift = 4'($urandom_range(0, 15));
-      cfg.pl2_shift = 4'($urandom_range(0, 4));
+      cfg.limit.pl1_shift = 4'($urandom_range(0, 15));
+      cfg.limit.pl2_shift = 4'($urandom_range(0, 4));
       random_traffic(20, 12000);
     end
     idle(12);
@@ -667,7 +678,7 @@ module tb_hrt_limit_controller;
   endtask
 
   task automatic case_dropout();
-    int unsigned timeout = cfg.dropout_timeout;
+    int unsigned timeout = cfg.limit.dropout_timeout;
     for (int r = 0; r < NUM_RAILS; r++) rail_estimate[r] = power_t'((30 + 5 * r) << POWER_FRAC);
     // rail 2 stops while the others keep sampling every 64 cycles
     for (int k = 0; k < 8; k++) begin
@@ -714,13 +725,13 @@ module tb_hrt_limit_controller;
   task automatic case_package();
     int unsigned cycles;
     for (int k = 0; k < 40; k++) begin
-      cfg.pl1_limit = power_t'($urandom_range(20, 400) << POWER_FRAC);
-      cfg.pl2_limit = power_t'($urandom_range(20, 400) << POWER_FRAC);
-      cfg.reserve   = power_t'($urandom_range(0, 60) << POWER_FRAC);
-      cfg.pl1_kp    = gain_t'($urandom_range(0, 16'h2000));
-      cfg.pl1_ki    = gain_t'($urandom_range(0, 16'h1000));
-      cfg.pl2_kp    = gain_t'($urandom_range(0, 16'h2000));
-      cfg.pl2_ki    = gain_t'($urandom_range(0, 16'h1000));
+      cfg.limit.pl1_limit = power_t'($urandom_range(20, 400) << POWER_FRAC);
+      cfg.limit.pl2_limit = power_t'($urandom_range(20, 400) << POWER_FRAC);
+      cfg.limit.reserve   = power_t'($urandom_range(0, 60) << POWER_FRAC);
+      cfg.limit.pl1_kp    = gain_t'($urandom_range(0, 16'h2000));
+      cfg.limit.pl1_ki    = gain_t'($urandom_range(0, 16'h1000));
+      cfg.limit.pl2_kp    = gain_t'($urandom_range(0, 16'h2000));
+      cfg.limit.pl2_ki    = gain_t'($urandom_range(0, 16'h1000));
       rail_limited  = NUM_RAILS'($urandom_range(0, 15));
       withheld      = 1'($urandom_range(0, 3) == 0);
       random_traffic(4, 20000);
@@ -729,10 +740,10 @@ module tb_hrt_limit_controller;
       idle(2);
     end
     // reserve above every term saturates at zero
-    cfg.reserve = POWER_MAX;
+    cfg.limit.reserve = POWER_MAX;
     run_stage(cycles);
     check(package_budget == '0, "reserve did not saturate at zero");
-    cfg.reserve = power_t'(4 << POWER_FRAC);
+    cfg.limit.reserve = power_t'(4 << POWER_FRAC);
     withheld    = 1'b0;
     report("package_budget");
   endtask
@@ -744,9 +755,9 @@ module tb_hrt_limit_controller;
     int unsigned cycles;
     int unsigned watts[4] = '{120, 96, 92, 98};
     bit          held [4] = '{1'b1, 1'b1, 1'b0, 1'b0};
-    cfg.pl1_limit = power_t'(100 << POWER_FRAC);
-    cfg.pl2_limit = power_t'(200 << POWER_FRAC);
-    cfg.pl1_shift = 4'd0;
+    cfg.limit.pl1_limit = power_t'(100 << POWER_FRAC);
+    cfg.limit.pl2_limit = power_t'(200 << POWER_FRAC);
+    cfg.limit.pl1_shift = 4'd0;
     for (int k = 0; k < 4; k++) begin
       send(4'hF, watts[k] * 2048 * 64 / (NUM_RAILS * Voltage), Voltage);
       idle(10);
@@ -764,14 +775,14 @@ module tb_hrt_limit_controller;
     power_t            pl2_before;
     longint            trim1_before;
     longint            trim2_before;
-    cfg.pl1_kp    = '0;
-    cfg.pl1_ki    = gain_t'(16'h0800);
-    cfg.pl2_kp    = '0;
-    cfg.pl2_ki    = gain_t'(16'h0800);
-    cfg.pl1_limit = power_t'(300 << POWER_FRAC);
-    cfg.pl2_limit = power_t'(400 << POWER_FRAC);
-    cfg.pl1_shift = 4'd0;
-    cfg.pl2_shift = 4'd0;
+    cfg.limit.pl1_kp    = '0;
+    cfg.limit.pl1_ki    = gain_t'(16'h0800);
+    cfg.limit.pl2_kp    = '0;
+    cfg.limit.pl2_ki    = gain_t'(16'h0800);
+    cfg.limit.pl1_limit = power_t'(300 << POWER_FRAC);
+    cfg.limit.pl2_limit = power_t'(400 << POWER_FRAC);
+    cfg.limit.pl1_shift = 4'd0;
+    cfg.limit.pl2_shift = 4'd0;
     // pull both loops down with power over both limits
     for (int k = 0; k < 6; k++) begin
       send(4'hF, 60000, 2000);
@@ -803,7 +814,7 @@ module tb_hrt_limit_controller;
     for (int k = 0; k < 12; k++) begin
       longint rail_sum = 0;
       longint power    = longint'(pl2_power);
-      longint target   = longint'(cfg.pl2_limit);
+      longint target   = longint'(cfg.limit.pl2_limit);
       bit     min1;
       bit     min2;
       for (int r = 0; r < NUM_RAILS; r++) rail_sum += longint'(rail_budget[r]);
@@ -834,7 +845,7 @@ module tb_hrt_limit_controller;
   task automatic case_abort();
     int unsigned cycles;
     power_t      prior;
-    cfg.pl1_limit = power_t'(50 << POWER_FRAC);
+    cfg.limit.pl1_limit = power_t'(50 << POWER_FRAC);
     send(4'hF, 9000, 1800);
     idle(10);
     prior = package_budget;

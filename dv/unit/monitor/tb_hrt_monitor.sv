@@ -20,7 +20,6 @@ module tb_hrt_monitor;
   logic                                             rst_n;
   /* verilator lint_on SYNCASYNCNET */
 
-  hrt_cfg_t                                         cfg;
   hrt_win_t                                         win;
   hrt_seq_t                                         seq;
   hrt_regbus_req_t                                  req;
@@ -38,12 +37,10 @@ module tb_hrt_monitor;
   always #5 clk = ~clk;
 
   hrt_monitor #(
-      .cfg_t(hrt_cfg_t),
       .win_t(hrt_win_t)
   ) dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
-      .cfg_i         (cfg),
       .win_i         (win),
       .seq_i         (seq),
       .reg_req_i     (req),
@@ -158,7 +155,6 @@ module tb_hrt_monitor;
     charge_valid = 1'b0;
     charge_part  = '0;
     blamed_part  = '0;
-    cfg          = '0;
     win          = '0;
     tick(3);
     rst_n = 1'b1;

@@ -33,12 +33,11 @@ module tb_hrt_rail_guard;
   logic            [     CURRENT_W-1:0]              peak;
   power_t                                            budget;
 
-  hrt_rail_guard #(
-      .RailIndex(1)
-  ) u_dut (
+  hrt_rail_guard u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
-      .cfg_i           (cfg),
+      .cfg_i           (cfg.rail),
+      .current_limit_i (cfg.limit.rail_current_limit[1]),
       .core_alloc_i    (core_alloc),
       .t0_i            (t0),
       .sample_valid_i  (sample_valid),
@@ -124,25 +123,25 @@ module tb_hrt_rail_guard;
     longint ahead_level;
     longint ahead_rate;
     longint peak_state;
-    drive = sat(sat((frame_load * longint'(cfg.rail_load_gain)) >> 5)
-                + (longint'(cfg.rail_load_offset) <<< StateFrac) + m_bias);
+    drive = sat(sat((frame_load * longint'(cfg.rail.rail_load_gain)) >> 5)
+                + (longint'(cfg.rail.rail_load_offset) <<< StateFrac) + m_bias);
     diff = sat(drive - m_level);
-    m_rate = sat(m_rate + scaled(diff, longint'(cfg.rail_model_a))
-                 - scaled(m_rate, longint'(cfg.rail_model_b)));
+    m_rate = sat(m_rate + scaled(diff, longint'(cfg.rail.rail_model_a))
+                 - scaled(m_rate, longint'(cfg.rail.rail_model_b)));
     if (m_innovation_valid) begin
-      m_level = sat(m_level + m_rate + (m_innovation >>> cfg.rail_correct_shift));
-      m_bias  = sat(m_bias + (m_innovation >>> cfg.rail_bias_shift));
+      m_level = sat(m_level + m_rate + (m_innovation >>> cfg.rail.rail_correct_shift));
+      m_bias  = sat(m_bias + (m_innovation >>> cfg.rail.rail_bias_shift));
     end else begin
       m_level = sat(m_level + m_rate);
     end
     m_innovation_valid = 0;
     ahead_level = m_level;
-    ahead_rate  = sat(m_rate <<< cfg.rail_ahead_shift);
+    ahead_rate  = sat(m_rate <<< cfg.rail.rail_ahead_shift);
     diff        = sat(drive - m_level);
     peak_state  = m_level;
     for (int k = 0; k < AheadSteps; k++) begin
-      ahead_rate = sat(ahead_rate + scaled(diff, longint'(cfg.rail_ahead_a))
-                       - scaled(ahead_rate, longint'(cfg.rail_ahead_b)));
+      ahead_rate = sat(ahead_rate + scaled(diff, longint'(cfg.rail.rail_ahead_a))
+                       - scaled(ahead_rate, longint'(cfg.rail.rail_ahead_b)));
       ahead_level = sat(ahead_level + ahead_rate);
       diff = sat(diff - ahead_rate);
       if (ahead_level > peak_state) peak_state = ahead_level;
@@ -216,8 +215,8 @@ module tb_hrt_rail_guard;
       longint live;
       longint guaranteed;
       int     present;
-      live = ((m_core_load[lane] * longint'(cfg.rail_load_gain)) >>> 10)
-           + longint'(cfg.rail_load_offset);
+      live = ((m_core_load[lane] * longint'(cfg.rail.rail_load_gain)) >>> 10)
+           + longint'(cfg.rail.rail_load_offset);
       guaranteed = (longint'(core_alloc[lane].guaranteed) * GuaranteedScale) >>> 12;
       r_above[lane]  = live > guaranteed;
       r_excess[lane] = r_above[lane] ? live - guaranteed : 0;
@@ -239,8 +238,8 @@ module tb_hrt_rail_guard;
   endfunction
 
   function automatic int next_level(bit escalating, int level);
-    if (!escalating) return int'(cfg.trip_level);
-    return (level + int'(cfg.trip_step) > 15) ? 15 : level + int'(cfg.trip_step);
+    if (!escalating) return int'(cfg.rail.trip_level);
+    return (level + int'(cfg.rail.trip_step) > 15) ? 15 : level + int'(cfg.rail.trip_step);
   endfunction
 
   // Phase 31: the trip rule
@@ -250,7 +249,7 @@ module tb_hrt_rail_guard;
     bit     was_settle;
     longint limit_state;
     was_settle = r_settle;
-    limit_state = longint'(cfg.rail_current_limit[1]) <<< StateFrac;
+    limit_state = longint'(cfg.limit.rail_current_limit[1]) <<< StateFrac;
     over = (m_peak_state > limit_state) || r_pending;
     r_expect_trip  = 0;
     r_expect_guard = 0;
@@ -341,17 +340,17 @@ module tb_hrt_rail_guard;
       end
       if (phase == Frame - 1) ref_evaluate();
       // a new load gain or offset clears the bias at the end of the cycle
-      if (cfg.rail_load_gain != m_gain || cfg.rail_load_offset != m_offset) m_bias = 0;
-      m_gain   = cfg.rail_load_gain;
-      m_offset = cfg.rail_load_offset;
+      if (cfg.rail.rail_load_gain != m_gain || cfg.rail.rail_load_offset != m_offset) m_bias = 0;
+      m_gain   = cfg.rail.rail_load_gain;
+      m_offset = cfg.rail.rail_load_offset;
       if (sample_valid) begin
         m_innovation = sat((longint'(sample_current) <<< StateFrac) - level_before);
         m_innovation_valid = 1;
-        if (sample_current > cfg.rail_current_limit[1] && r_armed) begin
+        if (sample_current > cfg.limit.rail_current_limit[1] && r_armed) begin
           r_pending = 1;
           r_sample  = longint'(sample_current);
         end
-        r_armed = (sample_current <= cfg.rail_current_limit[1]);
+        r_armed = (sample_current <= cfg.limit.rail_current_limit[1]);
       end
       if (phase == Frame - 1) begin
         m_frame_load = m_acc + m_prev_sum;
@@ -407,23 +406,23 @@ module tb_hrt_rail_guard;
 
   task automatic cfg_default();
     cfg                       = '0;
-    cfg.rail_current_limit    = '1;
-    cfg.rail_current_limit[1] = CURRENT_W'(100 << CURRENT_FRAC);
-    cfg.rail_kp               = gain_t'(16'h0200);
-    cfg.rail_ki               = gain_t'(16'h0100);
-    cfg.rail_budget_max       = power_t'(120 << POWER_FRAC);
-    cfg.trip_level            = level_t'(6);
-    cfg.trip_step             = level_t'(4);
-    cfg.rail_model_a          = 16'd662;
-    cfg.rail_model_b          = 16'd3953;
-    cfg.rail_ahead_a          = 16'd10597;
-    cfg.rail_ahead_b          = 16'd15812;
-    cfg.rail_ahead_shift      = 2'd2;
-    cfg.rail_load_gain        = 16'd1676;
-    cfg.rail_load_offset      = CURRENT_W'(361);
-    cfg.rail_correct_shift    = 3'd1;
-    cfg.rail_bias_shift       = 3'd3;
-    cfg.rail_rise             = POWER_MAX;
+    cfg.limit.rail_current_limit    = '1;
+    cfg.limit.rail_current_limit[1] = CURRENT_W'(100 << CURRENT_FRAC);
+    cfg.rail.rail_kp               = gain_t'(16'h0200);
+    cfg.rail.rail_ki               = gain_t'(16'h0100);
+    cfg.rail.rail_budget_max       = power_t'(120 << POWER_FRAC);
+    cfg.rail.trip_level            = level_t'(6);
+    cfg.rail.trip_step             = level_t'(4);
+    cfg.rail.rail_model_a          = 16'd662;
+    cfg.rail.rail_model_b          = 16'd3953;
+    cfg.rail.rail_ahead_a          = 16'd10597;
+    cfg.rail.rail_ahead_b          = 16'd15812;
+    cfg.rail.rail_ahead_shift      = 2'd2;
+    cfg.rail.rail_load_gain        = 16'd1676;
+    cfg.rail.rail_load_offset      = CURRENT_W'(361);
+    cfg.rail.rail_correct_shift    = 3'd1;
+    cfg.rail.rail_bias_shift       = 3'd3;
+    cfg.rail.rail_rise             = POWER_MAX;
   endtask
 
   task automatic do_reset();
@@ -466,11 +465,11 @@ module tb_hrt_rail_guard;
     model_check = 1;
     for (int k = 0; k < 60; k++) begin
       to_config_phase();
-      cfg.rail_correct_shift = 3'($urandom_range(0, 7));
-      cfg.rail_bias_shift    = 3'($urandom_range(0, 7));
-      cfg.rail_ahead_shift   = 2'($urandom_range(0, 3));
-      cfg.rail_load_gain     = 16'($urandom_range(0, 4000));
-      cfg.rail_load_offset   = CURRENT_W'($urandom_range(0, 2000));
+      cfg.rail.rail_correct_shift = 3'($urandom_range(0, 7));
+      cfg.rail.rail_bias_shift    = 3'($urandom_range(0, 7));
+      cfg.rail.rail_ahead_shift   = 2'($urandom_range(0, 3));
+      cfg.rail.rail_load_gain     = 16'($urandom_range(0, 4000));
+      cfg.rail.rail_load_offset   = CURRENT_W'($urandom_range(0, 2000));
       for (int lane = 0; lane < CORES_PER_RAIL; lane++) begin
         activity[lane] = ACTIVITY_W'($urandom_range(0, 300));
       end
@@ -484,8 +483,8 @@ module tb_hrt_rail_guard;
     end
     // extreme gains and loads drive the saturation
     to_config_phase();
-    cfg.rail_load_gain = 16'hFFFF;
-    cfg.rail_model_a   = 16'hFFFF;
+    cfg.rail.rail_load_gain = 16'hFFFF;
+    cfg.rail.rail_model_a   = 16'hFFFF;
     activity           = '1;
     idle(600);
     to_config_phase();
@@ -535,7 +534,7 @@ module tb_hrt_rail_guard;
 
   // A settled model on a steady load, with the limit out of reach
   task automatic settle_model();
-    cfg.rail_current_limit[1] = '1;
+    cfg.limit.rail_current_limit[1] = '1;
     do_reset();
     trip_check = 1;
     idle(320 * Frame);
@@ -543,7 +542,7 @@ module tb_hrt_rail_guard;
 
   task automatic set_limit(int unsigned code);
     to_config_phase();
-    cfg.rail_current_limit[1] = CURRENT_W'(code);
+    cfg.limit.rail_current_limit[1] = CURRENT_W'(code);
   endtask
 
   // All eight cores step in the same frame. One evaluation raises as many of
@@ -597,7 +596,7 @@ module tb_hrt_rail_guard;
     check(r_first_raises == raises_before + 1 && r_raised_cores == raised_before + 3, $sformatf(
           "reference: %0d raises of %0d cores", r_first_raises - raises_before,
           r_raised_cores - raised_before));
-    check(peak <= cfg.rail_current_limit[1], $sformatf("prediction %0d still over", peak));
+    check(peak <= cfg.limit.rail_current_limit[1], $sformatf("prediction %0d still over", peak));
     plant_on = 0;
     activity = '0;
     report("step_all_cores");
@@ -688,7 +687,7 @@ module tb_hrt_rail_guard;
     set_limit(1000);
     idle(4);
     check(trip_count == trips + 1 && trip_level[7] == 4'd9, "no first-stage raise of every core");
-    cfg.rail_current_limit[1] = CURRENT_W'(6000);
+    cfg.limit.rail_current_limit[1] = CURRENT_W'(6000);
     send(6100, 1740);
     idle(Frame);
     check(trip_count == trips + 1 && trip_level[0] == 4'd9, "settle evaluation acted or released");
@@ -714,11 +713,11 @@ module tb_hrt_rail_guard;
     cfg_default();
     do_reset();
     trip_check                = 1;
-    cfg.rail_load_gain        = '0;
-    cfg.rail_load_offset      = '0;
-    cfg.rail_correct_shift    = 3'd7;
-    cfg.rail_bias_shift       = 3'd7;
-    limit                     = cfg.rail_current_limit[1];
+    cfg.rail.rail_load_gain        = '0;
+    cfg.rail.rail_load_offset      = '0;
+    cfg.rail.rail_correct_shift    = 3'd7;
+    cfg.rail.rail_bias_shift       = 3'd7;
+    limit                     = cfg.limit.rail_current_limit[1];
     idle(4 * Frame);
     trips = trip_count;
     send(limit + 50, 1740);
@@ -765,11 +764,11 @@ module tb_hrt_rail_guard;
   function automatic longint pi_step(longint error, bit up_en, longint out_max);
     longint sum;
     longint out;
-    sum = (up_en || error < 0) ? m_integral + longint'(cfg.rail_ki) * error : m_integral;
+    sum = (up_en || error < 0) ? m_integral + longint'(cfg.rail.rail_ki) * error : m_integral;
     if (sum < 0) sum = 0;
     if (sum > (out_max <<< PI_GAIN_FRAC)) sum = out_max <<< PI_GAIN_FRAC;
     m_integral = sum;
-    out = (sum + longint'(cfg.rail_kp) * error + (1 << (PI_GAIN_FRAC - 1))) >>> PI_GAIN_FRAC;
+    out = (sum + longint'(cfg.rail.rail_kp) * error + (1 << (PI_GAIN_FRAC - 1))) >>> PI_GAIN_FRAC;
     if (out < 0) out = 0;
     if (out > out_max) out = out_max;
     return out;
@@ -780,12 +779,12 @@ module tb_hrt_rail_guard;
     longint error;
     longint reach;
     longint expected;
-    setpoint = longint'(cfg.rail_current_limit[1]) - longint'(cfg.rail_margin);
+    setpoint = longint'(cfg.limit.rail_current_limit[1]) - longint'(cfg.rail.rail_margin);
     if (setpoint < 0) setpoint = 0;
     error = ((setpoint - longint'(current)) * 1740) >>> RAIL_POWER_SHIFT;
-    reach = longint'(rail_power) + ((error < 0) ? error : longint'(cfg.rail_rise));
+    reach = longint'(rail_power) + ((error < 0) ? error : longint'(cfg.rail.rail_rise));
     if (reach < 0) reach = 0;
-    if (reach > longint'(cfg.rail_budget_max)) reach = longint'(cfg.rail_budget_max);
+    if (reach > longint'(cfg.rail.rail_budget_max)) reach = longint'(cfg.rail.rail_budget_max);
     expected = pi_step(error, up_en, reach);
     send(current, 1740);
     idle(LatBudget);
@@ -810,11 +809,11 @@ module tb_hrt_rail_guard;
     int unsigned limit;
     quiet_cores();
     activity = '0;
-    limit    = cfg.rail_current_limit[1];
+    limit    = cfg.limit.rail_current_limit[1];
     do_reset();
     m_integral       = longint'(POWER_MAX) <<< PI_GAIN_FRAC;
-    cfg.rail_margin  = CURRENT_W'(10 << CURRENT_FRAC);
-    cfg.rail_rise    = power_t'(8 << POWER_FRAC);
+    cfg.rail.rail_margin  = CURRENT_W'(10 << CURRENT_FRAC);
+    cfg.rail.rail_rise    = power_t'(8 << POWER_FRAC);
     rail_power       = power_t'(60 << POWER_FRAC);
     rail_limited     = 1'b1;
     withheld         = 1'b0;
@@ -826,23 +825,23 @@ module tb_hrt_rail_guard;
     check(budget == power_t'(68 << POWER_FRAC), $sformatf("budget %0d not at the clamp", budget));
     // a ceiling under the rail power plus the rise takes over, also at the edge
     // and with a rise that overflows the power format
-    cfg.rail_budget_max = power_t'(64 << POWER_FRAC);
+    cfg.rail.rail_budget_max = power_t'(64 << POWER_FRAC);
     for (int k = 0; k < 4; k++) loop_sample(limit - (40 << CURRENT_FRAC), 1'b1);
     check(budget == power_t'(64 << POWER_FRAC), $sformatf("budget %0d not at the ceiling", budget));
-    cfg.rail_budget_max = power_t'(68 << POWER_FRAC);
+    cfg.rail.rail_budget_max = power_t'(68 << POWER_FRAC);
     for (int k = 0; k < 2; k++) loop_sample(limit - (40 << CURRENT_FRAC), 1'b1);
-    cfg.rail_rise = POWER_MAX;
+    cfg.rail.rail_rise = POWER_MAX;
     for (int k = 0; k < 2; k++) loop_sample(limit - (40 << CURRENT_FRAC), 1'b1);
     // with no ceiling and no rise, a sample over the setpoint clamps the
     // budget at the setpoint power of its voltage at once
-    cfg.rail_budget_max = POWER_MAX;
+    cfg.rail.rail_budget_max = POWER_MAX;
     for (int k = 0; k < 4; k++) loop_sample(limit - (15 << CURRENT_FRAC), 1'b1);
     loop_sample(limit - (8 << CURRENT_FRAC), 1'b1);
     check(longint'(budget) <= longint'(rail_power) - ((longint'(2 << CURRENT_FRAC) * 1740) >>>
                                                       RAIL_POWER_SHIFT), $sformatf(
           "budget %0d not at the setpoint power", budget));
-    cfg.rail_budget_max = power_t'(120 << POWER_FRAC);
-    cfg.rail_rise       = power_t'(8 << POWER_FRAC);
+    cfg.rail.rail_budget_max = power_t'(120 << POWER_FRAC);
+    cfg.rail.rail_rise       = power_t'(8 << POWER_FRAC);
     // withheld or not cut, it holds
     withheld = 1'b1;
     for (int k = 0; k < 3; k++) loop_sample(limit - (60 << CURRENT_FRAC), 1'b0);

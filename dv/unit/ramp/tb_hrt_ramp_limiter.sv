@@ -42,12 +42,14 @@ module tb_hrt_ramp_limiter;
   always #5 clk = ~clk;
 
   hrt_ramp_limiter #(
-      .cfg_t(hrt_cfg_t),
+      .cfg_t(hrt_ramp_cfg_t),
       .win_t(hrt_win_t)
   ) dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
-      .cfg_i         (cfg),
+      .cfg_i         (cfg.ramp),
+      .core_part_i   (cfg.partition.core_part),
+      .part_enable_i (cfg.partition.part_enable),
       .win_i         (win),
       .seq_i         (seq),
       .est_i         (est),
@@ -206,23 +208,23 @@ module tb_hrt_ramp_limiter;
       int new_cap = min2(cap, target_cap);
       if (!limited[core])
         new_cap = min2(new_cap,
-                       Sixteenths - reclaim_model(used, c.ramp_headroom, pstate_of[core]));
+                       Sixteenths - reclaim_model(used, c.ramp.ramp_headroom, pstate_of[core]));
       r.level[core] = Sixteenths - new_cap;
       charges += charge_model(r.level[core], pstate_of[core], used,
                               excess_model(issued[core], scale));
       room[core] = (limited[core] && new_cap < target_cap) ?
-          min2(c.core_rate_limit, target_cap - new_cap) : 0;
+          min2(c.ramp.core_rate_limit, target_cap - new_cap) : 0;
       r.grant[core] = 0;
     end
-    r.budget = budget_model(c.ramp_step, charges);
+    r.budget = budget_model(c.ramp.ramp_step, charges);
 
     // Pass 1, round robin inside every partition
     for (int part = 0; part < NUM_PARTS; part++) begin
-      left[part] = pen[part] ? (c.part_allowance[part] >> c.penalty_shift) : c.part_allowance[part];
+      left[part] = pen[part] ? (c.ramp.part_allowance[part] >> c.ramp.penalty_shift) : c.ramp.part_allowance[part];
       r.pointer[part] = model_pointer[part];
       for (int step = 0; step < NUM_CORES; step++) begin
         int core = (model_pointer[part] + step) % NUM_CORES;
-        if (c.core_part[core] == part && room[core] > 0 && left[part] > 0) begin
+        if (c.partition.core_part[core] == part && room[core] > 0 && left[part] > 0) begin
           int given = min2(room[core], left[part]);
           r.grant[core] = given;
           room[core] -= given;
@@ -230,7 +232,7 @@ module tb_hrt_ramp_limiter;
           r.pointer[part] = (core + 1) % NUM_CORES;
         end
       end
-      if (c.part_enable[part]) pool += left[part];
+      if (c.partition.part_enable[part]) pool += left[part];
     end
 
     // Pass 2 and the budget, pair by pair from the rotating start
@@ -239,9 +241,9 @@ module tb_hrt_ramp_limiter;
     first_cut   = -1;
     for (int position = 0; position < NUM_CORES; position++) begin
       int core = (2 * model_rotate + position) % NUM_CORES;
-      int part = c.core_part[core];
+      int part = c.partition.core_part[core];
       int wanted = r.grant[core];
-      if (!pen[part] && c.part_enable[part]) begin
+      if (!pen[part] && c.partition.part_enable[part]) begin
         int extra = min2(room[core], pool);
         pool -= extra;
         wanted += extra;
@@ -275,12 +277,12 @@ module tb_hrt_ramp_limiter;
     clamp_result_t r;
     int charges = 0;
     for (int core = 0; core < NUM_CORES; core++) begin
-      int used = usage_model(live[core], c.rate_scale);
-      r.level[core] = max2(slow[core], reclaim_model(used, c.ramp_headroom, pstate_of[core]));
+      int used = usage_model(live[core], c.ramp.rate_scale);
+      r.level[core] = max2(slow[core], reclaim_model(used, c.ramp.ramp_headroom, pstate_of[core]));
       charges += charge_model(r.level[core], pstate_of[core], used,
-                              excess_model(live[core], c.rate_scale));
+                              excess_model(live[core], c.ramp.rate_scale));
     end
-    r.budget = budget_model(c.ramp_step, charges);
+    r.budget = budget_model(c.ramp.ramp_step, charges);
     r.cut = 1'b0;
     for (int core = 0; core < NUM_CORES; core++) begin
       if (!use_grants || tripped[core]) begin
@@ -387,21 +389,21 @@ module tb_hrt_ramp_limiter;
   function automatic hrt_cfg_t default_cfg();
     hrt_cfg_t c;
     c                   = '0;
-    c.interval          = interval_t'(Window);
-    c.rate_scale        = 16'((64'd16 << RATE_SCALE_FRAC) / (3 * Window));
-    c.ramp_step         = 10'd64;
-    c.ramp_headroom     = 4'd1;
-    c.core_rate_limit   = 4'd4;
-    c.stagger           = 8'd1;
-    c.blame_count       = 4'd4;
-    c.blame_intervals   = 4'd8;
-    c.penalty_shift     = 2'd1;
-    c.penalty_intervals = 8'd4;
+    c.sequencer.interval          = interval_t'(Window);
+    c.ramp.rate_scale        = 16'((64'd16 << RATE_SCALE_FRAC) / (3 * Window));
+    c.ramp.ramp_step         = 10'd64;
+    c.ramp.ramp_headroom     = 4'd1;
+    c.ramp.core_rate_limit   = 4'd4;
+    c.actuator.stagger           = 8'd1;
+    c.ramp.blame_count       = 4'd4;
+    c.ramp.blame_intervals   = 4'd8;
+    c.ramp.penalty_shift     = 2'd1;
+    c.ramp.penalty_intervals = 8'd4;
     for (int part = 0; part < NUM_PARTS; part++) begin
-      c.part_allowance[part] = 8'd128;
-      c.part_enable[part]    = 1'b1;
+      c.ramp.part_allowance[part] = 8'd128;
+      c.partition.part_enable[part]    = 1'b1;
     end
-    for (int core = 0; core < NUM_CORES; core++) c.core_part[core] = '0;
+    for (int core = 0; core < NUM_CORES; core++) c.partition.core_part[core] = '0;
     return c;
   endfunction
 
@@ -433,9 +435,9 @@ module tb_hrt_ramp_limiter;
     model_rotate = 0;
     push_levels();
     win            = '0;
-    win.interval   = cfg.interval;
-    win.rate_scale = cfg.rate_scale;
-    win.core_part  = cfg.core_part;
+    win.interval   = cfg.sequencer.interval;
+    win.rate_scale = cfg.ramp.rate_scale;
+    win.core_part  = cfg.partition.core_part;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     tick();
@@ -491,7 +493,7 @@ module tb_hrt_ramp_limiter;
             limited_now[core] = 1'b0;
           end
           if (check_invariant && previous_valid) begin
-            longint bound = previous_issue_total + (longint'(cfg.ramp_step) * 3 * Window) / 16;
+            longint bound = previous_issue_total + (longint'(cfg.ramp.ramp_step) * 3 * Window) / 16;
             case_checks++;
             invariant_windows++;
             if (bound - total < closest_margin) closest_margin = bound - total;
@@ -512,9 +514,9 @@ module tb_hrt_ramp_limiter;
       end
 
       if (cycle == 1) begin
-        win.interval   = cfg.interval;
-        win.rate_scale = cfg.rate_scale;
-        win.core_part  = cfg.core_part;
+        win.interval   = cfg.sequencer.interval;
+        win.rate_scale = cfg.ramp.rate_scale;
+        win.core_part  = cfg.partition.core_part;
         for (int core = 0; core < NUM_CORES; core++) begin
           issued_now[core]      = closed_loop ? window_issue[core] : plan_issued[core];
           limited_ended[core]   = closed_loop ? window_limited[core] : plan_limited[core];
@@ -628,7 +630,7 @@ module tb_hrt_ramp_limiter;
       for (int core = 0; core < NUM_CORES; core++) begin
         check_int($sformatf("grant slots of core %0d", core), seen_grant_slots[core],
                   expected_clamp.grant[core] * (8 - pstate_at_deliver[core]));
-        if (seen_grant[core] > cfg.core_rate_limit)
+        if (seen_grant[core] > cfg.ramp.core_rate_limit)
           fail($sformatf("grant of core %0d above rate", core));
         sum += seen_grant[core];
       end
@@ -663,8 +665,8 @@ module tb_hrt_ramp_limiter;
   task automatic case_reclaim();
     start_case("reclaim_to_usage");
     cfg               = default_cfg();
-    cfg.ramp_headroom = 4'd2;
-    cfg.ramp_step     = 10'd96;
+    cfg.ramp.ramp_headroom = 4'd2;
+    cfg.ramp.ramp_step     = 10'd96;
     reset_dut();
     for (int core = 0; core < NUM_CORES; core++) begin
       slow_model[core]   = (core < 16) ? 0 : 12;
@@ -682,7 +684,7 @@ module tb_hrt_ramp_limiter;
       check_int($sformatf("reclaimed level of core %0d", core), seen_ramp_raise[core], 16 - cap);
     end
     // Headroom 0 keeps an idle core at one sixteenth
-    cfg.ramp_headroom = 4'd0;
+    cfg.ramp.ramp_headroom = 4'd0;
     for (int core = 0; core < NUM_CORES; core++) begin
       plan_issued[core] = 0;
       plan_live[core]   = 0;
@@ -728,7 +730,7 @@ module tb_hrt_ramp_limiter;
     int granted_odd;
     start_case("grant_slots");
     cfg = default_cfg();
-    cfg.ramp_step = 10'd400;
+    cfg.ramp.ramp_step = 10'd400;
     reset_dut();
     for (int core = 0; core < NUM_CORES; core++) begin
       int slots = 8 * (8 - core % 8);
@@ -772,7 +774,7 @@ module tb_hrt_ramp_limiter;
   task automatic case_trip_hold();
     start_case("trip_hold");
     cfg = default_cfg();
-    cfg.ramp_step = 10'd200;
+    cfg.ramp.ramp_step = 10'd200;
     reset_dut();
     plan_every_core(8, 0, 8);
     for (int core = 0; core < 8; core++) plan_trip[core] = 15;
@@ -789,10 +791,10 @@ module tb_hrt_ramp_limiter;
     int winner[3];
     start_case("round_robin_partition");
     cfg = default_cfg();
-    for (int part = 0; part < NUM_PARTS; part++) cfg.part_allowance[part] = 8'd0;
-    cfg.part_allowance[1] = 8'd4;
-    for (int core = 8; core < 12; core++) cfg.core_part[core] = 3'd1;
-    cfg.ramp_step = 10'd96;
+    for (int part = 0; part < NUM_PARTS; part++) cfg.ramp.part_allowance[part] = 8'd0;
+    cfg.ramp.part_allowance[1] = 8'd4;
+    for (int core = 8; core < 12; core++) cfg.partition.core_part[core] = 3'd1;
+    cfg.ramp.ramp_step = 10'd96;
     reset_dut();
     for (int core = 0; core < NUM_CORES; core++) begin
       slow_model[core]   = 8;
@@ -825,13 +827,13 @@ module tb_hrt_ramp_limiter;
   task automatic case_second_pass();
     start_case("allowance_second_pass");
     cfg = default_cfg();
-    for (int part = 0; part < NUM_PARTS; part++) cfg.part_allowance[part] = 8'd0;
-    cfg.part_allowance[1] = 8'd10;
-    cfg.part_allowance[2] = 8'd100;
-    cfg.part_enable[2]    = 1'b0;
-    cfg.core_rate_limit   = 4'd3;
-    for (int core = 16; core < 24; core++) cfg.core_part[core] = 3'd1;
-    cfg.core_part[31] = 3'd2;
+    for (int part = 0; part < NUM_PARTS; part++) cfg.ramp.part_allowance[part] = 8'd0;
+    cfg.ramp.part_allowance[1] = 8'd10;
+    cfg.ramp.part_allowance[2] = 8'd100;
+    cfg.partition.part_enable[2]    = 1'b0;
+    cfg.ramp.core_rate_limit   = 4'd3;
+    for (int core = 16; core < 24; core++) cfg.partition.core_part[core] = 3'd1;
+    cfg.partition.core_part[31] = 3'd2;
     reset_dut();
     for (int core = 0; core < NUM_CORES; core++) begin
       slow_model[core]   = 10;
@@ -853,8 +855,8 @@ module tb_hrt_ramp_limiter;
   task automatic case_rate_limit();
     start_case("core_rate_limit");
     cfg                 = default_cfg();
-    cfg.core_rate_limit = 4'd3;
-    cfg.ramp_step       = 10'd200;
+    cfg.ramp.core_rate_limit = 4'd3;
+    cfg.ramp.ramp_step       = 10'd200;
     reset_dut();
     for (int core = 0; core < NUM_CORES; core++) begin
       slow_model[core]   = 12;
@@ -877,8 +879,8 @@ module tb_hrt_ramp_limiter;
   task automatic case_withheld();
     start_case("withheld_by_step");
     cfg               = default_cfg();
-    cfg.ramp_step     = 10'd64;
-    cfg.ramp_headroom = 4'd1;
+    cfg.ramp.ramp_step     = 10'd64;
+    cfg.ramp.ramp_headroom = 4'd1;
     reset_dut();
     for (int core = 0; core < NUM_CORES; core++) begin
       slow_model[core]   = 8;
@@ -921,21 +923,21 @@ module tb_hrt_ramp_limiter;
       int left;
       int granted = 0;
       int first_cut = -1;
-      cfg.ramp_step = zero_step ? 10'd0 : 10'd120;
-      left = budget_model(cfg.ramp_step, NUM_CORES * excess_model(3 * Window, cfg.rate_scale));
+      cfg.ramp.ramp_step = zero_step ? 10'd0 : 10'd120;
+      left = budget_model(cfg.ramp.ramp_step, NUM_CORES * excess_model(3 * Window, cfg.ramp.rate_scale));
       for (int core = 0; core < NUM_CORES; core++) slow_model[core] = 15;
       run_window(1'b1);
       for (int position = 0; position < NUM_CORES; position++) begin
         int core = (2 * start + position) % NUM_CORES;
-        int want = min2(cfg.core_rate_limit, left);
+        int want = min2(cfg.ramp.core_rate_limit, left);
         check_int($sformatf("interval %0d grant of core %0d", interval, core), seen_grant[core],
                   want);
-        if (want < cfg.core_rate_limit && first_cut < 0) first_cut = core / 2;
-        if (!zero_step && interval != 10 && seen_grant[core] < cfg.core_rate_limit) begin
+        if (want < cfg.ramp.core_rate_limit && first_cut < 0) first_cut = core / 2;
+        if (!zero_step && interval != 10 && seen_grant[core] < cfg.ramp.core_rate_limit) begin
           check_int($sformatf("interval %0d core %0d cut twice in a row", interval, core),
                     int'(cut_before[core]), 0);
         end
-        cut_before[core] = seen_grant[core] < cfg.core_rate_limit;
+        cut_before[core] = seen_grant[core] < cfg.ramp.core_rate_limit;
         left -= want;
         granted += want;
       end
@@ -1005,14 +1007,14 @@ module tb_hrt_ramp_limiter;
     for (int window = 0; window < windows; window++) begin
       // New policy now and then, always legal for the commit check
       if (window % 8 == 0) begin
-        cfg.ramp_headroom   = 4'(rand_range(0, 3));
-        cfg.ramp_step       = 10'(rand_range(32 * (cfg.ramp_headroom + 1), 400));
-        cfg.core_rate_limit = 4'(rand_range(1, 15));
+        cfg.ramp.ramp_headroom   = 4'(rand_range(0, 3));
+        cfg.ramp.ramp_step       = 10'(rand_range(32 * (cfg.ramp.ramp_headroom + 1), 400));
+        cfg.ramp.core_rate_limit = 4'(rand_range(1, 15));
         for (int part = 0; part < NUM_PARTS; part++) begin
-          cfg.part_allowance[part] = 8'(rand_range(0, 40));
-          cfg.part_enable[part]    = (part == 0) || (rand_range(0, 3) != 0);
+          cfg.ramp.part_allowance[part] = 8'(rand_range(0, 40));
+          cfg.partition.part_enable[part]    = (part == 0) || (rand_range(0, 3) != 0);
         end
-        for (int core = 0; core < NUM_CORES; core++) cfg.core_part[core] = 3'(rand_range(0, 7));
+        for (int core = 0; core < NUM_CORES; core++) cfg.partition.core_part[core] = 3'(rand_range(0, 7));
       end
       for (int core = 0; core < NUM_CORES; core++) begin
         plan_target[core]  = (rand_range(0, 3) == 0) ? rand_range(0, 15) : rand_range(0, 3);
@@ -1034,8 +1036,8 @@ module tb_hrt_ramp_limiter;
     int cap_sum;
     start_case("clamp_short_idle");
     cfg               = default_cfg();
-    cfg.ramp_step     = 10'd64;
-    cfg.ramp_headroom = 4'd1;
+    cfg.ramp.ramp_step     = 10'd64;
+    cfg.ramp.ramp_headroom = 4'd1;
     reset_dut();
     closed_loop = 1'b1;
     check_invariant = 1'b0;
@@ -1058,7 +1060,7 @@ module tb_hrt_ramp_limiter;
       check_int($sformatf("clamped level of core %0d", core), seen_clamp_raise[core], 15);
       cap_sum += 1 + seen_grant[core];
     end
-    if (cap_sum > int'(cfg.ramp_step)) fail($sformatf("cap sum %0d above the step", cap_sum));
+    if (cap_sum > int'(cfg.ramp.ramp_step)) fail($sformatf("cap sum %0d above the step", cap_sum));
     for (int core = 0; core < NUM_CORES; core++) load[core] = 16;
     check_invariant = 1'b1;
     repeat (6) run_window(1'b1);
@@ -1071,10 +1073,10 @@ module tb_hrt_ramp_limiter;
   task automatic case_closed_loop(int windows);
     start_case("closed_loop_invariant");
     cfg               = default_cfg();
-    cfg.ramp_step     = 10'd96;
-    cfg.ramp_headroom = 4'd2;
-    for (int core = 0; core < NUM_CORES; core++) cfg.core_part[core] = 3'(core / 4);
-    for (int part = 0; part < NUM_PARTS; part++) cfg.part_allowance[part] = 8'(rand_range(4, 24));
+    cfg.ramp.ramp_step     = 10'd96;
+    cfg.ramp.ramp_headroom = 4'd2;
+    for (int core = 0; core < NUM_CORES; core++) cfg.partition.core_part[core] = 3'(core / 4);
+    for (int part = 0; part < NUM_PARTS; part++) cfg.ramp.part_allowance[part] = 8'(rand_range(4, 24));
     reset_dut();
     closed_loop = 1'b1;
     check_invariant = 1'b1;
@@ -1152,8 +1154,8 @@ module tb_hrt_ramp_limiter;
     hrt_cfg_t c;
     start_case("blame_rail_rise");
     c = default_cfg();
-    c.penalty_intervals = 8'd0;  // no cuts in this case
-    for (int core = 0; core < NUM_CORES; core++) c.core_part[core] = 3'(core % 8);
+    c.ramp.penalty_intervals = 8'd0;  // no cuts in this case
+    for (int core = 0; core < NUM_CORES; core++) c.partition.core_part[core] = 3'(core % 8);
     // Rail 1: aggressor core 9 in cluster 2 is partition 1, victim core 13 in cluster 3 is partition 5
     blame_reset(c);
     wait_span_start(0);
@@ -1220,11 +1222,11 @@ module tb_hrt_ramp_limiter;
     int cut_seen;
     start_case("penalty_and_expiry");
     c                   = default_cfg();
-    c.blame_count       = 4'd3;
-    c.blame_intervals   = 4'd2;
-    c.penalty_shift     = 2'd1;
-    c.penalty_intervals = 8'd3;
-    for (int core = 0; core < NUM_CORES; core++) c.core_part[core] = 3'(core / 4);
+    c.ramp.blame_count       = 4'd3;
+    c.ramp.blame_intervals   = 4'd2;
+    c.ramp.penalty_shift     = 2'd1;
+    c.ramp.penalty_intervals = 8'd3;
+    for (int core = 0; core < NUM_CORES; core++) c.partition.core_part[core] = 3'(core / 4);
     blame_reset(c);
     cut_seen = 0;
 
@@ -1289,11 +1291,11 @@ module tb_hrt_ramp_limiter;
     int cut_seen;
     start_case("penalty_burst_and_boundary");
     c                   = default_cfg();
-    c.blame_count       = 4'd3;
-    c.blame_intervals   = 4'd2;
-    c.penalty_shift     = 2'd1;
-    c.penalty_intervals = 8'd2;
-    for (int core = 0; core < NUM_CORES; core++) c.core_part[core] = 3'(core / 4);
+    c.ramp.blame_count       = 4'd3;
+    c.ramp.blame_intervals   = 4'd2;
+    c.ramp.penalty_shift     = 2'd1;
+    c.ramp.penalty_intervals = 8'd2;
+    for (int core = 0; core < NUM_CORES; core++) c.partition.core_part[core] = 3'(core / 4);
     blame_reset(c);
 
     // A charge due in the cycle after t0 waits one cycle
@@ -1358,17 +1360,17 @@ module tb_hrt_ramp_limiter;
     int sum;
     start_case("penalty_cuts_allowance");
     c                   = default_cfg();
-    c.blame_count       = 4'd1;
-    c.blame_intervals   = 4'd1;
-    c.penalty_shift     = 2'd1;
-    c.penalty_intervals = 8'd8;
-    c.core_rate_limit   = 4'd2;
-    c.ramp_step         = 10'd200;
-    for (int part = 0; part < NUM_PARTS; part++) c.part_allowance[part] = 8'd0;
-    c.part_allowance[2] = 8'd8;
-    c.part_allowance[0] = 8'd20;  // leftover for the pool
+    c.ramp.blame_count       = 4'd1;
+    c.ramp.blame_intervals   = 4'd1;
+    c.ramp.penalty_shift     = 2'd1;
+    c.ramp.penalty_intervals = 8'd8;
+    c.ramp.core_rate_limit   = 4'd2;
+    c.ramp.ramp_step         = 10'd200;
+    for (int part = 0; part < NUM_PARTS; part++) c.ramp.part_allowance[part] = 8'd0;
+    c.ramp.part_allowance[2] = 8'd8;
+    c.ramp.part_allowance[0] = 8'd20;  // leftover for the pool
     for (int core = 0; core < NUM_CORES; core++)
-      c.core_part[core] = (core >= 8 && core < 12) ? 3'd2 : 3'd0;
+      c.partition.core_part[core] = (core >= 8 && core < 12) ? 3'd2 : 3'd0;
     blame_reset(c);
     for (int core = 0; core < NUM_CORES; core++) begin
       slow_model[core]   = 10;

@@ -24,11 +24,11 @@ module tb_hrt_sequencer;
   always #5 clk = ~clk;
 
   hrt_sequencer #(
-      .cfg_t(hrt_cfg_t)
+      .cfg_t(hrt_sequencer_cfg_t)
   ) dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
-      .cfg_i           (cfg),
+      .cfg_i           (cfg.sequencer),
       .done_i          (done),
       .thermal_done_i  (thermal_done),
       .seq_o           (seq),
@@ -108,7 +108,7 @@ module tb_hrt_sequencer;
 
     // Interval timer
     if (boundary_last >= 0 && t == boundary_last + 1) begin
-      boundary_next = boundary_last + longint'(cfg.interval);
+      boundary_next = boundary_last + longint'(cfg.sequencer.interval);
     end
 
     if (t == boundary_next) begin
@@ -128,7 +128,7 @@ module tb_hrt_sequencer;
       end else begin
         ended = done_now[stage];
       end
-      limit = int'(cfg.wd_limit[stage]);
+      limit = int'(cfg.sequencer.wd_limit[stage]);
 
       if (t == boundary_next - 1 && !(ended && stage == STAGE_RAMP)) begin
         if (ended) begin
@@ -195,7 +195,7 @@ module tb_hrt_sequencer;
   // The model learns the next boundary only in the cycle after the last one
   function automatic longint upcoming_boundary();
     if (boundary_last >= 0 && cycle == boundary_last + 1) begin
-      return boundary_last + longint'(cfg.interval);
+      return boundary_last + longint'(cfg.sequencer.interval);
     end
     return boundary_next;
   endfunction
@@ -208,8 +208,8 @@ module tb_hrt_sequencer;
 
   function automatic void drive();
     if (queued && boundary_last >= 0 && cycle == boundary_last + 1) begin
-      cfg.interval = interval_t'(queued_interval);
-      for (int s = 0; s < NUM_STAGES; s++) cfg.wd_limit[s] = WD_LIMIT_W'(queued_limit[s]);
+      cfg.sequencer.interval = interval_t'(queued_interval);
+      for (int s = 0; s < NUM_STAGES; s++) cfg.sequencer.wd_limit[s] = WD_LIMIT_W'(queued_limit[s]);
       plan   = queued_plan;
       queued = 1'b0;
     end
@@ -248,8 +248,8 @@ module tb_hrt_sequencer;
     done         = '0;
     thermal_done = 1'b0;
     cfg          = '0;
-    cfg.interval = interval_t'(INTERVAL_MIN);
-    cfg.wd_limit = {
+    cfg.sequencer.interval = interval_t'(INTERVAL_MIN);
+    cfg.sequencer.wd_limit = {
       9'(WC_RAMP), 9'(WC_ACTUATE), 9'(WC_ALLOCATE), 9'(WC_LIMITS), 9'(WC_CALIBRATE), 9'(WC_ESTIMATE)
     };
     queued       = 1'b0;

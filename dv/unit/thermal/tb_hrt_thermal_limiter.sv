@@ -26,7 +26,7 @@ module tb_hrt_thermal_limiter;
   hrt_thermal_limiter u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
-      .cfg_i            (cfg),
+      .cfg_i            (cfg.thermal),
       .seq_i            (seq),
       .therm_i          (therm),
       .core_alloc_i     (core_alloc),
@@ -95,10 +95,10 @@ module tb_hrt_thermal_limiter;
   // than the stale time, its age counting from two cycles after the port.
   function automatic bit sensor_valid(int s, longint at);
     longint age = at - (m_captured[s] + 2);
-    return cfg.sensor_enable[s] && m_seen[s]
-        && m_reading[s] >= longint'(cfg.temp_valid_min)
-        && m_reading[s] <= longint'(cfg.temp_valid_max)
-        && age < longint'(cfg.temp_stale_time);
+    return cfg.thermal.sensor_enable[s] && m_seen[s]
+        && m_reading[s] >= longint'(cfg.thermal.temp_valid_min)
+        && m_reading[s] <= longint'(cfg.thermal.temp_valid_max)
+        && age < longint'(cfg.thermal.temp_stale_time);
   endfunction
 
   task automatic model_reset();
@@ -126,7 +126,7 @@ module tb_hrt_thermal_limiter;
       for (int s = 0; s < NUM_SENSORS; s++) begin
         if (sensor_valid(
                 s, longint'(cycle) + 1
-            ) && m_reading[s] > longint'(cfg.critical_limit)) begin
+            ) && m_reading[s] > longint'(cfg.thermal.critical_limit)) begin
           next_critical = 1;
         end
       end
@@ -242,7 +242,7 @@ module tb_hrt_thermal_limiter;
     for (int h = 0; h < NUM_HOTSPOTS; h++) begin
       longint hottest = -1;
       for (int s = 0; s < NUM_SENSORS; s++) begin
-        if (int'(cfg.sensor_hotspot[s]) == h && sensor_valid(
+        if (int'(cfg.thermal.sensor_hotspot[s]) == h && sensor_valid(
                 s, longint'(cycle)
             ) && m_reading[s] > hottest) begin
           hottest = m_reading[s];
@@ -264,12 +264,12 @@ module tb_hrt_thermal_limiter;
     for (int c = 0; c < NUM_CORES; c++) prior[c] = thermal_level[c];
     for (int h = 0; h < NUM_HOTSPOTS; h++) begin
       longint out;
-      over[h]  = !e_invalid[h] && e_temp[h] > longint'(cfg.thermal_limit) + longint'(cfg.thermal_margin);
-      hot[h]   = !e_invalid[h] && e_temp[h] > longint'(cfg.thermal_limit);
+      over[h]  = !e_invalid[h] && e_temp[h] > longint'(cfg.thermal.thermal_limit) + longint'(cfg.thermal.thermal_margin);
+      hot[h]   = !e_invalid[h] && e_temp[h] > longint'(cfg.thermal.thermal_limit);
       steps[h] = 0;
       if (!e_invalid[h] && !abort_stage) begin
-        pi_step(m_integral[h], out, longint'(cfg.thermal_limit) - e_temp[h], cfg.thermal_kp,
-                cfg.thermal_ki, HeadroomFull);
+        pi_step(m_integral[h], out, longint'(cfg.thermal.thermal_limit) - e_temp[h], cfg.thermal.thermal_kp,
+                cfg.thermal.thermal_ki, HeadroomFull);
         steps[h] = (HeadroomFull - out + 2) >>> 2;
       end
     end
@@ -299,7 +299,7 @@ module tb_hrt_thermal_limiter;
       if (e_invalid[h]) escalated = 0;
       for (int k = 0; k < CORES_PER_CLUSTER; k++) begin
         int     c = h * CORES_PER_CLUSTER + k;
-        longint expected = e_invalid[h] ? longint'(cfg.hotspot_safe_level) : levels[k];
+        longint expected = e_invalid[h] ? longint'(cfg.thermal.hotspot_safe_level) : levels[k];
         check(longint'(thermal_level[c]) == expected, $sformatf(
               "thermal_level[%0d] %0d expected %0d", c, thermal_level[c], expected));
       end
@@ -314,17 +314,17 @@ module tb_hrt_thermal_limiter;
 
   task automatic cfg_default();
     cfg               = '0;
-    cfg.sensor_enable = '1;
-    for (int s = 0; s < NUM_SENSORS; s++) cfg.sensor_hotspot[s] = HOTSPOT_IDX_W'(s / 5);
-    cfg.temp_valid_min     = temp_t'(10 << TEMP_FRAC);
-    cfg.temp_valid_max     = temp_t'(140 << TEMP_FRAC);
-    cfg.temp_stale_time    = 16'd2000;
-    cfg.thermal_limit      = temp_t'(95 << TEMP_FRAC);
-    cfg.thermal_margin     = temp_t'(5 << TEMP_FRAC);
-    cfg.critical_limit     = temp_t'(115 << TEMP_FRAC);
-    cfg.thermal_kp         = gain_t'(16'h0800);
-    cfg.thermal_ki         = gain_t'(16'h0100);
-    cfg.hotspot_safe_level = level_t'(9);
+    cfg.thermal.sensor_enable = '1;
+    for (int s = 0; s < NUM_SENSORS; s++) cfg.thermal.sensor_hotspot[s] = HOTSPOT_IDX_W'(s / 5);
+    cfg.thermal.temp_valid_min     = temp_t'(10 << TEMP_FRAC);
+    cfg.thermal.temp_valid_max     = temp_t'(140 << TEMP_FRAC);
+    cfg.thermal.temp_stale_time    = 16'd2000;
+    cfg.thermal.thermal_limit      = temp_t'(95 << TEMP_FRAC);
+    cfg.thermal.thermal_margin     = temp_t'(5 << TEMP_FRAC);
+    cfg.thermal.critical_limit     = temp_t'(115 << TEMP_FRAC);
+    cfg.thermal.thermal_kp         = gain_t'(16'h0800);
+    cfg.thermal.thermal_ki         = gain_t'(16'h0100);
+    cfg.thermal.hotspot_safe_level = level_t'(9);
   endtask
 
   // Flags, budgets and guard levels, with equal excesses now and then
@@ -355,7 +355,7 @@ module tb_hrt_thermal_limiter;
   task automatic case_hotspots();
     for (int k = 0; k < 12; k++) begin
       for (int s = 0; s < NUM_SENSORS; s++)
-      cfg.sensor_hotspot[s] = HOTSPOT_IDX_W'($urandom_range(0, 7));
+      cfg.thermal.sensor_hotspot[s] = HOTSPOT_IDX_W'($urandom_range(0, 7));
       random_alloc();
       sweep_sensors(60 << TEMP_FRAC, 112 << TEMP_FRAC);
       idle(ScanSettle);
@@ -368,29 +368,29 @@ module tb_hrt_thermal_limiter;
     cfg_default();
     sweep_sensors(70 << TEMP_FRAC, 90 << TEMP_FRAC);
     // hotspot 2 loses every sensor: two disabled, three out of range
-    cfg.sensor_enable[10] = 1'b0;
-    cfg.sensor_enable[11] = 1'b0;
+    cfg.thermal.sensor_enable[10] = 1'b0;
+    cfg.thermal.sensor_enable[11] = 1'b0;
     send(12, 5 << TEMP_FRAC);
     send(13, 150 << TEMP_FRAC);
     send(14, 0);
     // ids past the last sensor are ignored, even with a critical reading
     for (int id = NUM_SENSORS; id < 64; id++) send(id, 130 << TEMP_FRAC);
     // hotspot 3 keeps one valid sensor among disabled hot ones
-    cfg.sensor_enable[15] = 1'b0;
-    cfg.sensor_enable[16] = 1'b0;
+    cfg.thermal.sensor_enable[15] = 1'b0;
+    cfg.thermal.sensor_enable[16] = 1'b0;
     send(15, 125 << TEMP_FRAC);
     idle(ScanSettle);
     check(!critical, "critical from an ignored or disabled sensor");
     interval();
     check(hotspot_invalid[2] && !hotspot_invalid[3], "hotspot validity");
-    for (int c = 8; c < 12; c++) check(thermal_level[c] == cfg.hotspot_safe_level, "safe level");
+    for (int c = 8; c < 12; c++) check(thermal_level[c] == cfg.thermal.hotspot_safe_level, "safe level");
     cfg_default();
     report("invalid_sensors");
   endtask
 
   task automatic case_stale();
     cfg_default();
-    cfg.temp_stale_time = 16'd400;
+    cfg.thermal.temp_stale_time = 16'd400;
     sweep_sensors(70 << TEMP_FRAC, 90 << TEMP_FRAC);
     idle(ScanSettle);
     interval();
@@ -435,16 +435,16 @@ module tb_hrt_thermal_limiter;
     idle(2);
     check(!critical, "critical held after a cool reading");
     // a hot sensor going stale or being disabled also clears it
-    cfg.temp_stale_time = 16'd300;
+    cfg.thermal.temp_stale_time = 16'd300;
     send(7, 118 << TEMP_FRAC);
     idle(4);
     check(critical, "critical missing");
     idle(300);
     check(!critical, "critical held by a stale sensor");
-    cfg.temp_stale_time = 16'd2000;
+    cfg.thermal.temp_stale_time = 16'd2000;
     send(7, 118 << TEMP_FRAC);
     idle(4);
-    cfg.sensor_enable[7] = 1'b0;
+    cfg.thermal.sensor_enable[7] = 1'b0;
     idle(3);
     check(!critical, "critical held by a disabled sensor");
     cfg_default();
@@ -452,7 +452,7 @@ module tb_hrt_thermal_limiter;
     for (int k = 0; k < 400; k++) begin
       send($urandom_range(0, 45), $urandom_range(100 << TEMP_FRAC, 130 << TEMP_FRAC));
       idle($urandom_range(0, 5));
-      if (k % 50 == 0) cfg.sensor_enable = {$urandom(), $urandom()};
+      if (k % 50 == 0) cfg.thermal.sensor_enable = {$urandom(), $urandom()};
     end
     cfg_default();
     sweep_sensors(70 << TEMP_FRAC, 90 << TEMP_FRAC);
@@ -464,8 +464,8 @@ module tb_hrt_thermal_limiter;
     cfg_default();
     // flagged cores by excess up to their keep levels, the rest only in escalation
     for (int k = 0; k < 20; k++) begin
-      cfg.thermal_kp = gain_t'($urandom_range(0, 16'h2000));
-      cfg.thermal_ki = gain_t'($urandom_range(0, 16'h0800));
+      cfg.thermal.thermal_kp = gain_t'($urandom_range(0, 16'h2000));
+      cfg.thermal.thermal_ki = gain_t'($urandom_range(0, 16'h0800));
       random_alloc();
       sweep_sensors(85 << TEMP_FRAC, 108 << TEMP_FRAC);
       idle(ScanSettle);
@@ -482,8 +482,8 @@ module tb_hrt_thermal_limiter;
   task automatic case_order();
     int unsigned first_escalation;
     cfg_default();
-    cfg.thermal_kp = gain_t'(16'h0000);
-    cfg.thermal_ki = gain_t'(16'h0400);
+    cfg.thermal.thermal_kp = gain_t'(16'h0000);
+    cfg.thermal.thermal_ki = gain_t'(16'h0400);
     core_alloc = '0;
     guard_level = '0;
     live_above = '0;
@@ -545,8 +545,8 @@ module tb_hrt_thermal_limiter;
   task automatic case_live_order();
     int unsigned escalated;
     cfg_default();
-    cfg.thermal_kp = gain_t'(16'h0000);
-    cfg.thermal_ki = gain_t'(16'h0400);
+    cfg.thermal.thermal_kp = gain_t'(16'h0000);
+    cfg.thermal.thermal_ki = gain_t'(16'h0400);
     core_alloc  = '0;
     guard_level = '0;
     live_above  = '0;
@@ -614,11 +614,11 @@ module tb_hrt_thermal_limiter;
     for (int run = 0; run < 3; run++) begin
       for (int h = 0; h < NUM_HOTSPOTS; h++) begin
         longint out;
-        hot[h]   = !e_invalid[h] && e_temp[h] > longint'(cfg.thermal_limit);
+        hot[h]   = !e_invalid[h] && e_temp[h] > longint'(cfg.thermal.thermal_limit);
         steps[h] = 0;
         if (!e_invalid[h]) begin
-          pi_step(m_integral[h], out, longint'(cfg.thermal_limit) - e_temp[h], cfg.thermal_kp,
-                  cfg.thermal_ki, HeadroomFull);
+          pi_step(m_integral[h], out, longint'(cfg.thermal.thermal_limit) - e_temp[h], cfg.thermal.thermal_kp,
+                  cfg.thermal.thermal_ki, HeadroomFull);
           steps[h] = (HeadroomFull - out + 2) >>> 2;
         end
       end
@@ -640,7 +640,7 @@ module tb_hrt_thermal_limiter;
         hotspot_levels(h, steps[h], hot[h], levels, escalated);
         for (int k = 0; k < CORES_PER_CLUSTER; k++) begin
           int     c = h * CORES_PER_CLUSTER + k;
-          longint expected = e_invalid[h] ? longint'(cfg.hotspot_safe_level) : levels[k];
+          longint expected = e_invalid[h] ? longint'(cfg.thermal.hotspot_safe_level) : levels[k];
           check(longint'(thermal_level[c]) == expected, $sformatf(
                 "run %0d thermal_level[%0d] %0d expected %0d", run, c, thermal_level[c], expected));
         end
