@@ -32,9 +32,15 @@ Unit run, every port            889 / 20            1,333 / -20         Each uni
 ==============================  ==================  ==================  ======================================================
 
 A unit's die is sized by ``syn/die_area.sh`` for its cells at 45 percent and
-for its port count, with pins on M4 to M7, because the shared configuration
-struct alone is 3,881 bits. ``make pnr`` stops after synthesis above 40,000
-cells. Hold is repaired with a 10 ps margin (``HOLD_SLACK_MARGIN``), because
+for its port count, with pins on M4 to M7, because a unit used to take the
+whole configuration struct (3,881 bits when the layouts below were made,
+4,037 bits before it was split into members). Each unit now takes only the
+configuration members and fields it reads (see the configuration struct in
+the interface), so the droop agent has 130 port bits against 4,063 and the
+monitor 5,403 against 9,440, counted by ``scripts/netlist_ports.sh`` on the
+design as Yosys elaborates it with its hierarchy kept. The layout figures
+below were all made with the whole struct on every unit. ``make pnr`` stops
+after synthesis above 40,000 cells. Hold is repaired with a 10 ps margin (``HOLD_SLACK_MARGIN``), because
 slack repaired to zero on the global-route parasitics moved by up to 11 ps
 once the detailed routes were extracted.
 

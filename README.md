@@ -211,4 +211,4 @@ Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 - `make gate-sim` has no result on the full netlist of 39eb107. Its Verilator front end had stalled at 6.6 GB in three runs, and Verilator's inlining of flop instances grows faster than their square on the units, so the flops are now written as always blocks (ae4b036). With them the front end finished in about 18 minutes at 8.5 GB, but the kernel killed it in the C++ compile that `--binary` runs beneath it, because the build needs about 14.6 GB at `JOBS=2` against its 11 GB reservation.
 - `make gate-reset GATE_MEMORY_GB=11` on the full netlist of bbae4f2 (1,020,465 cells) has no result: the kernel killed its Icarus compile at 5,878 MB when the machine ran out of memory.
 - `make gate-reset GATE_MEMORY_GB=11` passes on the full netlist of 39eb107 (977,791 cells), with its Icarus compile at 9,125 MB, above the default 9 GB cap.
-- Every unit takes the whole configuration struct, so unit dies are set by their port count (3,907 port bits for the droop agent, 8,924 for the monitor).
+- Each unit now takes only the configuration members and fields it reads (`doc/interface.rst`, configuration struct), which takes the droop agent from 4,063 port bits to 130 and the monitor from 9,440 to 5,403 (`scripts/netlist_ports.sh` on the elaborated hierarchy, the 3,907 and 8,924 quoted before were counted on an older, 3,881-bit struct), but the monitor's die is still set by its pins (5,403 port bits need a core of about 93 um against 89 um for its 3,568 um2 of cells), because it takes every core's estimate (3,808 bits) and the whole window set (1,080 bits, of which it reads 112). The estimator, the ramp limiter and the monitor still take the window set whole behind a lint waiver, since the window set was left as it is. No unit has been laid out again since the split.
