@@ -240,10 +240,11 @@ package hrt_pkg;
     logic [NUM_CORES-1:0][PART_IDX_W-1:0]                 core_part;
   } hrt_win_t;
 
-  // Configuration members. Each member holds the fields that one unit reads,
-  // so a unit takes its member whole; a unit that reads fields of another
-  // member takes them as their own ports. The register map is unchanged: a
-  // member gathers fields from wherever their registers sit.
+  // Configuration members, one per unit that reads configuration. A unit
+  // that reads every field of a member takes it whole, and takes a field of
+  // another member as a port of its own. A member gathers its fields from
+  // wherever their registers sit in the map. The model member is read only
+  // through the window set, and the limit member field by field.
 
   // Sequencer
   typedef struct packed {
