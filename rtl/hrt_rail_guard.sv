@@ -2,36 +2,34 @@
 module hrt_rail_guard
   import hrt_pkg::*;
 #(
-    parameter type         cfg_t     = hrt_cfg_t,
-    parameter int unsigned RailIndex = 0
+    parameter type cfg_t = hrt_rail_cfg_t
 ) (
-    input  logic                                                 clk_i,
+    input logic clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                 rst_ni,
+    input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the rail fields of the configuration are used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                                                 cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  hrt_core_alloc_t [CORES_PER_RAIL-1:0]                 core_alloc_i,
-    input  logic                                                 t0_i,
-    input  logic                                                 sample_valid_i,    // port register
-    input  logic            [     CURRENT_W-1:0]                 sample_current_i,
-    input  logic            [     VOLTAGE_W-1:0]                 sample_voltage_i,
-    input  logic                                                 dropout_i,
-    input  power_t                                               rail_power_i,
-    input  logic                                                 withheld_i,
-    input  logic                                                 rail_limited_i,
-    input  logic            [CORES_PER_RAIL-1:0][ACTIVITY_W-1:0] activity_i,
-    input  level_t          [CORES_PER_RAIL-1:0]                 guard_level_i,
-    input  level_t          [CORES_PER_RAIL-1:0]                 slow_level_i,
-    output level_t          [CORES_PER_RAIL-1:0]                 trip_level_o,
-    output logic            [CORES_PER_RAIL-1:0]                 live_above_o,
-    output logic                                                 trip_o,
-    output logic                                                 guard_o,
-    output logic            [     CURRENT_W-1:0]                 peak_o,
-    output power_t                                               budget_o
+    input cfg_t cfg_i,
+    input logic [CURRENT_W-1:0] current_limit_i,  // this rail's limit
+    input logic [VOLTAGE_W-1:0] nominal_voltage_i,
+    input hrt_core_alloc_t [CORES_PER_RAIL-1:0] core_alloc_i,
+    input logic t0_i,
+    input logic sample_valid_i,  // port register
+    input logic [CURRENT_W-1:0] sample_current_i,
+    input logic [VOLTAGE_W-1:0] sample_voltage_i,
+    input logic dropout_i,
+    input power_t rail_power_i,
+    input logic withheld_i,
+    input logic rail_limited_i,
+    input logic [CORES_PER_RAIL-1:0][ACTIVITY_W-1:0] activity_i,
+    input level_t [CORES_PER_RAIL-1:0] guard_level_i,
+    input level_t [CORES_PER_RAIL-1:0] slow_level_i,
+    output level_t [CORES_PER_RAIL-1:0] trip_level_o,
+    output logic [CORES_PER_RAIL-1:0] live_above_o,
+    output logic trip_o,
+    output logic guard_o,
+    output logic [CURRENT_W-1:0] peak_o,
+    output power_t budget_o
 );
 
   localparam int unsigned FrameCycles = 32;
@@ -54,8 +52,8 @@ module hrt_rail_guard
       .activity_i       (activity_i),
       .sample_valid_i   (sample_valid_i),
       .sample_current_i (sample_current_i),
-      .current_limit_i  (cfg_i.rail_current_limit[RailIndex]),
-      .nominal_voltage_i(cfg_i.rail_nominal_voltage),
+      .current_limit_i  (current_limit_i),
+      .nominal_voltage_i(nominal_voltage_i),
       .load_gain_i      (cfg_i.rail_load_gain),
       .load_offset_i    (cfg_i.rail_load_offset),
       .model_a_i        (cfg_i.rail_model_a),
@@ -85,8 +83,8 @@ module hrt_rail_guard
       .slow_level_i     (slow_level_i),
       .sample_valid_i   (sample_valid_i),
       .sample_current_i (sample_current_i),
-      .current_limit_i  (cfg_i.rail_current_limit[RailIndex]),
-      .nominal_voltage_i(cfg_i.rail_nominal_voltage),
+      .current_limit_i  (current_limit_i),
+      .nominal_voltage_i(nominal_voltage_i),
       .load_gain_i      (cfg_i.rail_load_gain),
       .load_offset_i    (cfg_i.rail_load_offset),
       .trip_level_i     (cfg_i.trip_level),
@@ -112,7 +110,7 @@ module hrt_rail_guard
       .withheld_i      (withheld_i),
       .rail_limited_i  (rail_limited_i),
       .raise_i         (trip_o),
-      .current_limit_i (cfg_i.rail_current_limit[RailIndex]),
+      .current_limit_i (current_limit_i),
       .margin_i        (cfg_i.rail_margin),
       .rise_i          (cfg_i.rail_rise),
       .budget_max_i    (cfg_i.rail_budget_max),
