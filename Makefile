@@ -34,6 +34,7 @@ ci:
 
 # LINT
 lint: lint-verilator lint-slang
+	python3 scripts/config_ports.py $(RTL_F) --waivers $(WAIVERS)
 
 lint-verilator:
 	verilator --lint-only -Wall $(WAIVERS) -f $(RTL_F) --top-module hrt_pmc
