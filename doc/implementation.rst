@@ -37,13 +37,24 @@ whole configuration struct (3,881 bits when the layouts below were made,
 4,037 bits before it was split into members). Each unit now takes only the
 configuration members and fields it reads (see the configuration struct in
 the interface), so the droop agent has 130 port bits against 4,063 and the
-monitor 5,403 against 9,440, counted by ``scripts/netlist_ports.sh`` on the
-design as Yosys elaborates it with its hierarchy kept. The layout figures
-below were made with the whole struct on every unit unless their row says
-otherwise. ``make pnr`` stops after synthesis above 40,000 cells. Hold is
-repaired with a 20 ps margin (``HOLD_SLACK_MARGIN``), because slack repaired
-on the global-route parasitics moved by up to 11 ps once the detailed routes
-were extracted (Droop agent hold, below).
+monitor 5,403 against 9,440. The monitor's 5,403 hold every core's estimate
+(3,808 bits) and the window set (1,080 bits). The figures were counted by
+``scripts/netlist_ports.sh`` on the design as Yosys elaborates it with its
+hierarchy kept, on 18add6b and, for the whole struct, on ed1e50d:
+
+.. code-block:: sh
+
+   yosys -p "read_slang --keep-hierarchy -DSYNTHESIS -f rtl/hrt_pmc.f --top hrt_pmc; \
+     hierarchy -top hrt_pmc; write_verilog -noattr -noexpr hier.v"
+   scripts/netlist_ports.sh hier.v '\\hrt_monitor$hrt_pmc.u_monitor'
+
+The module names of that netlist begin with a backslash, which the script
+takes doubled. The layout figures below were made with the whole struct on
+every unit unless their row says otherwise. ``make pnr`` stops after synthesis
+above 40,000 cells. Hold is repaired with a 20 ps margin
+(``HOLD_SLACK_MARGIN``), because slack repaired on the global-route parasitics
+moved by up to 11 ps once the detailed routes were extracted (Droop agent
+hold, below).
 
 ``scripts/synth_report.sh`` times a synthesized netlist in both corners and
 lists the cells and area of each kept module. It also groups the worst 3,000

@@ -1637,6 +1637,19 @@ line per proof with its status, kind and depth, and one line per simulation,
 and exits non-zero on any status other than PASS, including a missing one.
 Work folders go under ``$(BUILD)/formal``.
 
+Configuration ports
+-------------------
+
+``make lint`` also runs ``scripts/config_ports.py``, which reads the module
+headers of ``rtl/hrt_pmc.f`` and the instance connections of each module. It
+fails if a configuration input (typed ``hrt_cfg_t``, a member type or a
+``cfg_t`` type parameter, or fed straight from a configuration path) sits in a
+``lint_off UNUSEDSIGNAL`` region, is covered by an unused-signal waiver in
+``rtl/lint/verilator.vlt`` or feeds a signal named ``unused``, or if a unit
+other than the configuration unit and the top takes ``hrt_cfg_t`` whole,
+through its own header or a type its parent hands it. A header, waiver or
+type parameter that the script cannot read fails the check as well.
+
 Code coverage
 -------------
 

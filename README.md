@@ -93,7 +93,7 @@ test command is `make ci`, which `.ci/run` calls.
 | Command | What it does |
 |---|---|
 | `make ci` | `lint`, `elab`, `coverage` (which runs `test`), `formal` and `mutants` side by side, then each log and each target's time |
-| `make lint` | Verilator `-Wall` and slang on `rtl/hrt_pmc.f`, with and without `HRT_ASAP7_MACROS` |
+| `make lint` | Verilator `-Wall` and slang on `rtl/hrt_pmc.f`, with and without `HRT_ASAP7_MACROS`, and the configuration port check of `scripts/config_ports.py` |
 | `make elab` | Yosys reads the design and fails on any latch, logic loop, undriven or multiply driven net |
 | `make test` | every unit bench under `dv/unit/` and every top-level test, ending with `N passed, N failed` |
 | `make coverage` | `make test`, then line, branch and cover-point coverage against the targets |
@@ -156,7 +156,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Cover points | every one hit | 18 of 19; `cover_rail_trip_in_limits` is waived in `dv/coverage/exclusions.txt`, because its only test, `dir_rail_trip_stages`, fails before its limits window (see known issues) | `make coverage` |
 | Formal proofs | every proof decided | 8 of 8 proved by k-induction (allocator budget sum at depth 4 at 8 cores, 4 partitions, 2 rails and a 4-bit power in 969 s in `.ci/run`, commit at depth 2 in 236 s, divider 8, hold 24, monitor 4, P-state 4, ramp 1, sequencer 6) | `make formal` |
 | Mutants | every row killed, proved or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent (m12, m15, m24), 2 waived (m25, m26) | `make mutants` |
-| Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt` | `make lint` |
+| Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt`; no configuration input of the 137 in 29 modules under an unused-signal waiver, and `hrt_cfg_t` taken whole only inside the configuration unit | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none, and no warning | none, and no warning | `make elab` |
 | Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +86.0 ps, BC +1,006.1 ps, 1,020,467 cells and 129,665.4 um2 on commit bbae4f2 (hold is repaired only in layout); the layout fixes made after it were not synthesized as a full design | `make synth` |
 | Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 39eb107 | `make gate-reset GATE_MEMORY_GB=11` |
@@ -228,4 +228,4 @@ Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 - `make gate-sim` has no result on a full netlist. The build now runs Verilator without `--build` and compiles its output after it ends, so the front end's 8.4 GB is freed before the compilers start (shown on unit netlists with `make gate-build`), but no full netlist of this revision exists, because the full synthesis was not run again.
 - `make gate-reset GATE_MEMORY_GB=11` on the full netlist of bbae4f2 (1,020,465 cells) has no result: the kernel killed its Icarus compile at 5,878 MB when the machine ran out of memory.
 - `make gate-reset GATE_MEMORY_GB=11` passes on the full netlist of 39eb107 (977,791 cells), with its Icarus compile at 9,125 MB, above the default 9 GB cap.
-- Each unit now takes only the configuration members and fields it reads (`doc/interface.rst`, configuration struct), which takes the droop agent from 4,063 port bits to 130 and the monitor from 9,440 to 5,403 (`scripts/netlist_ports.sh` on the elaborated hierarchy, the 3,907 and 8,924 quoted before were counted on an older, 3,881-bit struct), but the monitor's die is still set by its pins (5,403 port bits need a core of about 93 um against 89 um for its 3,568 um2 of cells), because it takes every core's estimate (3,808 bits) and the whole window set (1,080 bits, of which it reads 112). The estimator, the ramp limiter and the monitor still take the window set whole behind a lint waiver, since the window set was left as it is. No unit has been laid out again since the split.
+- Each unit now takes only the configuration members and fields it reads (`doc/interface.rst`, configuration struct), which takes the droop agent from 4,063 port bits to 130 and the monitor from 9,440 to 5,403 (`scripts/netlist_ports.sh` on the hierarchy as Yosys elaborates it, with the commands in `doc/implementation.rst`, on 18add6b and ed1e50d; the 3,907 quoted before for the droop agent was counted on f8d49a7 with a 3,881-bit struct, and the 8,924 for the monitor on b19452c with a 4,033-bit struct), but the monitor's die is still set by its pins (5,403 port bits need a core of about 93 um against 89 um for its 3,568 um2 of cells), because it takes every core's estimate (3,808 bits) and the whole window set (1,080 bits, of which it reads 112). The estimator, the ramp limiter and the monitor still take the window set whole behind a lint waiver, since the window set was left as it is. No unit has been laid out again since the split.
