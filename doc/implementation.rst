@@ -46,15 +46,15 @@ hierarchy kept, on 18add6b and, for the whole struct, on ed1e50d:
 
    yosys -p "read_slang --keep-hierarchy -DSYNTHESIS -f rtl/hrt_pmc.f --top hrt_pmc; \
      hierarchy -top hrt_pmc; write_verilog -noattr -noexpr hier.v"
-   scripts/netlist_ports.sh hier.v '\\hrt_monitor$hrt_pmc.u_monitor'
+   scripts/netlist_ports.sh hier.v 'hrt_monitor$hrt_pmc.u_monitor'
 
-The module names of that netlist begin with a backslash, which the script
-takes doubled. The layout figures below were made with the whole struct on
-every unit unless their row says otherwise. ``make pnr`` stops after synthesis
-above 40,000 cells. Hold is repaired with a 20 ps margin
-(``HOLD_SLACK_MARGIN``), because slack repaired on the global-route parasitics
-moved by up to 11 ps once the detailed routes were extracted (Droop agent
-hold, below).
+The script skips the arguments of the functions that Yosys writes without
+``-noexpr``, so both forms give the same count. The layout figures below were
+made with the whole struct on every unit unless their row says otherwise.
+``make pnr`` stops after synthesis above 40,000 cells. Hold is repaired with a
+20 ps margin (``HOLD_SLACK_MARGIN``), because slack repaired on the
+global-route parasitics moved by up to 11 ps once the detailed routes were
+extracted (Droop agent hold, below).
 
 ``scripts/synth_report.sh`` times a synthesized netlist in both corners and
 lists the cells and area of each kept module. It also groups the worst 3,000
