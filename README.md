@@ -213,6 +213,8 @@ Verification:
 - Mutants m25 and m26 are waived (equivalent by reading, deeper than eqy's induction reaches over the ramp limiter).
 - `.ci/run` takes about 49 minutes against the half hour it aims at (48 min 55 s on e324165, beside one layout), because the mutant copies run after the tests (1,547 s) and the allocator proof alone takes 969 to 3,203 s.
 - Verilator 5.052 emits no coverage counter for an `if` arm whose body is a function `return`; those arms of the monitor log are excluded and the same arms elsewhere count as unhit.
+- `scripts/config_ports.py` (`make lint`) counts a port as a configuration input only when its type is a configuration type or its parent connects it straight to a configuration path, so a field that reaches a unit through a register, a concatenation or arithmetic is not checked against the unused-signal waivers.
+- The unit benches are built without `-Wall`, so a pin left unconnected goes unreported. The merge of the configuration members left `rail_nominal_voltage_i` of the limit controller bench undriven, the only such pin that `verilator --lint-only -Wwarn-PINMISSING` finds over the unit benches and formal harnesses, and the bench now drives it from its configuration as the whole struct did (`make unit-limits` in a build without coverage passes its 10 cases with 581,904 checks on seed 1, before and after).
 
 Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 
