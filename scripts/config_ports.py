@@ -193,6 +193,8 @@ PORT = re.compile(
     r"^(?:(input|output|inout|ref)\s+)?(?:(?:wire|var|tri)\s+)?"
     r"(?:(" + IDENT + r"(?:::" + IDENT + r")?)(?:\s+(?:signed|unsigned))?\s+)?"
     r"((?:\[[^\]]*\]\s*)*)(" + IDENT + r")\s*((?:\[[^\]]*\]\s*)*)(?:=\s*.+)?$", re.S)
+STATEMENTS = {"assign", "return", "begin", "end", "else", "if", "for", "case", "always", "always_ff", "always_comb",
+              "always_latch", "initial", "final", "assert", "assume", "cover", "default", "import", "typedef"}
 KEYWORDS = {"input", "output", "inout", "ref", "wire", "var", "tri", "signed", "unsigned", "parameter",
             "localparam", "type"}
 
@@ -293,12 +295,18 @@ def config_type(module, type_name, config_types):
     return resolved in config_types or type_name == "cfg_t" or type_name.endswith("_cfg_t")
 
 
+def declarations(code, name=IDENT):
+    """Type and name of each declaration statement in a module body."""
+    pattern = r"(?:^|;)\s*(" + IDENT + r"(?:::" + IDENT + r")?)\s+(?:\[[^\]]*\]\s*)*(" + name + r")\s*[;,=\[]"
+    for match in re.finditer(pattern, code, re.M):
+        if match.group(1) not in STATEMENTS:
+            yield bare(match.group(1)), match.group(2)
+
+
 def declared_type(module, name):
     code = module.source.code[module.body[0]:module.body[1]]
-    match = re.search(r"(?:^|;)\s*(" + IDENT + r"(?:::" + IDENT + r")?)\s+(?:\[[^\]]*\]\s*)*" + name + r"\s*[;,=\[]",
-                      code, re.M)
-    if match:
-        return bare(match.group(1))
+    for type_name, _ in declarations(code, name):
+        return type_name
     for port in module.ports:
         if port.name == name:
             return port.type_name
@@ -366,10 +374,9 @@ def trace_field_ports(modules, by_name, config_types):
         roots = {port.name for port in module.ports
                  if port.direction == "input" and config_type(module, port.type_name, config_types)}
         code = module.source.code[module.body[0]:module.body[1]]
-        for declared in re.finditer(r"(?:^|;)\s*(" + IDENT + r"(?:::" + IDENT + r")?)\s+(?:\[[^\]]*\]\s*)*("
-                                    + IDENT + r")\s*[;,=\[]", code, re.M):
-            if config_type(module, bare(declared.group(1)), config_types):
-                roots.add(declared.group(2))
+        for type_name, name in declarations(code):
+            if config_type(module, type_name, config_types):
+                roots.add(name)
         sources[module.name] = roots
     fed = set()
     changed = True
