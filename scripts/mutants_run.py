@@ -7,6 +7,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 COLUMNS = ["id", "unit", "file", "line", "operator", "class", "old", "new", "test", "waiver"]
 ROOT = os.getcwd()
@@ -118,7 +119,8 @@ def run_proof(row, work, options):
     config = os.path.join(work, row["id"] + ".eqy")
     with open(config, "w") as handle:
         handle.write(text.replace("@gold@", ROOT).replace("@gate@", work))
-    status = run(["eqy", "-f", config, "-d", os.path.join(work, "eqy")], work, options.timeout)
+    status = run(["eqy", "-f", "-j", str(options.proof_jobs), config, "-d", os.path.join(work, "eqy")],
+                 work, options.timeout)
     if status is None:
         return "timeout"
     log = os.path.join(work, "eqy", "logfile.txt")
@@ -176,6 +178,60 @@ def mutant_verdict(row, options):
     return f"timed out ({detail})"
 
 
+# ORDER AND SHARE OF THE CORES
+def share(options):
+    """Rows to run at once, from the share file while it holds a number."""
+    if options.share:
+        try:
+            return max(1, int(open(options.share).read().split()[0]))
+        except (OSError, ValueError, IndexError):
+            pass
+    return options.jobs
+
+
+def source_size(test):
+    files = os.path.join("dv", "unit", test, "files.f")
+    if not os.path.exists(files):
+        return float("inf")
+    return sum(os.path.getsize(name) for name in open(files).read().split() if os.path.exists(name))
+
+
+def rank(job, seconds):
+    """Start order: proofs, then the unchanged copies, then the rows whose test took longest.
+
+    A row whose unchanged copy is still running ranks as the longest."""
+    (kind, name), _, argument = job
+    if kind == "base":
+        return (1, source_size(name))
+    if argument["proved"]:
+        return (2, 0)
+    return (0, seconds.get(("base", argument["test"]), float("inf")))
+
+
+def run_all(jobs, options):
+    """Run (key, function, argument) jobs by rank, at most share() at a time.
+
+    Returns the future and the wall time in seconds of each key."""
+    waiting = list(jobs)
+    running = {}
+    results = {}
+    seconds = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(waiting)) as pool:
+        while waiting or running:
+            while waiting and len(running) < share(options):
+                job = max(waiting, key=lambda job: rank(job, seconds))
+                waiting.remove(job)
+                key, function, argument = job
+                running[pool.submit(function, argument, options)] = (key, time.monotonic())
+            done, _ = concurrent.futures.wait(running, timeout=5,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                key, start = running.pop(future)
+                seconds[key] = round(time.monotonic() - start)
+                results[key] = (future, seconds[key])
+    return results
+
+
 def main():
     parser = argparse.ArgumentParser(description="Apply each mutant of the table to a copy and run its test.")
     parser.add_argument("table", nargs="?", default="dv/mutants/mutants.tsv")
@@ -184,7 +240,9 @@ def main():
     parser.add_argument("-s", "--seed", default="1")
     parser.add_argument("-u", "--unit", action="append", default=[], help="rows of this unit only")
     parser.add_argument("-i", "--id", action="append", default=[], help="this row only")
-    parser.add_argument("--timeout", type=int, default=1800, help="seconds per build and per run")
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds per build and per run")
+    parser.add_argument("--proof-jobs", type=int, default=4, help="eqy partitions at once in each proof")
+    parser.add_argument("--share", help="file whose number, when present, replaces --jobs before each start")
     options = parser.parse_args()
 
     if not os.path.exists("rtl/hrt_pkg.sv") or not os.path.exists(options.table):
@@ -206,15 +264,17 @@ def main():
         sys.exit("mutants: no rows selected")
     tests = sorted({row["test"] for row in selected})
 
-    # Unchanged copies run beside the mutants
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        bases = {test: pool.submit(run_base, test, options) for test in tests}
-        verdicts = {row["id"]: pool.submit(run_row, row, options) for row in selected}
+    # Unchanged copies run beside the mutants, and the long rows start first
+    jobs = [(("base", test), run_base, test) for test in tests]
+    jobs += [(("row", row["id"]), run_row, row) for row in selected]
+    results = run_all(jobs, options)
+    bases = {test: results[("base", test)][0] for test in tests}
+    verdicts = {row["id"]: results[("row", row["id"])][0] for row in selected}
 
     # A test that fails unchanged cannot tell a mutant apart
     for test in tests:
         kind, detail = bases[test].result()
-        print(f"unchanged {test}: {kind} {detail}")
+        print(f"unchanged {test}: {kind} {detail}, {results[('base', test)][1]} s")
     counts = {}
     broken = []
     for row in selected:
@@ -227,7 +287,8 @@ def main():
         if key in ("line gone", "not built", "proof failed"):
             broken.append(f"{row['id']} {key}")
         where = f"{row['file']}:{row.get('found', row['line'])}"
-        print(f"{row['id']}\t{row['unit']}\t{where}\t{row['operator']}\t{row['test']}\t{verdict}")
+        print(f"{row['id']}\t{row['unit']}\t{where}\t{row['operator']}\t{row['test']}\t{verdict}\t"
+              f"{results[('row', row['id'])][1]} s")
 
     print(", ".join(f"{counts.get(key, 0)} {key}" for key in ("line gone", "timed out", "not run", "waived")) +
           f", {counts.get('proved', 0)} proved equivalent, {counts.get('proof failed', 0)} proof failed")
