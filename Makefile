@@ -20,6 +20,15 @@ VERILATOR_SIM := verilator --binary -j $(JOBS) --assert --timing -Wno-fatal $(CO
 
 UNITS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 
+# Compiler cache of the Verilator builds, shared by the mutant copies. Verilator
+# writes its headers just before the compile and includes them through a
+# precompiled header, which ccache only caches with these sloppiness options.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 export TMPDIR := /tmp
 
 .PHONY: all ci lint lint-verilator lint-slang elab test test-units test-top top top-build \
@@ -145,9 +154,11 @@ gate-equiv:
 
 # MUTANTS
 # Mutant copies are built without coverage, which only the test runs collect.
+# MUTANT_SHARE names a file whose number, once written, replaces JOBS.
+MUTANT_SHARE ?=
 mutants:
 	HRT_COVERAGE=0 python3 scripts/mutants_run.py dv/mutants/mutants.tsv $(BUILD)/mutants \
-	  --jobs $(JOBS) --seed $(SEED)
+	  --jobs $(JOBS) --seed $(SEED) $(if $(MUTANT_SHARE),--share $(MUTANT_SHARE))
 
 clean:
 	rm -rf $(BUILD)
