@@ -6,15 +6,19 @@ jobs=${JOBS:-4}
 seed=${SEED:-1}
 logs=$build/ci
 mkdir -p "$logs"
-rm -f "$logs"/*.log "$logs"/*.status
+rm -f "$logs"/*.log "$logs"/*.status "$logs"/*.share
 
 # SHARE OF THE CORES
 # The proofs start at once beside the tests, two at a time, because the
-# allocator proof is the longest single job. The mutant copies follow the
-# tests on every core. Run beside the tests as well, they starved the
-# allocator proof past its time-out.
+# allocator proof is the longest single job. The mutant copies start with
+# them at nice 10, so that they take only the cores the tests and proofs
+# leave idle. Run at the same priority, they starved the allocator proof
+# past its time-out. Half the cores' worth of copies run until the tests
+# end, to bound the memory of the builds, and then one per core.
 test_jobs=$(( jobs > 3 ? jobs - 2 : 1 ))
 formal_jobs=2
+share=$logs/mutants.share
+echo $(( jobs > 1 ? jobs / 2 : 1 )) > "$share"
 
 target() {
   local name=$1 start=$SECONDS
@@ -28,10 +32,13 @@ target lint make --no-print-directory lint BUILD="$build" &
 target elab make --no-print-directory elab BUILD="$build" &
 target formal env FORMAL_JOBS="$formal_jobs" JOBS=1 SEED="$seed" \
   make --no-print-directory formal BUILD="$build" &
-(
-  target coverage make --no-print-directory coverage BUILD="$build" JOBS="$test_jobs" SEED="$seed"
-  target mutants make --no-print-directory mutants BUILD="$build" JOBS="$jobs" SEED="$seed"
-) &
+target coverage make --no-print-directory coverage BUILD="$build" JOBS="$test_jobs" SEED="$seed" &
+coverage_pid=$!
+target mutants nice -n 10 make --no-print-directory mutants BUILD="$build" JOBS="$jobs" SEED="$seed" \
+  MUTANT_SHARE="$share" &
+
+wait "$coverage_pid"
+echo "$jobs" > "$share"
 wait
 
 # REPORT
