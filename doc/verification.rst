@@ -1767,13 +1767,19 @@ among several lines with the same text, taking the nearest. The named test
 then runs through ``scripts/run_unit.sh`` or the top-level runner. Every named
 test also runs once on an unchanged copy, beside the mutants.
 
+The rows that carry a proof start first, then the unchanged copies, and then
+the other rows, longest first by the time their unchanged copy took. A row
+whose unchanged copy has not finished counts as the longest. eqy proves the
+partitions of a proof four at a time (``--proof-jobs``). The runner prints the
+wall time of every copy beside its verdict.
+
 ===============  =================================================================
 Verdict          Meaning
 ===============  =================================================================
 killed           A ``RESULT`` FAIL line, an assertion or the cycle watchdog
 survived         Every case passed
 not built        The copy does not compile, which is no kill
-timed out        Wall-clock limit reached (1,800 s a step), which is no kill
+timed out        Wall-clock limit reached (3,600 s a step), which is no kill
 line gone        The old text is in no line of the file, so nothing was run
 not run          The test fails on the unchanged copy, so it cannot tell a mutant
 proof failed     The row's equivalence proof did not pass
@@ -1886,6 +1892,82 @@ partition step had not finished after 13 minutes). The estimator now asserts
 that the walk rests at step 0 whenever it is not running, which holds after a
 full walk, a flush and reset, and the mutant breaks it in the first cycle
 after an abort.
+
+CI run
+------
+
+``.ci/run`` calls ``make ci``, which runs ``scripts/ci.sh`` on every core of
+the machine. All five targets start together, and each target's log and time
+are printed at the end:
+
+- ``lint`` and ``elab``, one process each.
+- ``formal``, two proofs at a time, with one build job for its simulation
+  benches.
+- ``coverage``, which runs ``make test`` on two cores fewer than the machine
+  has and then checks the coverage targets.
+- ``mutants``, at nice 10.
+
+The mutant copies run at nice 10, so they take the cores that the tests and
+proofs leave idle, mostly while the top-level build runs Verilator's single
+front-end thread, and they do not slow the allocator proof. In an earlier run
+at the same priority beside the tests that proof went past 1,800 s, against
+969 s in the ``.ci/run`` of e324165, where the copies followed the tests. To
+bound the memory of the
+builds, ``scripts/ci.sh`` writes half the core count to
+``build/ci/mutants.share`` until ``make coverage`` ends, and the core count
+after it. The runner reads that file before it starts each copy. Because a
+copy at nice 10 can wait through the busiest part of the tests, a step of the
+mutant runner may take 3,600 s before it counts as timed out.
+
+Three changes cut the processor time of the builds without changing what
+they check:
+
+- Every Verilator build compiles through ccache, which ``.ci/run`` installs,
+  with its cache in ``build/ccache``. Builds with the same options share the
+  Verilator runtime objects (about 37 s of processor time for each build),
+  and a copy reuses every group of generated C++ that the mutant left
+  unchanged, headers included.
+- The allocator, estimator, ramp and thermal benches are compiled at
+  ``-O0``. The others stay at ``-O1``, because the actuator bench ran four
+  times longer at ``-O0`` (98 s against 23 s of processor time).
+- eqy proves the partitions of a mutant proof four at a time.
+
+We could not run ``.ci/run`` while other work shared the machine, so the
+figures below were measured piece by piece at a load average of 13 to 25 on
+8 cores, next to those of the last ``.ci/run`` (e324165, 8 cores, beside one
+layout at low priority). The ramp bench was built on the tree with the
+per-unit configuration members, and the proofs were run on ed1e50d, whose
+allocator and calibration differ from it only in the type of their
+configuration port.
+
+===============================  ==========================  ===================================
+Piece                            ``.ci/run`` of e324165      Measured alone under load
+===============================  ==========================  ===================================
+``make coverage``                1,388 s (top-level build    not run alone
+                                 1,023 s, of which 539 s
+                                 front end, then the tests)
+``make mutants``, after the      1,547 s                     not run whole
+tests
+Ramp bench build                 792 s at ``-O1``            504 s at ``-O0``, 214 s of it in
+                                 (725 s compile, 108 MB)     the compile (124 MB), 19 of 19
+                                                             cases pass (``make unit-ramp``)
+Ramp bench run                   4 s                         23 s
+Thermal bench build              268 s at ``-O1``            152 s at ``-O0``, 10 of 10 cases
+                                                             pass (``make unit-thermal``)
+Proof of m15                     about 1,000 s, one          1,182 s wall and 692 s of
+                                 partition at a time         processor time at four at a time,
+                                                             passes
+Allocator proof                  969 s with bitwuzla         yices and boolector both undecided
+                                                             after 15 min of processor time, so
+                                                             bitwuzla stays
+===============================  ==========================  ===================================
+
+From these we estimate the run at about 30 minutes on an idle 8-core
+machine. Coverage should end near its earlier 1,388 s, because the copies
+yield to it and its own unit builds are shorter. We estimate that the mutant
+copies need about 6,000 s of processor time instead of about 11,000 s, that
+about 2,500 s of it comes from idle cores before the tests end, and that the
+rest takes about 8 minutes on all cores after them.
 
 Not yet covered
 ---------------

@@ -87,8 +87,9 @@ of the plan in `doc/design_review.rst`. The C register header is
 Verilator 5.052, slang, Yosys 0.69 with `read_slang`, Verible, SymbiYosys
 with bitwuzla and yices, eqy and Python 3 must be on the path, and
 `FLOW_HOME` must point at the OpenROAD flow (the lint of the macro build reads
-the ASAP7 RAM blackbox from there). Everything is built under `build/`. The
-test command is `make ci`, which `.ci/run` calls.
+the ASAP7 RAM blackbox from there). The Verilator builds go through ccache
+when it is installed, and `.ci/run` installs it. Everything is built under
+`build/`. The test command is `make ci`, which `.ci/run` calls.
 
 | Command | What it does |
 |---|---|
@@ -160,7 +161,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Latches, loops, undriven and multiply driven nets | none, and no warning | none, and no warning | `make elab` |
 | Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +86.0 ps, BC +1,006.1 ps, 1,020,467 cells and 129,665.4 um2 on commit bbae4f2 (hold is repaired only in layout); the layout fixes made after it were not synthesized as a full design | `make synth` |
 | Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 39eb107 | `make gate-reset GATE_MEMORY_GB=11` |
-| `.ci/run` wall time | about half an hour | 48 min 55 s from a clean clone of e324165 with an empty HOME, beside one layout at low priority: lint, elab, formal (8 of 8, allocator 969 s) and mutants (25 killed, 3 proved equivalent, 2 waived) passed, and coverage failed because `dir_mon_irq` and `dir_rail_trip_stages` were not yet listed and `cover_rail_trip_in_limits` was not reached. The summary and coverage scripts of this revision, re-run on that run's results, pass (219 passed, 5 failed, all listed; 18 of 19 cover points with 1 waived). No full `.ci/run` was made on this revision's tree, whose later commits change only the known-failure list, the coverage waiver and its script, documents and the whitespace of one RTL line | `.ci/run` |
+| `.ci/run` wall time | about half an hour | about 30 minutes on an idle 8-core machine, estimated and not measured. The last full run took 48 min 55 s (e324165, coverage 1,388 s and then mutants 1,547 s). On this revision the mutant copies start with the tests at nice 10, the four largest unit benches compile at `-O0`, every Verilator build goes through ccache and the mutant proofs prove four partitions at a time. Measured alone under a load average of 13 to 25, the ramp bench builds in 504 s against 792 s and passes, and the m15 proof takes 692 s of processor time in 1,182 s. The estimate is worked out in `doc/verification.rst` | `.ci/run` (estimate), `make unit-ramp` |
 
 ## Known issues
 
@@ -211,7 +212,7 @@ Verification:
 - The allocator budget sum is proved only at 8 cores, 4 partitions, 2 rails and a 4-bit power, with the lambda search and the divider lanes cut to their contracts; the 32-core case is argued from the parameterized one.
 - The ramp proof covers the stage R trim, and the trim of the delivered grants at the boundary is checked in simulation only.
 - Mutants m25 and m26 are waived (equivalent by reading, deeper than eqy's induction reaches over the ramp limiter).
-- `.ci/run` takes about 49 minutes against the half hour it aims at (48 min 55 s on e324165, beside one layout), because the mutant copies run after the tests (1,547 s) and the allocator proof alone takes 969 to 3,203 s.
+- `.ci/run` has not been timed since the mutant copies moved beside the tests. It took 48 min 55 s on e324165, beside one layout, and the estimate of about 30 minutes rests on single builds and proofs measured under a load average of 13 to 25 (`make unit-ramp`, the m15 proof), because the whole run could not be made while other work shared the machine. The allocator proof alone takes 969 s or more.
 - Verilator 5.052 emits no coverage counter for an `if` arm whose body is a function `return`; those arms of the monitor log are excluded and the same arms elsewhere count as unhit.
 
 Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
