@@ -1927,9 +1927,12 @@ they check:
   Verilator runtime objects (about 37 s of processor time for each build),
   and a copy reuses every group of generated C++ that the mutant left
   unchanged, headers included.
-- The allocator, estimator, ramp and thermal benches are compiled at
-  ``-O0``. The others stay at ``-O1``, because the actuator bench ran four
-  times longer at ``-O0`` (98 s against 23 s of processor time).
+- The allocator, ramp and thermal benches are compiled at ``-O0``. The
+  others stay at ``-O1``, because the actuator and estimator benches ran 4
+  and 10 times longer at ``-O0`` (98 s against 23 s and 153 s against 16 s
+  of processor time), which takes back more than the compile saves and
+  brings the estimator run near the 600 s limit of a bench on a loaded
+  machine.
 - eqy proves the partitions of a mutant proof four at a time.
 
 We could not run ``.ci/run`` while other work shared the machine, so the
@@ -1954,6 +1957,8 @@ Ramp bench build                 792 s at ``-O1``            504 s at ``-O0``, 2
 Ramp bench run                   4 s                         23 s
 Thermal bench build              268 s at ``-O1``            152 s at ``-O0``, 10 of 10 cases
                                                              pass (``make unit-thermal``)
+Allocator bench build            383 s at ``-O1``            72 s at ``-O0``, 32 of 32 cases
+                                                             pass (``make unit-allocator``)
 Proof of m15                     about 1,000 s, one          1,182 s wall and 692 s of
                                  partition at a time         processor time at four at a time,
                                                              passes

@@ -47,6 +47,15 @@ if [[ ${#benches[@]} -eq 0 || ! -f $dir/files.f ]]; then
   exit 0
 fi
 
+# OPTIMISATION
+# Benches with large C++ and short runs are compiled at -O0 (ramp 108 MB, 12
+# minutes to compile at -O1 and 4 s to run). The actuator and estimator benches
+# ran 4 and 10 times longer at -O0, so they and the rest stay at -O1.
+case $name in
+  allocator | ramp | thermal) optimisation=-O0 ;;
+  *) optimisation=-O1 ;;
+esac
+
 for bench in "${benches[@]}"; do
   top=$(basename "$bench" .sv)
   log=$work/$top
@@ -55,7 +64,7 @@ for bench in "${benches[@]}"; do
   grep -qx "$bench" "$dir/files.f" || extra=("$bench")
 
   if ! verilator --binary -j "${VERILATOR_JOBS:-2}" --assert --timing -Wno-fatal "${coverage_flags[@]}" \
-    --x-assign unique --x-initial unique -CFLAGS -O1 -Mdir "$log/obj" -o "$top" \
+    --x-assign unique --x-initial unique -CFLAGS "$optimisation" -Mdir "$log/obj" -o "$top" \
     +incdir+"$dir" -f "$dir/files.f" "${extra[@]}" --top-module "$top" \
     > "$log/build.log" 2>&1 < /dev/null; then
     echo "RESULT ${top} FAIL (build failed, see $log/build.log)" >> "$out"
