@@ -1924,9 +1924,9 @@ they check:
 
 - Every Verilator build compiles through ccache, which ``.ci/run`` installs,
   with its cache in ``build/ccache``. Builds with the same options share the
-  Verilator runtime objects (about 37 s of processor time for each build),
-  and a copy reuses every group of generated C++ that the mutant left
-  unchanged, headers included.
+  Verilator runtime objects (about 37 s of processor time for each build)
+  and the precompiled headers while the mutant leaves the headers alone. The
+  groups of generated C++ that hold the changed logic are compiled again.
 - The allocator, ramp and thermal benches are compiled at ``-O0``. The
   others stay at ``-O1``, because the actuator and estimator benches ran 4
   and 10 times longer at ``-O0`` (98 s against 23 s and 153 s against 16 s
@@ -1955,6 +1955,11 @@ Ramp bench build                 792 s at ``-O1``            504 s at ``-O0``, 2
                                  (725 s compile, 108 MB)     the compile (124 MB), 19 of 19
                                                              cases pass (``make unit-ramp``)
 Ramp bench run                   4 s                         23 s
+Copy of m25 (ramp bench)         683 s                       221 s, survived and waived as
+                                                             before, 129 s of compile with the
+                                                             runtime objects and precompiled
+                                                             headers from the cache
+                                                             (``scripts/mutants_run.py -i m25``)
 Thermal bench build              268 s at ``-O1``            152 s at ``-O0``, 10 of 10 cases
                                                              pass (``make unit-thermal``)
 Allocator bench build            383 s at ``-O1``            72 s at ``-O0``, 32 of 32 cases

@@ -93,7 +93,7 @@ when it is installed, and `.ci/run` installs it. Everything is built under
 
 | Command | What it does |
 |---|---|
-| `make ci` | `lint`, `elab`, `coverage` (which runs `test`), `formal` and `mutants` side by side, then each log and each target's time |
+| `make ci` | `lint`, `elab`, `coverage` (which runs `test`), `formal` and `mutants` (at nice 10) side by side, then each log and each target's time |
 | `make lint` | Verilator `-Wall` and slang on `rtl/hrt_pmc.f`, with and without `HRT_ASAP7_MACROS` |
 | `make elab` | Yosys reads the design and fails on any latch, logic loop, undriven or multiply driven net |
 | `make test` | every unit bench under `dv/unit/` and every top-level test, ending with `N passed, N failed` |
