@@ -1909,7 +1909,7 @@ are printed at the end:
 
 The mutant copies run at nice 10, so they take the cores that the tests and
 proofs leave idle, mostly while the top-level build runs Verilator's single
-front-end thread, and they do not slow the allocator proof. In an earlier run
+front-end thread, and they yield to the allocator proof. In an earlier run
 at the same priority beside the tests that proof went past 1,800 s, against
 969 s in the ``.ci/run`` of e324165, where the copies followed the tests. To
 bound the memory of the
