@@ -1972,10 +1972,10 @@ Allocator proof                  969 s with bitwuzla         yices and boolector
                                                              bitwuzla stays
 ===============================  ==========================  ===================================
 
-From these we estimate the run at about 30 minutes on an idle 8-core
+From these we estimate the run at about 31 minutes on an idle 8-core
 machine. Coverage should end near its earlier 1,388 s, because the copies
 yield to it and its own unit builds are shorter. We estimate that the mutant
-copies need about 6,000 s of processor time instead of about 11,000 s, that
+copies need about 6,500 s of processor time instead of about 11,000 s, that
 about 2,500 s of it comes from idle cores before the tests end, and that the
 rest takes about 8 minutes on all cores after them.
 

@@ -161,7 +161,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Latches, loops, undriven and multiply driven nets | none, and no warning | none, and no warning | `make elab` |
 | Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +86.0 ps, BC +1,006.1 ps, 1,020,467 cells and 129,665.4 um2 on commit bbae4f2 (hold is repaired only in layout); the layout fixes made after it were not synthesized as a full design | `make synth` |
 | Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 39eb107 | `make gate-reset GATE_MEMORY_GB=11` |
-| `.ci/run` wall time | about half an hour | about 30 minutes on an idle 8-core machine, estimated and not measured. The last full run took 48 min 55 s (e324165, coverage 1,388 s and then mutants 1,547 s). On this revision the mutant copies start with the tests at nice 10, the allocator, ramp and thermal benches compile at `-O0`, every Verilator build goes through ccache and the mutant proofs prove four partitions at a time. Measured alone under a load average of 13 to 25, the ramp bench builds in 504 s against 792 s and passes, and the m15 proof takes 692 s of processor time in 1,182 s. The estimate is worked out in `doc/verification.rst` | `.ci/run` (estimate), `make unit-ramp` |
+| `.ci/run` wall time | about half an hour | about 31 minutes on an idle 8-core machine, estimated and not measured. The last full run took 48 min 55 s (e324165, coverage 1,388 s and then mutants 1,547 s). On this revision the mutant copies start with the tests at nice 10, the allocator, ramp and thermal benches compile at `-O0`, every Verilator build goes through ccache and the mutant proofs prove four partitions at a time. Measured alone under a load average of 13 to 25, the ramp bench builds in 504 s against 792 s and passes, and the m15 proof takes 692 s of processor time in 1,182 s. The estimate is worked out in `doc/verification.rst` | `.ci/run` (estimate), `make unit-ramp` |
 
 ## Known issues
 
@@ -212,7 +212,7 @@ Verification:
 - The allocator budget sum is proved only at 8 cores, 4 partitions, 2 rails and a 4-bit power, with the lambda search and the divider lanes cut to their contracts; the 32-core case is argued from the parameterized one.
 - The ramp proof covers the stage R trim, and the trim of the delivered grants at the boundary is checked in simulation only.
 - Mutants m25 and m26 are waived (equivalent by reading, deeper than eqy's induction reaches over the ramp limiter).
-- `.ci/run` has not been timed since the mutant copies moved beside the tests. It took 48 min 55 s on e324165, beside one layout, and the estimate of about 30 minutes rests on single builds and proofs measured under a load average of 13 to 25 (`make unit-ramp`, the m15 proof), because the whole run could not be made while other work shared the machine. The allocator proof alone takes 969 s or more.
+- `.ci/run` has not been timed since the mutant copies moved beside the tests. It took 48 min 55 s on e324165, beside one layout, and the estimate of about 31 minutes rests on single builds and proofs measured under a load average of 13 to 25 (`make unit-ramp`, the m15 proof), because the whole run could not be made while other work shared the machine. The allocator proof alone takes 969 s or more.
 - Verilator 5.052 emits no coverage counter for an `if` arm whose body is a function `return`; those arms of the monitor log are excluded and the same arms elsewhere count as unhit.
 
 Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
