@@ -1960,6 +1960,9 @@ Copy of m25 (ramp bench)         683 s                       221 s, survived and
                                                              runtime objects and precompiled
                                                              headers from the cache
                                                              (``scripts/mutants_run.py -i m25``)
+Copy of m24 (allocator bench)    272 s                       131 s, proof passes four partitions
+                                                             at a time, bench at ``-O0``
+                                                             (``scripts/mutants_run.py -i m24``)
 Thermal bench build              268 s at ``-O1``            152 s at ``-O0``, 10 of 10 cases
                                                              pass (``make unit-thermal``)
 Allocator bench build            383 s at ``-O1``            72 s at ``-O0``, 32 of 32 cases
