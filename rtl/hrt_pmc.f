@@ -1,4 +1,5 @@
 rtl/hrt_pkg.sv
+rtl/hrt_config_pkg.sv
 rtl/hrt_sync.sv
 rtl/hrt_reset_sync.sv
 rtl/hrt_ram_sp.sv

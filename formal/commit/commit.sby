@@ -7,7 +7,7 @@ timeout 1500
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top hrt_formal_commit hrt_pkg.sv hrt_config_shadow.sv hrt_config_active.sv hrt_config_regs.sv hrt_config_check.sv hrt_config_port.sv hrt_config.sv hrt_formal_commit.sv
+read_slang -D FORMAL --top hrt_formal_commit hrt_pkg.sv hrt_config_pkg.sv hrt_config_shadow.sv hrt_config_active.sv hrt_config_regs.sv hrt_config_check.sv hrt_config_port.sv hrt_config.sv hrt_formal_commit.sv
 hierarchy -top hrt_formal_commit
 proc
 flatten
@@ -16,6 +16,7 @@ prep -top hrt_formal_commit
 
 [files]
 ../../rtl/hrt_pkg.sv
+../../rtl/hrt_config_pkg.sv
 ../../rtl/hrt_config_shadow.sv
 ../../rtl/hrt_config_active.sv
 ../../rtl/hrt_config_regs.sv

@@ -36,14 +36,15 @@ $(SIM): $(SOURCES) files.f
 	  || (tail -40 $(BUILD_DIR)/build.log; exit 1)
 
 lint:
-	$(VERILATOR) --lint-only -Wall --top-module hrt_config $(addprefix $(ROOT)/,rtl/hrt_pkg.sv \
-	  rtl/hrt_config_shadow.sv rtl/hrt_config_active.sv rtl/hrt_config_regs.sv \
-	  rtl/hrt_config_check.sv rtl/hrt_config_port.sv rtl/hrt_config.sv) -Wno-UNUSEDPARAM
+	$(VERILATOR) --lint-only -Wall --top-module hrt_config $(addprefix $(ROOT)/,rtl/lint/verilator.vlt \
+	  rtl/hrt_pkg.sv rtl/hrt_config_pkg.sv rtl/hrt_config_shadow.sv rtl/hrt_config_active.sv \
+	  rtl/hrt_config_regs.sv rtl/hrt_config_check.sv rtl/hrt_config_port.sv rtl/hrt_config.sv) \
+	  -Wno-UNUSEDPARAM
 	$(VERILATOR) --lint-only -Wall --top-module hrt_sequencer \
-	  $(addprefix $(ROOT)/,rtl/hrt_pkg.sv rtl/hrt_sequencer.sv) -Wno-UNUSEDPARAM
-	slang $(addprefix $(ROOT)/,rtl/hrt_pkg.sv rtl/hrt_config_shadow.sv rtl/hrt_config_active.sv \
-	  rtl/hrt_config_regs.sv rtl/hrt_config_check.sv rtl/hrt_config_port.sv rtl/hrt_config.sv \
-	  rtl/hrt_sequencer.sv)
+	  $(addprefix $(ROOT)/,rtl/lint/verilator.vlt rtl/hrt_pkg.sv rtl/hrt_sequencer.sv) -Wno-UNUSEDPARAM
+	slang $(addprefix $(ROOT)/,rtl/hrt_pkg.sv rtl/hrt_config_pkg.sv rtl/hrt_config_shadow.sv \
+	  rtl/hrt_config_active.sv rtl/hrt_config_regs.sv rtl/hrt_config_check.sv \
+	  rtl/hrt_config_port.sv rtl/hrt_config.sv rtl/hrt_sequencer.sv)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,4 +1,5 @@
 rtl/hrt_pkg.sv
+rtl/hrt_config_pkg.sv
 rtl/hrt_config_shadow.sv
 rtl/hrt_config_active.sv
 rtl/hrt_config_regs.sv

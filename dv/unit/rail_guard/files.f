@@ -1,4 +1,5 @@
 rtl/hrt_pkg.sv
+rtl/hrt_config_pkg.sv
 rtl/hrt_pi_loop.sv
 rtl/hrt_rail_model.sv
 rtl/hrt_rail_rank.sv
