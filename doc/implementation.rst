@@ -848,9 +848,11 @@ The configuration unit is now four blocks:
 - ``hrt_config_active``, the active and window copies,
 - ``hrt_config_check``, the sequential commit check, which is unchanged.
 
-``hrt_config_regs`` holds the reset values and passes them to the shadow and
-active blocks as a parameter. The field checks and the rail check stay in
-one block, because the sequential check is far below the layout limit.
+The reset values are formed by ``reset_config()`` in the package
+``hrt_config_pkg``. ``hrt_config_regs`` passes them to the shadow and active
+blocks as a parameter, and the layout slices of those blocks pass the same
+set. The field checks and the rail check stay in one block, because the
+sequential check is far below the layout limit.
 
 ``make synth UNIT=hrt_config`` on 22238fe gives the figures below, with the
 sizes of the blocks from the hierarchical statistics of the same run. Its
@@ -906,10 +908,36 @@ Block (commit)                                           Cells    Area      WC s
 
 The check's worst path is now ``shadow_i`` into the reserve and minimum
 compares of ``code_o`` (+334.7 ps), and the port's worst is ``word_q`` into
-``shadow_write_o`` (+607.9 ps). The shadow and active blocks take their reset
-set as a parameter that ``hrt_config_regs`` forms, so a slice in
-``syn/slices/`` cannot pass the same set until it is available outside that
-module. They were not synthesized alone.
+``shadow_write_o`` (+607.9 ps).
+
+The shadow and active blocks are synthesized alone through
+``hrt_config_shadow_slice`` and ``hrt_config_active_slice``, which take the
+reset set from ``hrt_config_pkg`` and the word count of ``hrt_config``
+(353). Both meet setup at both corners with a wide margin:
+
+=====================================  ======  =======  ==============  =======  ========  =======  ===========================================
+Slice (commit)                         Cells   Area     WC setup (TNS)  WC hold  BC setup  BC hold  Make target
+=====================================  ======  =======  ==============  =======  ========  =======  ===========================================
+``hrt_config_shadow_slice`` (5d6d8e8)  29,879  3,452.3  +672.1 (0)      -3.5     +764.2    -23.5    ``make synth UNIT=hrt_config_shadow_slice``
+``hrt_config_active_slice`` (5d6d8e8)  22,056  3,376.4  +705.0 (0)      -19.4    +778.4    -27.1    ``make synth UNIT=hrt_config_active_slice``
+=====================================  ======  =======  ==============  =======  ========  =======  ===========================================
+
+In the shadow slice the worst 3,000 WC setup endpoints are the read words,
+each one inverter after a shadow flop, and the write decode from
+``index_i`` into the shadow flops has more slack than that. In the active
+slice they are the ``active_o`` ports straight from their flops. Each run
+took 5 to 7 minutes at two cores (``HRT_FLOW_CORES=2``) on the shared
+machine, below 450 MB at its peak, and each report step ended with status 0.
+Of the 4,037 shadow flops in the netlist, 548 reset to one, which equals the
+number of ones in ``reset_config()`` as Yosys evaluates the package alone.
+
+Neither slice has been laid out. Their dies will be set by their pins rather
+than their cells, because the shadow slice has 15,381 port bits (11,296 of
+them the read words) and the active slice 9,158. ``syn/die_area.sh`` on these
+netlists gives dies of 266.76 um and 159.84 um, against about 88 um for the
+cells alone at 45 percent. On the same RTL (99b385f) ``make unit-config``
+passes its 21 cases, and ``make lint`` and ``make elab`` pass. The commit
+proof and the top-level tests were not run again after the move.
 
 On bcc9049 ``make unit-config`` passes its 21 cases, the commit proof
 (``formal/commit/commit.sby`` run alone with sby) passes by k-induction at
@@ -1400,8 +1428,8 @@ The units and slices of layout are these:
      - the rail block synthesized alone (19,817 cells, WC setup +90.2 ps) waits for layout, the stage chain and ``done_o`` stay in the unit
    * - ``hrt_config``
      - 1
-     - ``hrt_config_port``, ``hrt_config_shadow``, ``hrt_config_active``, ``hrt_config_check``
-     - synthesized only, every block below 40,000 cells (port 35,191), the unit itself holds only the connections. Alone, the port (bcc9049) and the check (bcc9049) meet WC setup at synthesis, and the shadow and active blocks have no slice yet
+     - ``hrt_config_port``, ``hrt_config_shadow_slice``, ``hrt_config_active_slice``, ``hrt_config_check``
+     - synthesized only, every block below 40,000 cells (port 35,191), the unit itself holds only the connections. Alone, the port and the check (bcc9049) and the shadow and active slices (5d6d8e8) meet WC setup at synthesis, none has been laid out
    * - ``hrt_ramp_limiter``
      - 1
      - ``hrt_ramp_reclaim``, ``hrt_ramp_grant``, ``hrt_ramp_clamp``, ``hrt_ramp_blame``

@@ -223,7 +223,7 @@ Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 - `make pnr UNIT=hrt_actuator_search` has no routed result: its second attempt (8f8358c) met WC setup at global route (+62.4 ps) and did not finish, and the search gained the demand-rate multiply stage since (+687.8 ps WC at synthesis, `make synth UNIT=hrt_actuator_search`).
 - `make pnr UNIT=hrt_limit_package` (bbae4f2) meets WC setup at global route by only +0.5 ps (`pl1_shift_i` into `pl1_state_q`), and its router was killed by the kernel in its second pass when the machine ran out of memory.
 - `make pnr UNIT=hrt_estimator_cluster_slice` missed WC setup by 12.1 ps at global route on 39eb107; the slice meets WC setup by +234.4 ps at synthesis after the fix (`make synth UNIT=`, bbae4f2) and was not laid out again.
-- `hrt_config_shadow` and `hrt_config_active` have no slice wrapper, because their reset set is a parameter built by a function inside `hrt_config_regs`, so they were not synthesized or laid out alone.
+- `hrt_config_shadow` and `hrt_config_active` have synthesis figures only. Through their slices they meet setup alone with 29,879 cells and WC +672.1 ps (`make synth UNIT=hrt_config_shadow_slice`) and 22,056 cells and WC +705.0 ps (`make synth UNIT=hrt_config_active_slice`) on 5d6d8e8. Neither slice has been laid out (`make pnr UNIT=`).
 - The allocator still has 53,301 cells outside any slice (`make synth`, bbae4f2). Its split into demand, multiply and collection blocks stays out, because the allocator proof does not decide on it: the induction step stalls on regrouping the partition budget sums into the core total, which the proof on main also spends most of its 2,228 to 3,203 s on (`make formal`).
 - `make gate-sim` has no result on a full netlist. The build now runs Verilator without `--build` and compiles its output after it ends, so the front end's 8.4 GB is freed before the compilers start (shown on unit netlists with `make gate-build`), but no full netlist of this revision exists, because the full synthesis was not run again.
 - `make gate-reset GATE_MEMORY_GB=11` on the full netlist of bbae4f2 (1,020,465 cells) has no result: the kernel killed its Icarus compile at 5,878 MB when the machine ran out of memory.
