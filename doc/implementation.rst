@@ -935,9 +935,18 @@ Neither slice has been laid out. Their dies will be set by their pins rather
 than their cells, because the shadow slice has 15,381 port bits (11,296 of
 them the read words) and the active slice 9,158. ``syn/die_area.sh`` on these
 netlists gives dies of 266.76 um and 159.84 um, against about 88 um for the
-cells alone at 45 percent. On the same RTL (99b385f) ``make unit-config``
-passes its 21 cases, and ``make lint`` and ``make elab`` pass. The commit
-proof and the top-level tests were not run again after the move.
+cells alone at 45 percent.
+
+The move of the reset set into the package changes no value. On its RTL
+(99b385f) ``make unit-config`` passes its 21 cases, ``make unit-rail_guard``
+its 12, and ``make lint`` and ``make elab`` pass. The commit proof
+(``formal/commit/commit.sby`` run alone with sby) passes by k-induction at
+depth 2 in 217 s, and its simulation bench passes with 4,485 commits, 105 of
+them applied. The top-level tests ``dir_reset_values``, ``dir_reg_rw``,
+``dir_commit``, ``dir_commit_deferral`` and ``closed_rail_reset_values`` pass
+on seed 1 from one build (``make top-build``, then ``scripts/run_top.sh`` for
+each test). No mutant row was run, and the unit benches and top-level tests
+not named here were not run on this RTL.
 
 On bcc9049 ``make unit-config`` passes its 21 cases, the commit proof
 (``formal/commit/commit.sby`` run alone with sby) passes by k-induction at
