@@ -927,7 +927,8 @@ each one inverter after a shadow flop, and the write decode from
 ``index_i`` into the shadow flops has more slack than that. In the active
 slice they are the ``active_o`` ports straight from their flops. Each run
 took 5 to 7 minutes at two cores (``HRT_FLOW_CORES=2``) on the shared
-machine, below 450 MB at its peak, and each report step ended with status 0.
+machine, no flow step logged more than 442 MB at its peak, and each report
+step ended with status 0.
 Of the 4,037 shadow flops in the netlist, 548 reset to one, which equals the
 number of ones in ``reset_config()`` as Yosys evaluates the package alone.
 
