@@ -3,32 +3,36 @@ module hrt_activity_estimator
   import hrt_pkg::*;
 #(
     parameter type cfg_t = hrt_pkg::hrt_estimator_cfg_t,
-    parameter type win_t = hrt_pkg::hrt_win_t,
     parameter type est_t = hrt_pkg::hrt_core_est_t
 ) (
-    input  logic                                                     clk_i,
+    input  logic                                                        clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                     rst_ni,
+    input  logic                                                        rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  cfg_t                                                     cfg_i,
-    // Only the estimator fields of the window set and the sequence are read here
+    input  cfg_t                                                        cfg_i,
+    input  interval_t                                                   win_interval_i,
+    input  logic      [  NUM_EVENTS-1:0][     COUNT_W-1:0]              win_est_offset_i,
+    input  logic      [  NUM_EVENTS-1:0][ EST_SCALE_W-1:0]              win_est_scale_i,
+    input  logic      [  NUM_EVENTS-1:0][EST_WEIGHT_W-1:0]              win_est_weight_i,
+    input  logic      [  EST_BIAS_W-1:0]                                win_est_bias_i,
+    input  logic      [RATE_SCALE_W-1:0]                                win_rate_scale_i,
+    // Only t0, the stage E start and the abort of the sequence are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  win_t                                                     win_i,
-    input  hrt_seq_t                                                 seq_i,
+    input  hrt_seq_t                                                    seq_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic     [   NUM_CORES-1:0][NUM_EVENTS-1:0][EVENT_W-1:0] events_i,
-    input  avail_t   [   NUM_CORES-1:0]                              avail_i,
-    input  level_t   [   NUM_CORES-1:0]                              nonbudget_level_i,
-    input  pstate_t  [   NUM_CORES-1:0]                              pstate_i,
-    input  logic     [   NUM_RAILS-1:0][ VOLTAGE_W-1:0]              rail_voltage_i,
-    input  temp_t    [NUM_HOTSPOTS-1:0]                              hotspot_temp_i,
-    input  gain_t    [   NUM_RAILS-1:0]                              cal_gain_i,
-    input  spower_t  [   NUM_RAILS-1:0]                              cal_offset_i,
-    output est_t     [   NUM_CORES-1:0]                              est_o,
-    output count_t   [   NUM_CORES-1:0]                              issue_live_o,
-    output logic     [   NUM_CORES-1:0][ACTIVITY_W-1:0]              activity_o,
-    output logic                                                     done_o
+    input  logic      [   NUM_CORES-1:0][  NUM_EVENTS-1:0][EVENT_W-1:0] events_i,
+    input  avail_t    [   NUM_CORES-1:0]                                avail_i,
+    input  level_t    [   NUM_CORES-1:0]                                nonbudget_level_i,
+    input  pstate_t   [   NUM_CORES-1:0]                                pstate_i,
+    input  logic      [   NUM_RAILS-1:0][   VOLTAGE_W-1:0]              rail_voltage_i,
+    input  temp_t     [NUM_HOTSPOTS-1:0]                                hotspot_temp_i,
+    input  gain_t     [   NUM_RAILS-1:0]                                cal_gain_i,
+    input  spower_t   [   NUM_RAILS-1:0]                                cal_offset_i,
+    output est_t      [   NUM_CORES-1:0]                                est_o,
+    output count_t    [   NUM_CORES-1:0]                                issue_live_o,
+    output logic      [   NUM_CORES-1:0][  ACTIVITY_W-1:0]              activity_o,
+    output logic                                                        done_o
 );
 
   localparam int unsigned FactorW = 26;
@@ -154,9 +158,9 @@ module hrt_activity_estimator
 
   assign walk_event = walk_step[EVENT_IDX_W-1:0];
   assign walk_core  = walk_step[WalkW-1:EVENT_IDX_W];
-  assign offset_sel = win_i.est_offset[walk_event];
-  assign scale_sel  = win_i.est_scale[walk_event];
-  assign weight_sel = $signed(win_i.est_weight[walk_event]);
+  assign offset_sel = win_est_offset_i[walk_event];
+  assign scale_sel  = win_est_scale_i[walk_event];
+  assign weight_sel = $signed(win_est_weight_i[walk_event]);
 
   // LEAKAGE
   power_t [NUM_CLUSTERS-1:0] leak;
@@ -207,8 +211,8 @@ module hrt_activity_estimator
         .rst_ni       (rst_ni),
         .start_i      (start),
         .flush_i      (flush),
-        .interval_i   (win_i.interval),
-        .rate_scale_i (win_i.rate_scale),
+        .interval_i   (win_interval_i),
+        .rate_scale_i (win_rate_scale_i),
         .tol_shift_i  (cfg_i.cap_tol_shift),
         .gain_i       (cluster_gain[cluster]),
         .avail_i      (avail_i[Base+:CORES_PER_CLUSTER]),
@@ -231,7 +235,7 @@ module hrt_activity_estimator
         .offset_i      (offset_sel),
         .scale_i       (scale_sel),
         .weight_i      (weight_sel),
-        .bias_i        ($signed(win_i.est_bias)),
+        .bias_i        ($signed(win_est_bias_i)),
         .result_valid_o(mac_valid[cluster]),
         .result_core_o (mac_core[cluster]),
         .dynamic_o     (mac_dynamic[cluster])

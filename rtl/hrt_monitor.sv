@@ -1,15 +1,14 @@
 // Monitor: register block, interrupts, timestamp, event log and counters.
 module hrt_monitor
   import hrt_pkg::*;
-#(
-    parameter type win_t = hrt_win_t
-) (
+(
     input  logic                                             clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                             rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  win_t                                             win_i,
+    input  interval_t                                        win_interval_i,
+    input  logic            [ NUM_CORES-1:0][PART_IDX_W-1:0] win_core_part_i,
     input  hrt_seq_t                                         seq_i,
     input  hrt_regbus_req_t                                  reg_req_i,
     output hrt_regbus_rsp_t                                  reg_rsp_o,
@@ -83,25 +82,24 @@ module hrt_monitor
   logic [63:0] counter_data;
   logic        counter_clearing;
 
-  hrt_monitor_counters #(
-      .win_t(win_t)
-  ) u_counters (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .win_i         (win_i),
-      .seq_i         (seq_i),
-      .est_i         (est_i),
-      .throttle_i    (throttle_i),
-      .stretch_i     (stretch_i),
-      .charge_valid_i(charge_valid_i),
-      .charge_part_i (charge_part_i),
-      .blamed_part_i (blamed_part_i),
-      .read_i        (counter_read),
-      .read_index_i  (counter_index),
-      .read_taken_o  (counter_taken),
-      .read_valid_o  (counter_valid),
-      .read_data_o   (counter_data),
-      .clearing_o    (counter_clearing)
+  hrt_monitor_counters u_counters (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .win_interval_i (win_interval_i),
+      .win_core_part_i(win_core_part_i),
+      .seq_i          (seq_i),
+      .est_i          (est_i),
+      .throttle_i     (throttle_i),
+      .stretch_i      (stretch_i),
+      .charge_valid_i (charge_valid_i),
+      .charge_part_i  (charge_part_i),
+      .blamed_part_i  (blamed_part_i),
+      .read_i         (counter_read),
+      .read_index_i   (counter_index),
+      .read_taken_o   (counter_taken),
+      .read_valid_o   (counter_valid),
+      .read_data_o    (counter_data),
+      .clearing_o     (counter_clearing)
   );
 
   // DECODE

@@ -1,17 +1,16 @@
 // Monitor counters: per-interval accumulators and the read-modify-write walk of the counter RAM.
 module hrt_monitor_counters
   import hrt_pkg::*;
-#(
-    parameter type win_t = hrt_win_t
-) (
+(
     input  logic                                           clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                           rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the interval and the partition map of the window set are used here
+    input  interval_t                                      win_interval_i,
+    input  logic          [ NUM_CORES-1:0][PART_IDX_W-1:0] win_core_part_i,
+    // Only t0, the stage C start and the abort of the sequence and the raw estimates are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  win_t                                           win_i,
     input  hrt_seq_t                                       seq_i,
     input  hrt_core_est_t [ NUM_CORES-1:0]                 est_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -219,7 +218,7 @@ module hrt_monitor_counters
 
   // The estimate is selected one slot ahead and the interval registered, so
   // the multiply starts from flops rather than from the port. This is exact
-  // because est_i and win_i hold still from stage C to the next boundary, and
+  // because est_i and the window set hold still from stage C to the next boundary, and
   // a walk started by an abort adds no energy.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,7 +226,7 @@ module hrt_monitor_counters
       energy_interval <= '0;
     end else begin
       energy_estimate <= est_i[energy_core].estimate;
-      energy_interval <= win_i.interval;
+      energy_interval <= win_interval_i;
     end
   end
 
@@ -240,7 +239,7 @@ module hrt_monitor_counters
       core_energy <= EnergyW'(energy_estimate) * EnergyW'(energy_interval);
       // The write slot follows the read slot of the same index, so the map is
       // looked up one cycle early to keep it out of the partition add.
-      energy_part <= win_i.core_part[index[CORE_IDX_W-1:0]];
+      energy_part <= win_core_part_i[index[CORE_IDX_W-1:0]];
       if (state == WALK_IDLE) begin
         part_energy <= '0;
       end else if (state == WALK_WRITE && with_energy && int'(index) < CntEnergyPart) begin

@@ -210,13 +210,17 @@ module hrt_pmc
 
   // ACTIVITY ESTIMATOR
   hrt_activity_estimator #(
-    .cfg_t(type(cfg.estimator)),
-    .win_t(win_t)
+    .cfg_t(type(cfg.estimator))
   ) u_activity_estimator (
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
     .cfg_i             (cfg.estimator),
-    .win_i             (win),
+    .win_interval_i    (win.interval),
+    .win_est_offset_i  (win.est_offset),
+    .win_est_scale_i   (win.est_scale),
+    .win_est_weight_i  (win.est_weight),
+    .win_est_bias_i    (win.est_bias),
+    .win_rate_scale_i  (win.rate_scale),
     .seq_i             (seq),
     .events_i          (core_events),
     .avail_i           (avail),
@@ -379,35 +383,34 @@ module hrt_pmc
 
   // RAMP LIMITER
   hrt_ramp_limiter #(
-    .cfg_t(type(cfg.ramp)),
-    .win_t(win_t)
+    .cfg_t(type(cfg.ramp))
   ) u_ramp_limiter (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .cfg_i         (cfg.ramp),
-    .core_part_i   (cfg.partition.core_part),
-    .part_enable_i (cfg.partition.part_enable),
-    .win_i         (win),
-    .seq_i         (seq),
-    .est_i         (core_est),
-    .issue_live_i  (issue_live),
-    .activity_i    (activity),
-    .droop_i       (droop),
-    .slow_level_i  (slow_level),
-    .target_level_i(target_level),
-    .pstate_i      (slot_pstate),
-    .trip_level_i  (trip_level),
-    .raise_valid_o (raise_valid),
-    .raise_level_o (raise_level),
-    .grant_valid_o (grant_valid),
-    .grant_o       (grant),
-    .withheld_o    (withheld),
-    .charge_valid_o(charge_valid),
-    .charge_part_o (charge_part),
-    .blamed_part_o (blamed_part),
-    .penalized_o   (penalized),
-    .penalty_o     (penalty),
-    .done_o        (stage_done[STAGE_RAMP])
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .cfg_i           (cfg.ramp),
+    .core_part_i     (cfg.partition.core_part),
+    .part_enable_i   (cfg.partition.part_enable),
+    .win_rate_scale_i(win.rate_scale),
+    .seq_i           (seq),
+    .est_i           (core_est),
+    .issue_live_i    (issue_live),
+    .activity_i      (activity),
+    .droop_i         (droop),
+    .slow_level_i    (slow_level),
+    .target_level_i  (target_level),
+    .pstate_i        (slot_pstate),
+    .trip_level_i    (trip_level),
+    .raise_valid_o   (raise_valid),
+    .raise_level_o   (raise_level),
+    .grant_valid_o   (grant_valid),
+    .grant_o         (grant),
+    .withheld_o      (withheld),
+    .charge_valid_o  (charge_valid),
+    .charge_part_o   (charge_part),
+    .blamed_part_o   (blamed_part),
+    .penalized_o     (penalized),
+    .penalty_o       (penalty),
+    .done_o          (stage_done[STAGE_RAMP])
   );
 
   // MONITOR
@@ -436,23 +439,22 @@ module hrt_pmc
     end
   end
 
-  hrt_monitor #(
-    .win_t(win_t)
-  ) u_monitor (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .win_i         (win),
-    .seq_i         (seq),
-    .reg_req_i     (mon_req),
-    .reg_rsp_o     (mon_rsp),
-    .events_i      (mon_events),
-    .throttle_i    (throttle),
-    .stretch_i     (stretch),
-    .est_i         (core_est),
-    .charge_valid_i(charge_valid),
-    .charge_part_i (charge_part),
-    .blamed_part_i (blamed_part),
-    .irq_o         (irq_o)
+  hrt_monitor u_monitor (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .win_interval_i (win.interval),
+    .win_core_part_i(win.core_part),
+    .seq_i          (seq),
+    .reg_req_i      (mon_req),
+    .reg_rsp_o      (mon_rsp),
+    .events_i       (mon_events),
+    .throttle_i     (throttle),
+    .stretch_i      (stretch),
+    .est_i          (core_est),
+    .charge_valid_i (charge_valid),
+    .charge_part_i  (charge_part),
+    .blamed_part_i  (blamed_part),
+    .irq_o          (irq_o)
   );
 
   // STATUS
