@@ -4,7 +4,8 @@ module hrt_formal_monitor
 (
     input logic                                             clk_i,
     input logic                                             rst_ni,
-    input hrt_win_t                                         win_i,
+    input interval_t                                        win_interval_i,
+    input logic            [ NUM_CORES-1:0][PART_IDX_W-1:0] win_core_part_i,
     input hrt_seq_t                                         seq_i,
     input hrt_regbus_req_t                                  reg_req_i,
     input hrt_mon_events_t                                  events_i,
@@ -44,20 +45,21 @@ module hrt_formal_monitor
   logic            irq;
 
   hrt_monitor u_mon (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .win_i         (win_i),
-      .seq_i         (seq_i),
-      .reg_req_i     (reg_req_i),
-      .reg_rsp_o     (reg_rsp),
-      .events_i      (events_i),
-      .throttle_i    (throttle_i),
-      .stretch_i     (stretch_i),
-      .est_i         (est_i),
-      .charge_valid_i(charge_valid_i),
-      .charge_part_i (charge_part_i),
-      .blamed_part_i (blamed_part_i),
-      .irq_o         (irq)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .win_interval_i (win_interval_i),
+      .win_core_part_i(win_core_part_i),
+      .seq_i          (seq_i),
+      .reg_req_i      (reg_req_i),
+      .reg_rsp_o      (reg_rsp),
+      .events_i       (events_i),
+      .throttle_i     (throttle_i),
+      .stretch_i      (stretch_i),
+      .est_i          (est_i),
+      .charge_valid_i (charge_valid_i),
+      .charge_part_i  (charge_part_i),
+      .blamed_part_i  (blamed_part_i),
+      .irq_o          (irq)
   );
 
   // REQUEST CLASS

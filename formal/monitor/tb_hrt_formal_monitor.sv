@@ -27,18 +27,19 @@ module tb_hrt_formal_monitor
   always #5 clk = ~clk;
 
   hrt_formal_monitor u_harness (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .win_i         (win),
-      .seq_i         (seq),
-      .reg_req_i     (req),
-      .events_i      (events),
-      .throttle_i    (throttle),
-      .stretch_i     (stretch),
-      .est_i         (est),
-      .charge_valid_i(charge_valid),
-      .charge_part_i (charge_part),
-      .blamed_part_i (blamed_part)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .win_interval_i (win.interval),
+      .win_core_part_i(win.core_part),
+      .seq_i          (seq),
+      .reg_req_i      (req),
+      .events_i       (events),
+      .throttle_i     (throttle),
+      .stretch_i      (stretch),
+      .est_i          (est),
+      .charge_valid_i (charge_valid),
+      .charge_part_i  (charge_part),
+      .blamed_part_i  (blamed_part)
   );
 
   // A register address drawn from the monitor map, its counter range and a

@@ -2,21 +2,21 @@
 module hrt_formal_ramp
   import hrt_pkg::*;
 (
-    input logic                                            clk_i,
-    input logic                                            rst_ni,
-    input hrt_ramp_cfg_t                                   cfg_i,
-    input logic           [ NUM_CORES-1:0][PART_IDX_W-1:0] core_part_i,
-    input logic           [ NUM_PARTS-1:0]                 part_enable_i,
-    input hrt_win_t                                        win_i,
-    input hrt_seq_t                                        seq_i,
-    input hrt_core_est_t  [ NUM_CORES-1:0]                 est_i,
-    input count_t         [ NUM_CORES-1:0]                 issue_live_i,
-    input logic           [ NUM_CORES-1:0][ACTIVITY_W-1:0] activity_i,
-    input hrt_droop_rsp_t [ NUM_CORES-1:0]                 droop_i,
-    input level_t         [ NUM_CORES-1:0]                 slow_level_i,
-    input level_t         [ NUM_CORES-1:0]                 target_level_i,
-    input pstate_t        [ NUM_CORES-1:0]                 pstate_i,
-    input level_t         [ NUM_CORES-1:0]                 trip_level_i
+    input logic                                              clk_i,
+    input logic                                              rst_ni,
+    input hrt_ramp_cfg_t                                     cfg_i,
+    input logic           [   NUM_CORES-1:0][PART_IDX_W-1:0] core_part_i,
+    input logic           [   NUM_PARTS-1:0]                 part_enable_i,
+    input logic           [RATE_SCALE_W-1:0]                 win_rate_scale_i,
+    input hrt_seq_t                                          seq_i,
+    input hrt_core_est_t  [   NUM_CORES-1:0]                 est_i,
+    input count_t         [   NUM_CORES-1:0]                 issue_live_i,
+    input logic           [   NUM_CORES-1:0][ACTIVITY_W-1:0] activity_i,
+    input hrt_droop_rsp_t [   NUM_CORES-1:0]                 droop_i,
+    input level_t         [   NUM_CORES-1:0]                 slow_level_i,
+    input level_t         [   NUM_CORES-1:0]                 target_level_i,
+    input pstate_t        [   NUM_CORES-1:0]                 pstate_i,
+    input level_t         [   NUM_CORES-1:0]                 trip_level_i
 );
 
   localparam int unsigned Pairs = NUM_CORES / 2;
@@ -46,35 +46,34 @@ module hrt_formal_ramp
   logic                                  done;
 
   hrt_ramp_limiter #(
-      .cfg_t(hrt_ramp_cfg_t),
-      .win_t(hrt_win_t)
+      .cfg_t(hrt_ramp_cfg_t)
   ) u_ramp (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cfg_i         (cfg_i),
-      .core_part_i   (core_part_i),
-      .part_enable_i (part_enable_i),
-      .win_i         (win_i),
-      .seq_i         (seq_i),
-      .est_i         (est_i),
-      .issue_live_i  (issue_live_i),
-      .activity_i    (activity_i),
-      .droop_i       (droop_i),
-      .slow_level_i  (slow_level_i),
-      .target_level_i(target_level_i),
-      .pstate_i      (pstate_i),
-      .trip_level_i  (trip_level_i),
-      .raise_valid_o (raise_valid),
-      .raise_level_o (raise_level),
-      .grant_valid_o (grant_valid),
-      .grant_o       (grant),
-      .withheld_o    (withheld),
-      .charge_valid_o(charge_valid),
-      .charge_part_o (charge_part),
-      .blamed_part_o (blamed_part),
-      .penalized_o   (penalized),
-      .penalty_o     (penalty),
-      .done_o        (done)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .core_part_i     (core_part_i),
+      .part_enable_i   (part_enable_i),
+      .win_rate_scale_i(win_rate_scale_i),
+      .seq_i           (seq_i),
+      .est_i           (est_i),
+      .issue_live_i    (issue_live_i),
+      .activity_i      (activity_i),
+      .droop_i         (droop_i),
+      .slow_level_i    (slow_level_i),
+      .target_level_i  (target_level_i),
+      .pstate_i        (pstate_i),
+      .trip_level_i    (trip_level_i),
+      .raise_valid_o   (raise_valid),
+      .raise_level_o   (raise_level),
+      .grant_valid_o   (grant_valid),
+      .grant_o         (grant),
+      .withheld_o      (withheld),
+      .charge_valid_o  (charge_valid),
+      .charge_part_o   (charge_part),
+      .blamed_part_o   (blamed_part),
+      .penalized_o     (penalized),
+      .penalty_o       (penalty),
+      .done_o          (done)
   );
 
   // SHADOW STATE

@@ -27,13 +27,17 @@ module tb_hrt_activity_estimator;
   logic                                                          est_done;
 
   hrt_activity_estimator #(
-      .cfg_t(hrt_estimator_cfg_t),
-      .win_t(hrt_win_t)
+      .cfg_t(hrt_estimator_cfg_t)
   ) u_estimator (
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .cfg_i            (cfg.estimator),
-      .win_i            (win),
+      .win_interval_i   (win.interval),
+      .win_est_offset_i (win.est_offset),
+      .win_est_scale_i  (win.est_scale),
+      .win_est_weight_i (win.est_weight),
+      .win_est_bias_i   (win.est_bias),
+      .win_rate_scale_i (win.rate_scale),
       .seq_i            (seq),
       .events_i         (events),
       .avail_i          (avail),

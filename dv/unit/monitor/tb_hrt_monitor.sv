@@ -36,23 +36,22 @@ module tb_hrt_monitor;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  hrt_monitor #(
-      .win_t(hrt_win_t)
-  ) dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .win_i         (win),
-      .seq_i         (seq),
-      .reg_req_i     (req),
-      .reg_rsp_o     (rsp),
-      .events_i      (events),
-      .throttle_i    (throttle),
-      .stretch_i     (stretch),
-      .est_i         (est),
-      .charge_valid_i(charge_valid),
-      .charge_part_i (charge_part),
-      .blamed_part_i (blamed_part),
-      .irq_o         (irq)
+  hrt_monitor dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .win_interval_i (win.interval),
+      .win_core_part_i(win.core_part),
+      .seq_i          (seq),
+      .reg_req_i      (req),
+      .reg_rsp_o      (rsp),
+      .events_i       (events),
+      .throttle_i     (throttle),
+      .stretch_i      (stretch),
+      .est_i          (est),
+      .charge_valid_i (charge_valid),
+      .charge_part_i  (charge_part),
+      .blamed_part_i  (blamed_part),
+      .irq_o          (irq)
   );
 
   initial begin

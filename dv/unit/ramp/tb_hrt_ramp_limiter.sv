@@ -42,35 +42,34 @@ module tb_hrt_ramp_limiter;
   always #5 clk = ~clk;
 
   hrt_ramp_limiter #(
-      .cfg_t(hrt_ramp_cfg_t),
-      .win_t(hrt_win_t)
+      .cfg_t(hrt_ramp_cfg_t)
   ) dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .cfg_i         (cfg.ramp),
-      .core_part_i   (cfg.partition.core_part),
-      .part_enable_i (cfg.partition.part_enable),
-      .win_i         (win),
-      .seq_i         (seq),
-      .est_i         (est),
-      .issue_live_i  (issue_live),
-      .activity_i    (activity),
-      .droop_i       (droop),
-      .slow_level_i  (slow_level),
-      .target_level_i(target_level),
-      .pstate_i      (pstate),
-      .trip_level_i  (trip_level),
-      .raise_valid_o (raise_valid),
-      .raise_level_o (raise_level),
-      .grant_valid_o (grant_valid),
-      .grant_o       (grant),
-      .withheld_o    (withheld),
-      .charge_valid_o(charge_valid),
-      .charge_part_o (charge_part),
-      .blamed_part_o (blamed_part),
-      .penalized_o   (penalized),
-      .penalty_o     (penalty),
-      .done_o        (done)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg.ramp),
+      .core_part_i     (cfg.partition.core_part),
+      .part_enable_i   (cfg.partition.part_enable),
+      .win_rate_scale_i(win.rate_scale),
+      .seq_i           (seq),
+      .est_i           (est),
+      .issue_live_i    (issue_live),
+      .activity_i      (activity),
+      .droop_i         (droop),
+      .slow_level_i    (slow_level),
+      .target_level_i  (target_level),
+      .pstate_i        (pstate),
+      .trip_level_i    (trip_level),
+      .raise_valid_o   (raise_valid),
+      .raise_level_o   (raise_level),
+      .grant_valid_o   (grant_valid),
+      .grant_o         (grant),
+      .withheld_o      (withheld),
+      .charge_valid_o  (charge_valid),
+      .charge_part_o   (charge_part),
+      .blamed_part_o   (blamed_part),
+      .penalized_o     (penalized),
+      .penalty_o       (penalty),
+      .done_o          (done)
   );
 
   initial begin
