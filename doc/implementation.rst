@@ -35,15 +35,31 @@ A unit's die is sized by ``syn/die_area.sh`` for its cells at 45 percent and
 for its port count, with pins on M4 to M7, because a unit used to take the
 whole configuration struct (3,881 bits when the layouts below were made,
 4,037 bits before it was split into members). Each unit now takes only the
-configuration members and fields it reads (see the configuration struct in
-the interface), so the droop agent has 130 port bits against 4,063 and the
-monitor 5,403 against 9,440, counted by ``scripts/netlist_ports.sh`` on the
-design as Yosys elaborates it with its hierarchy kept. The layout figures
-below were made with the whole struct on every unit unless their row says
-otherwise. ``make pnr`` stops after synthesis above 40,000 cells. Hold is
-repaired with a 20 ps margin (``HOLD_SLACK_MARGIN``), because slack repaired
-on the global-route parasitics moved by up to 11 ps once the detailed routes
-were extracted (Droop agent hold, below).
+configuration members and fields it reads, and only the fields of the window
+set that it reads (see the configuration struct in the interface). The port
+bits below are counted by ``scripts/netlist_ports.sh`` on the design as Yosys
+elaborates it with its hierarchy kept:
+
+.. code-block:: none
+
+   yosys -p "read_slang -DSYNTHESIS --keep-hierarchy -f rtl/hrt_pmc.f --top hrt_pmc; \
+     hierarchy -check -top hrt_pmc; write_verilog -noattr -noexpr ports.v"
+   scripts/netlist_ports.sh ports.v '\hrt_monitor$hrt_pmc.u_monitor'
+
+==========================  ======================  ============================  ==========
+Unit                        Whole configuration     Members, whole window set     Now
+==========================  ======================  ============================  ==========
+``hrt_droop_agent``         4,063                   130                           130
+``hrt_activity_estimator``  not counted             9,455                         9,359
+``hrt_ramp_limiter``        not counted             7,191                         6,127
+``hrt_monitor``             9,440                   5,403                         4,435
+==========================  ======================  ============================  ==========
+
+The layout figures below were made with the whole struct on every unit unless
+their row says otherwise. ``make pnr`` stops after synthesis above 40,000
+cells. Hold is repaired with a 20 ps margin (``HOLD_SLACK_MARGIN``), because
+slack repaired on the global-route parasitics moved by up to 11 ps once the
+detailed routes were extracted (Droop agent hold, below).
 
 ``scripts/synth_report.sh`` times a synthesized netlist in both corners and
 lists the cells and area of each kept module. It also groups the worst 3,000

@@ -69,7 +69,9 @@ parameters reach no port: ``cfg_t`` (default ``hrt_cfg_t``), the configuration
 struct, and ``win_t`` (default ``hrt_win_t``), the window set. ``hrt_pmc``
 hands each unit the members of ``cfg_t`` that it reads, with each member type
 taken from ``cfg_t`` (``type(cfg.droop)``), so an override of ``cfg_t``
-reaches every unit (see Configuration struct below).
+reaches every unit (see Configuration struct below). The window set reaches the
+units field by field on ports typed from ``hrt_pkg``, so an override of
+``win_t`` must keep the names and widths of those fields.
 
 =================  =========  ======================  ======================================================
 Port               Direction  Type                    Content
@@ -1089,11 +1091,22 @@ part of a member, as a port of its own named after the field:
   ``rail_nominal_voltage`` (``nominal_voltage_i``), which the rail model and
   the live-excess ranking read,
 - the commit check takes the ``sequencer`` member and the 22 fields it checks,
-- the monitor takes no configuration.
+- the monitor takes nothing from the active set.
 
 The window set copies ``sequencer.interval``, the ``model`` member,
 ``ramp.rate_scale`` and ``partition.core_part``, and ``hrt_win_t`` keeps its
-fields.
+fields. No unit takes the window set whole. A unit takes each field it reads
+as a port named after the field with a ``win_`` prefix (``win_interval_i``):
+
+=========================  =====================================================
+Unit                       Window set fields
+=========================  =====================================================
+Activity estimator         ``interval``, ``est_offset``, ``est_scale``,
+                           ``est_weight``, ``est_bias``, ``rate_scale``
+Ramp limiter               ``rate_scale``, for stage R
+Monitor                    ``interval`` and ``core_part``, handed on to
+                           ``hrt_monitor_counters``
+=========================  =====================================================
 
 Cycle t is the cycle between rising edges t and t+1. An input in cycle t is
 sampled at edge t+1, and an output in cycle t is valid from edge t. Cycle 0 is
@@ -1343,6 +1356,15 @@ Ports
    * - port
      - direction
      - use
+   * - ``win_interval_i``, ``win_rate_scale_i``
+     - in
+     - N and s of the window set (Outputs below), read during stage E for the
+       demand rate and the full-rate factor
+   * - ``win_est_offset_i``, ``win_est_scale_i``, ``win_est_weight_i``,
+       ``win_est_bias_i``
+     - in
+     - the model coefficients of the window set (Dynamic power below), read
+       during stage E
    * - ``events_i``
      - in
      - 16 events of 2 bits per core, counted every cycle
@@ -3323,36 +3345,36 @@ cut lasts. Other partitions are not affected.
 Ports
 ~~~~~
 
-===================  =========  ==============================================
-Port                 Direction  Use
-===================  =========  ==============================================
-``cfg_i``            in         The ``ramp`` member: ramp, allowance and blame
-                                fields, rate scale
-``core_part_i``      in         Partition of each core
-``part_enable_i``    in         Partition enables
-``win_i``            in         ``rate_scale`` for stage R
-``seq_i``            in         ``start[STAGE_RAMP]``, ``pre_t0``, ``t0``,
-                                ``abort``
-``est_i``            in         ``issued`` and ``cap_limited``
-``issue_live_i``     in         Running issue count, sampled at ``pre_t0``
-``activity_i``       in         Blame activity per core and cycle
-``droop_i``          in         ``droop_event``
-``slow_level_i``     in         Present slow levels
-``target_level_i``   in         Target levels of stage X
-``pstate_i``         in         Slot P-state of each core
-``trip_level_i``     in         Rail trip levels, for the trip hold
-``raise_valid_o``    out        One-cycle pulse with ``raise_level_o``
-``raise_level_o``    out        Level to raise each slow level to
-``grant_valid_o``    out        One pulse per boundary, in cycle t0 - 1
-``grant_o``          out        Grants in slots, applied from the next t0
-``withheld_o``       out        The step cut a grant
-``charge_valid_o``   out        One charge a cycle
-``charge_part_o``    out        Charged partition
-``blamed_part_o``    out        Partition charged for each core's last droop
-``penalized_o``      out        Allowance cut in force
-``penalty_o``        out        One-cycle pulse when a cut starts
-``done_o``           out        End of stage R
-===================  =========  ==============================================
+=====================  =========  ==============================================
+Port                   Direction  Use
+=====================  =========  ==============================================
+``cfg_i``              in         The ``ramp`` member: ramp, allowance and blame
+                                  fields, rate scale
+``core_part_i``        in         Partition of each core
+``part_enable_i``      in         Partition enables
+``win_rate_scale_i``   in         ``RATE_SCALE`` of the window set, for stage R
+``seq_i``              in         ``start[STAGE_RAMP]``, ``pre_t0``, ``t0``,
+                                  ``abort``
+``est_i``              in         ``issued`` and ``cap_limited``
+``issue_live_i``       in         Running issue count, sampled at ``pre_t0``
+``activity_i``         in         Blame activity per core and cycle
+``droop_i``            in         ``droop_event``
+``slow_level_i``       in         Present slow levels
+``target_level_i``     in         Target levels of stage X
+``pstate_i``           in         Slot P-state of each core
+``trip_level_i``       in         Rail trip levels, for the trip hold
+``raise_valid_o``      out        One-cycle pulse with ``raise_level_o``
+``raise_level_o``      out        Level to raise each slow level to
+``grant_valid_o``      out        One pulse per boundary, in cycle t0 - 1
+``grant_o``            out        Grants in slots, applied from the next t0
+``withheld_o``         out        The step cut a grant
+``charge_valid_o``     out        One charge a cycle
+``charge_part_o``      out        Charged partition
+``blamed_part_o``      out        Partition charged for each core's last droop
+``penalized_o``        out        Allowance cut in force
+``penalty_o``          out        One-cycle pulse when a cut starts
+``done_o``             out        End of stage R
+=====================  =========  ==============================================
 
 Assertions
 ~~~~~~~~~~
@@ -3569,6 +3591,29 @@ An error answered in the next cycle gives an APB access with two wait states.
 
 An APB counter read takes the RAM port between two read-modify-write pairs, so
 it is never held back by more than one write slot.
+
+Ports
+~~~~~
+
+=====================  =========  ==============================================
+Port                   Direction  Use
+=====================  =========  ==============================================
+``win_interval_i``     in         ``INTERVAL`` of the window set, for the core
+                                  energy counters
+``win_core_part_i``    in         ``CORE_PART`` of the window set, for the
+                                  partition energy counters
+``seq_i``              in         ``start[STAGE_CALIBRATE]``, ``t0``, ``abort``
+``reg_req_i``          in         Register bus from the configuration unit
+``reg_rsp_o``          out        Answer on the register bus
+``events_i``           in         Log and interrupt sources
+``throttle_i``         in         Output level of each core
+``stretch_i``          in         Stretch of each core
+``est_i``              in         ``estimate``, for the energy counters
+``charge_valid_i``     in         One droop charge a cycle
+``charge_part_i``      in         Charged partition
+``blamed_part_i``      in         Partition charged for each core's stretch
+``irq_o``              out        Registered interrupt
+=====================  =========  ==============================================
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~

@@ -228,4 +228,4 @@ Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 - `make gate-sim` has no result on a full netlist. The build now runs Verilator without `--build` and compiles its output after it ends, so the front end's 8.4 GB is freed before the compilers start (shown on unit netlists with `make gate-build`), but no full netlist of this revision exists, because the full synthesis was not run again.
 - `make gate-reset GATE_MEMORY_GB=11` on the full netlist of bbae4f2 (1,020,465 cells) has no result: the kernel killed its Icarus compile at 5,878 MB when the machine ran out of memory.
 - `make gate-reset GATE_MEMORY_GB=11` passes on the full netlist of 39eb107 (977,791 cells), with its Icarus compile at 9,125 MB, above the default 9 GB cap.
-- Each unit now takes only the configuration members and fields it reads (`doc/interface.rst`, configuration struct), which takes the droop agent from 4,063 port bits to 130 and the monitor from 9,440 to 5,403 (`scripts/netlist_ports.sh` on the elaborated hierarchy, the 3,907 and 8,924 quoted before were counted on an older, 3,881-bit struct), but the monitor's die is still set by its pins (5,403 port bits need a core of about 93 um against 89 um for its 3,568 um2 of cells), because it takes every core's estimate (3,808 bits) and the whole window set (1,080 bits, of which it reads 112). The estimator, the ramp limiter and the monitor still take the window set whole behind a lint waiver, since the window set was left as it is. No unit has been laid out again since the split.
+- No unit has been laid out again since each unit took only the configuration members and window set fields it reads (`doc/interface.rst`, configuration struct), so the layout figures were made with the whole struct on every unit. The member split takes the droop agent from 4,063 port bits to 130 and the monitor from 9,440 to 5,403, and taking the window set field by field takes the monitor on to 4,435, the estimator from 9,455 to 9,359 and the ramp limiter from 7,191 to 6,127 (`scripts/netlist_ports.sh` on the hierarchy as Yosys elaborates it, command in `doc/implementation.rst`; the 3,907 and 8,924 quoted before were counted on an older, 3,881-bit struct). By the formula of `syn/die_area.sh`, 4,435 port bits need a core of about 76 um against 89 um for the monitor's 3,568 um2 of cells, so its die is now set by its cells and no longer by its pins (worked out from the formula and the cell area of an earlier synthesis, not measured).
