@@ -1642,8 +1642,9 @@ Configuration ports
 
 ``make lint`` also runs ``scripts/config_ports.py``, which reads the module
 headers of ``rtl/hrt_pmc.f`` and the instance connections of each module. It
-fails if a configuration input (typed ``hrt_cfg_t``, a member type or a
-``cfg_t`` type parameter, or fed straight from a configuration path) sits in a
+fails if a configuration input (typed ``hrt_cfg_t``, a member type, the window
+set ``hrt_win_t``, a ``cfg_t`` or ``win_t`` type parameter, or fed straight
+from a configuration path) sits in a
 ``lint_off UNUSEDSIGNAL`` region, is covered by an unused-signal waiver in
 ``rtl/lint/verilator.vlt`` or feeds a signal named ``unused``, or if a unit
 other than the configuration unit and the top takes ``hrt_cfg_t`` whole,

@@ -6,6 +6,7 @@ import sys
 
 PACKAGE = "hrt_pkg"
 WHOLE = "hrt_cfg_t"
+WINDOW = "hrt_win_t"
 CONFIG_UNIT = re.compile(r"hrt_config(_\w+)?$")
 IDENT = r"[A-Za-z_]\w*"
 CONDITIONALS = re.compile(r"^\s*`(ifdef|ifndef|elsif|else|endif)\b.*$", re.M)
@@ -292,7 +293,8 @@ def read_ports(module, source, first, last, where):
 # RULES
 def config_type(module, type_name, config_types):
     resolved = module.resolve(type_name)
-    return resolved in config_types or type_name == "cfg_t" or type_name.endswith("_cfg_t")
+    return (resolved in config_types or resolved == WINDOW or type_name in ("cfg_t", "win_t")
+            or type_name.endswith("_cfg_t"))
 
 
 def declarations(code, name=IDENT):
