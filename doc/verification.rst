@@ -1078,7 +1078,10 @@ dir_mon_log            Droop, reject, emergency, two-rail droop, applied commit,
                        entries into the 128-entry log, the dropped count and ``LOG_OVERFLOW``
 dir_mon_irq            Every interrupt source the ports can reach set with the enable clear,
                        enabled, stopped and cleared, ``irq_o`` to the cycle, a set and a W1C in
-                       one cycle for ``COMMIT_REJECT`` and ``RAIL_TRIP``
+                       one cycle for ``COMMIT_REJECT`` and ``RAIL_TRIP``. The quiet check before
+                       each source drains the log after stage L and its ``EV_LIMIT_BINDING``
+                       entry can be written, and ends before the next stage L, because the rail
+                       sum binds from the first stage L at the rail reset values
 dir_mon_read_walk      Counter and log reads through four walks with wait states against the
                        bound, both halves of every read from one value, a counter read in the
                        clearing walk

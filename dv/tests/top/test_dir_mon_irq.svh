@@ -50,9 +50,22 @@ task automatic mon_irq_write(input logic [15:0] addr, input logic [31:0] data, i
   else ref_irq_cycle(mon_irq, '0, 1'b1, data, 4'hF, mon_irq.status[IRQ_LOG_NONEMPTY]);
 endtask
 
+// Stage L may change binding_o, and with it log EV_LIMIT_BINDING, in every
+// interval (the rail sum binds from the first stage L at the rail reset
+// values). The quiet check therefore drains and compares after that entry
+// can have been written and ends before the next stage L.
+localparam longint MonQuietStart = longint'(WC_ESTIMATE + WC_CALIBRATE + WC_LIMITS + 3 + LOG_WAIT_MAX + 2);
+localparam longint MonQuietSpan = 160;  // cycles the quiet check needs at most
+
 task automatic mon_irq_quiet(input string what);
   longint setup;
+  longint start;
   int unsigned drained;
+  start = boundary_cycle + MonQuietStart;
+  if (cycle > boundary_cycle + longint'(check_active.interval) - MonQuietSpan) begin
+    start += longint'(check_active.interval);
+  end
+  wait_until_cycle(start);
   mon_irq_write(REG_IRQ_ENABLE, '0, what, setup);
   mon_log_drain(what, drained);
   mon_irq_write(REG_IRQ_STATUS, IRQ_ALL, what, setup);

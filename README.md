@@ -178,7 +178,6 @@ Control loops and guarantees:
 - The hotspot loop works in levels, so for a core that issues fewer slots than a level leaves it, the first raises cool nothing and the loop integrates through them before it reaches a level that cuts.
 - The rail guard reads the current limit for the forecast excess in phases 24 and 25 of its frame, so after a change of the limit at a boundary later in the frame, one evaluation raises only the first candidate and the rest follow two evaluations later (`make unit-rail_guard`).
 - With a small `RAIL_RISE` (8 W) the rail budgets can hold each other down through the package sum (seen in earlier rail tests, which now use 24 W).
-- `dir_mon_irq` fails since the demand-rate rule and the nominal rail reset values came in: in the quiet check ahead of the sensor-fault case, `IRQ_STATUS` reads `LOG_NONEMPTY` although the log had just been drained, so a log entry arrives between the test's two reads (seed 1, `make test`). The source of that entry was not found; no interrupt check of the other sources was reached after it.
 - `dir_rail_trip_stages` fails since the same change: core 4 of rail 0 is raised to level 11 in cycle 5665, two cycles before the boundary and 33 cycles before the virus step of the trip the test aims at the calibrate stage, so the cycle of the aimed raise is not measured (seed 1, `make test`). The light cores of the test run at a fixed 0.8 issue rate under a 38 A limit, and under the demand-rate rule a budget below their power now takes them to high levels, which the test's premise of no rise before the step does not allow; this was read from the log, not confirmed. Its cover point `cover_rail_trip_in_limits` is not reached and is waived in `dv/coverage/exclusions.txt` until the test passes again.
 - `closed_rail_wrong_model` passes, but with the load gain a third of the plant's the measured samples stay over the limit for 10 consecutive samples (peak 46.0 A against 40 A, seed 1, `make test`), because only the once-per-excursion sample trip answers a model that misses the load. This is the measured figure the test reports, not a target it meets.
 - A neighbour's share follows the lower of its minimum and its demand, so it falls below the minimum in a window where its estimated demand reads below it (lowest share 7.88 W against 8 W in 1 of 30 windows of `closed_virus_neighbor` in a build without coverage, where its demand read 7.88 W; its delivered power stayed at 8.26 W or above, `scripts/run_top.sh`).
