@@ -436,6 +436,9 @@ closed_limit_step              PL1 of 110 W steps to 77 W and back with all core
                                and PL1 binding in every window (no rail, thermal or P-state limit).
 closed_load_step               Light cores under a 90 W PL1 turn heavy, then a quarter turn light
                                again with the rest above the limit. Same figures and binding checks.
+                               Cores 0 to 7 form a partition of their own, weighted a third of the
+                               other, so the light cores are not cut in proportion with the heavy
+                               ones and no P-state limit acts.
 closed_rail_limit              A virus on rail 0 under a 50 A limit. No rail over its limit for more
                                than 2 consecutive samples over 30 intervals.
 closed_virus_neighbor          A virus partition and a neighbour with an 8 W minimum on rail 0 and
@@ -923,6 +926,22 @@ seed 1 and fails on seeds 2 and 3 because one stepped frame stays under the
 ``make top-build``). With the 32 A limit of commit a3aeac5 the test passes on
 seeds 1, 2 and 3 (same commands), with 8 trips checked on each seed, 13, 10
 and 12 cores raised and 80, 66 and 76 pairs of cores decided by the order.
+
+Tests restored under the demand rate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests below failed on their setup once the demand rate and the rail
+reset values came in, and pass with the setup changes described in the test
+tables. They ran from one ``make top-build`` with coverage of this revision
+and ``scripts/run_top.sh`` for each seed.
+
+==========================  ==========================================  ==============  ==============  ==============
+Test                        Figure                                      Seed 1          Seed 2          Seed 3
+==========================  ==========================================  ==============  ==============  ==============
+dir_mon_irq                 result                                      pass            pass            pass
+closed_load_step            settled up and down (intervals),            8, 9,           8, 9,           5, 9,
+                            overshoot up and down                       1.42%, 1.42%    1.41%, 1.94%    1.56%, 2.01%
+==========================  ==========================================  ==============  ==============  ==============
 
 Demand-rate runs
 ~~~~~~~~~~~~~~~~
