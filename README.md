@@ -178,7 +178,7 @@ Control loops and guarantees:
 - The hotspot loop works in levels, so for a core that issues fewer slots than a level leaves it, the first raises cool nothing and the loop integrates through them before it reaches a level that cuts.
 - The rail guard reads the current limit for the forecast excess in phases 24 and 25 of its frame, so after a change of the limit at a boundary later in the frame, one evaluation raises only the first candidate and the rest follow two evaluations later (`make unit-rail_guard`).
 - With a small `RAIL_RISE` (8 W) the rail budgets can hold each other down through the package sum (seen in earlier rail tests, which now use 24 W).
-- `dir_rail_trip_stages` fails since the same change: core 4 of rail 0 is raised to level 11 in cycle 5665, two cycles before the boundary and 33 cycles before the virus step of the trip the test aims at the calibrate stage, so the cycle of the aimed raise is not measured (seed 1, `make test`). The light cores of the test run at a fixed 0.8 issue rate under a 38 A limit, and under the demand-rate rule a budget below their power now takes them to high levels, which the test's premise of no rise before the step does not allow; this was read from the log, not confirmed. Its cover point `cover_rail_trip_in_limits` is not reached and is waived in `dv/coverage/exclusions.txt` until the test passes again.
+- `dir_rail_trip_stages` fails since the demand-rate rule and the nominal rail reset values came in: core 4 of rail 0 rises to level 11 in cycle 5665, two cycles before the boundary and before the trip the test aims at the calibrate stage (seed 1, `scripts/run_top.sh`). The rise is the ramp limiter's boundary clamp, traced from the actuator and ramp limiter signals in a debug build, and no trip, escalation, stage X or thermal level. A light core whose budget covers its demand now has target level 0, so a window in which it counts as cap-limited brings a grant below its reclaim level, and the next clamp or stage R raises it again; at the test's 0.8 issue rate the reclaim level 11 uses 85% of its slots, inside the 1/8 tolerance in about a quarter of windows. A setup with a reclaim headroom of 2, a rate limit of 5 levels, a tolerance of 1/16 and 20 settling intervals reached 6 of the 7 windows, limits included, but failed on seeds 1 to 3 on a clamp rise to level 10 in a later attempt, so the test is unchanged. Its cover point `cover_rail_trip_in_limits` stays waived in `dv/coverage/exclusions.txt`.
 - `closed_rail_wrong_model` passes, but with the load gain a third of the plant's the measured samples stay over the limit for 10 consecutive samples (peak 46.0 A against 40 A, seed 1, `make test`), because only the once-per-excursion sample trip answers a model that misses the load. This is the measured figure the test reports, not a target it meets.
 - A neighbour's share follows the lower of its minimum and its demand, so it falls below the minimum in a window where its estimated demand reads below it (lowest share 7.88 W against 8 W in 1 of 30 windows of `closed_virus_neighbor` in a build without coverage, where its demand read 7.88 W; its delivered power stayed at 8.26 W or above, `scripts/run_top.sh`).
 - The calibration gain learned from two load levels is a chord of a plant whose gain depends on load (1.384 heavy, 1.414 light on one rail), so it carries that spread (worst gain error 0.0176 against 0.0625, `make test`).
