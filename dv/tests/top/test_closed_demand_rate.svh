@@ -80,6 +80,14 @@ task automatic test_closed_rate_budget_step();
 
   // SETUP
   rate_setup();
+
+  // +cal_freeze holds the calibration at its values of the commit, which
+  // separates the calibration's own drift from the level choice
+  if ($test$plusargs("cal_freeze")) begin
+    reg_write(REG_CAL_GAIN_STEP, 0);
+    reg_write(REG_CAL_OFFSET_STEP, 0);
+  end
+
   write_partition(0, 1, 31, 16, 0.0, 0.0);
   write_partition(1, RateCore, RateCore, 16, 0.0, 0.0);
   reg_write(REG_PART_ENABLE, 32'h03);
@@ -160,6 +168,23 @@ task automatic test_closed_rate_budget_step();
           model.valid ? real'(model.inputs[RateCore].rate) / 256.0 : -1.0,
           model.valid ? model.inputs[RateCore].cap_limited : 1'b0, rate_issued_slots(RateCore),
           real'(stagex_avail[RateCore]) / real'(window_set.interval), stretched);
+      if (model.valid) begin
+        real leak_w;
+        real dyn_w;
+        real rate;
+        leak_w = real'(model.inputs[RateCore].leak_lo) * POWER_LSB;
+        dyn_w = real'(model.inputs[RateCore].dyn_lo) / 4096.0;
+        rate = real'(model.inputs[RateCore].rate) / 256.0;
+        // Stage X inputs of the sequence and the calibration read after it
+        $display(
+            "RATEX %s phase %0d window %0d leak %0.4f W dyn_full %0.4f W estimate %0.4f W at the issued slots, candidate %0.4f W at level %0d and %0.4f W at level %0d, rail 0 gain %0.4f offset %0.4f W at %0.4f V",
+            test_name, phase, window, leak_w, dyn_w,
+            leak_w + dyn_w * rate_issued_slots(RateCore) / 128.0,
+            ref_level_power(leak_w, dyn_w, rate, next_level, 0), next_level,
+            ref_level_power(leak_w, dyn_w, rate, (next_level > 0) ? next_level - 1 : 0, 0),
+            (next_level > 0) ? next_level - 1 : 0, real'(stagex_gain[0]) / 16384.0,
+            real'(stagex_offset[0]) * POWER_LSB, rail_voltage[0]);
+      end
     end
 
     // Settling into the band under the budget
