@@ -593,9 +593,11 @@ closed_rate_budget_step        Core 0 issues 2.07 of its 3 instructions a cycle 
                                must lie between one level step under the budget and its spread term
                                (1/32 of a step) above it from interval 20 on, and its target level
                                (``CORE_LEVEL``) must never turn back after settling. The level step is
-                               8 slots of its plant dynamic power per issued slot. Each window's ``CORE_BUDGET``, target
-                               level, model rate, cap-limited state and stretched cycles are printed, and
-                               the windows whose budget is off the cap by more than 1% are reported.
+                               8 slots of its plant dynamic power per issued slot. Each window's
+                               ``CORE_BUDGET``, target level, model rate, cap-limited state, stretched
+                               cycles, stage X inputs, candidate powers and rail 0 calibration are
+                               printed, and the windows whose budget is off the cap by more than 1% are
+                               reported. ``+cal_freeze`` holds the calibration of every rail.
 closed_rate_thermal            The same core with every sensor of hotspot 0 invalid and
                                ``HOTSPOT_SAFE_LEVEL`` 3, which leaves it 104 slots against the 82 to 84
                                it issues. ``CORE_DEMAND`` within 1% of the floating-point demand of the
@@ -1021,6 +1023,63 @@ The failures:
   of its 128 slots, so by the rule only levels 13 to 15 cut its power, and a
   budget under about three quarters of its demand gives it level 15. Package
   power itself was within 2% of the 90 W limit from window 9 of that phase.
+
+Budget steps and the rail calibration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran ``closed_rate_budget_step`` on seeds 1 to 3 on commit f83c50d, from
+one ``make top-build COVERAGE=0`` and the binary called as
+``scripts/run_top.sh`` calls it. Each seed ran once as the test stands and
+once with ``+cal_freeze``, which holds the gain and offset of every rail at
+their values at the commit. Every window prints core 0's stage X inputs, the
+candidate powers of its target level and the level below, and rail 0's gain
+and offset (``RATEX`` lines). The test stops at the first phase that fails.
+
+=====================  =====================================  ====================  ====================  ====================
+Run                    Figure                                 Seed 1                Seed 2                Seed 3
+=====================  =====================================  ====================  ====================  ====================
+as it stands           phase that fails                       90%, level 7, 6, 7    70%, 2.89 to 2.97 W   90%, level 6 at 3.72
+                                                                                    at level 9 against    to 3.78 W against
+                                                                                    2.49 to 2.85 W        3.72 W from window 25
+as it stands           rail 0 gain at the first budget step   0.949, 0.844          0.949, 0.731          0.949, 0.844
+                       and at the end of the run
+as it stands           estimate at the issued slots against   -2.0% to -7.1%        -2.0% to -10.6%       -2.0% to -7.4%
+                       plant power, from window 2
+``+cal_freeze``        phase that fails                       90%, 3.27 W at        90%, 3.27 W at        90%, 3.33 W at
+                                                              level 8 against       level 8 against       level 8 against
+                                                              3.32 to 3.68 W        3.30 to 3.66 W        3.37 to 3.73 W
+``+cal_freeze``        estimate at the issued slots against   +2.3% to +2.6%        +2.3% to +2.5%        +2.3% to +2.5%
+                       plant power, from window 2
+=====================  =====================================  ====================  ====================  ====================
+
+The stage X model reported no violation in any of these runs, and the
+candidate powers printed in each window agree with the target level taken.
+The level choice follows the rule, and the failures come from the estimate
+that stage X is given:
+
+- With the calibration learning, rail 0's gain has fallen to 0.949 when the
+  first phase begins and then falls by its step limit (1/256) in every
+  window, while the offset rises to make up for it at the rail's load
+  (0.59 W to 3.51 W on seed 2). Core 0
+  carries more of the rail's dynamic power than its share of the offset, so
+  its estimate drifts from 2% to 10.6% under its plant power. On seed 1 the
+  candidate power of level 6 crosses the budget in window 26 (3.668 W
+  against 3.670 W) and the level turns back in the next window. On seed 3 it
+  crosses in window 23 and stays, and on seed 2 level 9 settles 0.05 to
+  0.14 W over the 70% budget. The budget steps change rail 0's load by less
+  than an eighth, so they start no new calibration level, and what the gain
+  is paired against was not traced.
+- With the calibration held at gain 1.0, core 0's estimate reads 2.3% to
+  2.6% over its plant power, and the core issues 69 to 70 of the 72 slots of
+  level 7. The candidate power of level 7 then lies 0.06 W over the 90%
+  budget, level 8 is taken, and the core draws 0.04 to 0.06 W under the
+  band.
+
+The band is exactly one level step (about 0.35 W), so an error of 0.1 W
+between the candidate power and the plant puts a settled core outside it
+whenever the budget lies within 0.1 W of the edge between two levels. Hysteresis in stage X would only delay
+the crossing that the drift causes and widen the band under the budget, so
+the rule was not changed.
 
 Directed tests
 --------------

@@ -135,7 +135,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Package power after a PL1 step down and up | within 2% in 20 intervals, overshoot at most 5% | settled in 6 and 7 intervals, overshoot 1.55% and 1.89% (110 W to 77 W and back) | `make test` (`closed_limit_step`) |
 | Package power after a load step up and down | within 2% in 20 intervals, overshoot at most 5% | step up settled in 8 intervals with 1.52% overshoot; the step down stops at window 16, when a light core moves to P-state 1 (fails, see known issues) | `make test` (`closed_load_step`) |
 | Package power while a rail loop binds after a load step | within 2% in 20 intervals | settled in 24 intervals, no sample over the limit (fails, see known issues) | `make test` (`closed_rail_setpoint`) |
-| Core at 82 of its 128 slots, budget stepped to 90% of its power | within one level step under the budget within 20 intervals, no oscillation | at 90%, 3.49 W under a 3.67 W budget from the second window with no turn of the level; at 70%, 2.94 W against a band of 2.51 to 2.87 W at interval 20 (fails, see known issues) | `make test` (`closed_rate_budget_step`) |
+| Core at 82 of its 128 slots, budget stepped to 90% of its power | within one level step under the budget within 20 intervals, no oscillation | at 90%, 3.46 to 3.60 W under a 3.67 W budget at level 7 until the level turns back once (7, 6, 7) in window 26, while rail 0's calibration gain falls from 0.949 to 0.844 and the core's estimate reads up to 7.1% low; with the calibration held, 3.20 to 3.33 W at level 8, under the band (fails, see known issues) | `make top-build COVERAGE=0`, `scripts/run_top.sh` |
 | Demand of a core below its slots under a thermal level, as the allocation sees it | within 1% of the reference model | 0.0847% (the old rule differs by about 15.8%) | `make test` (`closed_rate_thermal`) |
 | Allocation with a rail cut over a core at 2.07 of 3 slots, demand held 10 intervals | within 1% of the reference model in each interval, no alternation | 0.214% largest error, 1.50% largest change of one partition between two windows, with no alternation | `make test` (`closed_rate_rail_cut`) |
 | Rail over its current limit, programmed rail model | at most 2 consecutive samples | 0 samples over on every rail with a virus, a load step, an integer-to-vector mix step, repeated trips, all eight cores stepping in one cycle (measured peak 58.5 A against 60 A) and a flagged virus doubling its energy per instruction (39.0 A against 40 A); the trip in every stage window fails its timing check (see known issues) | `make test` (`closed_rail_limit`, `_step`, `_mix`, `_repeat`, `_sync_step`, `_mix_neighbor`, `dir_rail_trip_stages`) |
@@ -171,7 +171,7 @@ they run and are reported but do not fail `make test`.
 Control loops and guarantees:
 
 - `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power settles in 24 intervals against 20 (seed 1, `make test`; 30 on seeds 1 to 3 in a build without coverage), with stage E, stage X and the reference model on the demand-rate rule and no sample over the limit. Stage X now cuts the cores that issue 2.07 of their 3 slots, and rail power follows the rail budget one window later, so the earlier 13-interval swing between 67 and 81 W has become a swing between about 71 and 80 W with a period of about 6 windows. The rail loop's gain, tuned against a plant that did not follow its budget, is the likely cause; it was not retuned.
-- `closed_rate_budget_step` fails: a core at 82 of its 128 slots settles under a budget of 90% of its power (3.49 W against 3.67 W, seed 1, `make test`), but under 70% it draws 2.94 W against a band of 2.51 to 2.87 W at interval 20. In a build without coverage the same seed settled at 90% and then turned its level back once (7, 6, 7), because its demand estimate moves across the edge between two levels and stage X has no hysteresis; seeds 2 and 3 fail in the 70% and 90% phases (`scripts/run_top.sh`).
+- `closed_rate_budget_step` fails on seeds 1 to 3, although stage X takes the level the rule gives for its inputs: the band is one level step (0.35 W) wide, and core 0's estimate is off its plant power by more than that allows. With the calibration learning, rail 0's gain falls by its step limit in every window and the offset rises to match at the rail's load, so core 0, which carries more of the rail's dynamic power than its share of the offset, reads 2% to 10.6% low. Its level then turns back once at 90% (seed 1), settles at 2.89 to 2.97 W against 2.49 to 2.85 W at 70% (seed 2) and moves to level 6 above the 90% budget (seed 3). With the calibration held at gain 1.0 (`+cal_freeze`) the estimate reads 2.3% to 2.6% high and the core settles one level low, 0.04 to 0.06 W under the 90% band. What the gain is paired against was not traced, and hysteresis in stage X was not added because it would not remove the drift (`make top-build COVERAGE=0`, `scripts/run_top.sh`).
 - `closed_load_step` fails since the demand-rate rule: after the load falls back, the light cores issue about 25 of their 128 slots, so only levels 13 to 15 cut them, and the binding 90 W limit gives them target level 15. The P-state policy then lowers core 0 to P-state 1 after 15 such windows (load-down window 16, seed 1, `make test`), and the test's premise of P-state 0 in every window fails. The step up settled in 8 intervals with 1.52% overshoot. Whether a core that does not use its slots should count toward a P-state step down is a policy question that was not settled.
 - The demand rate is taken from the issued count times `RATE_SCALE`, so a scale that firmware rounds down by one LSB reads every issue rate low by up to 1.2% near 65,535 cycles (0.07% at 4,096). The demand of a core that was not cap-limited does not move, but a cap-limited core that keeps its remembered rate loses that fraction of its dynamic part (worked out from the register format, not measured; `make unit-estimator` checks the rule with the programmed scale).
 - A first-stage rail trip counts a raised core's whole live excess as removed, which can overstate the saving by up to one level's power for a core below its slots; the forecast two evaluations later raises more cores if the rail is still over (by design, stated in the specification).
