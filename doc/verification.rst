@@ -1067,8 +1067,13 @@ that stage X is given:
   against 3.670 W) and the level turns back in the next window. On seed 3 it
   crosses in window 23 and stays, and on seed 2 level 9 settles 0.05 to
   0.14 W over the 70% budget. The budget steps change rail 0's load by less
-  than an eighth, so they start no new calibration level, and what the gain
-  is paired against was not traced.
+  than an eighth, so they start no new calibration level, and every window
+  is paired against the reference the rail kept at the start of the test, a
+  load of 0 W (raw estimates not yet formed) at 4.68 W of measured power. The
+  gain therefore walks toward the chord from that point to the present level
+  (about 0.65 on seed 2), not toward the plant's gain. This was read from a
+  local print of the calibration's level and reference on seed 2, which is
+  not part of the test.
 - With the calibration held at gain 1.0, core 0's estimate reads 2.3% to
   2.6% over its plant power, and the core issues 69 to 70 of the 72 slots of
   level 7. The candidate power of level 7 then lies 0.06 W over the 90%

@@ -171,7 +171,7 @@ they run and are reported but do not fail `make test`.
 Control loops and guarantees:
 
 - `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power settles in 24 intervals against 20 (seed 1, `make test`; 30 on seeds 1 to 3 in a build without coverage), with stage E, stage X and the reference model on the demand-rate rule and no sample over the limit. Stage X now cuts the cores that issue 2.07 of their 3 slots, and rail power follows the rail budget one window later, so the earlier 13-interval swing between 67 and 81 W has become a swing between about 71 and 80 W with a period of about 6 windows. The rail loop's gain, tuned against a plant that did not follow its budget, is the likely cause; it was not retuned.
-- `closed_rate_budget_step` fails on seeds 1 to 3, although stage X takes the level the rule gives for its inputs: the band is one level step (0.35 W) wide, and core 0's estimate is off its plant power by more than that allows. With the calibration learning, rail 0's gain falls by its step limit in every window and the offset rises to match at the rail's load, so core 0, which carries more of the rail's dynamic power than its share of the offset, reads 2% to 10.6% low. Its level then turns back once at 90% (seed 1), settles at 2.89 to 2.97 W against 2.49 to 2.85 W at 70% (seed 2) and moves to level 6 above the 90% budget (seed 3). With the calibration held at gain 1.0 (`+cal_freeze`) the estimate reads 2.3% to 2.6% high and the core settles one level low, 0.04 to 0.06 W under the 90% band. What the gain is paired against was not traced, and hysteresis in stage X was not added because it would not remove the drift (`make top-build COVERAGE=0`, `scripts/run_top.sh`).
+- `closed_rate_budget_step` fails on seeds 1 to 3, although stage X takes the level the rule gives for its inputs: the band is one level step (0.35 W) wide, and core 0's estimate is off its plant power by more than that allows. With the calibration learning, rail 0's gain falls by its step limit in every window and the offset rises to match at the rail's load, so core 0, which carries more of the rail's dynamic power than its share of the offset, reads 2% to 10.6% low. Its level then turns back once at 90% (seed 1), settles at 2.89 to 2.97 W against 2.49 to 2.85 W at 70% (seed 2) and moves to level 6 above the 90% budget (seed 3). With the calibration held at gain 1.0 (`+cal_freeze`) the estimate reads 2.3% to 2.6% high and the core settles one level low, 0.04 to 0.06 W under the 90% band. The gain is paired against a reference the rail kept before the raw estimates were formed (0 W of load at 4.68 W measured, seed 2), so it walks toward the chord from that point, about 0.65, and hysteresis in stage X was not added because it would not remove that drift (`make top-build COVERAGE=0`, `scripts/run_top.sh`).
 - `closed_load_step` fails since the demand-rate rule: after the load falls back, the light cores issue about 25 of their 128 slots, so only levels 13 to 15 cut them, and the binding 90 W limit gives them target level 15. The P-state policy then lowers core 0 to P-state 1 after 15 such windows (load-down window 16, seed 1, `make test`), and the test's premise of P-state 0 in every window fails. The step up settled in 8 intervals with 1.52% overshoot. Whether a core that does not use its slots should count toward a P-state step down is a policy question that was not settled.
 - The demand rate is taken from the issued count times `RATE_SCALE`, so a scale that firmware rounds down by one LSB reads every issue rate low by up to 1.2% near 65,535 cycles (0.07% at 4,096). The demand of a core that was not cap-limited does not move, but a cap-limited core that keeps its remembered rate loses that fraction of its dynamic part (worked out from the register format, not measured; `make unit-estimator` checks the rule with the programmed scale).
 - A first-stage rail trip counts a raised core's whole live excess as removed, which can overstate the saving by up to one level's power for a core below its slots; the forecast two evaluations later raises more cores if the rail is still over (by design, stated in the specification).
@@ -183,6 +183,7 @@ Control loops and guarantees:
 - `closed_rail_wrong_model` passes, but with the load gain a third of the plant's the measured samples stay over the limit for 10 consecutive samples (peak 46.0 A against 40 A, seed 1, `make test`), because only the once-per-excursion sample trip answers a model that misses the load. This is the measured figure the test reports, not a target it meets.
 - A neighbour's share follows the lower of its minimum and its demand, so it falls below the minimum in a window where its estimated demand reads below it (lowest share 7.88 W against 8 W in 1 of 30 windows of `closed_virus_neighbor` in a build without coverage, where its demand read 7.88 W; its delivered power stayed at 8.26 W or above, `scripts/run_top.sh`).
 - The calibration gain learned from two load levels is a chord of a plant whose gain depends on load (1.384 heavy, 1.414 light on one rail), so it carries that spread (worst gain error 0.0176 against 0.0625, `make test`).
+- A rail's calibration can keep as its reference a window from before the raw estimates were formed (0 W of load at 4.68 W measured on rail 0 of `closed_rate_budget_step`, seed 2), and while the load stays within an eighth of its level every later window is paired against it, so the gain walks at its step limit toward the chord from that point (0.949 to 0.731 over 56 windows, about 0.65 at the end) and the offset makes up for it at the rail's load. The rail's total stays right, but a core with more than its share of the rail's dynamic power reads low (up to 10.6%). Seen in a local print of the calibration's level and reference (`make top-build COVERAGE=0`, `scripts/run_top.sh`), not yet covered by a test.
 - With `CAL_SETTLE` above 0, a load that changes by an eighth or more in every window leaves no window to learn from, and the gain and offset hold.
 - Once the long-window average has reached PL1, the package target returns to PL2 only after the average falls a sixteenth below PL1, by design of the hold.
 - Stage X dithers each core's budget by up to 31/32 of a level step, so one core may draw that much above its own budget; the guard-level search has no dither.
