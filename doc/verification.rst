@@ -1060,11 +1060,11 @@ that stage X is given:
 - With the calibration learning, rail 0's gain has fallen to 0.949 when the
   first phase begins and then falls by its step limit (1/256) in every
   window, while the offset rises to make up for it at the rail's load
-  (0.59 W to 3.51 W on seed 2). Core 0
-  carries more of the rail's dynamic power than its share of the offset, so
-  its estimate drifts from 2% to 10.6% under its plant power. On seed 1 the
-  candidate power of level 6 crosses the budget in window 26 (3.668 W
-  against 3.670 W) and the level turns back in the next window. On seed 3 it
+  (0.59 W to 3.51 W on seed 2). Core 0 carries more of the rail's dynamic
+  power than its share of the offset, so its estimate drifts from 2% to
+  10.6% under its plant power. On seed 1 the candidate power of level 6
+  crosses the budget in window 26 (3.6678 W against a ``CORE_BUDGET`` of
+  3.6680 W) and the level turns back in the next window. On seed 3 it
   crosses in window 23 and stays, and on seed 2 level 9 settles 0.05 to
   0.14 W over the 70% budget. The budget steps change rail 0's load by less
   than an eighth, so they start no new calibration level, and every window
@@ -1075,16 +1075,16 @@ that stage X is given:
   local print of the calibration's level and reference on seed 2, which is
   not part of the test.
 - With the calibration held at gain 1.0, core 0's estimate reads 2.3% to
-  2.6% over its plant power, and the core issues 69 to 70 of the 72 slots of
-  level 7. The candidate power of level 7 then lies 0.06 W over the 90%
-  budget, level 8 is taken, and the core draws 0.04 to 0.06 W under the
-  band.
+  2.6% over its plant power, and at level 7 the core issues only 69 to 70
+  of its 72 slots (seen in the runs with the calibration learning). The
+  candidate power of level 7 then lies 0.06 W over the 90% budget, level 8
+  is taken, and the core draws 0.04 to 0.06 W under the band.
 
 The band is exactly one level step (about 0.35 W), so an error of 0.1 W
 between the candidate power and the plant puts a settled core outside it
-whenever the budget lies within 0.1 W of the edge between two levels. Hysteresis in stage X would only delay
-the crossing that the drift causes and widen the band under the budget, so
-the rule was not changed.
+whenever the budget lies within 0.1 W of the edge between two levels.
+Hysteresis in stage X would only delay the crossing that the drift causes
+and widen the band under the budget, so the rule was not changed.
 
 Directed tests
 --------------
