@@ -263,8 +263,8 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x039C  PL2_KP                 1      16    0                        PL2 proportional gain
 0x03A0  PL2_KI                 1      16    0x0400                   PL2 integral gain
 0x03A4  RAIL_CURRENT_LIMIT     4      16    8000                     Peak current limit per rail, current code (lock bit 3)
-0x03B4  RAIL_KP                1      16    0x0400                   Rail loop proportional gain
-0x03B8  RAIL_KI                1      16    0x0200                   Rail loop integral gain
+0x03B4  RAIL_KP                1      16    0x0100                   Rail loop proportional gain
+0x03B8  RAIL_KI                1      16    0x0080                   Rail loop integral gain
 0x03BC  RAIL_BUDGET_MAX        1      20    27203                    Rail budget ceiling, power format
 0x03C0  TRIP_LEVEL             1      4     10                       First escalation level
 0x03C4  TRIP_STEP              1      4     2                        Trip level increase per further escalation
@@ -2137,6 +2137,28 @@ reset CORE_RATE_LIMIT of 4. Without the last condition the integrator would
 rise during that release and after every trip. The loop may always integrate
 downward. Neither ``binding_o`` nor the package loops take part in the rule.
 
+Loop gains
+^^^^^^^^^^
+
+Stage X cuts a core by the slots it would issue, so a rail cut by its budget
+draws close to that budget in the window after the allocation that read it.
+Seen once per interval, with N samples in an interval, the integrator moves
+the budget by k = N x RAIL_KI / 2^12 times the power error, and the loop has
+the characteristic polynomial
+
+  z^2 - z + k
+
+k = 1/4 gives a double root at 1/2. At k = 1 both roots lie on the unit
+circle, and the ring of the network then keeps the budget and the rail power
+swinging. RAIL_KI resets to 0x0080, which gives k = 1/4 with the 8 samples of
+the reset interval of 512 cycles. Firmware that lengthens the interval should
+lower RAIL_KI in proportion to keep k near 1/4.
+
+The samples carry the ring of the network, which overshoots a load step by
+about a third. RAIL_KP resets to 0x0100, a sixteenth of the error of each
+sample, because a larger proportional term feeds that ring back into the
+budget.
+
 Latencies
 ^^^^^^^^^
 
@@ -2520,6 +2542,8 @@ Reset values
   power format, floor(8000 x 0x6CD / 2^9) = 27203 (106.26 W).
 - RAIL_RISE is a quarter of that, 6800 (26.56 W), so the budget of an idle
   rail can reach its ceiling in four intervals.
+- RAIL_KI is 0x0080 and RAIL_KP 0x0100, the gains of the rail loop for the
+  reset interval (see Loop gains under the rail loop).
 - The model coefficients are those of the nominal rail, T = 2000 and z = 0.3.
 
 A power virus on a rail with the reset values is predicted as the plant draws

@@ -64,8 +64,8 @@ package hrt_config_pkg;
     settings.limit.pl2_kp               = 16'h0000;
     settings.limit.pl2_ki               = 16'h0400;
     settings.limit.rail_current_limit   = {NUM_RAILS{CURRENT_W'(8000)}};  // 125 A
-    settings.rail.rail_kp               = 16'h0400;
-    settings.rail.rail_ki               = 16'h0200;
+    settings.rail.rail_kp               = 16'h0100;
+    settings.rail.rail_ki               = 16'h0080;
     settings.rail.rail_budget_max       = power_t'(27203);  // 125 A at 0.85 V
     settings.rail.trip_level            = 4'd10;
     settings.rail.trip_step             = 4'd2;

@@ -191,10 +191,10 @@
 #define HRT_RAIL_CURRENT_LIMIT_RESET  8000u
 #define HRT_RAIL_CURRENT_LIMIT_MASK   0x0000FFFFu
 #define HRT_RAIL_KP_OFFSET            0x03B4u
-#define HRT_RAIL_KP_RESET             0x0400u
+#define HRT_RAIL_KP_RESET             0x0100u
 #define HRT_RAIL_KP_MASK              0x0000FFFFu
 #define HRT_RAIL_KI_OFFSET            0x03B8u
-#define HRT_RAIL_KI_RESET             0x0200u
+#define HRT_RAIL_KI_RESET             0x0080u
 #define HRT_RAIL_KI_MASK              0x0000FFFFu
 #define HRT_RAIL_BUDGET_MAX_OFFSET    0x03BCu
 #define HRT_RAIL_BUDGET_MAX_RESET     27203u
