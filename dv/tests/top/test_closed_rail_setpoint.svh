@@ -7,7 +7,8 @@
 // fire. Every EV_RAIL_TRIP entry of rail 0 must be matched by an evaluation
 // of the testbench rail model with its prediction over the limit, and
 // package power must settle within 2% of its final value within 20
-// intervals of the step.
+// intervals of the step, with its short-window average at most 5% above
+// that value.
 localparam real SetpointRate = 2.07;
 localparam real SetpointStart = 0.7;  // load before the step, fraction of the limit
 localparam real SetpointTarget = 0.9;  // load after the step by the plant's event powers
@@ -37,7 +38,9 @@ task automatic test_closed_rail_setpoint();
   real         mix;
   real         setpoint;
   real         final_power;
+  real         overshoot;
   real         power[$];
+  real         peak[$];
   logic [31:0] status;
 
   set_watchdog(160_000);
@@ -80,8 +83,10 @@ task automatic test_closed_rail_setpoint();
     bit  binds;
     real budget;
     real demand;
+    short_average_max = 0.0;
     wait_boundary();
     power.push_back(window_package_power);
+    peak.push_back(short_average_max);
     reg_read(REG_IRQ_STATUS, status);
     reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_RAIL_TRIP);
     if (status[IRQ_RAIL_TRIP]) trips++;
@@ -106,6 +111,12 @@ task automatic test_closed_rail_setpoint();
     if (error > PkgSettleBand) break;
     settle = window;
   end
+  overshoot = -1.0;
+  foreach (peak[window]) begin
+    if ((peak[window] - final_power) / final_power > overshoot) begin
+      overshoot = (peak[window] - final_power) / final_power;
+    end
+  end
 
   worst = report_rail_guard();
   measure("rail0_start_current", start_amps, "A");
@@ -113,6 +124,7 @@ task automatic test_closed_rail_setpoint();
   measure("mix_scale_after_step", mix, "");
   measure("package_settle", real'(settle), "intervals");
   measure("package_final_power", final_power, "W");
+  measure("package_overshoot", 100.0 * overshoot, "% of final power");
   measure("rail0_binding_windows", real'(bind_windows), "windows");
   measure("rail_trip_status_windows", real'(trips), "windows");
   test_check(real'(rail_sample_max[0]) / 64.0 > setpoint,
@@ -131,6 +143,8 @@ task automatic test_closed_rail_setpoint();
              "rail 0 tripped %0d times with every sample under its limit and the model within 1%% of it in %0d evaluations",
              rail_trip_pulses[0], rail_predict_near[0]));
   test_check(settle <= PkgSettleMax, $sformatf("package power settled after %0d intervals", settle));
+  test_check(overshoot <= PkgOvershootMax, $sformatf(
+             "short-window overshoot %0.2f%% of the final power", 100.0 * overshoot));
   test_check(worst <= 2, $sformatf("a rail stayed over its current limit for %0d samples", worst));
   report_invariants();
 endtask
