@@ -480,7 +480,8 @@ closed_rail_setpoint           Rail 0 runs heavy work at 0.7 of a limit set from
                                demand in at least 15 of 30 windows. Then every EV_RAIL_TRIP entry of
                                rail 0 matched by a predicted peak within 1% of the limit in the
                                testbench rail model, and package power within 2% of the mean of the last 5 windows
-                               from at most 20 intervals after the step.
+                               from at most 20 intervals after the step, with its short-window average at most 5%
+                               above that mean.
 closed_rail_reset_values       A virus on rail 0, about 180 A of demand, with every register of the rail
                                guard at its reset value (``RAIL_CURRENT_LIMIT`` and ``RAIL_MARGIN`` read
                                back against the register table). The 125 A reset limit binds rail 0 (a
@@ -923,6 +924,72 @@ seed 1 and fails on seeds 2 and 3 because one stepped frame stays under the
 ``make top-build``). With the 32 A limit of commit a3aeac5 the test passes on
 seeds 1, 2 and 3 (same commands), with 8 trips checked on each seed, 13, 10
 and 12 cores raised and 80, 66 and 76 pairs of cores decided by the order.
+
+Rail loop gains
+~~~~~~~~~~~~~~~
+
+The rail loop gains were set for a plant that draws its budget one window
+later (``RAIL_KP`` 0x0100 and ``RAIL_KI`` 0x0080, see Loop gains in the
+interface). We worked out the gains on a small discrete-time model of the
+loop outside the repository, with the network of the testbench, the
+allocation reading the budget early in the interval and the cut applied late
+in it. There the reset gains of 0x0400 and 0x0200 swing with a period of five
+windows, and the new gains settle in under 10 windows for a plant gain from
+0.85 to 1.15. The runs below are from one ``make top-build COVERAGE=0`` of
+commit 56653d6, each test with ``scripts/run_top.sh`` (as ``make top``), and
+``make unit-rail_guard``.
+
+============================  ==========================================  ==============  ==============  ==============
+Test                          Figure                                      Seed 1          Seed 2          Seed 3
+============================  ==========================================  ==============  ==============  ==============
+closed_rail_setpoint          package settle (intervals, target 20),      29, 5.99%       30, 6.15%       29, 7.06%
+                              short-window overshoot (target 5%)          (fails)         (fails)         (fails)
+closed_rail_setpoint          window power, rail budget after the first   72.7-79.8 W,    72.3-80.0 W,    72.5-79.9 W,
+                              sample over the setpoint                    36.7-40.6 W     37.0-40.4 W     36.6-39.7 W
+dir_rail_trip_stages          result                                      pass            fails, core 5   fails, core 6
+                                                                                          rises in 5665   rises in 5665
+closed_rail_wrong_model       longest run over 40 A, measured peak        5, 42.3 A       not run         not run
+closed_virus_neighbor         neighbour's lowest power against 8 W,       8.16 W, 30      not run         not run
+                              windows with rail and hotspot binding
+============================  ==========================================  ==============  ==============  ==============
+
+On seed 1 ``closed_rail_limit``, ``closed_rail_min_commit``,
+``closed_rail_mix``, ``closed_rail_mix_neighbor``, ``closed_rail_repeat``,
+``closed_rail_reset_mix``, ``closed_rail_reset_neighbor``,
+``closed_rail_reset_values``, ``closed_rail_step``, ``closed_rail_sync_step``,
+``closed_rail_wrong_model``, ``closed_virus_neighbor``,
+``dir_rail_trip_order``, ``dir_rail_trip_voltage``, ``dir_reg_rw`` and
+``dir_reset_values`` passed, as did the 12 checks of ``make unit-rail_guard``
+and the 21 of ``make unit-config``. ``closed_rail_wrong_model`` stayed over
+its limit for 5 consecutive samples, where the old gains gave 10.
+``dir_rail_trip_stages`` passes on seed 1 with the new gains and still fails
+on seeds 2 and 3 in the way the README describes.
+
+Before the change, a build of commit ed1e50d with the old reset gains, its
+test run for 40 windows, gave a window power of 69.7 to 80.4 W over the first
+30 windows of seed 1, with the rail budget between 31.8 and 45.0 W after the
+first sample over the setpoint. With the new gains the budget stays between
+36.6 and 40.6 W on seeds 1 to 3, but package power still swings between
+about 72 and 80 W.
+
+The swing comes from the plant that the budget drives. A diagnostic copy of
+the test that read the calibration and every core of rail 0 after each
+allocation (seed 1, every second window) showed two states of the rail:
+
+- In a window with no core cut, the rail's demand reads about 36 W, under the
+  budget, because the calibrated estimate reads about 13% under the 41.5 W the
+  cores draw. The next allocation does not cut the rail.
+- Cores held at output level 4 (2.25 slots, of which they issue 1.93 to 2.03)
+  fall inside the 1/8 cap-limited tolerance in some windows and read the full
+  rate, about 6.9 W against the 5.1 W they draw. The rail's demand then reads
+  42 to 50 W, the rail is cut, and the budget given to those cores is not
+  used.
+
+The rail draws about 41.5 W in the first state and 36 to 38 W in the second,
+so no budget holds it at its 40.4 W setpoint. The calibration sees a load that
+moves by an eighth or more between windows, has no level to learn from, and
+its offset drifted from -0.4 W to +2.9 W over 78 windows. The test stays a
+known failure.
 
 Demand-rate runs
 ~~~~~~~~~~~~~~~~
