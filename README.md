@@ -141,9 +141,9 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Allocation with a rail cut over a core at 2.07 of 3 slots, demand held 10 intervals | within 1% of the reference model in each interval, no alternation | 0.214% largest error, 1.50% largest change of one partition between two windows, with no alternation | `make test` (`closed_rate_rail_cut`) |
 | Rail over its current limit, programmed rail model | at most 2 consecutive samples | 0 samples over on every rail with a virus, a load step, an integer-to-vector mix step, repeated trips, all eight cores stepping in one cycle (measured peak 58.5 A against 60 A) and a flagged virus doubling its energy per instruction (39.0 A against 40 A); the trip in every stage window fails its timing check (see known issues) | `make test` (`closed_rail_limit`, `_step`, `_mix`, `_repeat`, `_sync_step`, `_mix_neighbor`, `dir_rail_trip_stages`) |
 | Rail over its current limit, every rail register at reset | at most 2 consecutive samples | 0 samples over 125 A with eight virus cores (measured peak 120.5 A), 0 after eight cores step from the integer to the vector mix at a constant issue rate (peak 118.5 A), 0 with a virus beside a neighbour (peak 122.6 A); 7 consecutive samples over, peak 144.4 A, before the rail registers reset to the nominal die (d09c2e5) | `make test` (`closed_rail_reset_values`, `closed_rail_reset_mix`, `closed_rail_reset_neighbor`) |
-| Rail model programmed with a third of the plant's load gain, virus step | reported; neighbour at or above its minimum, trip levels held while a sample is over, no escalation without a forecast over the limit | 10 consecutive samples over 40 A, measured peak 46.0 A, neighbour at 8.61 W against 8 W, no escalation without a forecast over the limit | `make test` (`closed_rail_wrong_model`) |
+| Rail model programmed with a third of the plant's load gain, virus step | reported; neighbour at or above its minimum, trip levels held while a sample is over, no escalation without a forecast over the limit | 5 consecutive samples over 40 A, measured peak 42.3 A, neighbour at 8.43 W against 8 W, no escalation without a forecast over the limit | `make top TEST=closed_rail_wrong_model COVERAGE=0` |
 | Trip order after a commit of a new nominal voltage | raises in the new order of live excess | 3 of 3 trips raise the core that leads at each voltage (0.55 V and 1.9 V) | `make test` (`dir_rail_trip_voltage`) |
-| A virus never pushes another partition below its minimum, on a shared rail and hotspot | delivered power at or above the minimum | 8.37 W against 8 W with rail and hotspot binding together in 26 of 30 windows, 8.64 W at reset values of every rail register, and 8.44 W against 8 W after the virus doubled its energy per instruction | `make test` (`closed_virus_neighbor`, `closed_rail_mix_neighbor`) |
+| A virus never pushes another partition below its minimum, on a shared rail and hotspot | delivered power at or above the minimum | 8.16 W against 8 W with rail and hotspot binding together in 30 of 30 windows, 8.60 W at reset values of every rail register, and 8.53 W against 8 W after the virus doubled its energy per instruction | `make top COVERAGE=0` (`closed_virus_neighbor`, `closed_rail_reset_neighbor`, `closed_rail_mix_neighbor`) |
 | Calibration gain of every rail | within 0.0625 of the plant's gain | worst gain error 0.0176, worst offset error 0.51 W | `make test` (`closed_calibration`) |
 | Every core back at its target after an emergency | the specification's release bound (15 intervals) | 8 to 10 intervals for a pulse in every stage window | `make test` (`dir_emergency_windows`) |
 | P-state step up adds no issue slots | compensating level from the first cycle of the request, none at level 15, a grant in the acknowledge cycle applied | 28 of 28 step ups exact, 21 acknowledge-cycle grants applied, 15 of 15 levels exact and no request at level 15 | `make test` (`closed_pstate_ack_grant`, `closed_pstate_grant_after_up`, `closed_pstate_up_levels`) |
@@ -181,7 +181,7 @@ Control loops and guarantees:
 - With a small `RAIL_RISE` (8 W) the rail budgets can hold each other down through the package sum (seen in earlier rail tests, which now use 24 W).
 - `dir_mon_irq` fails since the demand-rate rule and the nominal rail reset values came in: in the quiet check ahead of the sensor-fault case, `IRQ_STATUS` reads `LOG_NONEMPTY` although the log had just been drained, so a log entry arrives between the test's two reads (seed 1, `make test`). The source of that entry was not found; no interrupt check of the other sources was reached after it.
 - `dir_rail_trip_stages` fails since the same change: core 4 of rail 0 is raised to level 11 in cycle 5665, two cycles before the boundary and 33 cycles before the virus step of the trip the test aims at the calibrate stage, so the cycle of the aimed raise is not measured (seed 1, `make test`). The light cores of the test run at a fixed 0.8 issue rate under a 38 A limit, and under the demand-rate rule a budget below their power now takes them to high levels, which the test's premise of no rise before the step does not allow; this was read from the log, not confirmed. Its cover point `cover_rail_trip_in_limits` is not reached and is waived in `dv/coverage/exclusions.txt` until the test passes again.
-- `closed_rail_wrong_model` passes, but with the load gain a third of the plant's the measured samples stay over the limit for 10 consecutive samples (peak 46.0 A against 40 A, seed 1, `make test`), because only the once-per-excursion sample trip answers a model that misses the load. This is the measured figure the test reports, not a target it meets.
+- `closed_rail_wrong_model` passes, but with the load gain a third of the plant's the measured samples stay over the limit for 5 consecutive samples (peak 42.3 A against 40 A, seed 1, `make top TEST=closed_rail_wrong_model COVERAGE=0`; 10 samples and 46.0 A with the earlier rail loop gains in `make test`), because only the once-per-excursion sample trip answers a model that misses the load. This is the measured figure the test reports, not a target it meets.
 - A neighbour's share follows the lower of its minimum and its demand, so it falls below the minimum in a window where its estimated demand reads below it (lowest share 7.88 W against 8 W in 1 of 30 windows of `closed_virus_neighbor` in a build without coverage, where its demand read 7.88 W; its delivered power stayed at 8.26 W or above, `scripts/run_top.sh`).
 - The calibration gain learned from two load levels is a chord of a plant whose gain depends on load (1.384 heavy, 1.414 light on one rail), so it carries that spread (worst gain error 0.0176 against 0.0625, `make test`).
 - With `CAL_SETTLE` above 0, a load that changes by an eighth or more in every window leaves no window to learn from, and the gain and offset hold.
