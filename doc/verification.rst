@@ -946,8 +946,8 @@ closed_rail_setpoint          package settle (intervals, target 20),      29, 5.
                               short-window overshoot (target 5%)          (fails)         (fails)         (fails)
 closed_rail_setpoint          window power, rail budget after the first   72.7-79.8 W,    72.3-80.0 W,    72.5-79.9 W,
                               sample over the setpoint                    36.7-40.6 W     37.0-40.4 W     36.6-39.7 W
-dir_rail_trip_stages          result                                      pass            fails, core 5   fails, core 6
-                                                                                          rises in 5665   rises in 5665
+dir_rail_trip_stages          result                                      pass, see       fails, core 5   fails, core 6
+                                                                          below           rises in 5665   rises in 5665
 closed_rail_wrong_model       longest run over 40 A, measured peak        5, 42.3 A       not run         not run
 closed_virus_neighbor         neighbour's lowest power against 8 W,       8.16 W, 30      not run         not run
                               windows with rail and hotspot binding
@@ -962,8 +962,14 @@ On seed 1 ``closed_rail_limit``, ``closed_rail_min_commit``,
 ``dir_reset_values`` passed, as did the 12 checks of ``make unit-rail_guard``
 and the 21 of ``make unit-config``. ``closed_rail_wrong_model`` stayed over
 its limit for 5 consecutive samples, where the old gains gave 10.
-``dir_rail_trip_stages`` passes on seed 1 with the new gains and still fails
-on seeds 2 and 3 in the way the README describes.
+In the coverage build, ``closed_rail_setpoint`` on seed 1 did not settle in
+its 30 windows either (window power 73.1 to 79.6 W, rail budget 37.3 to
+39.9 W), with a short-window overshoot of 4.21%.
+``dir_rail_trip_stages`` passes on seed 1 of this build, but fails on seed 1
+of a coverage build of the same tree (``make top TEST=dir_rail_trip_stages``,
+core 4 raised in cycle 5665) and on seeds 2 and 3 above, in the way the
+README describes, so it stays a known failure and its cover point stays
+waived.
 
 Before the change, a build of commit ed1e50d with the old reset gains, its
 test run for 40 windows, gave a window power of 69.7 to 80.4 W over the first

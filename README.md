@@ -135,7 +135,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Issue-rate invariant, all 32 cores waking | rise at most the step | held in every window, largest rise 92.0 sixteenths | `make test` (`closed_wake_all`) |
 | Package power after a PL1 step down and up | within 2% in 20 intervals, overshoot at most 5% | settled in 6 and 7 intervals, overshoot 1.55% and 1.89% (110 W to 77 W and back) | `make test` (`closed_limit_step`) |
 | Package power after a load step up and down | within 2% in 20 intervals, overshoot at most 5% | step up settled in 8 intervals with 1.52% overshoot; the step down stops at window 16, when a light core moves to P-state 1 (fails, see known issues) | `make test` (`closed_load_step`) |
-| Package power while a rail loop binds after a load step | within 2% in 20 intervals, short-window overshoot at most 5% | not settled in the 30 windows after the step (29 by the test's count), short-window overshoot 5.99% of the final power, window power between 72.7 and 79.8 W, no sample over the limit (fails, see known issues) | `make top TEST=closed_rail_setpoint COVERAGE=0` |
+| Package power while a rail loop binds after a load step | within 2% in 20 intervals, short-window overshoot at most 5% | not settled in the 30 windows after the step, window power between 73.1 and 79.6 W, short-window overshoot 4.21% of the final power, no sample over the limit (fails, see known issues); 5.99% overshoot in a build without coverage | `make top TEST=closed_rail_setpoint` |
 | Core at 82 of its 128 slots, budget stepped to 90% of its power | within one level step under the budget within 20 intervals, no oscillation | at 90%, 3.49 W under a 3.67 W budget from the second window with no turn of the level; at 70%, 2.94 W against a band of 2.51 to 2.87 W at interval 20 (fails, see known issues) | `make test` (`closed_rate_budget_step`) |
 | Demand of a core below its slots under a thermal level, as the allocation sees it | within 1% of the reference model | 0.0847% (the old rule differs by about 15.8%) | `make test` (`closed_rate_thermal`) |
 | Allocation with a rail cut over a core at 2.07 of 3 slots, demand held 10 intervals | within 1% of the reference model in each interval, no alternation | 0.214% largest error, 1.50% largest change of one partition between two windows, with no alternation | `make test` (`closed_rate_rail_cut`) |
@@ -171,7 +171,7 @@ they run and are reported but do not fail `make test`.
 
 Control loops and guarantees:
 
-- `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power swings between about 72 and 80 W with a period of 6 to 9 windows and does not settle within 2% (29, 30 and 29 intervals by the test's count of 30, short-window overshoot 5.99%, 6.15% and 7.06% of the final power on seeds 1 to 3, `make top TEST=closed_rail_setpoint COVERAGE=0`), with no sample over the limit. With the rail loop gains at 0x0100 and 0x0080 the rail budget stays between 36.7 and 40.6 W after the first sample over the setpoint, so the swing comes from the plant the budget drives, not from the loop. In a window in which no core of the rail was cut, the rail's demand reads about 36 W, under the budget, because the calibrated estimate reads about 13% under the 41.5 W the cores draw, so the next allocation does not cut them. Cores held at output level 4 (2.25 slots, of which they issue 1.93 to 2.03) fall inside the 1/8 cap-limited tolerance in some windows and then read the full rate, about 6.9 W against the 5.1 W they draw, so the rail's demand reads 42 to 50 W and the allocator hands those cores budget they do not use. The rail then draws about 41.5 W uncut and 36 to 38 W cut, and no budget holds it at its 40.4 W setpoint. The calibration, whose load moves by an eighth or more between windows, has no level to learn from, and its offset drifted from -0.4 W to +2.9 W over 78 windows. This was read from the calibration and core registers in a diagnostic copy of the test on seed 1, which sampled every second window.
+- `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power swings between about 72 and 80 W with a period of 6 to 9 windows and does not settle within 2% (30 of 30 windows and short-window overshoot 4.21% of the final power on seed 1, `make top TEST=closed_rail_setpoint`; 29, 30 and 29 windows and 5.99%, 6.15% and 7.06% on seeds 1 to 3 in a build without coverage), with no sample over the limit. With the rail loop gains at 0x0100 and 0x0080 the rail budget stays between 36.7 and 40.6 W after the first sample over the setpoint, so the swing comes from the plant the budget drives, not from the loop. In a window in which no core of the rail was cut, the rail's demand reads about 36 W, under the budget, because the calibrated estimate reads about 13% under the 41.5 W the cores draw, so the next allocation does not cut them. Cores held at output level 4 (2.25 slots, of which they issue 1.93 to 2.03) fall inside the 1/8 cap-limited tolerance in some windows and then read the full rate, about 6.9 W against the 5.1 W they draw, so the rail's demand reads 42 to 50 W and the allocator hands those cores budget they do not use. The rail then draws about 41.5 W uncut and 36 to 38 W cut, and no budget holds it at its 40.4 W setpoint. The calibration, whose load moves by an eighth or more between windows, has no level to learn from, and its offset drifted from -0.4 W to +2.9 W over 78 windows. This was read from the calibration and core registers in a diagnostic copy of the test on seed 1, which sampled every second window.
 - `closed_rate_budget_step` fails: a core at 82 of its 128 slots settles under a budget of 90% of its power (3.49 W against 3.67 W, seed 1, `make test`), but under 70% it draws 2.94 W against a band of 2.51 to 2.87 W at interval 20. In a build without coverage the same seed settled at 90% and then turned its level back once (7, 6, 7), because its demand estimate moves across the edge between two levels and stage X has no hysteresis; seeds 2 and 3 fail in the 70% and 90% phases (`scripts/run_top.sh`).
 - `closed_load_step` fails since the demand-rate rule: after the load falls back, the light cores issue about 25 of their 128 slots, so only levels 13 to 15 cut them, and the binding 90 W limit gives them target level 15. The P-state policy then lowers core 0 to P-state 1 after 15 such windows (load-down window 16, seed 1, `make test`), and the test's premise of P-state 0 in every window fails. The step up settled in 8 intervals with 1.52% overshoot. Whether a core that does not use its slots should count toward a P-state step down is a policy question that was not settled.
 - The demand rate is taken from the issued count times `RATE_SCALE`, so a scale that firmware rounds down by one LSB reads every issue rate low by up to 1.2% near 65,535 cycles (0.07% at 4,096). The demand of a core that was not cap-limited does not move, but a cap-limited core that keeps its remembered rate loses that fraction of its dynamic part (worked out from the register format, not measured; `make unit-estimator` checks the rule with the programmed scale).
@@ -180,7 +180,7 @@ Control loops and guarantees:
 - The rail guard reads the current limit for the forecast excess in phases 24 and 25 of its frame, so after a change of the limit at a boundary later in the frame, one evaluation raises only the first candidate and the rest follow two evaluations later (`make unit-rail_guard`).
 - With a small `RAIL_RISE` (8 W) the rail budgets can hold each other down through the package sum (seen in earlier rail tests, which now use 24 W).
 - `dir_mon_irq` fails since the demand-rate rule and the nominal rail reset values came in: in the quiet check ahead of the sensor-fault case, `IRQ_STATUS` reads `LOG_NONEMPTY` although the log had just been drained, so a log entry arrives between the test's two reads (seed 1, `make test`). The source of that entry was not found; no interrupt check of the other sources was reached after it.
-- `dir_rail_trip_stages` fails since the same change: core 4 of rail 0 is raised to level 11 in cycle 5665, two cycles before the boundary and 33 cycles before the virus step of the trip the test aims at the calibrate stage, so the cycle of the aimed raise is not measured (seed 1, `make test`). The light cores of the test run at a fixed 0.8 issue rate under a 38 A limit, and under the demand-rate rule a budget below their power now takes them to high levels, which the test's premise of no rise before the step does not allow; this was read from the log, not confirmed. Its cover point `cover_rail_trip_in_limits` is not reached and is waived in `dv/coverage/exclusions.txt` until the test passes again.
+- `dir_rail_trip_stages` fails since the same change: core 4 of rail 0 is raised to level 11 in cycle 5665, two cycles before the boundary and 33 cycles before the virus step of the trip the test aims at the calibrate stage, so the cycle of the aimed raise is not measured (seed 1, `make test`). The light cores of the test run at a fixed 0.8 issue rate under a 38 A limit, and under the demand-rate rule a budget below their power now takes them to high levels, which the test's premise of no rise before the step does not allow; this was read from the log, not confirmed. Its cover point `cover_rail_trip_in_limits` is not reached and is waived in `dv/coverage/exclusions.txt` until the test passes again. With the rail loop gains of 0x0100 and 0x0080 it passes seed 1 in a build without coverage, but still fails seed 1 of the coverage build (core 4, cycle 5665) and seeds 2 and 3 (cores 5 and 6, cycle 5665), `make top TEST=dir_rail_trip_stages`.
 - `closed_rail_wrong_model` passes, but with the load gain a third of the plant's the measured samples stay over the limit for 5 consecutive samples (peak 42.3 A against 40 A, seed 1, `make top TEST=closed_rail_wrong_model COVERAGE=0`; 10 samples and 46.0 A with the earlier rail loop gains in `make test`), because only the once-per-excursion sample trip answers a model that misses the load. This is the measured figure the test reports, not a target it meets.
 - A neighbour's share follows the lower of its minimum and its demand, so it falls below the minimum in a window where its estimated demand reads below it (lowest share 7.88 W against 8 W in 1 of 30 windows of `closed_virus_neighbor` in a build without coverage, where its demand read 7.88 W; its delivered power stayed at 8.26 W or above, `scripts/run_top.sh`).
 - The calibration gain learned from two load levels is a chord of a plant whose gain depends on load (1.384 heavy, 1.414 light on one rail), so it carries that spread (worst gain error 0.0176 against 0.0625, `make test`).
