@@ -936,8 +936,9 @@ allocation reading the budget early in the interval and the cut applied late
 in it. There the reset gains of 0x0400 and 0x0200 swing with a period of five
 windows, and the new gains settle in under 10 windows for a plant gain from
 0.85 to 1.15. The runs below are from one ``make top-build COVERAGE=0`` of
-commit 56653d6, each test with ``scripts/run_top.sh`` (as ``make top``), and
-``make unit-rail_guard``.
+commit 8bc7909 as it stood before the configuration reset set moved into
+``hrt_config_pkg``, each test with ``scripts/run_top.sh`` (as ``make top``),
+and ``make unit-rail_guard``.
 
 ============================  ==========================================  ==============  ==============  ==============
 Test                          Figure                                      Seed 1          Seed 2          Seed 3
