@@ -171,7 +171,7 @@ they run and are reported but do not fail `make test`.
 
 Control loops and guarantees:
 
-- `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power swings between about 72 and 80 W with a period of 6 to 9 windows and does not settle within 2% (30 of 30 windows and short-window overshoot 4.21% of the final power on seed 1, `make top TEST=closed_rail_setpoint`; 29, 30 and 29 windows and 5.99%, 6.15% and 7.06% on seeds 1 to 3 in a build without coverage), with no sample over the limit. With the rail loop gains at 0x0100 and 0x0080 the rail budget stays between 36.7 and 40.6 W after the first sample over the setpoint, so the swing comes from the plant the budget drives, not from the loop. In a window in which no core of the rail was cut, the rail's demand reads about 36 W, under the budget, because the calibrated estimate reads about 13% under the 41.5 W the cores draw, so the next allocation does not cut them. Cores held at output level 4 (2.25 slots, of which they issue 1.93 to 2.03) fall inside the 1/8 cap-limited tolerance in some windows and then read the full rate, about 6.9 W against the 5.1 W they draw, so the rail's demand reads 42 to 50 W and the allocator hands those cores budget they do not use. The rail then draws about 41.5 W uncut and 36 to 38 W cut, and no budget holds it at its 40.4 W setpoint. The calibration, whose load moves by an eighth or more between windows, has no level to learn from, and its offset drifted from -0.4 W to +2.9 W over 78 windows. This was read from the calibration and core registers in a diagnostic copy of the test on seed 1, which sampled every second window.
+- `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power swings between about 72 and 80 W with a period of 6 to 9 windows and does not settle within 2% (30 of 30 windows and short-window overshoot 4.21% of the final power on seed 1, `make top TEST=closed_rail_setpoint`; 29, 30 and 29 windows and 5.99%, 6.15% and 7.06% on seeds 1 to 3 in a build without coverage), with no sample over the limit. With the rail loop gains at 0x0100 and 0x0080 the rail budget stays between 36.7 and 40.6 W after the first sample over the setpoint, so the swing comes from the plant the budget drives, not from the loop. In a window in which no core of the rail was cut, the rail's demand reads about 36 W, under the budget, because the calibrated estimate reads about 13% under the 41.5 W the cores draw, so the next allocation does not cut them. Cores held at output level 4 (2.25 slots, of which they issue 1.93 to 2.03) fall inside the 1/8 cap-limited tolerance in some windows and then read the full rate, about 6.9 W against the 5.1 W they draw, so the rail's demand reads 42 to 50 W and the allocator hands those cores budget they do not use. The rail then draws about 41.5 W uncut and 36 to 38 W cut, and no budget holds it at its setpoint of about 40 W (47.2 A). The calibration, whose load moves by an eighth or more between windows, has no level to learn from, and its offset drifted from -0.4 W to +2.9 W over 78 windows. This was read from the calibration and core registers in a diagnostic copy of the test on seed 1, which sampled every second window.
 - `closed_rate_budget_step` fails: a core at 82 of its 128 slots settles under a budget of 90% of its power (3.49 W against 3.67 W, seed 1, `make test`), but under 70% it draws 2.94 W against a band of 2.51 to 2.87 W at interval 20. In a build without coverage the same seed settled at 90% and then turned its level back once (7, 6, 7), because its demand estimate moves across the edge between two levels and stage X has no hysteresis; seeds 2 and 3 fail in the 70% and 90% phases (`scripts/run_top.sh`).
 - `closed_load_step` fails since the demand-rate rule: after the load falls back, the light cores issue about 25 of their 128 slots, so only levels 13 to 15 cut them, and the binding 90 W limit gives them target level 15. The P-state policy then lowers core 0 to P-state 1 after 15 such windows (load-down window 16, seed 1, `make test`), and the test's premise of P-state 0 in every window fails. The step up settled in 8 intervals with 1.52% overshoot. Whether a core that does not use its slots should count toward a P-state step down is a policy question that was not settled.
 - The demand rate is taken from the issued count times `RATE_SCALE`, so a scale that firmware rounds down by one LSB reads every issue rate low by up to 1.2% near 65,535 cycles (0.07% at 4,096). The demand of a core that was not cap-limited does not move, but a cap-limited core that keeps its remembered rate loses that fraction of its dynamic part (worked out from the register format, not measured; `make unit-estimator` checks the rule with the programmed scale).
