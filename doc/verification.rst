@@ -993,10 +993,10 @@ allocation (seed 1, every second window) showed two states of the rail:
   used.
 
 The rail draws about 41.5 W in the first state and 36 to 38 W in the second,
-so no budget holds it at its setpoint of about 40 W (47.2 A). The calibration sees a load that
-moves by an eighth or more between windows, has no level to learn from, and
-its offset drifted from -0.4 W to +2.9 W over 78 windows. The test stays a
-known failure.
+so no budget holds it at its setpoint of about 40 W (47.2 A). The calibration
+sees a load that moves by an eighth or more between windows, has no level to
+learn from, and its offset drifted from -0.4 W to +2.9 W over 78 windows. The
+test stays a known failure.
 
 Demand-rate runs
 ~~~~~~~~~~~~~~~~
