@@ -1756,7 +1756,11 @@ law by up to the size of the step. The load has changed when S differs from
 the load S' of the window before and \|S - S'\| >= floor(S' / 8). The window
 in which the load changes and the ``CAL_SETTLE`` - 1 windows after it are
 skipped, which means that gain and offset are held. A further change restarts
-the count, and ``CAL_SETTLE`` = 0 skips nothing.
+the count, and ``CAL_SETTLE`` = 0 skips nothing. A window whose load S is zero
+is skipped as well, because it has no estimate to pair with its power. Such
+windows come ahead of the first estimates after a reset, and a level taken
+from one would become a reference at zero load, toward whose chord the gain
+would walk while the load stays within an eighth.
 
 A window is kept when it is not skipped, its sample is valid and E / n is
 below 2^20. The first window kept after a change sets the level to (S, E / n),

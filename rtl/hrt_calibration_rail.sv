@@ -290,12 +290,15 @@ module hrt_calibration_rail
                   && (departure >= (ref_load >> 3));
         change <= prev_valid && (change_size != '0) && (change_size >= (load_prev >> 3));
       end
+      // A window with no estimated load, such as those ahead of the first
+      // estimates after a reset, is skipped. Kept as a level it would become a
+      // reference at zero load and pull the gain toward that chord.
       if (stage_i[3]) begin
         if (change) begin
-          quiet       <= (cal_settle_i == '0);
+          quiet       <= (cal_settle_i == '0) && (sum != '0);
           settle_next <= (cal_settle_i == '0) ? '0 : cal_settle_i - 1'b1;
         end else begin
-          quiet       <= (settle == '0);
+          quiet       <= (settle == '0) && (sum != '0);
           settle_next <= (settle == '0) ? '0 : settle - 1'b1;
         end
       end

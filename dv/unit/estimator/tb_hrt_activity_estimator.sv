@@ -757,6 +757,7 @@ module tb_hrt_activity_estimator;
   endfunction
 
   function automatic bit window_quiet(input int rail, input longint sum);
+    if (sum == 0) return 1'b0;
     return load_changed(rail, sum) ? (cfg.calibration.cal_settle == 0) : (settle[rail] == 0);
   endfunction
 
