@@ -1179,6 +1179,17 @@ whenever the budget lies within 0.1 W of the edge between two levels.
 Hysteresis in stage X would only delay the crossing that the drift causes
 and widen the band under the budget, so the rule was not changed.
 
+The calibration now skips a window with no estimated load (see Load steps in
+the interface), so no level is formed before the raw estimates exist and
+rail 0 keeps its reset gain of 1.0 through the test, as the per-window print
+shows (seed 1, one ``make top-build COVERAGE=0`` of this revision). The test
+still fails in its 90% phase, now on the model of a cut core. At level 7 the
+core issues 68 to 70 of its 72 slots, while the candidate power of level 7
+counts all 72 (3.62 to 3.72 W against a budget of 3.668 W). With the dither,
+the level alternates between 7 (3.47 to 3.58 W measured) and 8 (3.22 to
+3.34 W, partly under the band floor of 3.323 W) in every window but 11 to 16,
+so the core's power leaves the band in some windows after interval 20.
+
 Directed tests
 --------------
 

@@ -136,7 +136,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Package power after a PL1 step down and up | within 2% in 20 intervals, overshoot at most 5% | settled in 6 and 7 intervals, overshoot 1.55% and 1.89% (110 W to 77 W and back) | `make test` (`closed_limit_step`) |
 | Package power after a load step up and down | within 2% in 20 intervals, overshoot at most 5% | step up settled in 8 intervals with 1.42% overshoot, step down in 9 intervals with 1.42% (90 W limit, cores 0 to 7 in their own partition) | `make top-build`, `scripts/run_top.sh` (`closed_load_step`) |
 | Package power while a rail loop binds after a load step | within 2% in 20 intervals, short-window overshoot at most 5% | not settled in the 30 windows after the step, window power between 73.1 and 79.6 W, short-window overshoot 4.21% of the final power, no sample over the limit (fails, see known issues); 5.99% overshoot in a build without coverage | `make top TEST=closed_rail_setpoint` |
-| Core at 82 of its 128 slots, budget stepped to 90% of its power | within one level step under the budget within 20 intervals, no oscillation | at 90%, 3.46 to 3.60 W under a 3.67 W budget at level 7 until the level turns back once (7, 6, 7) in window 26, while rail 0's calibration gain falls from 0.949 to 0.844 and the core's estimate reads up to 7.1% low; with the calibration held, 3.20 to 3.33 W at level 8, under the band (fails, see known issues) | `make top-build COVERAGE=0`, `scripts/run_top.sh` |
+| Core at 82 of its 128 slots, budget stepped to 90% of its power | within one level step under the budget within 20 intervals, no oscillation | at 90%, the level alternates between 7 (3.47 to 3.58 W) and 8 (3.22 to 3.34 W) under a 3.67 W budget, with the calibration at its reset gain of 1.0, so the power leaves the 3.32 to 3.68 W band in some windows after interval 20 (fails, see known issues) | `make top-build COVERAGE=0`, `scripts/run_top.sh` |
 | Demand of a core below its slots under a thermal level, as the allocation sees it | within 1% of the reference model | 0.0847% (the old rule differs by about 15.8%) | `make test` (`closed_rate_thermal`) |
 | Allocation with a rail cut over a core at 2.07 of 3 slots, demand held 10 intervals | within 1% of the reference model in each interval, no alternation | 0.214% largest error, 1.50% largest change of one partition between two windows, with no alternation | `make test` (`closed_rate_rail_cut`) |
 | Rail over its current limit, programmed rail model | at most 2 consecutive samples | 0 samples over on every rail with a virus, a load step, an integer-to-vector mix step, repeated trips, all eight cores stepping in one cycle (measured peak 58.5 A against 60 A) and a flagged virus doubling its energy per instruction (39.0 A against 40 A); the trip in every stage window fails its timing check (see known issues) | `make test` (`closed_rail_limit`, `_step`, `_mix`, `_repeat`, `_sync_step`, `_mix_neighbor`, `dir_rail_trip_stages`) |
@@ -144,7 +144,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Rail model programmed with a third of the plant's load gain, virus step | reported; neighbour at or above its minimum, trip levels held while a sample is over, no escalation without a forecast over the limit | 5 consecutive samples over 40 A, measured peak 42.3 A, neighbour at 8.43 W against 8 W, no escalation without a forecast over the limit | `make top TEST=closed_rail_wrong_model COVERAGE=0` |
 | Trip order after a commit of a new nominal voltage | raises in the new order of live excess | 3 of 3 trips raise the core that leads at each voltage (0.55 V and 1.9 V) | `make test` (`dir_rail_trip_voltage`) |
 | A virus never pushes another partition below its minimum, on a shared rail and hotspot | delivered power at or above the minimum | 8.16 W against 8 W with rail and hotspot binding together in 30 of 30 windows, 8.60 W at reset values of every rail register, and 8.53 W against 8 W after the virus doubled its energy per instruction | `make top COVERAGE=0` (`closed_virus_neighbor`, `closed_rail_reset_neighbor`, `closed_rail_mix_neighbor`) |
-| Calibration gain of every rail | within 0.0625 of the plant's gain | worst gain error 0.0176, worst offset error 0.51 W | `make test` (`closed_calibration`) |
+| Calibration gain of every rail | within 0.0625 of the plant's gain | worst gain error 0.0214, worst offset error 0.24 W (seed 1, build without coverage, with windows of no estimated load skipped) | `make top-build COVERAGE=0`, `scripts/run_top.sh` (`closed_calibration`) |
 | Every core back at its target after an emergency | the specification's release bound (15 intervals) | 8 to 10 intervals for a pulse in every stage window | `make test` (`dir_emergency_windows`) |
 | P-state step up adds no issue slots | compensating level from the first cycle of the request, none at level 15, a grant in the acknowledge cycle applied | 28 of 28 step ups exact, 21 acknowledge-cycle grants applied, 15 of 15 levels exact and no request at level 15 | `make test` (`closed_pstate_ack_grant`, `closed_pstate_grant_after_up`, `closed_pstate_up_levels`) |
 | P-state policy against the stage X model | every request predicted | 7 steps down and 7 up per core, 37 boundaries predicted per core, timeout interrupt after 302 cycles | `make test` (`closed_pstate`) |
@@ -171,8 +171,8 @@ they run and are reported but do not fail `make test`.
 
 Control loops and guarantees:
 
-- `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power swings between about 72 and 80 W with a period of 6 to 9 windows and does not settle within 2% (30 of 30 windows and short-window overshoot 4.21% of the final power on seed 1, `make top TEST=closed_rail_setpoint`; 29, 30 and 29 windows and 5.99%, 6.15% and 7.06% on seeds 1 to 3 in a build without coverage), with no sample over the limit. With the rail loop gains at 0x0100 and 0x0080 the rail budget stays between 36.7 and 40.6 W after the first sample over the setpoint, so the swing comes from the plant the budget drives, not from the loop. In a window in which no core of the rail was cut, the rail's demand reads about 36 W, under the budget, because the calibrated estimate reads about 13% under the 41.5 W the cores draw, so the next allocation does not cut them. Cores held at output level 4 (2.25 slots, of which they issue 1.93 to 2.03) fall inside the 1/8 cap-limited tolerance in some windows and then read the full rate, about 6.9 W against the 5.1 W they draw, so the rail's demand reads 42 to 50 W and the allocator hands those cores budget they do not use. The rail then draws about 41.5 W uncut and 36 to 38 W cut, and no budget holds it at its setpoint of about 40 W (47.2 A). The calibration, whose load moves by an eighth or more between windows, has no level to learn from, and its offset drifted from -0.4 W to +2.9 W over 78 windows. This was read from the calibration and core registers in a diagnostic copy of the test on seed 1, which sampled every second window.
-- `closed_rate_budget_step` fails on seeds 1 to 3, although stage X takes the level the rule gives for its inputs: the band is one level step (0.35 W) wide, and core 0's estimate is off its plant power by more than that allows. With the calibration learning, rail 0's gain falls by its step limit in every window and the offset rises to match at the rail's load, so core 0, which carries more of the rail's dynamic power than its share of the offset, reads 2% to 10.6% low. Its level then turns back once at 90% (seed 1), settles at 2.89 to 2.97 W against 2.49 to 2.85 W at 70% (seed 2) and moves to level 6 above the 90% budget (seed 3). With the calibration held at gain 1.0 (`+cal_freeze`) the estimate reads 2.3% to 2.6% high and the core settles one level low, 0.04 to 0.06 W under the 90% band. The gain is paired against a reference the rail kept before the raw estimates were formed (0 W of load at 4.68 W measured, seed 2), so it walks toward the chord from that point, about 0.65, and hysteresis in stage X was not added because it would not remove that drift (`make top-build COVERAGE=0`, `scripts/run_top.sh`).
+- `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power swings between about 72 and 80 W with a period of 6 to 9 windows and does not settle within 2% (30 of 30 windows and short-window overshoot 4.21% of the final power on seed 1, `make top TEST=closed_rail_setpoint`; 29, 30 and 29 windows and 5.99%, 6.15% and 7.06% on seeds 1 to 3 in a build without coverage, and 30 windows with 3.90% on seed 1 without coverage once the calibration skipped windows with no estimated load), with no sample over the limit. With the rail loop gains at 0x0100 and 0x0080 the rail budget stays between 36.7 and 40.6 W after the first sample over the setpoint, so the swing comes from the plant the budget drives, not from the loop. In a window in which no core of the rail was cut, the rail's demand reads about 36 W, under the budget, because the calibrated estimate reads about 13% under the 41.5 W the cores draw, so the next allocation does not cut them. Cores held at output level 4 (2.25 slots, of which they issue 1.93 to 2.03) fall inside the 1/8 cap-limited tolerance in some windows and then read the full rate, about 6.9 W against the 5.1 W they draw, so the rail's demand reads 42 to 50 W and the allocator hands those cores budget they do not use. The rail then draws about 41.5 W uncut and 36 to 38 W cut, and no budget holds it at its setpoint of about 40 W (47.2 A). The calibration, whose load moves by an eighth or more between windows, has no level to learn from, and its offset drifted from -0.4 W to +2.9 W over 78 windows. This was read from the calibration and core registers in a diagnostic copy of the test on seed 1, which sampled every second window.
+- `closed_rate_budget_step` fails, although stage X takes the level the rule gives for its inputs: at level 7 core 0 issues 68 to 70 of its 72 slots, but the candidate power of a level counts every slot the level leaves a cut core, so level 7 reads 3.62 to 3.72 W against a 3.668 W budget at 90%. With the dither the level alternates between 7 (3.47 to 3.58 W) and 8 (3.22 to 3.34 W), and the power leaves the one-step band (floor 3.323 W) in some windows after interval 20 (seed 1, `make top-build COVERAGE=0`, `scripts/run_top.sh`). Seeds 2 and 3 were not run after the calibration fix below; before it, the rail's drifting calibration gain made all three fail.
 - A core that issues few of its slots is cut only by levels 13 to 15 under the demand rate, so a proportional cut to about three quarters of its demand in a shared partition gives it target level 15, and the P-state policy lowers it after `PSTATE_DOWN_INTERVALS` such windows. `closed_load_step` therefore puts its light cores in their own partition; with all 32 cores in one partition, core 0 moved to P-state 1 in load-down window 17 (seed 1, `scripts/run_top.sh`). The specification counts the window as high, so this is the specified policy.
 - The demand rate is taken from the issued count times `RATE_SCALE`, so a scale that firmware rounds down by one LSB reads every issue rate low by up to 1.2% near 65,535 cycles (0.07% at 4,096). The demand of a core that was not cap-limited does not move, but a cap-limited core that keeps its remembered rate loses that fraction of its dynamic part (worked out from the register format, not measured; `make unit-estimator` checks the rule with the programmed scale).
 - A first-stage rail trip counts a raised core's whole live excess as removed, which can overstate the saving by up to one level's power for a core below its slots; the forecast two evaluations later raises more cores if the rail is still over (by design, stated in the specification).
@@ -182,8 +182,7 @@ Control loops and guarantees:
 - `dir_rail_trip_stages` fails since the demand-rate rule and the nominal rail reset values came in: core 4 of rail 0 rises to level 11 in cycle 5665, two cycles before the boundary and before the trip the test aims at the calibrate stage (seed 1, `scripts/run_top.sh`). The rise is the ramp limiter's boundary clamp, traced from the actuator and ramp limiter signals in a debug build, and no trip, escalation, stage X or thermal level. A light core whose budget covers its demand now has target level 0, so a window in which it counts as cap-limited brings a grant below its reclaim level, and the next clamp or stage R raises it again; at the test's 0.8 issue rate the reclaim level 11 uses 85% of its slots, inside the 1/8 tolerance in about a quarter of windows. A setup with a reclaim headroom of 2, a rate limit of 5 levels, a tolerance of 1/16 and 20 settling intervals reached 6 of the 7 windows, limits included, but failed on seeds 1 to 3 on a clamp rise to level 10 in a later attempt, so the test is unchanged. Its cover point `cover_rail_trip_in_limits` stays waived in `dv/coverage/exclusions.txt`.
 - `closed_rail_wrong_model` passes, but with the load gain a third of the plant's the measured samples stay over the limit for 5 consecutive samples (peak 42.3 A against 40 A, seed 1, `make top TEST=closed_rail_wrong_model COVERAGE=0`; 10 samples and 46.0 A with the earlier rail loop gains in `make test`), because only the once-per-excursion sample trip answers a model that misses the load. This is the measured figure the test reports, not a target it meets.
 - A neighbour's share follows the lower of its minimum and its demand, so it falls below the minimum in a window where its estimated demand reads below it (lowest share 7.88 W against 8 W in 1 of 30 windows of `closed_virus_neighbor` in a build without coverage, where its demand read 7.88 W; its delivered power stayed at 8.26 W or above, `scripts/run_top.sh`).
-- The calibration gain learned from two load levels is a chord of a plant whose gain depends on load (1.384 heavy, 1.414 light on one rail), so it carries that spread (worst gain error 0.0176 against 0.0625, `make test`).
-- A rail's calibration can keep as its reference a window from before the raw estimates were formed (0 W of load at 4.68 W measured on rail 0 of `closed_rate_budget_step`, seed 2), and while the load stays within an eighth of its level every later window is paired against it, so the gain walks at its step limit toward the chord from that point (0.949 to 0.731 over 56 windows, about 0.65 at the end) and the offset makes up for it at the rail's load. The rail's total stays right, but a core with more than its share of the rail's dynamic power reads low (up to 10.6%). Seen in a local print of the calibration's level and reference (`make top-build COVERAGE=0`, `scripts/run_top.sh`), not yet covered by a test.
+- The calibration gain learned from two load levels is a chord of a plant whose gain depends on load (1.384 heavy, 1.414 light on one rail), so it carries that spread (worst gain error 0.0214 against 0.0625, seed 1, `scripts/run_top.sh` in a build without coverage).
 - With `CAL_SETTLE` above 0, a load that changes by an eighth or more in every window leaves no window to learn from, and the gain and offset hold.
 - Once the long-window average has reached PL1, the package target returns to PL2 only after the average falls a sixteenth below PL1, by design of the hold.
 - Stage X dithers each core's budget by up to 31/32 of a level step, so one core may draw that much above its own budget; the guard-level search has no dither.
