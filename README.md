@@ -171,7 +171,7 @@ they run and are reported but do not fail `make test`.
 
 Control loops and guarantees:
 
-- `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power swings between about 72 and 80 W with a period of 6 to 9 windows and does not settle within 2% (30 of 30 windows and short-window overshoot 4.21% of the final power on seed 1, `make top TEST=closed_rail_setpoint`; 29, 30 and 29 windows and 5.99%, 6.15% and 7.06% on seeds 1 to 3 in a build without coverage, and 30 windows with 3.90% on seed 1 without coverage once the calibration skipped windows with no estimated load), with no sample over the limit. With the rail loop gains at 0x0100 and 0x0080 the rail budget stays between 36.7 and 40.6 W after the first sample over the setpoint, so the swing comes from the plant the budget drives, not from the loop. In a window in which no core of the rail was cut, the rail's demand reads about 36 W, under the budget, because the calibrated estimate reads about 13% under the 41.5 W the cores draw, so the next allocation does not cut them. Cores held at output level 4 (2.25 slots, of which they issue 1.93 to 2.03) fall inside the 1/8 cap-limited tolerance in some windows and then read the full rate, about 6.9 W against the 5.1 W they draw, so the rail's demand reads 42 to 50 W and the allocator hands those cores budget they do not use. The rail then draws about 41.5 W uncut and 36 to 38 W cut, and no budget holds it at its setpoint of about 40 W (47.2 A). The calibration, whose load moves by an eighth or more between windows, has no level to learn from, and its offset drifted from -0.4 W to +2.9 W over 78 windows. This was read from the calibration and core registers in a diagnostic copy of the test on seed 1, which sampled every second window.
+- `closed_rail_setpoint` fails: after rail 0 steps to 0.89 of its limit with the rail loop binding, package power swings between about 72 and 80 W with a period of 6 to 9 windows and does not settle within 2% (30 of 30 windows and short-window overshoot 4.21% of the final power on seed 1, `make top TEST=closed_rail_setpoint`; 29, 30 and 29 windows and 5.99%, 6.15% and 7.06% on seeds 1 to 3 in a build without coverage, and 30 windows with 3.90% on seed 1 without coverage once the calibration skipped windows with no estimated load), with no sample over the limit. With the rail loop gains at 0x0100 and 0x0080 the rail budget stays between 36.7 and 40.6 W after the first sample over the setpoint, so the swing comes from the plant the budget drives, not from the loop. In a window in which no core of the rail was cut, the rail's demand reads about 36 W, under the budget, because the calibrated estimate reads about 13% under the 41.5 W the cores draw, so the next allocation does not cut them. Cores held at output level 4 (2.25 slots, of which they issue 1.93 to 2.03) fall inside the 1/8 cap-limited tolerance in some windows and then read the full rate, about 6.9 W against the 5.1 W they draw, so the rail's demand reads 42 to 50 W and the allocator hands those cores budget they do not use. The rail then draws about 41.5 W uncut and 36 to 38 W cut, and no budget holds it at its setpoint of about 40 W (47.2 A). The calibration, whose load moves by an eighth or more between windows, has no level to learn from, and its offset drifted from -0.4 W to +2.9 W over 78 windows. This was read from the calibration and core registers in a diagnostic copy of the test on seed 1, which sampled every second window, before the calibration skipped windows with no estimated load; the diagnosis was not repeated after that change.
 - `closed_rate_budget_step` fails, although stage X takes the level the rule gives for its inputs: at level 7 core 0 issues 68 to 70 of its 72 slots, but the candidate power of a level counts every slot the level leaves a cut core, so level 7 reads 3.62 to 3.72 W against a 3.668 W budget at 90%. With the dither the level alternates between 7 (3.47 to 3.58 W) and 8 (3.22 to 3.34 W), and the power leaves the one-step band (floor 3.323 W) in some windows after interval 20 (seed 1, `make top-build COVERAGE=0`, `scripts/run_top.sh`). Seeds 2 and 3 were not run after the calibration fix below; before it, the rail's drifting calibration gain made all three fail.
 - A core that issues few of its slots is cut only by levels 13 to 15 under the demand rate, so a proportional cut to about three quarters of its demand in a shared partition gives it target level 15, and the P-state policy lowers it after `PSTATE_DOWN_INTERVALS` such windows. `closed_load_step` therefore puts its light cores in their own partition; with all 32 cores in one partition, core 0 moved to P-state 1 in load-down window 17 (seed 1, `scripts/run_top.sh`). The specification counts the window as high, so this is the specified policy.
 - The demand rate is taken from the issued count times `RATE_SCALE`, so a scale that firmware rounds down by one LSB reads every issue rate low by up to 1.2% near 65,535 cycles (0.07% at 4,096). The demand of a core that was not cap-limited does not move, but a cap-limited core that keeps its remembered rate loses that fraction of its dynamic part (worked out from the register format, not measured; `make unit-estimator` checks the rule with the programmed scale).
