@@ -1412,6 +1412,69 @@ when these notes were written, and the bank layout was withdrawn unstarted
 so that the search would take the first free slot. Neither block has a
 layout figure yet.
 
+Runs on the member configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Once each unit took only its configuration members, we started six layouts
+with ``make pnr UNIT=<block> HRT_FLOW_CORES=2``, each from a clone of its
+commit under ``/usr/bin/time -v``, beside the full synthesis, test builds and
+finally ``.ci/run``. None reached a routed result:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells after synthesis
+     - Furthest figure
+     - Wall time, peak memory
+     - Result
+   * - ``hrt_allocator_bank`` (18add6b)
+     - 20,459
+     - WC setup +395.1 ps at global route, 1,130 violations at 80% of the
+       first detailed-routing pass
+     - 1:38:20, 5,746 MB
+     - stopped by the kernel for lack of memory in detailed routing
+   * - ``hrt_thermal_hotspot_slice`` (18add6b)
+     - 22,171
+     - WC setup +458.5 ps at global route, 2,393 violations at 80% of the
+       first detailed-routing pass
+     - 2:00:37, 6,728 MB
+     - stopped by the kernel for lack of memory in detailed routing, when
+       ``.ci/run`` started its builds
+   * - ``hrt_calibration_rail`` (18add6b)
+     - 19,817
+     - WC setup +15.9 ps at global route (``cal_offset_max_i`` into
+       ``offset_o``), 1,172 violations at 70% of the first detailed-routing
+       pass
+     - 1:19 to the stop, 5.0 GB resident when stopped
+     - stopped to keep memory for ``.ci/run``
+   * - ``hrt_monitor``, third attempt (9b149e2)
+     - 21,764
+     - no setup violation after the clock tree; hold repair with the 20 ps
+       margin found 2,236 endpoints up to 60.4 ps short of the margin
+       (``u_counters/stretch_part``, ``u_log``), inserted 5,239 buffers and
+       stopped at the repair's buffer limit 20.4 ps short
+     - 37:22, 722 MB
+     - failed in the clock tree step (``RSZ-0060``)
+   * - ``hrt_actuator_pstate_slice`` (9b149e2)
+     - 17,455 (bbae4f2)
+     - in the first detailed-routing pass
+     - not measured
+     - stopped to keep memory for ``.ci/run``
+   * - ``hrt_config_active_slice`` (9b149e2)
+     - 22,056
+     - in detailed placement
+     - not measured
+     - stopped to keep memory for ``.ci/run``
+
+Three of these were stopped by us or by the kernel for memory, so they do
+not count as attempts at their block. The monitor failed on its hold repair.
+Its hold endpoints are counters and log registers loaded from unit inputs,
+and with the margin raised from 10 to 20 ps for the droop agent the repair
+needs more buffers than the flow allows. Either a margin per unit or a
+higher buffer limit in the flow's hold repair would be the next step, and
+neither was tried.
+
 The units and slices of layout are these:
 
 .. list-table::

@@ -221,7 +221,7 @@ Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 - The full design meets setup at synthesis on commit bbae4f2 (WC +86.0 ps, `make synth`), but it was not synthesized again on this revision's RTL, which adds the demand rate to stage E and stage X, splits the rail guard and carries the layout fixes made after bbae4f2, because one full run takes about two hours on this machine. Each changed block meets WC setup alone at synthesis (`make synth UNIT=`): the estimator cluster slice +183.1 ps, the estimator post block +189.5 ps, the stage X search +687.8 ps, the rail model +339.5 ps, the rail ranking +147.4 ps, the rail loop +388.8 ps and the rail guard as a whole +106.5 ps.
 - Only `hrt_limit_sample` (2,637 cells, WC +537.8 ps, BC hold +6.7 ps), `hrt_droop_agent` (with the 20 ps hold margin, on 721b043), `hrt_allocator_search` and `hrt_actuator_slots` (376657f, both unchanged since) and, on RTL older than b74b410, `hrt_sequencer`, `hrt_estimator_post`, `hrt_estimator_leakage` and `hrt_allocator_divider_slice` pass `make pnr`; every other unit and slice has synthesis figures only or an unfinished layout, because layouts of 15,000 to 38,000 cells took one to three hours each on this shared machine. The estimator blocks, the stage X search and the rail guard blocks changed in this revision and have synthesis figures only on it.
 - `make pnr UNIT=hrt_droop_agent` passes with the hold margin raised from 10 to 20 ps (RTL of 721b043: BC hold +8.8 ps, WC setup +295.4 ps, 1,669 cells, 0 DRC, 0 unrouted, 5,220 s, 1,952 MB), because the global-route parasitics overstated the launch flop's output load, so the routed path ran about 11 ps faster than the repair assumed. The margin applies to every unit, and no other unit has been laid out with it yet.
-- `make pnr UNIT=hrt_monitor` (bbae4f2, second attempt) meets WC setup after the clock tree (+104.5 ps) and had not finished. The rail guard is now three blocks (`hrt_rail_model`, `hrt_rail_rank`, `hrt_rail_loop`), which have synthesis figures only.
+- `make pnr UNIT=hrt_monitor` has no routed result after three attempts. The second (bbae4f2) met WC setup after the clock tree (+104.5 ps) and did not finish; the third (9b149e2, 21,764 cells, with the 20 ps hold margin) failed in the clock tree step, because hold repair found 2,236 endpoints up to 60.4 ps short of the margin on counter and log registers loaded from unit inputs and stopped at the repair's buffer limit after 5,239 buffers, 20.4 ps short. A per-unit margin or a higher buffer limit was not tried. The rail guard is now three blocks (`hrt_rail_model`, `hrt_rail_rank`, `hrt_rail_loop`), which have synthesis figures only.
 - `make pnr UNIT=hrt_actuator_search` has no routed result: its second attempt (8f8358c) met WC setup at global route (+62.4 ps) and did not finish, and the search gained the demand-rate multiply stage since (+687.8 ps WC at synthesis, `make synth UNIT=hrt_actuator_search`).
 - `make pnr UNIT=hrt_limit_package` (bbae4f2) meets WC setup at global route by only +0.5 ps (`pl1_shift_i` into `pl1_state_q`), and its router was killed by the kernel in its second pass when the machine ran out of memory.
 - `make pnr UNIT=hrt_estimator_cluster_slice` missed WC setup by 12.1 ps at global route on 39eb107; the slice meets WC setup by +234.4 ps at synthesis after the fix (`make synth UNIT=`, bbae4f2) and was not laid out again.
@@ -230,4 +230,4 @@ Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 - `make gate-sim` has no result on a full netlist. The build now runs Verilator without `--build` and compiles its output after it ends, so the front end's 8.4 GB is freed before the compilers start (shown on unit netlists with `make gate-build`), but no full netlist of this revision exists, because the full synthesis was not run again.
 - `make gate-reset GATE_MEMORY_GB=11` on the full netlist of bbae4f2 (1,020,465 cells) has no result: the kernel killed its Icarus compile at 5,878 MB when the machine ran out of memory.
 - `make gate-reset GATE_MEMORY_GB=11` passes on the full netlist of 39eb107 (977,791 cells), with its Icarus compile at 9,125 MB, above the default 9 GB cap.
-- No unit has been laid out again since each unit took only the configuration members and window set fields it reads (`doc/interface.rst`, configuration struct), so the layout figures were made with the whole struct on every unit. The member split takes the droop agent from 4,063 port bits to 130 and the monitor from 9,440 to 5,403, and taking the window set field by field takes the monitor on to 4,435, the estimator from 9,455 to 9,359 and the ramp limiter from 7,191 to 6,127 (`scripts/netlist_ports.sh` on the hierarchy as Yosys elaborates it, command in `doc/implementation.rst`; the 3,907 quoted before for the droop agent was counted on f8d49a7 with a 3,881-bit struct, and the 8,924 for the monitor on b19452c with a 4,033-bit struct). By the formula of `syn/die_area.sh`, 4,435 port bits need a core of about 76 um against 89 um for the monitor's 3,568 um2 of cells, so its die is now set by its cells and no longer by its pins (worked out from the formula and the cell area of an earlier synthesis, not measured).
+- No layout has finished since each unit took only the configuration members and window set fields it reads: `hrt_allocator_bank` (WC +395.1 ps at global route) and `hrt_thermal_hotspot_slice` (+458.5 ps) were stopped by the kernel for lack of memory in detailed routing, and `hrt_calibration_rail` (+15.9 ps), `hrt_actuator_pstate_slice` and `hrt_config_active_slice` were stopped to keep memory for `.ci/run` (`make pnr UNIT=`, 18add6b and 9b149e2, table in `doc/implementation.rst`). Every routed figure above was therefore made with the whole configuration struct on every unit. The member split takes the droop agent from 4,063 port bits to 130 and the monitor from 9,440 to 5,403, and taking the window set field by field takes the monitor on to 4,435, the estimator from 9,455 to 9,359 and the ramp limiter from 7,191 to 6,127 (`scripts/netlist_ports.sh` on the hierarchy as Yosys elaborates it, command in `doc/implementation.rst`; the 3,907 quoted before for the droop agent was counted on f8d49a7 with a 3,881-bit struct, and the 8,924 for the monitor on b19452c with a 4,033-bit struct). By the formula of `syn/die_area.sh`, 4,435 port bits need a core of about 76 um against 89 um for the monitor's 3,568 um2 of cells, so its die is now set by its cells and no longer by its pins (worked out from the formula and the cell area of an earlier synthesis, not measured).
