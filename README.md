@@ -138,7 +138,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Package power while a rail loop binds after a load step | within 2% in 20 intervals, short-window overshoot at most 5% | not settled in the 30 windows after the step, window power between 73.1 and 79.6 W, short-window overshoot 4.21% of the final power, no sample over the limit (fails, see known issues); 5.99% overshoot in a build without coverage | `make top TEST=closed_rail_setpoint` |
 | Core at 82 of its 128 slots, budget stepped to 90% of its power | within one level step under the budget within 20 intervals, no oscillation | at 90%, the level alternates between 7 (3.47 to 3.58 W) and 8 (3.22 to 3.34 W) under a 3.67 W budget, with the calibration at its reset gain of 1.0, so the power leaves the 3.32 to 3.68 W band in some windows after interval 20 (fails, see known issues) | `make top-build COVERAGE=0`, `scripts/run_top.sh` |
 | Demand of a core below its slots under a thermal level, as the allocation sees it | within 1% of the reference model | 0.0847% (the old rule differs by about 15.8%) | `make test` (`closed_rate_thermal`) |
-| Allocation with a rail cut over a core at 2.07 of 3 slots, demand held 10 intervals | within 1% of the reference model in each interval, no alternation | 0.214% largest error, 1.50% largest change of one partition between two windows, with no alternation | `make test` (`closed_rate_rail_cut`) |
+| Allocation with a rail cut over a core at 2.07 of 3 slots, demand held 10 intervals | within 1% of the reference model in each interval, no alternation | 0.180% largest error, but partition 2's allocation moved down 1.6% and back up 1.1% in consecutive windows, one alternation against the 1% tolerance, with the reference model moving the same way (fails, see known issues); 0.214% and no alternation on ed1e50d | `make test` (`closed_rate_rail_cut`) |
 | Rail over its current limit, programmed rail model | at most 2 consecutive samples | 0 samples over on every rail with a virus, a load step, an integer-to-vector mix step, repeated trips, all eight cores stepping in one cycle (measured peak 58.5 A against 60 A) and a flagged virus doubling its energy per instruction (39.0 A against 40 A); the trip in every stage window fails its timing check (see known issues) | `make test` (`closed_rail_limit`, `_step`, `_mix`, `_repeat`, `_sync_step`, `_mix_neighbor`, `dir_rail_trip_stages`) |
 | Rail over its current limit, every rail register at reset | at most 2 consecutive samples | 0 samples over 125 A with eight virus cores (measured peak 120.5 A), 0 after eight cores step from the integer to the vector mix at a constant issue rate (peak 118.5 A), 0 with a virus beside a neighbour (peak 122.6 A); 7 consecutive samples over, peak 144.4 A, before the rail registers reset to the nominal die (d09c2e5) | `make test` (`closed_rail_reset_values`, `closed_rail_reset_mix`, `closed_rail_reset_neighbor`) |
 | Rail model programmed with a third of the plant's load gain, virus step | reported; neighbour at or above its minimum, trip levels held while a sample is over, no escalation without a forecast over the limit | 5 consecutive samples over 40 A, measured peak 42.3 A, neighbour at 8.43 W against 8 W, no escalation without a forecast over the limit | `make top TEST=closed_rail_wrong_model COVERAGE=0` |
@@ -153,15 +153,15 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Event counters at their largest count at a boundary | count for count | 196,605 counts in two 65,535-cycle windows | `make test` (`closed_counter_wrap`) |
 | Monitor read latency | the specification's bound | `COUNTER_LO` 3 to 4 wait states, `LOG_DATA_LO` 3, errors 2 | `make test` (`dir_mon_read_walk`, `dir_mon_errors`), `make formal` |
 | Critical reading to the emergency level | 3 cycles | 3 cycles | `make test` (`closed_thermal`) |
-| Line and branch coverage of the RTL | 90% each | 99.0% of lines and 98.8% of branches, every unit at 93.3% or above (thermal limiter branches lowest) | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 98.6% of lines and 98.7% of branches, every unit at 93.3% or above (thermal limiter branches lowest), without the coverage of the four failing tests, which write none (9b2d2a3) | `make coverage` |
 | Cover points | every one hit | 18 of 19; `cover_rail_trip_in_limits` is waived in `dv/coverage/exclusions.txt`, because its only test, `dir_rail_trip_stages`, fails before its limits window (see known issues) | `make coverage` |
-| Formal proofs | every proof decided | 8 of 8 proved by k-induction (allocator budget sum at depth 4 at 8 cores, 4 partitions, 2 rails and a 4-bit power in 969 s in `.ci/run`, commit at depth 2 in 236 s, divider 8, hold 24, monitor 4, P-state 4, ramp 1, sequencer 6) | `make formal` |
-| Mutants | every row killed, proved or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent (m12, m15, m24), 2 waived (m25, m26) | `make mutants` |
+| Formal proofs | every proof decided | 8 of 8 proved by k-induction (allocator budget sum at depth 4 at 8 cores, 4 partitions, 2 rails and a 4-bit power in 2,196 s in `.ci/run` on 9b2d2a3 beside the full synthesis, commit at depth 2 in 846 s, divider 8, hold 24, monitor 4, P-state 4, ramp 1, sequencer 6) | `make formal` |
+| Mutants | every row killed, proved or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent (m12, m15, m24), 2 waived (m25, m26), in 1,838 s beside the tests (9b2d2a3) | `make mutants` |
 | Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt`; no configuration input of the 137 in 29 modules under an unused-signal waiver, and `hrt_cfg_t` taken whole only inside the configuration unit | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none, and no warning | none, and no warning | `make elab` |
 | Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +86.0 ps, BC +1,006.1 ps, 1,020,467 cells and 129,665.4 um2 on commit bbae4f2 (hold is repaired only in layout); the layout fixes made after it were not synthesized as a full design | `make synth` |
 | Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 39eb107 | `make gate-reset GATE_MEMORY_GB=11` |
-| `.ci/run` wall time | about half an hour | about 31 minutes on an idle 8-core machine, estimated and not measured. The last full run took 48 min 55 s (e324165, coverage 1,388 s and then mutants 1,547 s). On this revision the mutant copies start with the tests at nice 10, the allocator, ramp and thermal benches compile at `-O0`, every Verilator build goes through ccache and the mutant proofs prove four partitions at a time. Measured alone under a load average of 13 to 25, the ramp bench builds in 504 s against 792 s and passes, and the m15 proof takes 692 s of processor time in 1,182 s. The estimate is worked out in `doc/verification.rst` | `.ci/run` (estimate), `make unit-ramp` |
+| `.ci/run` wall time | about half an hour | 40 min 31 s (2,431 s) from a clean clone of 9b2d2a3 with an empty HOME, beside the full synthesis and, for its first ten minutes, three layouts: lint 281 s, elab 499 s, formal 2,282 s and mutants 1,838 s passed beside the tests, and coverage took 2,431 s and failed only because `closed_rate_rail_cut` was not yet listed. With it listed (the next commit, which changes only the known-failure list and documents), the summary and coverage scripts re-run on that run's results pass (220 passed, 4 failed, all listed; 18 of 19 cover points, 1 waived). No run on an idle machine was made, so the half hour is not shown | `.ci/run` |
 
 ## Known issues
 
@@ -179,6 +179,7 @@ Control loops and guarantees:
 - The hotspot loop works in levels, so for a core that issues fewer slots than a level leaves it, the first raises cool nothing and the loop integrates through them before it reaches a level that cuts.
 - The rail guard reads the current limit for the forecast excess in phases 24 and 25 of its frame, so after a change of the limit at a boundary later in the frame, one evaluation raises only the first candidate and the rest follow two evaluations later (`make unit-rail_guard`).
 - With a small `RAIL_RISE` (8 W) the rail budgets can hold each other down through the package sum (seen in earlier rail tests, which now use 24 W).
+- `closed_rate_rail_cut` fails in `make test` of 9b2d2a3 (seed 1, coverage build): every allocation is within 0.18% of the reference model's, but partition 2, whose cores run at full rate, moves from 37.07 to 36.47 and back to 36.87 W in windows 2 to 4, one alternation against the test's 1% tolerance, and the model's allocation alternates the same way (37.12, 36.53, 36.93 W), so the swing is in the demand estimates the allocation is given, not in the allocation. It passed in the landing run of ed1e50d and in a build without coverage of 9b2d2a3 (`scripts/run_top.sh`). The changes between them that move the estimates are the calibration's skip of windows with no estimated load and the rail loop's reset gains; which one causes the swing was not isolated.
 - `dir_rail_trip_stages` fails since the demand-rate rule and the nominal rail reset values came in: core 4 of rail 0 rises to level 11 in cycle 5665, two cycles before the boundary and before the trip the test aims at the calibrate stage (seed 1, `scripts/run_top.sh`). The rise is the ramp limiter's boundary clamp, traced from the actuator and ramp limiter signals in a debug build, and no trip, escalation, stage X or thermal level. A light core whose budget covers its demand now has target level 0, so a window in which it counts as cap-limited brings a grant below its reclaim level, and the next clamp or stage R raises it again; at the test's 0.8 issue rate the reclaim level 11 uses 85% of its slots, inside the 1/8 tolerance in about a quarter of windows. A setup with a reclaim headroom of 2, a rate limit of 5 levels, a tolerance of 1/16 and 20 settling intervals reached 6 of the 7 windows, limits included, but failed on seeds 1 to 3 on a clamp rise to level 10 in a later attempt, so the test is unchanged. Its cover point `cover_rail_trip_in_limits` stays waived in `dv/coverage/exclusions.txt`.
 - `closed_rail_wrong_model` passes, but with the load gain a third of the plant's the measured samples stay over the limit for 5 consecutive samples (peak 42.3 A against 40 A, seed 1, `make top TEST=closed_rail_wrong_model COVERAGE=0`; 10 samples and 46.0 A with the earlier rail loop gains in `make test`), because only the once-per-excursion sample trip answers a model that misses the load. This is the measured figure the test reports, not a target it meets.
 - A neighbour's share follows the lower of its minimum and its demand, so it falls below the minimum in a window where its estimated demand reads below it (lowest share 7.88 W against 8 W in 1 of 30 windows of `closed_virus_neighbor` in a build without coverage, where its demand read 7.88 W; its delivered power stayed at 8.26 W or above, `scripts/run_top.sh`).
@@ -211,7 +212,7 @@ Verification:
 - The allocator budget sum is proved only at 8 cores, 4 partitions, 2 rails and a 4-bit power, with the lambda search and the divider lanes cut to their contracts; the 32-core case is argued from the parameterized one.
 - The ramp proof covers the stage R trim, and the trim of the delivered grants at the boundary is checked in simulation only.
 - Mutants m25 and m26 are waived (equivalent by reading, deeper than eqy's induction reaches over the ramp limiter).
-- `.ci/run` has not been timed since the mutant copies moved beside the tests. It took 48 min 55 s on e324165, beside one layout, and the estimate of about 31 minutes rests on single builds and proofs measured under a load average of 13 to 25 (`make unit-ramp`, the m15 proof), because the whole run could not be made while other work shared the machine. The allocator proof alone takes 969 s or more.
+- `.ci/run` took 40 min 31 s on 9b2d2a3 against the half hour it aims at, on a machine shared with the full synthesis and, at its start, three layouts; its critical path is the coverage build and tests (2,431 s), with the mutants (1,838 s) and proofs (2,282 s) beside them. The estimate of about 31 minutes on an idle machine rests on single builds and proofs measured under load (`make unit-ramp`, the m15 proof) and was not measured.
 - Verilator 5.052 emits no coverage counter for an `if` arm whose body is a function `return`; those arms of the monitor log are excluded and the same arms elsewhere count as unhit.
 - `scripts/config_ports.py` (`make lint`) counts a port as a configuration input only when its type is a configuration type or its parent connects it straight to a configuration path, so a field that reaches a unit through a register, a concatenation or arithmetic is not checked against the unused-signal waivers.
 - The unit benches are built without `-Wall`, so a pin left unconnected goes unreported. The merge of the configuration members left `rail_nominal_voltage_i` of the limit controller bench undriven, the only such pin that `verilator --lint-only -Wwarn-PINMISSING` finds over the unit benches and formal harnesses, and the bench now drives it from its configuration as the whole struct did (`make unit-limits` in a build without coverage passes its 10 cases with 581,904 checks on seed 1, before and after).
