@@ -98,6 +98,14 @@ lists both modules and their tree.
 Full design
 -----------
 
+A ``make synth`` of 18add6b, the first commit with the member configuration,
+started with two cores beside the layouts and test builds of that revision.
+After 2 h 45 min, at 4.6 GB, Yosys was still mapping modules (106 mappings
+done), and we stopped it so that ``.ci/run`` could be timed with more of the
+machine free. It has no figure. The RTL after 18add6b changes port
+connections (the window set by field), the two rail loop reset gains and one
+term of the calibration skip, so a full run of the final RTL is still owed.
+
 Synthesis at bbae4f2
 ~~~~~~~~~~~~~~~~~~~~
 
