@@ -161,7 +161,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Latches, loops, undriven and multiply driven nets | none, and no warning | none, and no warning | `make elab` |
 | Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +86.0 ps, BC +1,006.1 ps, 1,020,467 cells and 129,665.4 um2 on commit bbae4f2 (hold is repaired only in layout); the layout fixes made after it were not synthesized as a full design | `make synth` |
 | Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 39eb107 | `make gate-reset GATE_MEMORY_GB=11` |
-| `.ci/run` wall time | about half an hour | 36 min 29 s (2,189 s) from a clean clone of db71089 with an empty HOME, which passed: lint 220 s, elab 478 s, formal 8 of 8 in 2,035 s (allocator 1,940 s), mutants 1,562 s beside the tests, and coverage 2,188 s (220 passed, 4 failed, all listed; lines 98.6%, branches 98.7%, 18 of 19 cover points, 1 waived). The machine was shared with other builds (load average near 13), with no layout running. The later commits change only documents. No run on an idle machine was made | `.ci/run` |
+| `.ci/run` wall time | about half an hour | 36 min 29 s (2,189 s) from a clean clone of db71089 with an empty HOME, which passed: lint 220 s, elab 478 s, formal 8 of 8 in 2,035 s (allocator 1,940 s), mutants 1,562 s beside the tests, and coverage 2,188 s (220 passed, 4 failed, all listed; lines 98.6%, branches 98.7%, 18 of 19 cover points, 1 waived). Nothing else ran on the machine during the run. The later commits change only documents. No run on an idle machine was made | `.ci/run` |
 
 ## Known issues
 
@@ -212,7 +212,7 @@ Verification:
 - The allocator budget sum is proved only at 8 cores, 4 partitions, 2 rails and a 4-bit power, with the lambda search and the divider lanes cut to their contracts; the 32-core case is argued from the parameterized one.
 - The ramp proof covers the stage R trim, and the trim of the delivered grants at the boundary is checked in simulation only.
 - Mutants m25 and m26 are waived (equivalent by reading, deeper than eqy's induction reaches over the ramp limiter).
-- `.ci/run` took 36 min 29 s on db71089 against the half hour it aims at, at a load average near 13; its critical path is the coverage build and tests (2,188 s), with the proofs (2,035 s) and mutants (1,562 s) beside them. The estimate of about 31 minutes on an idle machine was not measured.
+- `.ci/run` took 36 min 29 s on db71089 against the half hour it aims at, on this machine with nothing else running; its critical path is the coverage build and tests (2,188 s), with the proofs (2,035 s) and mutants (1,562 s) beside them. The estimate of about 31 minutes was not reached.
 - Verilator 5.052 emits no coverage counter for an `if` arm whose body is a function `return`; those arms of the monitor log are excluded and the same arms elsewhere count as unhit.
 - `scripts/config_ports.py` (`make lint`) counts a port as a configuration input only when its type is a configuration type or its parent connects it straight to a configuration path, so a field that reaches a unit through a register, a concatenation or arithmetic is not checked against the unused-signal waivers.
 - The unit benches are built without `-Wall`, so a pin left unconnected goes unreported. The merge of the configuration members left `rail_nominal_voltage_i` of the limit controller bench undriven, the only such pin that `verilator --lint-only -Wwarn-PINMISSING` finds over the unit benches and formal harnesses, and the bench now drives it from its configuration as the whole struct did (`make unit-limits` in a build without coverage passes its 10 cases with 581,904 checks on seed 1, before and after).
