@@ -241,7 +241,7 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x020C  EST_BIAS               1      24    0                        Estimate bias, signed, 12 fraction bits, W
 0x0210  RATE_SCALE             1      16    10923                    16 / (3 x interval), 20 fraction bits
 0x0214  ISSUE_EVENT            1      4     0                        Event index that counts issued instructions
-0x0218  CAP_TOL_SHIFT          1      3     3                        Cap-limited tolerance, 2^-n of available
+0x0218  CAP_TOL_SHIFT          1      3     3                        Fill band tolerance t = 2^-n of the available slots, 0 to 7
 0x021C  BLAME_WEIGHT           16     4     nominal die, rail trip   Per-event weight of the blame activity and the rail live load
 0x025C  LEAK_TABLE             64     20    0                        Per-core leakage, entry 8t + v, power format
 0x035C  LEAK_V_BASE            1      12    0                        Voltage of breakpoint 0, voltage code
@@ -313,6 +313,7 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x0678  RAIL_BIAS_SHIFT        1      3     2                        A sample moves the model bias by 2^-n of its error
 0x067C  RAIL_RISE              1      20    6800                     Rail budget ceiling above the rail power, power format
 0x0680  CAL_SETTLE             1      4     5                        Windows skipped from a load change, 0 for none
+0x0684  FILL_RUNS              1      4     4                        Filled windows in a row below the remembered rate before it steps, 1 to 15 (0 acts as 1)
 ======  =====================  =====  ====  =======================  ================================================================
 
 Status registers
@@ -381,7 +382,9 @@ Code  Name              Condition
 5     HOLD              ``DROOP_HOLD`` below 8
 6     MIN_CAP           ``PART_MIN`` above ``PART_CAP`` for an enabled partition
 7     FAULT_TIME        ``FAULT_TIME`` not above ``DROOP_HOLD``
-8     STEP              ``RAMP_STEP`` below 32 x (``RAMP_HEADROOM`` + 1)
+8     STEP              ``RAMP_STEP`` below 32 x (``RAMP_HEADROOM`` + 1 + B), with
+                        B = 2^(3 - ``CAP_TOL_SHIFT``) for a shift below 3 and 1
+                        otherwise
 9     WATCHDOG          A ``WD_LIMIT`` element below its stage's worst case
 10    RANGE             ``CODE_VALID_MIN`` above ``CODE_VALID_MAX``,
                         ``TEMP_VALID_MIN`` above ``TEMP_VALID_MAX``,
@@ -678,43 +681,52 @@ Stage X
 
 Stage X turns each core's budget and guaranteed portion into levels with the
 candidate powers of the demand rate rule (see Demand rate under stage E). A
-level's candidate power counts the slots the core would issue there, the lower
-of its demand rate and the level's slots at its present P-state. Stage X
-searches at the clock the core runs, so the gain from budget to power does not
-change with the P-state.
+level's candidate power counts the slots the core would issue there. For an
+under core that is the lower of its demand rate and the level's slots at its
+present P-state, taken at its full-rate figure. For a held or filled core it is
+the level's slots, taken at its per-slot figure. Stage X searches at the clock
+the core runs, so the gain from budget to power does not change with the
+P-state.
 
 For core c, every quantity below is the raw integer of its format: p is the
 present P-state (``pstate_current_o[c]``), r the demand rate
 (``est_i[c].rate``, 1/32768 of the peak rate), leak the calibrated leakage
-(``est_i[c].leak``, 1/256 W), dyn_full the dynamic figure at the full rate
-(``est_i[c].dyn_full``, 1/4096 W), and budget and guaranteed the core's budget
-and guaranteed portion (``core_alloc_i[c]``, 1/256 W).
+(``est_i[c].leak``, 1/256 W), f the dynamic figure per offered slot
+(``est_i[c].dyn_slot``, 1/4096 W, which is ``dyn_full`` for an under core), and
+budget and guaranteed the core's budget and guaranteed portion
+(``core_alloc_i[c]``, 1/256 W).
 
 .. code-block:: none
 
-   D     = dyn_full * (8 - p)
-   u(L)  = min(r, 256 * (16 - L) * (8 - p))
+   q     = r          when est_i[c].band is under
+         = 2^15       when it is held or filled
+   D     = f * (8 - p)
+   u(L)  = min(q, 256 * (16 - L) * (8 - p))
    m     = 2 * rev(c mod 16) + 1
    R     = 2^19 * (budget - leak) + 8 * D * m     when budget >= leak, else 0
    G     = 2^19 * (guaranteed - leak)             when guaranteed >= leak, else 0
 
-   budget level = smallest L in 0..15 with dyn_full * u(L) <= R, else 15
-   guard level  = smallest L in 0..15 with dyn_full * u(L) <= G, else 15
+   budget level = smallest L in 0..15 with f * u(L) <= R, else 15
+   guard level  = smallest L in 0..15 with f * u(L) <= G, else 15
 
-rev reverses the order of the four bits. dyn_full x u(L) / 2^19 is the dynamic
+rev reverses the order of the four bits. f x u(L) / 2^19 is the dynamic
 power at level L in 1/256 W, so every compare is exact. The target level is the
 larger of the budget level and the core's full non-budget level (see below).
+Because the slots of level 0 are at most 2^15, q = 2^15 makes u(L) the level's
+slots at every level, so a held or filled core's candidate has no flat part.
 
 The candidate power is flat from level 0 up to the last level whose slots
-reach the rate, and below that level it falls by one level step,
-D / 2^11 in 1/256 W, per level. Because dyn_full x u(L) is the lower of
-dyn_full x r and 256 x D x (16 - L), each search reduces to two compares:
+reach q, and below that level it falls by one level step,
+D / 2^11 in 1/256 W, per level. Because f x u(L) is the lower of
+f x q and 256 x D x (16 - L), each search reduces to two compares:
 
-- When dyn_full x r <= R, the budget level is 0. A core keeps level 0 for any
+- When f x q <= R, the budget level is 0. An under core keeps level 0 for any
   budget at or above its present power, leak + dyn_full x r / 2^19.
 - Otherwise the budget level is the smallest L with
   D x (16 - L) <= floor(R / 256) = 2^11 x (budget - leak) + floor(D x m / 32),
-  the first level whose slots fit the budget, and 15 when none fits.
+  the first level whose slots fit the budget, and 15 when none fits. A held or
+  filled core whose budget covers its present draw, the candidate at its
+  present level, keeps that level or a lower one.
 
 The guard level splits in the same way against G. Some consequences that a
 model must reproduce:
@@ -847,8 +859,11 @@ Available slots
 ^^^^^^^^^^^^^^^
 
 Every cycle core c has (16 - L) x (8 - P) slots, with L its output level and P
-its acknowledged P-state in that cycle. At a boundary T, ``avail_o[c]`` takes the
-sum over the cycles from the previous boundary to T-1, saturated at 2^23 - 1,
+its acknowledged P-state in that cycle. A cycle in which the core's stretch
+request (``droop_i[c].stretch``, the port's ``stretch``) is high has none, because
+the core's clock does not run at its full rate then. At a boundary T,
+``avail_o[c]`` takes the sum over the cycles from the previous boundary to T-1,
+saturated at 2^23 - 1,
 and holds it from T+1 until the next boundary. The slots of cycle T count in the
 new window. The first window after reset starts in cycle 0, and ``avail_o`` is 0
 until the first boundary.
@@ -1023,7 +1038,7 @@ commit. Each member type is in ``hrt_pkg``.
      - droop agents
    * - ``estimator``
      - ``hrt_estimator_cfg_t``
-     - ``issue_event``, ``cap_tol_shift``, ``blame_weight``, ``leak_table``,
+     - ``issue_event``, ``cap_tol_shift``, ``fill_runs``, ``blame_weight``, ``leak_table``,
        ``leak_v_base``, ``leak_v_shift``, ``leak_t_base``, ``leak_t_shift``
      - activity estimator
    * - ``model``
@@ -1377,6 +1392,16 @@ Ports
    * - ``pstate_i``
      - in
      - the actuator's ``pstate_current_o``, sampled at start
+   * - ``slow_level_i``
+     - in
+     - the actuator's ``slow_level_o``, sampled in the boundary cycle
+   * - ``grant_valid_i``, ``grant_i``
+     - in
+     - the ramp limiter's grants, latched on ``grant_valid_i`` and taken at
+       the boundary (Demand rate below)
+   * - ``core_rate_limit_i``
+     - in
+     - ``cfg.ramp.core_rate_limit``, sampled at start
    * - ``rail_voltage_i``, ``hotspot_temp_i``
      - in
      - sampled at start, cluster k uses rail k/2 and hotspot k
@@ -1497,74 +1522,136 @@ Demand rate
 Every core's estimate carries a demand rate (``est_o.rate``, ``rate_t``), the
 issued slots per cycle that the core asks for, in 1/128 of its peak (3
 instructions a cycle at P-state 0) with 8 fraction bits, so the full rate is
-128.0. A core that was not cap-limited in the window takes the rate it issued
-at, and that rate is remembered. A cap-limited core keeps the remembered rate
-while its cap, the window's available slots per cycle, sits below it, and takes
-the full rate once it is cap-limited at a cap at or above the remembered rate,
-which then becomes the full rate. The remembered rate is control state and is
-128.0 in reset.
+128.0. The demand rate is the core's remembered rate M, which is control state
+and is 128.0 in reset, so a core cut from reset asks for its full rate.
 
-Every conversion between a level and power counts the slots that the core
-would issue at that level, the lower of its demand rate and the level's slots
-(16 - L)(8 - p) at its P-state p. A core of rate r at level L and P-state p is
-therefore taken to draw
+The rule depends on how full the core's cap was in the window. The fill is the
+issued slots over the available slots ``avail_i``, which count only the cycles
+in which the core's clock ran unstretched (see Available slots under the
+actuator), so a stretch does not read as a light load. With the tolerance
+t = 2^-``CAP_TOL_SHIFT``, each window falls in one of three bands
+(``est_o.band``):
 
-   leak + dyn_full x min(r, (16 - L)(8 - p)) / 128
+- *Under*, fill below 1 - 2t. The cap did not hold the core. Its rate is the
+  issue rate of the window, and M takes it.
+- *Held*, between the two thresholds. Nothing can be told from the window. M
+  stands, the core gets no grant and is not reclaimed.
+- *Filled*, fill at or above 1 - t/2. The core is cap-limited and may get
+  grants. When its cap, counted with the grants handed out but not yet
+  applied, is at or above M, M steps to that cap plus ``CORE_RATE_LIMIT``
+  levels at its P-state, at most the full rate, so demand and grants rise
+  together at the ramp's pace. When the cap is below M, M stands, except that
+  after ``FILL_RUNS`` filled windows in a row M takes the same step above
+  itself, so a core whose work grew while it was cut cannot keep a stale rate
+  for good.
 
-with ``dyn_full`` its calibrated dynamic figure at the full rate. A core that
-issued 2 of its 3 slots keeps its whole power until a level leaves it fewer
-than 2 slots, and loses power in proportion below that. The conversions that
-follow this rule are the demand cap of stage E (below), and the budget level
-and the guard level of stage X.
+A window with no available slots (every cycle stretched) is held. The run of
+filled windows is counted per core. It is cleared by an under or held window
+and by every step of M, and it is 0 in reset.
+
+The cap of the filled rule is the core's slow level in the boundary cycle T
+(``slow_level_i``, before any grant of T is applied) plus the grant latched for
+T (``grant_i``), both in slots at the P-state sampled at start. The estimator
+latches ``grant_i`` in every cycle with ``grant_valid_i`` high and takes the
+latch at T, like the actuator. A ``grant_valid_i`` in the boundary cycle counts
+for the following boundary, and a boundary with no latch since the one before
+takes a grant of 0, so an aborted sequence hands out nothing.
+
+Every core's estimate also carries a dynamic figure per offered slot
+(``est_o.dyn_slot``). For a held or filled core it is its calibrated dynamic
+estimate scaled from its available slots to the full rate. A cut core issues
+only part of the slots a level leaves it, and this figure carries that fill.
+For an under core, and a core with no available slots, it is the full-rate
+figure ``dyn_full``.
+
+Every conversion between a level and power uses the slots that the core would
+issue at that level, S(L, p) = 2^8 (16 - L)(8 - p) in the rate format at
+P-state p. An under core keeps its whole power until a level leaves it fewer
+slots than its rate, and a held or filled core is taken to use the slots a
+level gives it at its present fill:
+
+.. code-block:: none
+
+   under core:            dyn(L) = dyn_full x min(r, S(L, p)) / 2^15
+   held or filled core:   dyn(L) = dyn_slot x S(L, p) / 2^15
+
+Both are the single form min(dyn_full x r, dyn_slot x S(L, p)) / 2^15 for the
+demand, because an under core has ``dyn_slot`` = ``dyn_full``. In stage X the
+held or filled candidate has no flat part, so the candidate of such a core at
+its present cap is its estimate, and no budget level gives it more slots than
+its demand rate needs. The conversions that follow this rule are the demand
+cap of stage E (below), and the budget level and the guard level of stage X.
 
 Outputs
 ^^^^^^^
 
 For core c, g is the gain (UQ2.14) and o the offset (``spower_t``) of its rail,
 N = ``win.interval``, s = ``win.rate_scale``, A = ``avail_i[c]``, h = 16 -
-``nonbudget_level_i[c]``, p = ``pstate_i[c]``, and ``issued`` the window count
-of the issue event (``est_o.issued``). The remembered rate M is ``est_o[c].rate``
-as it stood before the start, so it is the rate of the last stage E that
-finished, or 128.0 after reset. An aborted stage E leaves it unchanged.
+``nonbudget_level_i[c]``, p = ``pstate_i[c]``, k = ``cfg.estimator.cap_tol_shift``,
+and ``issued`` the window count of the issue event (``est_o.issued``). L0 is
+``slow_level_i[c]`` in the boundary cycle and G0 the grant taken at that
+boundary (above). The remembered rate M is ``est_o[c].rate`` as it stood before
+the start, and n the run count before the start. An aborted stage E leaves M
+and n unchanged.
 
 .. code-block:: none
 
    estimate    = sat[0, 2^20 - 1]( round(dynamic * 2^-4) + leak )
    leak_cal    = sat[0, 2^20 - 1]( round( g * leak * 2^-14 + o / 8 ) )
-   cap_limited = A != 0 and 128 * issued >= 3A - ((3A) >> cfg.estimator.cap_tol_shift)
+
+   X           = 3A
+   band        = held      when A = 0
+               = filled    when 128 * issued >= X - (X >> (k + 1))
+               = under     when 128 * issued <  max(0, X - 2 * (X >> k))
+               = held      otherwise
+
    issue_rate  = sat[2^8, 2^15]( round( issued * s * 2^-9 ) )
-   rate        = issue_rate                 when not cap_limited
-               = 2^15                       when cap_limited and 2^8 * A >= M * N
-               = M                          otherwise
+   cap         = 2^8 * ( (16 - L0) * (8 - p) + G0 )
+   step        = 2^8 * CORE_RATE_LIMIT * (8 - p)
+   runs        = max(1, FILL_RUNS)
+   rate, n'    = issue_rate, 0                     when under
+               = M, 0                              when held
+               = min(2^15, cap + step), 0          when filled and cap >= M
+               = min(2^15, M + step), 0            when filled, cap < M and n + 1 >= runs
+               = M, min(15, n + 1)                 otherwise (filled)
+
    ratio       = floor( 2^31 / issue_rate )
    factor      = round( g * ratio * 2^-14 )
    dyn_full    = sat[0, 2^24 - 1]( round( dynamic * factor * 2^-16 ) )
-   reach       = min( rate, 2^8 * h * (8 - p) )
-   demand      = sat[0, 2^20 - 1]( leak_cal + round( dyn_full * reach * 2^-19 ) )
+
+   slot_ratio  = min( 2^24 - 1, floor( 2^23 * N / A ) )      when A != 0
+   slot_factor = round( g * slot_ratio * 2^-14 )
+   dyn_slot    = sat[0, 2^24 - 1]( round( dynamic * slot_factor * 2^-16 ) )   when held or filled and A != 0
+               = dyn_full                                                       otherwise
+
+   reach_full  = dyn_full * rate
+   reach_slot  = dyn_slot * 2^8 * h * (8 - p)
+   demand      = sat[0, 2^20 - 1]( leak_cal + round( min(reach_full, reach_slot) * 2^-19 ) )
 
 ``est_o.leak`` is ``leak_cal``, ``est_o.dyn_full`` is ``dyn_full``,
-``est_o.rate`` is ``rate`` and ``est_o.demand`` is ``demand``.
+``est_o.dyn_slot`` is ``dyn_slot``, ``est_o.band`` is ``band``, ``est_o.rate``
+is ``rate`` and ``est_o.demand`` is ``demand``.
 
-``issue_rate`` and ``rate`` are in the demand rate format, so 2^15 is the full
-rate. ``issue_rate`` is the issued slots per cycle, because s x 2^-20 is
-16/(3N) and a core's peak is 3 instructions a cycle, and 2^8 x A >= M x N is
-the exact form of A/N >= M/2^8, the cap of the window against the remembered
-rate. ``ratio`` has 16 fraction bits and is the full rate over the issue rate, the
-slots the core issued, for every core. A cap-limited core is scaled from its
-issued slots and not from its cap, because the tolerance lets it issue up to
-2^-``cap_tol_shift`` below the cap, and a figure scaled from the cap would
-read that much low. ``factor`` has 16 fraction bits and folds the gain and the
-ratio into one multiply per core. The ratio is 1.0 for a core that issued at
-its full rate and 128 at the lowest issue rate.
+``issue_rate``, ``cap``, ``step`` and ``rate`` are in the demand rate format,
+so 2^15 is the full rate. ``issue_rate`` is the issued slots per cycle, because
+s x 2^-20 is 16/(3N) and a core's peak is 3 instructions a cycle. 128 x issued
+and X are the issued and available slots in the same unit (1/384 of an
+instruction), so the band compares are exact. X - (X >> (k + 1)) is the
+filled threshold 1 - t/2 and X - 2 (X >> k) the under threshold 1 - 2t, each
+truncated toward the core. ``ratio`` has 16 fraction bits and is the full rate
+over the issue rate. ``slot_ratio`` has 16 fraction bits and is the full rate
+over the available slots per cycle, 128N / A, so it is 1.0 for a core that had
+every slot of level 0 at P-state 0. ``factor`` and ``slot_factor`` fold the
+gain into one multiply per core.
 
 ``dyn_full`` is the calibrated dynamic figure at the full rate for every core,
 and ``demand`` is the draw of the conversion rule above at the non-budget level
-and the present P-state. ``reach`` is the lower of the demand rate and the slots
-that level leaves. A core that was not cap-limited therefore has a demand of
-``leak_cal`` plus its unscaled calibrated dynamic figure, to within the
-roundings, unless a non-budget level leaves it fewer slots than it issued. A
-cap-limited core has its dynamic part scaled from its issue rate to its demand
-rate.
+and the present P-state. For an under core ``reach_slot`` is ``dyn_full`` times
+the slots of the non-budget level, so its demand is ``leak_cal`` plus its
+unscaled calibrated dynamic figure, to within the roundings, unless a
+non-budget level leaves it fewer slots than it issued. A held or filled core
+has its dynamic part scaled from its issue rate to its demand rate, capped by
+its per-slot figure at the slots of the non-budget level.
 
 An almost idle core would divide by a tiny issued count, so the issue rate is
 held at 1.0 or above. 1.0 is one slot in 128, the slots of level 15 at P-state
@@ -1574,7 +1661,9 @@ figure, and its demand is ``leak_cal`` plus the calibrated dynamic figure.
 ``dyn_full`` saturates at 4096 W, which at a rate of 1.0 takes a calibrated
 dynamic figure above 32 W, twice the full scale of an estimate. The rate is
 also held at 128.0 or below, because a ``RATE_SCALE`` rounded up can put a core
-at its peak a little above it.
+at its peak a little above it. ``slot_ratio`` saturates below 256.0, which
+takes a window in which fewer than one cycle in two was unstretched at level
+15 and P-state 7.
 
 Number formats
 ~~~~~~~~~~~~~~
@@ -3159,15 +3248,18 @@ Stage R starts on ``seq_i.start[STAGE_RAMP]`` and runs in this order:
 
 1. Usage of all 32 cores, 8 cores a cycle on one multiplier per cluster.
 2. New caps, all cores in one cycle. Every cap above its target cap
-   (16 - ``target_level_i``) drops to the target cap. A core with
-   ``cap_limited`` low then drops, if that is lower, to the cap of the lowest
-   level whose slots fit in the reclaim limit, that is
-   (16 - L)(8 - p) <= 8 x max(1, min(16, usage + ``RAMP_HEADROOM``)).
-   A cap is never raised. The new levels go out with one
+   (16 - ``target_level_i``) drops to the target cap. An under core
+   (``est_i.band``) then drops, if that is lower, to the reclaim level, the
+   first level whose slots leave its usage plus the headroom below the filled
+   band. With S(L) = (16 - L)(8 - p), k = ``CAP_TOL_SHIFT`` and
+   v = 8 x min(16, usage + ``RAMP_HEADROOM``), the reclaim level is the largest
+   L in 0..15 with v < S(L) - (S(L) >> (k + 1)), and 0 when there is none.
+   Held and filled cores are not reclaimed. A cap is never raised. The new levels go out with one
    ``raise_valid_o`` pulse, and ``raise_level_o`` is 16 - new cap for every
    core, never below the slow level that was read.
 3. Room per core: min(``CORE_RATE_LIMIT``, target cap - new cap) for a
-   cap-limited core below its target cap, 0 for every other core.
+   filled core below its target cap, 0 for every other core, so under and held
+   cores get no grant.
 4. Pass 1, in parallel for every partition. The allowance is
    ``PART_ALLOWANCE[p]``, or ``PART_ALLOWANCE[p] >> PENALTY_SHIFT`` while the
    partition is penalized. The partition walks the 32 core positions once,
@@ -3265,8 +3357,11 @@ ending window plus ``RAMP_STEP``, so the total issue of a window is at most the
 previous window's plus the step in issued counts. A P-state step down only
 removes slots, and a step up keeps them (see the actuator), so this holds
 across P-state changes. The commit check keeps
-``RAMP_STEP`` at or above 32 x (``RAMP_HEADROOM`` + 1) so that the clamp slack
-never takes the whole step.
+``RAMP_STEP`` at or above 32 x (``RAMP_HEADROOM`` + 1 + B) (code 8 of the
+commit check) so that the slack of 32 reclaimed or clamped cores never takes
+the whole step. A reclaimed cap sits above the usage by at most the headroom,
+one sixteenth of the usage's rounding and B, the band's share of a full cap
+(16 x t/2 sixteenths) or one level when that share is under one sixteenth.
 
 Release after an emergency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -108,6 +108,9 @@ package hrt_pkg;
   typedef logic [RATE_W-1:0] rate_t;
   localparam rate_t RATE_FULL = rate_t'(AVAIL_UNIT << RATE_FRAC);
 
+  // Filled windows in a row before a core cut below its rate steps it
+  localparam int unsigned FILL_RUNS_W = 4;
+
   // Grants travel in the same slots, at most 15 levels at P-state 0
   localparam int unsigned GRANT_W = 7;
   typedef logic [GRANT_W-1:0] grant_t;
@@ -270,6 +273,7 @@ package hrt_pkg;
   typedef struct packed {
     logic [EVENT_IDX_W-1:0]                    issue_event;
     logic [2:0]                                cap_tol_shift;
+    logic [FILL_RUNS_W-1:0]                    fill_runs;     // filled windows in a row before a step above M
     logic [NUM_EVENTS-1:0][BLAME_WEIGHT_W-1:0] blame_weight;
     logic [LEAK_POINTS-1:0][LEAK_POINTS-1:0][POWER_W-1:0] leak_table;  // [temperature][voltage]
     logic [VOLTAGE_W-1:0]                      leak_v_base;
@@ -417,14 +421,22 @@ package hrt_pkg;
     logic    changed;       // registered code differs from the previous one
   } hrt_droop_rsp_t;
 
+  // Fill band of a window: issued slots against available slots
+  typedef enum logic [1:0] {
+    BAND_UNDER  = 2'd0,  // below 1 - 2t, the cap did not hold the core
+    BAND_HELD   = 2'd1,  // between the two thresholds, nothing can be told
+    BAND_FILLED = 2'd2   // at or above 1 - t/2, the core is cap-limited
+  } band_e;
+
   typedef struct packed {
     power_t  estimate;      // raw estimate, dynamic plus leakage
     power_t  leak;          // calibrated leakage
     dpower_t dyn_full;      // calibrated full-rate dynamic figure
-    power_t  demand;        // calibrated and capped full-rate demand
+    dpower_t dyn_slot;      // calibrated dynamic figure per offered slot, at the full rate
+    power_t  demand;        // calibrated and capped demand
     count_t  issued;        // issued instructions in the window
-    logic    cap_limited;
-    rate_t   rate;          // demand rate
+    band_e   band;
+    rate_t   rate;          // demand rate, the remembered rate M
   } hrt_core_est_t;
 
   typedef struct packed {
