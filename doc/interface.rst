@@ -642,7 +642,7 @@ The actuator asserts both bounds, and that every fall of the level comes from
 a grant and is at most its converted size.
 
 Stretch comes from the droop agent alone and does not pass through the
-actuator.
+actuator. The actuator reads it only to count available slots.
 
 Emergency
 ^^^^^^^^^
@@ -731,14 +731,23 @@ f x q and 256 x D x (16 - L), each search reduces to two compares:
 The guard level splits in the same way against G. Some consequences that a
 model must reproduce:
 
-- A rate of 0 gives level 0 for both searches, also with a budget below the
-  leakage, because the core then draws its leakage at every level. So does a
-  dyn_full of 0.
-- At P-state 0 and a rate of 128.0, u(L) is the level's slots at every level,
-  and the searches are those of a core that always fills its slots. A rate
-  above 128.0 gives the same levels as 128.0.
-- At P-state p the slots of level 0 are 16 (8 - p), so a rate at or above that
-  gives the levels of the second compare alone.
+- For an under core, a rate of 0 gives level 0 for both searches, also with a
+  budget below the leakage, because the core then draws its leakage at every
+  level. An f of 0 does the same in every band.
+- The levels of a held or filled core do not depend on its rate. Its budget
+  level is the first level whose slots fit the budget at f, so a budget at or
+  above its candidate at level L, leak + f x 2^8 x (16 - L)(8 - p) / 2^19, gives
+  level L or lower. Level 0 needs a budget that covers f x 2^8 x 16 (8 - p)
+  less the m term, whatever the rate.
+- At P-state 0 and a rate of 128.0, u(L) of an under core is the level's slots
+  at every level, and its searches are those of a held or filled core with the
+  same f. A rate above 128.0 gives the same levels as 128.0.
+- At P-state p the slots of level 0 are 16 (8 - p), so an under core whose rate
+  is at or above that gets the levels of the second compare alone, like every
+  held or filled core.
+- The guard level uses the same f and q as the budget level. A held or filled
+  core whose guaranteed portion equals its candidate at level L has guard level
+  L, and one LSB less gives L + 1, or 15 at level 15.
 
 Leakage cannot be throttled, so a budget below the leakage leaves no room for
 the dynamic part and no dither, and only a core that draws no dynamic power
@@ -751,24 +760,26 @@ only move in steps of one level on every core (about 10 W on the testbench
 plant), far coarser than the 2% band of the package loops. With m odd and
 bit-reversed, the cores of every cluster, rail and aligned group of 16 spread
 over the whole step, so 16 cores of equal budget draw within one level of one
-core of their budgets together. A core whose present power lies no more than
-m/32 of a level step above its budget keeps level 0, and otherwise the level
-search is given the same m/32, so in both cases one core may draw up to 31/32
-of a level step above its own budget. The package loops see that through the
+core of their budgets together. A core whose candidate at a level lies no more than m/32 of a level step above
+its budget is given that level. For an under core in its flat part that level
+is 0. In every case one core may draw up to 31/32 of a level step above its
+own budget. The package loops see that through the
 measured power. The guard search has no m term.
 
-Core c is issued in cycle S + c and passes five registered steps. The
-figures of the core are registered as read, every product (dyn_full x r among
-them) is formed from registers into registers in the next step, and the
-compares are registered before the level is picked.
+Core c is issued in cycle S + c and passes five registered steps. The figures
+of the core are registered as read, with q already selected by its band, so
+that every product (f x q among them) is formed from registers into registers
+in the next step. The compares are registered before the level is picked.
 
 ==========================================  ==============================
 Step after start in cycle S                 Cycle
 ==========================================  ==============================
 ``est_i[c]``, ``core_alloc_i[c]`` and       S + c
-P-state of core c read
-D, dyn_full x r, D x m, 11 D, 13 D and      S + c + 1
-the rooms formed
+P-state of core c read, q selected from
+``est_i[c].band`` and f taken from
+``est_i[c].dyn_slot``
+D, f x q, D x m, 11 D, 13 D and the rooms   S + c + 1
+formed
 R, G and the other multiples of D formed    S + c + 2
 compares of both searches                   S + c + 3
 full non-budget level of core c read,       S + c + 4
@@ -808,13 +819,15 @@ demand lowers lo, which lowers the guaranteed portion and raises the guard
 level at the next interval, and the neighbour of a power virus ratchets down
 interval by interval.
 
-With the demand rate, g is 0 for a core whose present power fits its
+With the demand rate, g is 0 for an under core whose present power fits its
 guaranteed portion, so rail and hotspot levels do not cap its demand at all.
-For a core that issues fewer slots than level 0 gives, g - 1 can lie in the
-flat part of its candidate power, where the core is not slowed at all. The
-keep level of the shared-resource order (``keep_level()``) is the same g - 1,
-and it needs no change of definition, because it rests only on g being the
-lowest fitting level.
+For an under core that issues fewer slots than level 0 gives, g - 1 can lie in
+the flat part of its candidate power, where the core is not slowed at all. A
+held or filled core has no flat part. Its g is the first level whose slots fit
+its guaranteed portion, so g - 1 is a level above its guaranteed portion and
+the demand is never capped below it. The keep level of the shared-resource
+order (``keep_level()``) is the same g - 1, and it needs no change of
+definition, because it rests only on g being the lowest fitting level.
 
 Levels and power
 ^^^^^^^^^^^^^^^^
@@ -826,8 +839,10 @@ only, which need no change for the demand rate.
 =================================  ==============================  ============================================
 Conversion                         Block                           Demand rate
 =================================  ==============================  ============================================
-Budget level                       ``hrt_actuator_search``         Follows the rule (stage X above)
-Guard level                        ``hrt_actuator_search``         Follows the rule, without the m term
+Budget level                       ``hrt_actuator_search``         Follows the rule (stage X above), with f and
+                                                                   q chosen by the core's band
+Guard level                        ``hrt_actuator_search``         Follows the rule with the same f and q,
+                                                                   without the m term
 Demand cap by the non-budget       ``hrt_activity_estimator``,     Follows the rule (stage E)
 level                              ``hrt_estimator_post``
 Shared-resource limit g - 1 of     ``hrt_actuator_levels``         Follows through the guard level, so the RTL

@@ -51,6 +51,7 @@ module hrt_actuator
   level_t  [NUM_CORES-1:0]      limit_level;
   logic    [NUM_CORES-1:0]      droop_throttle;
   logic    [NUM_CORES-1:0]      droop_fault;
+  logic    [NUM_CORES-1:0]      droop_stretch;
   logic    [NUM_CORES-1:0]      level_full;
   logic    [NUM_CORES-1:0][3:0] high_run;
   logic    [NUM_CORES-1:0][3:0] relief_run;
@@ -63,6 +64,7 @@ module hrt_actuator
     for (int c = 0; c < NUM_CORES; c++) begin
       droop_throttle[c] = droop_i[c].throttle;
       droop_fault[c]    = droop_i[c].fault;
+      droop_stretch[c]  = droop_i[c].stretch;
     end
   end
 
@@ -113,6 +115,7 @@ module hrt_actuator
       .t0_i            (seq_i.t0),
       .level_i         (slow_level_o),
       .pstate_current_i(pstate_current_o),
+      .stretch_i       (droop_stretch),
       .avail_o         (avail_o)
   );
 

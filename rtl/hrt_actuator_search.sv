@@ -9,7 +9,7 @@ module hrt_actuator_search
     /* verilator lint_on SYNCASYNCNET */
     input  logic                            start_i,
     input  logic                            abort_i,
-    // Only the leakage, full-rate dynamic figure and rate are searched
+    // Only the leakage, per-slot figure, band and rate are searched
     /* verilator lint_off UNUSEDSIGNAL */
     input  hrt_core_est_t   [NUM_CORES-1:0] est_i,
     input  hrt_core_alloc_t [NUM_CORES-1:0] core_alloc_i,
@@ -23,12 +23,13 @@ module hrt_actuator_search
 );
 
   // Candidate power at level L and P-state p is
-  // leak + dyn_full * min(r, 256 * k * (8 - p)) / 2^19 with k = 16 - L. The
+  // leak + f * min(q, 256 * k * (8 - p)) / 2^19 with k = 16 - L, f the per-slot
+  // figure and q the rate of an under core or the full rate otherwise. The
   // rate term and the level term are compared apart, so the level search is
-  // D * k against the room max(budget - leak, 0) << 11 with D = dyn_full * (8 - p),
-  // and the rate term is dyn_full * r against the same room << 19. The budget
-  // room adds a dither of m/32 of one level step, m odd and fixed per core, so
-  // that cores with equal budgets do not all round down together.
+  // D * k against the room max(budget - leak, 0) << 11 with D = f * (8 - p),
+  // and the rate term is f * q against the same room << 19. The budget room
+  // adds a dither of m/32 of one level step, m odd and fixed per core, so that
+  // cores with equal budgets do not all round down together.
   localparam int unsigned Steps = CAP_FULL;
   localparam int unsigned ScaledW = DPOWER_W + 3;
   localparam int unsigned ProductW = ScaledW + 4;
@@ -119,17 +120,23 @@ module hrt_actuator_search
   end
 
   // STAGE 1: the core's figures
-  dpower_t s1_dyn_full_q;
+  // A held or filled core searches at the full rate, which leaves its
+  // candidate the level's slots at every level. The select sits after the
+  // read so that the multiply of stage 2 starts from registers.
+  rate_t   issue_rate;
+  dpower_t s1_dyn_q;
   rate_t   s1_rate_q;
   power_t  s1_leak_q;
   power_t  s1_budget_q;
   power_t  s1_guaranteed_q;
   pstate_t s1_pstate_q;
 
+  assign issue_rate = (est_i[issue_core].band == BAND_UNDER) ? est_i[issue_core].rate : RATE_FULL;
+
   always_ff @(posedge clk_i) begin
     if (issue_valid) begin
-      s1_dyn_full_q   <= est_i[issue_core].dyn_full;
-      s1_rate_q       <= est_i[issue_core].rate;
+      s1_dyn_q        <= est_i[issue_core].dyn_slot;
+      s1_rate_q       <= issue_rate;
       s1_leak_q       <= est_i[issue_core].leak;
       s1_budget_q     <= core_alloc_i[issue_core].budget;
       s1_guaranteed_q <= core_alloc_i[issue_core].guaranteed;
@@ -150,10 +157,10 @@ module hrt_actuator_search
 
   assign clocks = FactorW'(PSTATE_STEPS - 32'(s1_pstate_q));
   assign spread_factor = clocks * FactorW'(dither_of(stage_core_q[1][3:0]));
-  assign scaled = scaled_t'(s1_dyn_full_q) * scaled_t'(clocks);
-  assign x11 = product_t'(s1_dyn_full_q) * product_t'(clocks * FactorW'(11));
-  assign x13 = product_t'(s1_dyn_full_q) * product_t'(clocks * FactorW'(13));
-  assign spread = spread_t'(s1_dyn_full_q) * spread_t'(spread_factor);
+  assign scaled = scaled_t'(s1_dyn_q) * scaled_t'(clocks);
+  assign x11 = product_t'(s1_dyn_q) * product_t'(clocks * FactorW'(11));
+  assign x13 = product_t'(s1_dyn_q) * product_t'(clocks * FactorW'(13));
+  assign spread = spread_t'(s1_dyn_q) * spread_t'(spread_factor);
 
   rate_power_t s2_rate_power_q;
   headroom_t   s2_budget_room_q;
@@ -166,7 +173,7 @@ module hrt_actuator_search
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_q[1]) begin
-      s2_rate_power_q  <= rate_power_t'(s1_dyn_full_q) * rate_power_t'(s1_rate_q);
+      s2_rate_power_q  <= rate_power_t'(s1_dyn_q) * rate_power_t'(s1_rate_q);
       s2_budget_room_q <= headroom_t'({1'b0, s1_budget_q}) - headroom_t'({1'b0, s1_leak_q});
       s2_guard_room_q  <= headroom_t'({1'b0, s1_guaranteed_q}) - headroom_t'({1'b0, s1_leak_q});
       s2_pstate_q      <= s1_pstate_q;
@@ -341,6 +348,18 @@ module hrt_actuator_search
   no_restart_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy)
   else $error("stage X started while busy");
+
+  band_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_valid |-> est_i[issue_core].band inside {BAND_UNDER, BAND_HELD, BAND_FILLED})
+  else $error("stage X read an unknown band for core %0d", issue_core);
+
+  // The estimator gives an under core its full-rate figure as its per-slot one
+  under_figure_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_valid && est_i[issue_core].band == BAND_UNDER
+    |-> est_i[issue_core].dyn_slot == est_i[issue_core].dyn_full)
+  else $error("stage X read under core %0d with dyn_slot apart from dyn_full", issue_core);
 
   idle_core_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !busy |-> next_core_q == '0)

@@ -10,6 +10,7 @@ module hrt_actuator_slots
     input  logic                    t0_i,
     input  level_t  [NUM_CORES-1:0] level_i,           // slow and output level
     input  pstate_t [NUM_CORES-1:0] pstate_current_i,
+    input  logic    [NUM_CORES-1:0] stretch_i,
     output avail_t  [NUM_CORES-1:0] avail_o
 );
 
@@ -21,7 +22,8 @@ module hrt_actuator_slots
 
   // WINDOW SUMS
   // The product is registered first, so a t0 capture adds the last cycle of
-  // the old window while the t0 cycle's own slots start the new one.
+  // the old window while the t0 cycle's own slots start the new one. A
+  // stretched cycle registers no slots, because the core's clock runs slow.
   slots_t [NUM_CORES-1:0] slots_q;
   avail_t [NUM_CORES-1:0] window_q;
   avail_t [NUM_CORES-1:0] avail_q;
@@ -42,7 +44,7 @@ module hrt_actuator_slots
     end else begin
       t0_q <= t0_i;
       for (int c = 0; c < NUM_CORES; c++) begin
-        slots_q[c] <= slots_of(level_i[c], pstate_current_i[c]);
+        slots_q[c] <= stretch_i[c] ? '0 : slots_of(level_i[c], pstate_current_i[c]);
         if (t0_q) begin
           window_q[c] <= avail_t'(slots_q[c]);
         end else begin

@@ -135,10 +135,16 @@ module tb_hrt_actuator;
     return (valid && target < current) ? target : current;
   endfunction
 
+  // Rate q of the search: the demand rate of an under core, and the full rate
+  // 2^15 for a held or filled core, whose candidate is then the level's slots
+  function automatic longint searched_rate(hrt_core_est_t e);
+    return (e.band == BAND_UNDER) ? longint'(e.rate) : longint'(1) << 15;
+  endfunction
+
   // Smallest level whose candidate power fits, in exact integers scaled by
   // 2^19. A level counts the slots the core would issue there, the lower of
-  // its rate and the level's slots, and the budget search adds m/32 of one
-  // level step with m = 2 x bitreverse(core % 16) + 1.
+  // q and the level's slots, at the per-slot figure, and the budget search
+  // adds m/32 of one level step with m = 2 x bitreverse(core % 16) + 1.
   function automatic int search_level(longint leak, longint dyn, longint rate, longint limit,
                                       int pstate, int dither);
     longint scaled;
@@ -181,6 +187,44 @@ module tb_hrt_actuator;
       3: return rate_t'($urandom_range(32'(RATE_FULL), 65535));
       default: return rate_t'($urandom_range(0, 32'(RATE_FULL)));
     endcase
+  endfunction
+
+  // An under core carries its full-rate figure as its per-slot figure
+  function automatic hrt_core_est_t under_est(int leak, int dyn, rate_t rate);
+    hrt_core_est_t e;
+    e = '0;
+    e.leak = power_t'(leak);
+    e.dyn_full = dpower_t'(dyn);
+    e.dyn_slot = dpower_t'(dyn);
+    e.rate = rate;
+    e.band = BAND_UNDER;
+    return e;
+  endfunction
+
+  // A held or filled core, with a full-rate figure an eighth above its per-slot
+  // figure so that a search on the wrong figure shows
+  function automatic hrt_core_est_t cut_est(int leak, int dyn_slot, rate_t rate, band_e band);
+    hrt_core_est_t e;
+    e = '0;
+    e.leak = power_t'(leak);
+    e.dyn_full = dpower_t'(dyn_slot + dyn_slot / 8);
+    e.dyn_slot = dpower_t'(dyn_slot);
+    e.rate = rate;
+    e.band = band;
+    return e;
+  endfunction
+
+  // Random estimate, every band equally likely
+  function automatic hrt_core_est_t random_est(int leak_max, int dyn_max);
+    hrt_core_est_t e;
+    int dyn_slot;
+    dyn_slot = ($urandom_range(0, 15) == 0) ? 0 : int'($urandom_range(0, dyn_max));
+    case ($urandom_range(0, 2))
+      0: e = under_est($urandom_range(0, leak_max), dyn_slot, random_rate());
+      1: e = cut_est($urandom_range(0, leak_max), dyn_slot, random_rate(), BAND_HELD);
+      default: e = cut_est($urandom_range(0, leak_max), dyn_slot, random_rate(), BAND_FILLED);
+    endcase
+    return e;
   endfunction
 
   function automatic int dither_of(int core);
@@ -340,9 +384,9 @@ module tb_hrt_actuator;
     end
     if (grant_valid) for (int c = 0; c < N; c++) m_pending[c] = int'(grant[c]);
 
-    // Available slots
+    // Available slots, none in a stretched cycle
     for (int c = 0; c < N; c++) begin
-      slots = longint'(16 - m_level[c]) * longint'(8 - m_pcurrent[c]);
+      slots = droop[c].stretch ? 0 : longint'(16 - m_level[c]) * longint'(8 - m_pcurrent[c]);
       if (seq.t0) begin
         m_avail[c]  = m_window[c] > 64'h7F_FFFF ? 64'h7F_FFFF : m_window[c];
         m_window[c] = slots;
@@ -425,8 +469,8 @@ module tb_hrt_actuator;
       if (c_issue >= 0 && c_issue < N) begin
         x_budget_level[c_issue] = search_level(
             longint'(est[c_issue].leak),
-            longint'(est[c_issue].dyn_full),
-            longint'(est[c_issue].rate),
+            longint'(est[c_issue].dyn_slot),
+            searched_rate(est[c_issue]),
             longint'(alloc[c_issue].budget),
             pstate_before[c_issue],
             dither_of(c_issue)
@@ -434,8 +478,8 @@ module tb_hrt_actuator;
         x_read_pstate[c_issue] = pstate_before[c_issue];
         x_guard_level[c_issue] = search_level(
             longint'(est[c_issue].leak),
-            longint'(est[c_issue].dyn_full),
-            longint'(est[c_issue].rate),
+            longint'(est[c_issue].dyn_slot),
+            searched_rate(est[c_issue]),
             longint'(alloc[c_issue].guaranteed),
             pstate_before[c_issue],
             0
@@ -758,23 +802,18 @@ module tb_hrt_actuator;
     do_reset(c);
     for (int round = 0; round < 40; round++) begin
       for (int core = 0; core < N; core++) begin
-        est[core].leak = 20'($urandom_range(0, 3000));
-        est[core].dyn_full = 24'($urandom_range(0, 200000));
-        est[core].rate = random_rate();
+        est[core] = random_est(3000, 200000);
         alloc[core].budget = 20'($urandom_range(0, 6000));
         alloc[core].guaranteed = 20'($urandom_range(0, 3000));
         if (round == 0) begin
           // exact fits at chosen levels
-          est[core].leak = 20'd256;
-          est[core].dyn_full = 24'd4096 * 16;
-          est[core].rate = RATE_FULL;
+          est[core] = under_est(256, 4096 * 16, RATE_FULL);
           alloc[core].budget = 20'(256 + 256 * (16 - (core % 16)));
           alloc[core].guaranteed = 20'(256 + 256 * (16 - (core % 16)) - 1);
         end
         if (round == 1) begin
-          est[core].leak = 20'hFFFFF;
-          est[core].dyn_full = 24'hFFFFFF;
-          est[core].rate = '1;
+          est[core] = (core % 2 == 0) ? under_est('hFFFFF, 'hFFFFFF, '1) :
+              cut_est('hFFFFF, 'hFFFFFF / 2, '1, BAND_FILLED);
           alloc[core].budget = 20'hFFFFF;
           alloc[core].guaranteed = 20'd0;
         end
@@ -827,6 +866,7 @@ module tb_hrt_actuator;
         full = 16 * (8 - p);
         est[core].leak = 20'd256;
         est[core].dyn_full = 24'd4096 * 16;
+        est[core].dyn_slot = est[core].dyn_full;
         case (round)
           // rate b, budget at its present power: level 0, guard one LSB under it
           0: begin
@@ -864,6 +904,7 @@ module tb_hrt_actuator;
           4: begin
             est[core].rate = '0;
             est[core].dyn_full = 24'hFFFFFF;
+            est[core].dyn_slot = est[core].dyn_full;
             alloc[core].budget = '0;
             alloc[core].guaranteed = '0;
             want_target[core] = 0;
@@ -890,9 +931,7 @@ module tb_hrt_actuator;
     // Random figures against the calculation in watts
     for (int round = 0; round < 30; round++) begin
       for (int core = 0; core < N; core++) begin
-        est[core].leak = 20'($urandom_range(0, 3000));
-        est[core].dyn_full = 24'($urandom_range(0, 200000));
-        est[core].rate = random_rate();
+        est[core] = random_est(3000, 200000);
         alloc[core].budget = 20'($urandom_range(0, 6000));
         alloc[core].guaranteed = 20'($urandom_range(0, 3000));
       end
@@ -902,16 +941,16 @@ module tb_hrt_actuator;
         int guard_level;
         budget_level = expected_level(
             real'(est[core].leak) / 256.0,
-            real'(est[core].dyn_full) / 4096.0,
-            real'(est[core].rate) / 32768.0,
+            real'(est[core].dyn_slot) / 4096.0,
+            real'(searched_rate(est[core])) / 32768.0,
             real'(alloc[core].budget) / 256.0,
             core % 8,
             dither_of(core)
         );
         guard_level = expected_level(
             real'(est[core].leak) / 256.0,
-            real'(est[core].dyn_full) / 4096.0,
-            real'(est[core].rate) / 32768.0,
+            real'(est[core].dyn_slot) / 4096.0,
+            real'(searched_rate(est[core])) / 32768.0,
             real'(alloc[core].guaranteed) / 256.0,
             core % 8,
             0
@@ -920,6 +959,141 @@ module tb_hrt_actuator;
           fail($sformatf("random %0d core %0d target/guard %0d/%0d, expected %0d/%0d", round,
                          core, target[core], guard[core], budget_level, guard_level));
       end
+    end
+    end_case();
+  endtask
+
+  // Cores at P-state core % 8 with 1 W of leakage and a per-slot figure of
+  // 16 W, so the candidate power of S slots a cycle is 1 W + S/8 W, or
+  // 256 + 32 S in the power format. Cores 0 to 7 are under and issue every
+  // slot of their present level. Cores 8 to 15 are held and 16 to 23 filled,
+  // both with the rate of level 12, and 24 to 31 are held with a rate above
+  // the full rate. A held or filled core's rate must not move its levels.
+  task automatic case_stage_x_band();
+    hrt_cfg_t c;
+    int want_target[N];
+    int want_guard[N];
+    start_case("stage_x_band");
+    c = step_cfg();
+    for (int core = 0; core < N; core++) c.actuator.pstate_target[core] = 3'(core % 8);
+    do_reset(c);
+    run_stage_x();
+    boundary();
+    ack_pending(3);
+    hold_pstates();
+    for (int core = 0; core < N; core++) begin
+      if (pcurrent[core] !== pstate_t'(core % 8))
+        fail($sformatf("core %0d at P-state %0d, expected %0d", core, pcurrent[core], core % 8));
+    end
+    for (int round = 0; round < 4; round++) begin
+      for (int core = 0; core < N; core++) begin
+        int p;
+        int present;
+        int draw;
+        int under;
+        rate_t rate;
+        p = core % 8;
+        present = (5 * core + round) % 16;
+        draw = 256 + 32 * slots_of(present, p);
+        under = core < 8;
+        if (under) rate = rate_t'(256 * slots_of(present, p));
+        else if (core < 24) rate = rate_t'(256 * slots_of(12, p));
+        else rate = '1;
+        if (round == 3) rate = '0;
+        if (under) est[core] = under_est(256, 4096 * 16, rate);
+        else est[core] = cut_est(256, 4096 * 16, rate, (core < 16 || core >= 24) ? BAND_HELD
+                                                                                  : BAND_FILLED);
+        case (round)
+          // budget and guaranteed portion at the present draw: a held or
+          // filled core keeps its level, an under core sits in its flat part
+          0: begin
+            alloc[core].budget = 20'(draw);
+            alloc[core].guaranteed = 20'(draw);
+            want_target[core] = under ? 0 : present;
+            want_guard[core] = under ? 0 : present;
+          end
+          // budget two level steps above the draw: two levels and no more,
+          // guaranteed portion one LSB under the draw: one level up
+          1: begin
+            alloc[core].budget = 20'(draw + 2 * 32 * (8 - p));
+            alloc[core].guaranteed = 20'(draw - 1);
+            want_target[core] = under ? 0 : imax(present - 2, 0);
+            want_guard[core] = (present < 15) ? present + 1 : 15;
+          end
+          // budget at the draw of level 1: only an under core that leaves
+          // slots of level 0 unused reaches level 0, guaranteed portion at
+          // the draw of level 0
+          2: begin
+            alloc[core].budget = 20'(256 + 32 * slots_of(1, p));
+            alloc[core].guaranteed = 20'(256 + 32 * slots_of(0, p));
+            want_target[core] = (under && present > 0) ? 0 : 1;
+            want_guard[core] = 0;
+          end
+          // rate 0 and budget at the leakage: an under core draws leakage
+          // only, a held or filled core still fills its slots
+          default: begin
+            alloc[core].budget = 20'd256;
+            alloc[core].guaranteed = 20'd255;
+            want_target[core] = under ? 0 : 15;
+            want_guard[core] = under ? 0 : 15;
+          end
+        endcase
+      end
+      run_stage_x();
+      for (int core = 0; core < N; core++) begin
+        if (target[core] !== level_t'(want_target[core]) ||
+            guard[core] !== level_t'(want_guard[core]))
+          fail($sformatf("round %0d core %0d band %0d target/guard %0d/%0d, expected %0d/%0d",
+                         round, core, est[core].band, target[core], guard[core],
+                         want_target[core], want_guard[core]));
+      end
+    end
+    end_case();
+  endtask
+
+  // Every core at level 15 and P-state 0 has 8 slots a cycle and windows of
+  // 600 cycles. Core 4 is stretched for 255 cycles inside a window, core 5 in
+  // the last cycle of a window, core 6 in the boundary cycle and core 7 from
+  // three cycles before a boundary to three after it.
+  task automatic case_avail_stretch();
+    longint want[N];
+    start_case("avail_stretch");
+    do_reset(default_cfg());
+    boundary();  // T0
+    tick(100);
+    droop[4].stretch = 1'b1;
+    tick(255);
+    droop[4].stretch = 1'b0;
+    tick(600 - 356 - 3);
+    droop[7].stretch = 1'b1;
+    tick(2);
+    droop[5].stretch = 1'b1;
+    tick();
+    droop[5].stretch = 1'b0;
+    droop[6].stretch = 1'b1;
+    boundary();  // T1 = T0 + 600
+    droop[6].stretch = 1'b0;
+    tick(3);
+    droop[7].stretch = 1'b0;
+    for (int core = 0; core < N; core++) want[core] = 8 * 600;
+    want[4] = 8 * (600 - 255);
+    want[5] = 8 * 599;
+    want[7] = 8 * 597;
+    for (int core = 0; core < N; core++) begin
+      if (avail[core] !== avail_t'(want[core]))
+        fail($sformatf("first window core %0d avail %0d, expected %0d", core, avail[core],
+                       want[core]));
+    end
+    tick(600 - 4);
+    boundary();  // T2 = T1 + 600
+    tick();
+    for (int core = 0; core < N; core++) want[core] = 8 * 600;
+    want[6] = 8 * 599;
+    want[7] = 8 * 596;
+    for (int core = 0; core < N; core++) begin
+      if (avail[core] !== avail_t'(want[core]))
+        fail($sformatf("second window core %0d avail %0d, expected %0d", core, avail[core],
+                       want[core]));
     end
     end_case();
   endtask
@@ -935,6 +1109,7 @@ module tb_hrt_actuator;
     for (int core = 0; core < N; core++) begin
       est[core].leak = 20'd256;
       est[core].dyn_full = 24'd4096 * 16;
+      est[core].dyn_slot = est[core].dyn_full;
       est[core].rate = RATE_FULL;
       alloc[core].budget = 20'hFFFFF;
       alloc[core].guaranteed = 20'(256 + 256 * (16 - (core % 16)));
@@ -1185,6 +1360,7 @@ module tb_hrt_actuator;
     for (int core = 0; core < N; core++) begin
       est[core].leak = '0;
       est[core].dyn_full = 24'd4096;
+      est[core].dyn_slot = est[core].dyn_full;
       est[core].rate = RATE_FULL;
       alloc[core].budget = 20'd100;
       alloc[core].guaranteed = 20'd100;
@@ -1258,9 +1434,7 @@ module tb_hrt_actuator;
       end
       if (phase == 3) begin
         for (int core = 0; core < N; core++) begin
-          est[core].leak = 20'($urandom_range(0, 2000));
-          est[core].dyn_full = 24'($urandom_range(0, 100000));
-          est[core].rate = random_rate();
+          est[core] = random_est(2000, 100000);
           alloc[core].budget = 20'($urandom_range(0, 5000));
           alloc[core].guaranteed = 20'($urandom_range(0, 2000));
         end
@@ -1280,6 +1454,7 @@ module tb_hrt_actuator;
       if ($urandom_range(0, 4999) == 0) critical = ~critical;
       for (int core = 0; core < N; core++) begin
         if ($urandom_range(0, 399) == 0) droop[core].throttle = ~droop[core].throttle;
+        if ($urandom_range(0, 149) == 0) droop[core].stretch = ~droop[core].stretch;
         if ($urandom_range(0, 2999) == 0) droop[core].fault = ~droop[core].fault;
         if ($urandom_range(0, 999) == 0)
           trip[core] = ($urandom_range(0, 1) == 0) ? 4'd0 : 4'($urandom_range(0, 15));
@@ -1317,6 +1492,8 @@ module tb_hrt_actuator;
     case_stage_x();
     case_demand_cap();
     case_stage_x_rate();
+    case_stage_x_band();
+    case_avail_stretch();
     case_pstate();
     case_step_up_levels();
     case_grant_at_step_up();
