@@ -395,6 +395,15 @@ Code  Name              Condition
                         limit less the margin (see below)
 ====  ================  ============================================================
 
+Code 8 reads ``CAP_TOL_SHIFT`` as well as the two ramp registers, and every
+commit is checked as a whole, so a commit that changes only the tolerance can
+be rejected. With ``RAMP_STEP`` at 96 and ``RAMP_HEADROOM`` at 1, for example,
+a shift of 3 passes and a shift of 1 is rejected, because its floor is
+32 x (1 + 1 + 4) = 192. The floor runs from 64 (headroom 0, shift 3 or above)
+to 768 (headroom 15, shift 0), so it always fits the 10 bits of ``RAMP_STEP``.
+The reset set has a floor of 96 against a step of 128. ``FILL_RUNS`` is not
+checked, because every value from 0 to 15 is legal.
+
 Rail feasibility
   Each enabled partition's ``PART_MIN`` is split equally over its n(p) cores,
   and each core's part is truncated to the power LSB,
@@ -1120,7 +1129,8 @@ part of a member, as a port of its own named after the field:
   own element of ``rail_current_limit`` (``current_limit_i``) and
   ``rail_nominal_voltage`` (``nominal_voltage_i``), which the rail model and
   the live-excess ranking read,
-- the commit check takes the ``sequencer`` member and the 22 fields it checks,
+- the commit check takes the ``sequencer`` member and the 23 fields it checks,
+  ``estimator.cap_tol_shift`` among them,
 - the monitor takes nothing from the active set.
 
 The window set copies ``sequencer.interval``, the ``model`` member,
@@ -1183,7 +1193,7 @@ Errors
 ``pslverr`` is returned in exactly these cases, with no effect on any
 register:
 
-- an address that is not in the register map (0x0014 to 0x00FF, 0x0684 to
+- an address that is not in the register map (0x0014 to 0x00FF, 0x0688 to
   0x07FF, the gaps of the status range, 0x0C00 to 0x0FFF and 0x2000 up)
 - a write to ``ID``, ``VERSION``, ``COMMIT_STATUS`` or a status register
 - a write to a shadow register or to ``COMMIT`` while a commit is pending
@@ -1278,6 +1288,10 @@ Steps           Work
 
 The check's own result is registered at the end of step 51 (cycle w + 52),
 and the commit state takes it at the end of w + 53, which gives R = w + 54.
+
+The field compares of codes 3 to 5 and 7 to 10, the floor of code 8 included,
+are formed from the shadow set in cycle w and registered with the start of
+the check, so the floor of code 8 adds no step to the check.
 
 The check takes the first failing reason in the order RESERVE, MIN_SUM, then
 codes 3 to 11. MIN_SUM is found by adding the enabled minimums to the reserve

@@ -28,7 +28,7 @@ module hrt_config
     output logic            [3:0] reject_code_o
 );
 
-  localparam int unsigned ShadowWords = ('h0684 - 'h0100) >> 2;
+  localparam int unsigned ShadowWords = ('h0688 - 'h0100) >> 2;
   localparam int unsigned ShadowIndexW = $clog2(ShadowWords);
 
   // SHADOW, ACTIVE AND WINDOW SETS
@@ -91,6 +91,7 @@ module hrt_config
       .part_cap_i            (shadow.partition.part_cap),
       .ramp_step_i           (shadow.ramp.ramp_step),
       .ramp_headroom_i       (shadow.ramp.ramp_headroom),
+      .cap_tol_shift_i       (shadow.estimator.cap_tol_shift),
       .done_o                (check_done),
       .code_o                (check_code)
   );

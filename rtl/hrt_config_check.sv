@@ -34,6 +34,7 @@ module hrt_config_check
     input  power_t         [NUM_PARTS-1:0]                 part_cap_i,
     input  logic           [   STEP_W-1:0]                 ramp_step_i,
     input  logic           [          3:0]                 ramp_headroom_i,
+    input  logic           [          2:0]                 cap_tol_shift_i,
     output logic                                           done_o,
     output logic           [          3:0]                 code_o
 );
@@ -160,7 +161,19 @@ module hrt_config_check
   end
 
   // FIELD CHECKS
+  // The step floor is kept in units of 32 sixteenths
+  localparam int unsigned StepUnitShift = 5;
+  localparam int unsigned StepUnitW = STEP_W - StepUnitShift;
+  localparam int unsigned BandShiftTop = 3;  // tolerances of 1/8 and finer add one unit
+
+  // Headroom 15, one unit and the widest band share
+  if ((1 << StepUnitW) <= 16 + (1 << BandShiftTop)) begin : g_step_floor_width
+    $error("hrt_config_check: the step floor does not fit RAMP_STEP");
+  end
+
   logic [ NUM_STAGES-1:0] wd_short;
+  logic [  StepUnitW-1:0] band_units;
+  logic [  StepUnitW-1:0] step_units;
   logic [     STEP_W-1:0] step_floor;
   logic [FieldChecks-1:0] field_bad;
 
@@ -169,8 +182,14 @@ module hrt_config_check
       wd_short[s] = sequencer_cfg_i.wd_limit[s] < WD_LIMIT_W'(WcLimit[s]);
     end
 
-    // 32 x (headroom + 1)
-    step_floor = {1'b0, ramp_headroom_i, 5'd0} + STEP_W'(32);
+    // 32 x (headroom + 1 + B)
+    if (cap_tol_shift_i < 3'(BandShiftTop)) begin
+      band_units = StepUnitW'(1) << (3'(BandShiftTop) - cap_tol_shift_i);
+    end else begin
+      band_units = StepUnitW'(1);
+    end
+    step_units = StepUnitW'(ramp_headroom_i) + StepUnitW'(1) + band_units;
+    step_floor = {step_units, StepUnitShift'(0)};
 
     // Bit i is reject code i + 3. MIN_CAP is found by the partition walk.
     // ISSUE_EVENT is four bits wide, so it can never exceed 15 and needs no
@@ -403,7 +422,7 @@ module hrt_config_check
       code_valid_max_i, fault_time_i, cal_gain_min_i, cal_gain_max_i, pl1_limit_i, pl2_limit_i,
       reserve_i, rail_current_limit_i, rail_nominal_voltage_i, rail_margin_i, temp_valid_min_i,
       temp_valid_max_i, core_part_i, part_enable_i, part_min_i, part_cap_i, ramp_step_i,
-      ramp_headroom_i
+      ramp_headroom_i, cap_tol_shift_i
   }));
 
   // Every core share against a plain division of the minimum by the count

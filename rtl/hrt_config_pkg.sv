@@ -28,6 +28,7 @@ package hrt_config_pkg;
     // 16 / (3 x 512) with 20 fraction bits, rounded
     settings.ramp.rate_scale            = 16'd10923;
     settings.estimator.cap_tol_shift    = 3'd3;
+    settings.estimator.fill_runs        = FILL_RUNS_W'(4);
     // Nominal die: each event's power in tenths of a watt at 0.85 V
     settings.estimator.blame_weight[0]  = 4'd11;
     settings.estimator.blame_weight[1]  = 4'd3;

@@ -4,7 +4,7 @@ module hrt_config_port
 #(
     parameter type apb_req_t = hrt_apb_req_t,
     parameter type apb_rsp_t = hrt_apb_rsp_t,
-    parameter int unsigned ShadowWords = 353,
+    parameter int unsigned ShadowWords = 354,
     parameter int unsigned ShadowIndexW = $clog2(ShadowWords)
 ) (
     input  logic                                   clk_i,

@@ -4,7 +4,7 @@ module hrt_config_regs
 #(
     parameter type cfg_t = hrt_cfg_t,
     parameter type win_t = hrt_win_t,
-    parameter int unsigned ShadowWords = 353,
+    parameter int unsigned ShadowWords = 354,
     parameter int unsigned IndexW = $clog2(ShadowWords)
 ) (
     input  logic                                   clk_i,

@@ -4,7 +4,7 @@ module hrt_config_shadow
 #(
     parameter type cfg_t = hrt_cfg_t,
     parameter cfg_t Reset = cfg_t'('0),
-    parameter int unsigned ShadowWords = 353,
+    parameter int unsigned ShadowWords = 354,
     parameter int unsigned IndexW = $clog2(ShadowWords)
 ) (
     input  logic                                   clk_i,
@@ -116,9 +116,10 @@ module hrt_config_shadow
   localparam int unsigned RailBiasShift = word_of('h0678);
   localparam int unsigned RailRise = word_of('h067C);
   localparam int unsigned CalSettle = word_of('h0680);
+  localparam int unsigned FillRuns = word_of('h0684);
 
-  if (CalSettle != ShadowWords - 1) begin : g_map_size_check
-    $error("hrt_config_regs: ShadowWords does not match the register map");
+  if (FillRuns != ShadowWords - 1) begin : g_map_size_check
+    $error("hrt_config_shadow: ShadowWords does not match the register map");
   end
 
   localparam int unsigned LeakEntries = LEAK_POINTS * LEAK_POINTS;
@@ -210,6 +211,9 @@ module hrt_config_shadow
       end
       if (hit(CapTolShift)) begin
         shadow.estimator.cap_tol_shift <= 3'(merge(32'(shadow.estimator.cap_tol_shift)));
+      end
+      if (hit(FillRuns)) begin
+        shadow.estimator.fill_runs <= FILL_RUNS_W'(merge(32'(shadow.estimator.fill_runs)));
       end
       for (int unsigned e = 0; e < LeakEntries; e++) begin
         if (hit(LeakTable + e)) begin
@@ -449,6 +453,7 @@ module hrt_config_shadow
     words_o[RateScale]   = 32'(shadow.ramp.rate_scale);
     words_o[IssueEvent]  = 32'(shadow.estimator.issue_event);
     words_o[CapTolShift] = 32'(shadow.estimator.cap_tol_shift);
+    words_o[FillRuns]    = 32'(shadow.estimator.fill_runs);
     for (int unsigned e = 0; e < LeakEntries; e++) begin
       words_o[LeakTable+e] = 32'(shadow.estimator.leak_table[e/LEAK_POINTS][e%LEAK_POINTS]);
     end

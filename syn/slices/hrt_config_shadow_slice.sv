@@ -2,7 +2,7 @@
 module hrt_config_shadow_slice
   import hrt_pkg::*;
 #(
-    localparam int unsigned ShadowWords = ('h0684 - 'h0100) >> 2,
+    localparam int unsigned ShadowWords = ('h0688 - 'h0100) >> 2,
     localparam int unsigned IndexW      = $clog2(ShadowWords)
 ) (
     input  logic                                       clk_i,

@@ -91,8 +91,9 @@ task automatic commit_draw_set(output ref_commit_set_t set);
 
   // Ramp step against the headroom
   set.ramp_headroom = $urandom_range(15);
-  set.ramp_step = commit_draw_floor(32 * (set.ramp_headroom + 1), (1 << STEP_W) - 1,
-                                    commit_draw_bad(8), 16);
+  set.cap_tol_shift = $urandom_range(7);
+  set.ramp_step = commit_draw_floor(int'(ref_step_floor(set.ramp_headroom, set.cap_tol_shift)),
+                                    (1 << STEP_W) - 1, commit_draw_bad(8), 16);
 
   // Rail limits well above the guaranteed power, except one rail that lands
   // on its guaranteed power or one current step below it
@@ -137,6 +138,7 @@ task automatic commit_write_set(input ref_commit_set_t set);
     reg_write(REG_PART_CAP + 16'(4 * p), set.part_cap[p]);
   end
   reg_write(REG_RAMP_HEADROOM, set.ramp_headroom);
+  reg_write(REG_CAP_TOL_SHIFT, set.cap_tol_shift);
   reg_write(REG_RAMP_STEP, set.ramp_step);
   for (int c = 0; c < NUM_CORES; c++) reg_write(REG_CORE_PART + 16'(4 * c), set.core_part[c]);
   for (int r = 0; r < NUM_RAILS; r++) begin

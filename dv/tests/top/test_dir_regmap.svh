@@ -183,6 +183,7 @@ function automatic void dir_build_regmap();
   dir_add("RAIL_BIAS_SHIFT", REG_RAIL_BIAS_SHIFT, 1, 3, 2);
   dir_add("RAIL_RISE", REG_RAIL_RISE, 1, 20, 6800);
   dir_add("CAL_SETTLE", REG_CAL_SETTLE, 1, 4, 5);
+  dir_add("FILL_RUNS", REG_FILL_RUNS, 1, 4, 4);
 endfunction
 
 // Status registers, which refuse writes

@@ -198,7 +198,7 @@ task automatic test_dir_pslverr();
       16'h0014,
       16'h0040,
       16'h00FC,
-      16'h0684,
+      16'h0688,
       16'h0700,
       16'h07FC,
       16'h0AB4,

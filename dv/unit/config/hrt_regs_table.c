@@ -81,6 +81,7 @@ int main(int argc, char **argv)
   RW(RATE_SCALE);
   RW(ISSUE_EVENT);
   RW(CAP_TOL_SHIFT);
+  RW(FILL_RUNS);
   for (unsigned e = 0; e < HRT_BLAME_WEIGHT_COUNT; e++) {
     reg("RW", "BLAME_WEIGHT", e, HRT_BLAME_WEIGHT_OFFSET + HRT_REG_STRIDE * e,
         HRT_BLAME_WEIGHT_RESET(e), HRT_BLAME_WEIGHT_MASK);

@@ -282,6 +282,7 @@ module tb_hrt_config;
       "RATE_SCALE": return 32'(c.ramp.rate_scale);
       "ISSUE_EVENT": return 32'(c.estimator.issue_event);
       "CAP_TOL_SHIFT": return 32'(c.estimator.cap_tol_shift);
+      "FILL_RUNS": return 32'(c.estimator.fill_runs);
       "BLAME_WEIGHT": return 32'(c.estimator.blame_weight[i]);
       "LEAK_TABLE": return 32'(c.estimator.leak_table[i/8][i%8]);
       "LEAK_V_BASE": return 32'(c.estimator.leak_v_base);
@@ -431,6 +432,8 @@ module tb_hrt_config;
     bit min_cap = 0;
     bit watchdog_short = 0;
     int unsigned worst[NUM_STAGES] = '{90, 16, 12, 200, 36, 72};
+    int unsigned tolerance_shift = value("CAP_TOL_SHIFT");
+    int unsigned band_share = (tolerance_shift < 3) ? (1 << (3 - tolerance_shift)) : 1;
     for (int p = 0; p < NUM_PARTS; p++) begin
       if (enable[p]) begin
         min_sum += value("PART_MIN", p);
@@ -447,7 +450,7 @@ module tb_hrt_config;
     if (value("DROOP_HOLD") < 8) return 5;
     if (min_cap) return 6;
     if (value("FAULT_TIME") <= value("DROOP_HOLD")) return 7;
-    if (value("RAMP_STEP") < 32 * (value("RAMP_HEADROOM") + 1)) return 8;
+    if (value("RAMP_STEP") < 32 * (value("RAMP_HEADROOM") + 1 + band_share)) return 8;
     if (watchdog_short) return 9;
     if (value(
             "CODE_VALID_MIN"
@@ -1034,6 +1037,7 @@ module tb_hrt_config;
         16'h00FC,
         16'h0700,
         16'h07FC,
+        16'h0688,
         16'h0AB4,
         16'h0ABC,
         16'h0B28,
@@ -1418,10 +1422,11 @@ module tb_hrt_config;
         expected = 7;
         set_reg("FAULT_TIME", 0, 255);
       end
+      // Headroom 2 at the reset tolerance puts the floor at 128
       12, 13: begin
         what = (k == 12) ? "step" : "step_equal";
         expected = (k == 12) ? 8 : 0;
-        set_reg("RAMP_HEADROOM", 0, 3);
+        set_reg("RAMP_HEADROOM", 0, 2);
         set_reg("RAMP_STEP", 0, (k == 12) ? 127 : 128);
       end
       14, 15, 16, 17, 18, 19: begin
@@ -1567,7 +1572,7 @@ module tb_hrt_config;
       int unsigned changes = $urandom_range(3, 1);
       for (int k = 0; k < changes; k++) begin
         case ($urandom_range(
-            15
+            17
         ))
           0: set_reg("INTERVAL", 0, $urandom_range(520, 500));
           1: set_reg("DROOP_TH2", 0, $urandom_range(100, 90));
@@ -1584,7 +1589,9 @@ module tb_hrt_config;
           12: set_reg("CORE_PART", $urandom_range(31), $urandom_range(7));
           13: set_reg("RAIL_CURRENT_LIMIT", $urandom_range(3), $urandom_range(4000, 200));
           14: set_reg("RAIL_MARGIN", 0, $urandom_range(400));
-          default: set_reg("TEMP_VALID_MAX", 0, $urandom_range(20, 10));
+          15: set_reg("TEMP_VALID_MAX", 0, $urandom_range(20, 10));
+          16: set_reg("CAP_TOL_SHIFT", 0, $urandom_range(7));
+          default: set_reg("RAMP_HEADROOM", 0, $urandom_range(3));
         endcase
       end
       begin
@@ -1596,6 +1603,105 @@ module tb_hrt_config;
     end
     result("reject_codes", $sformatf(
            "directed codes 1 to 11 and priority, %0d random commits", random_runs));
+  endtask
+
+  // Code 8 at its floor and one below it, for every band share and both ends
+  // of the headroom. The floors are worked out by hand from the rejection
+  // table, so they also check the bench's own rule.
+  task automatic case_step_floor();
+    int unsigned tolerance_shifts[6] = '{7, 4, 3, 2, 1, 0};
+    int unsigned floor_headroom_0[6] = '{64, 64, 64, 96, 160, 288};
+    int unsigned floor_headroom_15[6] = '{544, 544, 544, 576, 640, 768};
+    int unsigned commits = 0;
+    int unsigned code;
+
+    for (int t = 0; t < 6; t++) begin
+      for (int h = 0; h < 2; h++) begin
+        int unsigned headroom = (h == 0) ? 0 : 15;
+        int unsigned bound = (h == 0) ? floor_headroom_0[t] : floor_headroom_15[t];
+        for (int below = 0; below < 2; below++) begin
+          set_reg("CAP_TOL_SHIFT", 0, tolerance_shifts[t]);
+          set_reg("RAMP_HEADROOM", 0, headroom);
+          set_reg("RAMP_STEP", 0, bound - below);
+          reject_case($sformatf("step_floor shift %0d headroom %0d step %0d",
+                                tolerance_shifts[t], headroom, bound - below), below ? 8 : 0);
+          commits++;
+        end
+      end
+    end
+
+    // A commit that moves only the tolerance is checked again. Step 96 with
+    // headroom 1 passes at shift 3 and is below 32 x (1 + 1 + 4) at shift 1.
+    set_reg("RAMP_STEP", 0, 96);
+    commit_and_follow(code, "step_floor step 96 at shift 3");
+    if (code != 0) fail($sformatf("step 96 at shift 3 gave code %0d", code));
+    set_reg("CAP_TOL_SHIFT", 0, 1);
+    commit_and_follow(code, "step_floor shift 3 to 1 alone");
+    if (code != 8) fail($sformatf("shift 1 with step 96 gave code %0d", code));
+    else last_reject_code = code;
+    @(posedge clk iff seq.t0);
+    @(posedge clk);
+    if (cfg.estimator.cap_tol_shift !== 3'd3 || cfg.ramp.ramp_step !== STEP_W'(96)) begin
+      fail($sformatf("active shift %0d step %0d after the rejected commit",
+                     cfg.estimator.cap_tol_shift, cfg.ramp.ramp_step));
+    end
+    restore_shadows();
+    commit_and_follow(code, "step_floor restore");
+    result("step_floor", $sformatf(
+           "%0d commits at and below the code 8 floor, tolerance-only commit rejected",
+           commits + 2));
+  endtask
+
+  // FILL_RUNS takes 0 to 15 with no rejection, copies at the commit and is
+  // frozen while a commit is pending
+  task automatic case_fill_runs();
+    logic        [31:0] data;
+    logic               err;
+    int unsigned        code;
+    int unsigned        runs[2] = '{0, 15};
+
+    foreach (runs[i]) begin
+      set_reg("FILL_RUNS", 0, runs[i]);
+      commit_and_follow(code, $sformatf("fill_runs %0d", runs[i]));
+      if (code != 0) fail($sformatf("FILL_RUNS %0d gave code %0d", runs[i], code));
+      if (cfg.estimator.fill_runs !== FILL_RUNS_W'(runs[i])) begin
+        fail($sformatf("active FILL_RUNS %0d, committed %0d", cfg.estimator.fill_runs, runs[i]));
+      end
+    end
+
+    // Refused while an accepted commit waits for its boundary
+    @(posedge clk iff seq.t0);
+    set_reg("FILL_RUNS", 0, 6);
+    apb_write(offset_of("COMMIT"), 1, 4'hF, err);
+    if (err) fail("COMMIT refused");
+    apb_write(offset_of("FILL_RUNS"), 2, 4'hF, err);
+    if (!err) fail("FILL_RUNS written while pending");
+    apb_read(offset_of("FILL_RUNS"), data, err);
+    if (err || data !== 6) fail($sformatf("FILL_RUNS read %0d while pending", data));
+    @(posedge clk iff commit_applied);
+    snapshot_new = model;
+    if (cfg.estimator.fill_runs !== FILL_RUNS_W'(6)) begin
+      fail($sformatf("active FILL_RUNS %0d after the pending commit", cfg.estimator.fill_runs));
+    end
+
+    // A rejected commit leaves the active value alone
+    set_reg("FILL_RUNS", 0, 9);
+    set_reg("DROOP_HOLD", 0, 7);
+    commit_and_follow(code, "fill_runs with a rejected set");
+    if (code != 5) fail($sformatf("rejected set gave code %0d", code));
+    else last_reject_code = code;
+    @(posedge clk iff seq.t0);
+    @(posedge clk);
+    if (cfg.estimator.fill_runs !== FILL_RUNS_W'(6)) begin
+      fail($sformatf("active FILL_RUNS %0d after a rejected commit", cfg.estimator.fill_runs));
+    end
+    restore_shadows();
+    commit_and_follow(code, "fill_runs restore");
+    if (cfg.estimator.fill_runs !== FILL_RUNS_W'(4)) begin
+      fail($sformatf("active FILL_RUNS %0d after restoring the reset set",
+                     cfg.estimator.fill_runs));
+    end
+    result("fill_runs", "0 and 15 applied, refused while pending, kept over a reject");
   endtask
 
   task automatic case_shadow_frozen();
@@ -1979,6 +2085,8 @@ module tb_hrt_config;
     case_commit_late();
     case_commit_boundary();
     case_reject_codes();
+    case_step_floor();
+    case_fill_runs();
     case_shadow_frozen();
     case_seq_chain();
     case_seq_watchdog();
