@@ -25,6 +25,10 @@ module hrt_activity_estimator
     input  avail_t    [   NUM_CORES-1:0]                                avail_i,
     input  level_t    [   NUM_CORES-1:0]                                nonbudget_level_i,
     input  pstate_t   [   NUM_CORES-1:0]                                pstate_i,
+    input  level_t    [   NUM_CORES-1:0]                                slow_level_i,
+    input  logic                                                        grant_valid_i,
+    input  grant_t    [   NUM_CORES-1:0]                                grant_i,
+    input  logic      [             3:0]                                core_rate_limit_i,
     input  logic      [   NUM_RAILS-1:0][   VOLTAGE_W-1:0]              rail_voltage_i,
     input  temp_t     [NUM_HOTSPOTS-1:0]                                hotspot_temp_i,
     input  gain_t     [   NUM_RAILS-1:0]                                cal_gain_i,
@@ -37,6 +41,8 @@ module hrt_activity_estimator
 
   localparam int unsigned FactorW = 26;
   localparam int unsigned SlotsW = $clog2(AVAIL_UNIT) + 1;
+  localparam int unsigned CapSlotsW = SlotsW + 1;
+  localparam int unsigned StepSlotsW = 7;
   localparam int unsigned WalkSteps = CORES_PER_CLUSTER * NUM_EVENTS;
   localparam int unsigned WalkW = $clog2(WalkSteps);
 
@@ -67,6 +73,36 @@ module hrt_activity_estimator
     );
   end
 
+  // BOUNDARY CAP
+  // The slow level of the boundary cycle and the grant latched for that
+  // boundary, as the actuator takes them. A grant in the t0 cycle is latched
+  // for the next boundary, and a boundary with no grant since the previous
+  // one takes 0.
+  level_t [NUM_CORES-1:0] boundary_level;
+  grant_t [NUM_CORES-1:0] boundary_grant;
+  grant_t [NUM_CORES-1:0] pending_grant;
+  logic                   pending_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boundary_level <= '0;
+      boundary_grant <= '0;
+      pending_grant  <= '0;
+      pending_valid  <= 1'b0;
+    end else begin
+      if (seq_i.t0) begin
+        boundary_level <= slow_level_i;
+        boundary_grant <= pending_valid ? pending_grant : '0;
+        pending_valid  <= grant_valid_i;
+      end else if (grant_valid_i) begin
+        pending_valid <= 1'b1;
+      end
+      if (grant_valid_i) begin
+        pending_grant <= grant_i;
+      end
+    end
+  end
+
   // STAGE CONTROL
   est_state_e                         state;
   logic                               start;
@@ -82,6 +118,7 @@ module hrt_activity_estimator
   logic       [  CORE_IDX_W-1:0]      result_index;
   power_t                             result_estimate;
   dpower_t                            result_dyn_full;
+  dpower_t                            result_dyn_slot;
   power_t                             result_demand;
 
   assign start  = seq_i.start[STAGE_ESTIMATE] & ~seq_i.abort;
@@ -122,11 +159,13 @@ module hrt_activity_estimator
   // SAMPLED INPUTS
   // Rail and hotspot figures move during the stage, so they are taken once
   // at start and every cluster sees the same snapshot.
-  logic    [NUM_CLUSTERS-1:0][VOLTAGE_W-1:0] cluster_voltage;
-  temp_t   [NUM_CLUSTERS-1:0]                cluster_temp;
-  gain_t   [NUM_CLUSTERS-1:0]                cluster_gain;
-  spower_t [NUM_CLUSTERS-1:0]                cluster_offset;
-  logic    [   NUM_CORES-1:0][   SlotsW-1:0] slots;
+  logic    [NUM_CLUSTERS-1:0][ VOLTAGE_W-1:0] cluster_voltage;
+  temp_t   [NUM_CLUSTERS-1:0]                 cluster_temp;
+  gain_t   [NUM_CLUSTERS-1:0]                 cluster_gain;
+  spower_t [NUM_CLUSTERS-1:0]                 cluster_offset;
+  logic    [   NUM_CORES-1:0][    SlotsW-1:0] slots;
+  logic    [   NUM_CORES-1:0][ CapSlotsW-1:0] cap_slots;
+  logic    [   NUM_CORES-1:0][StepSlotsW-1:0] step_slots;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -135,6 +174,8 @@ module hrt_activity_estimator
       cluster_gain    <= '0;
       cluster_offset  <= '0;
       slots           <= '0;
+      cap_slots       <= '0;
+      step_slots      <= '0;
     end else if (start) begin
       for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
         cluster_voltage[cluster] <= rail_voltage_i[cluster / CLUSTERS_PER_RAIL];
@@ -145,6 +186,11 @@ module hrt_activity_estimator
       for (int core = 0; core < NUM_CORES; core++) begin
         slots[core] <= SlotsW'(CAP_FULL - nonbudget_level_i[core])
                        * SlotsW'(PSTATE_STEPS - pstate_i[core]);
+        cap_slots[core] <= CapSlotsW'(SlotsW'(CAP_FULL - boundary_level[core])
+                                      * SlotsW'(PSTATE_STEPS - pstate_i[core]))
+                           + CapSlotsW'(boundary_grant[core]);
+        step_slots[core] <= StepSlotsW'(core_rate_limit_i)
+                            * StepSlotsW'(PSTATE_STEPS - pstate_i[core]);
       end
     end
   end
@@ -188,12 +234,16 @@ module hrt_activity_estimator
 
   // CLUSTER PIPELINES
   // The rate each core showed at the last finished stage is its remembered
-  // rate, so est_o holds that state and no other copy is kept.
-  logic  [NUM_CORES-1:0]              cap_limited;
-  logic  [NUM_CORES-1:0][FactorW-1:0] factor;
-  logic  [NUM_CORES-1:0]              factor_ready;
-  rate_t [NUM_CORES-1:0]              rate;
-  rate_t [NUM_CORES-1:0]              rate_memory;
+  // rate, so est_o holds that state and no other copy is kept. The run count
+  // is kept here and written with est_o.
+  band_e [NUM_CORES-1:0]                  band;
+  logic  [NUM_CORES-1:0][    FactorW-1:0] factor;
+  logic  [NUM_CORES-1:0][    FactorW-1:0] slot_factor;
+  logic  [NUM_CORES-1:0]                  factor_ready;
+  rate_t [NUM_CORES-1:0]                  rate;
+  rate_t [NUM_CORES-1:0]                  rate_memory;
+  logic  [NUM_CORES-1:0][FILL_RUNS_W-1:0] runs;
+  logic  [NUM_CORES-1:0][FILL_RUNS_W-1:0] runs_next;
 
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
@@ -205,7 +255,9 @@ module hrt_activity_estimator
     localparam int unsigned Base = cluster * CORES_PER_CLUSTER;
 
     hrt_estimator_scale #(
-        .FACTOR_W(FactorW)
+        .FACTOR_W    (FactorW),
+        .CAP_SLOTS_W (CapSlotsW),
+        .STEP_SLOTS_W(StepSlotsW)
     ) u_scale (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -214,13 +266,19 @@ module hrt_activity_estimator
         .interval_i   (win_interval_i),
         .rate_scale_i (win_rate_scale_i),
         .tol_shift_i  (cfg_i.cap_tol_shift),
+        .fill_runs_i  (cfg_i.fill_runs),
         .gain_i       (cluster_gain[cluster]),
         .avail_i      (avail_i[Base+:CORES_PER_CLUSTER]),
         .issued_i     (issued_window[Base+:CORES_PER_CLUSTER]),
         .memory_i     (rate_memory[Base+:CORES_PER_CLUSTER]),
-        .cap_limited_o(cap_limited[Base+:CORES_PER_CLUSTER]),
+        .runs_i       (runs[Base+:CORES_PER_CLUSTER]),
+        .cap_i        (cap_slots[Base+:CORES_PER_CLUSTER]),
+        .step_i       (step_slots[Base+:CORES_PER_CLUSTER]),
+        .band_o       (band[Base+:CORES_PER_CLUSTER]),
         .factor_o     (factor[Base+:CORES_PER_CLUSTER]),
+        .slot_factor_o(slot_factor[Base+:CORES_PER_CLUSTER]),
         .rate_o       (rate[Base+:CORES_PER_CLUSTER]),
+        .runs_o       (runs_next[Base+:CORES_PER_CLUSTER]),
         .ready_o      (factor_ready[Base+:CORES_PER_CLUSTER])
     );
 
@@ -259,6 +317,7 @@ module hrt_activity_estimator
       .leak_cal_i     (leak_cal),
       .leak_ready_i   (leak_ready),
       .factor_i       (factor),
+      .slot_factor_i  (slot_factor),
       .factor_ready_i (factor_ready),
       .rate_i         (rate),
       .slots_i        (slots),
@@ -266,6 +325,7 @@ module hrt_activity_estimator
       .result_index_o (result_index),
       .estimate_o     (result_estimate),
       .dyn_full_o     (result_dyn_full),
+      .dyn_slot_o     (result_dyn_slot),
       .demand_o       (result_demand)
   );
 
@@ -277,6 +337,7 @@ module hrt_activity_estimator
   typedef struct packed {
     power_t  estimate;
     dpower_t dyn_full;
+    dpower_t dyn_slot;
     power_t  demand;
   } staged_t;
 
@@ -289,6 +350,7 @@ module hrt_activity_estimator
       staged[result_index] <= '{
           estimate: result_estimate,
           dyn_full: result_dyn_full,
+          dyn_slot: result_dyn_slot,
           demand: result_demand
       };
     end
@@ -301,19 +363,22 @@ module hrt_activity_estimator
         est_o[core]      <= '0;
         est_o[core].rate <= RATE_FULL;
       end
+      runs   <= '0;
       done_o <= 1'b0;
     end else begin
       done_o <= 1'b0;
       if (state == EstCommit && !flush) begin
         for (int core = 0; core < NUM_CORES; core++) begin
-          est_o[core].estimate    <= staged[core].estimate;
-          est_o[core].dyn_full    <= staged[core].dyn_full;
-          est_o[core].demand      <= staged[core].demand;
-          est_o[core].leak        <= leak_cal[core/CORES_PER_CLUSTER];
-          est_o[core].issued      <= issued_window[core];
-          est_o[core].cap_limited <= cap_limited[core];
-          est_o[core].rate        <= rate[core];
+          est_o[core].estimate <= staged[core].estimate;
+          est_o[core].dyn_full <= staged[core].dyn_full;
+          est_o[core].dyn_slot <= staged[core].dyn_slot;
+          est_o[core].demand   <= staged[core].demand;
+          est_o[core].leak     <= leak_cal[core/CORES_PER_CLUSTER];
+          est_o[core].issued   <= issued_window[core];
+          est_o[core].band     <= band[core];
+          est_o[core].rate     <= rate[core];
         end
+        runs   <= runs_next;
         done_o <= 1'b1;
       end
     end
@@ -345,6 +410,25 @@ module hrt_activity_estimator
   // STABLE WINDOW
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state != EstIdle && seq_i.t0 |-> seq_i.abort);
+
+  // REMEMBERED STATE
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_state_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      est_o[core].rate >= rate_t'(1 << RATE_FRAC) && est_o[core].rate <= RATE_FULL);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      est_o[core].band inside {BAND_UNDER, BAND_HELD, BAND_FILLED});
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      runs[core] < FILL_RUNS_W'(2 ** FILL_RUNS_W - 1));
+
+    // A run count only survives a filled window
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      runs[core] != '0 |-> est_o[core].band == BAND_FILLED);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cap_slots[core] <= CapSlotsW'(AVAIL_UNIT + 2 ** GRANT_W - 1));
+  end
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Layout slice, not product RTL: one estimator cluster (counters, slot ratios, MAC) wired as in hrt_activity_estimator.
+// Layout slice, not product RTL: one estimator cluster (counters, ratio lanes, MAC) wired as in hrt_activity_estimator.
 module hrt_estimator_cluster_slice
   import hrt_pkg::*;
 (
@@ -13,9 +13,13 @@ module hrt_estimator_cluster_slice
     input  interval_t                                                            interval_i,
     input  logic        [     RATE_SCALE_W-1:0]                                  rate_scale_i,
     input  logic        [                  2:0]                                  tol_shift_i,
+    input  logic        [      FILL_RUNS_W-1:0]                                  fill_runs_i,
     input  gain_t                                                                gain_i,
     input  avail_t      [CORES_PER_CLUSTER-1:0]                                  avail_i,
     input  rate_t       [CORES_PER_CLUSTER-1:0]                                  memory_i,
+    input  logic        [CORES_PER_CLUSTER-1:0][   FILL_RUNS_W-1:0]              runs_i,
+    input  logic        [CORES_PER_CLUSTER-1:0][               8:0]              cap_i,
+    input  logic        [CORES_PER_CLUSTER-1:0][               6:0]              step_i,
     input  logic                                                                 walk_valid_i,
     input  logic        [                  1:0]                                  walk_core_i,
     input  logic        [      EVENT_IDX_W-1:0]                                  walk_event_i,
@@ -26,9 +30,11 @@ module hrt_estimator_cluster_slice
     output count_t      [CORES_PER_CLUSTER-1:0]                                  issue_live_o,
     output logic        [CORES_PER_CLUSTER-1:0][    ACTIVITY_W-1:0]              activity_o,
     output count_t      [CORES_PER_CLUSTER-1:0]                                  issued_window_o,
-    output logic        [CORES_PER_CLUSTER-1:0]                                  cap_limited_o,
+    output band_e       [CORES_PER_CLUSTER-1:0]                                  band_o,
     output logic        [CORES_PER_CLUSTER-1:0][              25:0]              factor_o,
+    output logic        [CORES_PER_CLUSTER-1:0][              25:0]              slot_factor_o,
     output rate_t       [CORES_PER_CLUSTER-1:0]                                  rate_o,
+    output logic        [CORES_PER_CLUSTER-1:0][   FILL_RUNS_W-1:0]              runs_o,
     output logic        [CORES_PER_CLUSTER-1:0]                                  factor_ready_o,
     output logic                                                                 result_valid_o,
     output logic        [                  1:0]                                  result_core_o,
@@ -51,7 +57,9 @@ module hrt_estimator_cluster_slice
   );
 
   hrt_estimator_scale #(
-      .FACTOR_W(26)
+      .FACTOR_W    (26),
+      .CAP_SLOTS_W (9),
+      .STEP_SLOTS_W(7)
   ) u_scale (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -60,13 +68,19 @@ module hrt_estimator_cluster_slice
       .interval_i   (interval_i),
       .rate_scale_i (rate_scale_i),
       .tol_shift_i  (tol_shift_i),
+      .fill_runs_i  (fill_runs_i),
       .gain_i       (gain_i),
       .avail_i      (avail_i),
       .issued_i     (issued_window_o),
       .memory_i     (memory_i),
-      .cap_limited_o(cap_limited_o),
+      .runs_i       (runs_i),
+      .cap_i        (cap_i),
+      .step_i       (step_i),
+      .band_o       (band_o),
       .factor_o     (factor_o),
+      .slot_factor_o(slot_factor_o),
       .rate_o       (rate_o),
+      .runs_o       (runs_o),
       .ready_o      (factor_ready_o)
   );
 

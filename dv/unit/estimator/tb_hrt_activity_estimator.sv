@@ -17,6 +17,10 @@ module tb_hrt_activity_estimator;
   avail_t        [   NUM_CORES-1:0]                              avail;
   level_t        [   NUM_CORES-1:0]                              nonbudget;
   pstate_t       [   NUM_CORES-1:0]                              pstate;
+  level_t        [   NUM_CORES-1:0]                              slow_level;
+  logic                                                          grant_valid;
+  grant_t        [   NUM_CORES-1:0]                              grant;
+  logic          [             3:0]                              core_rate_limit;
   logic          [   NUM_RAILS-1:0][ VOLTAGE_W-1:0]              rail_voltage;
   temp_t         [NUM_HOTSPOTS-1:0]                              hotspot_temp;
   gain_t         [   NUM_RAILS-1:0]                              est_gain;
@@ -43,6 +47,10 @@ module tb_hrt_activity_estimator;
       .avail_i          (avail),
       .nonbudget_level_i(nonbudget),
       .pstate_i         (pstate),
+      .slow_level_i     (slow_level),
+      .grant_valid_i    (grant_valid),
+      .grant_i          (grant),
+      .core_rate_limit_i(core_rate_limit),
       .rail_voltage_i   (rail_voltage),
       .hotspot_temp_i   (hotspot_temp),
       .cal_gain_i       (est_gain),
@@ -137,6 +145,12 @@ module tb_hrt_activity_estimator;
     gain_t       gain[NUM_RAILS];
     spower_t     offset[NUM_RAILS];
     int unsigned issue_event;
+    level_t      slow_level[NUM_CORES];          // at the boundary that ends the window
+    int          grant_at[2];                    // grant pulses, cycle in the window or -1
+    grant_t      grant[NUM_CORES];               // values of the last pulse
+    int unsigned rate_limit;                     // CORE_RATE_LIMIT during the window's stage E
+    bit          granted;                        // a pulse was driven in the window
+    grant_t      grant_taken[NUM_CORES];
   } window_t;
 
   window_t current;
@@ -160,12 +174,18 @@ module tb_hrt_activity_estimator;
   real         max_leak_error;
   real         max_demand_ratio;
   real         max_full_ratio;
+  real         max_slot_ratio;
   int          saturated_features;
   int          zero_dynamic;
-  int          cap_limited_seen;
+  int          band_seen                                                    [3];
   int          rate_issue_seen;
   int          rate_kept_seen;
-  int          rate_full_seen;
+  int          rate_cap_seen;
+  int          rate_run_seen;
+  int          run_grow_seen;
+  int          slot_path_seen;
+  int          full_path_seen;
+  int          slot_saturated_seen;
   int          rate_floor_seen;
   int          rate_top_seen;
   int          reach_cut_seen;
@@ -248,20 +268,31 @@ module tb_hrt_activity_estimator;
     return clip(total, 0.0, DynMaxW);
   endfunction
 
-  function automatic bit model_cap_limited(input longint unsigned slots,
-                                           input longint unsigned issued, input int unsigned shift);
+  // Fill band from the thresholds 1 - 2t and 1 - t/2, each truncated toward
+  // the core, in 1/384 of an instruction
+  function automatic band_e model_band(input longint unsigned slots, input longint unsigned issued,
+                                       input int unsigned shift);
     longint unsigned triple;
-    if (slots == 0) return 1'b0;
+    longint          under_threshold;
+    if (slots == 0) return BAND_HELD;
     triple = 3 * slots;
-    return 128 * issued >= triple - (triple >> shift);
+    if (128 * issued >= triple - (triple >> (shift + 1))) return BAND_FILLED;
+    under_threshold = longint'(triple) - 2 * longint'(triple >> shift);
+    if (under_threshold > 0 && 128 * longint'(issued) < under_threshold) return BAND_UNDER;
+    return BAND_HELD;
   endfunction
 
-  // REMEMBERED RATES
-  // The rate of every core at the last finished stage E, 128.0 after reset.
+  // REMEMBERED RATES AND RUN COUNTS
+  // The rate and filled run of every core at the last finished stage E,
+  // 128.0 and 0 after reset
   longint unsigned memory_model[NUM_CORES];
+  int unsigned     runs_model  [NUM_CORES];
 
   function automatic void reset_memory();
-    for (int core = 0; core < NUM_CORES; core++) memory_model[core] = longint'(RATE_FULL);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      memory_model[core] = longint'(RATE_FULL);
+      runs_model[core]   = 0;
+    end
   endfunction
 
   // Issue rate in 1/128 of peak with 8 fraction bits, unrounded, held to the
@@ -279,9 +310,25 @@ module tb_hrt_activity_estimator;
     return rounded;
   endfunction
 
+  // Filled cap and rate step of a core, in the rate format
+  function automatic longint unsigned cap_rate(input window_t w, input int core);
+    longint unsigned granted;
+    granted = w.granted ? longint'(w.grant_taken[core]) : 0;
+    return 256 * ((16 - longint'(w.slow_level[core])) * (8 - longint'(w.pstate[core])) + granted);
+  endfunction
+
+  function automatic longint unsigned step_rate(input window_t w, input int core);
+    return 256 * longint'(w.rate_limit) * (8 - longint'(w.pstate[core]));
+  endfunction
+
+  function automatic longint unsigned min_full(input longint unsigned rate);
+    return (rate > 32768) ? 32768 : rate;
+  endfunction
+
   // COMPARE ONE STAGE E RESULT
   task automatic check_estimates(input window_t w);
     longint unsigned memory_next[NUM_CORES];
+    int unsigned     runs_next  [NUM_CORES];
     for (int core = 0; core < NUM_CORES; core++) begin
       int cluster;
       int rail;
@@ -293,16 +340,25 @@ module tb_hrt_activity_estimator;
       real leak_cal;
       real dyn_cal;
       real dyn_full;
+      real dyn_slot;
+      real slot_ratio;
+      real reach_full;
+      real reach_slot;
       real demand;
       real got;
       real tolerance;
       real rate_ran;
-      real reach;
-      bit cap;
-      bit cap_high;
+      band_e band;
       longint unsigned issued;
       longint unsigned rate;
+      longint unsigned cap;
+      longint unsigned step;
+      longint unsigned memory;
       longint unsigned slots_nb;
+      longint unsigned runs_needed;
+      longint unsigned full_exact;
+      longint unsigned slot_exact;
+      longint unsigned demand_exact;
 
       cluster = core / 4;
       rail = core / 8;
@@ -313,37 +369,68 @@ module tb_hrt_activity_estimator;
       leak_cal = clip(gain * leak + real'(w.offset[rail]) * PowerLsb / 8.0, 0.0, PowerMaxW);
       dyn_cal = gain * dynamic;
       issued = counted(w.target[core][w.issue_event]);
-      cap = model_cap_limited(w.slots[core], issued, cfg.estimator.cap_tol_shift);
+      band = model_band(w.slots[core], issued, cfg.estimator.cap_tol_shift);
 
-      // Demand rate and remembered rate, exact
-      cap_high = 256 * longint'(w.slots[core]) >= memory_model[core] * longint'(w.coeffs.interval);
-      if (!cap) rate = issue_rate_int(issued, w.coeffs);
-      else if (cap_high) rate = longint'(RATE_FULL);
-      else rate = memory_model[core];
+      // Demand rate and run count, exact
+      memory = memory_model[core];
+      cap = cap_rate(w, core);
+      step = step_rate(w, core);
+      runs_needed = (cfg.estimator.fill_runs == 0) ? 1 : longint'(cfg.estimator.fill_runs);
+      runs_next[core] = 0;
+      case (band)
+        BAND_UNDER: begin
+          rate = issue_rate_int(issued, w.coeffs);
+          rate_issue_seen++;
+        end
+        BAND_FILLED: begin
+          if (cap >= memory) begin
+            rate = min_full(cap + step);
+            rate_cap_seen++;
+          end else if (longint'(runs_model[core]) + 1 >= runs_needed) begin
+            rate = min_full(memory + step);
+            rate_run_seen++;
+          end else begin
+            rate = memory;
+            runs_next[core] = (runs_model[core] + 1 > 15) ? 15 : runs_model[core] + 1;
+            run_grow_seen++;
+          end
+        end
+        default: begin
+          rate = memory;
+          rate_kept_seen++;
+        end
+      endcase
       memory_next[core] = rate;
 
-      // Full rate over the issue rate, and reach at the non-budget level and
-      // P-state
+      // Full rate over the issue rate and over the available slots a cycle
       rate_ran = issue_rate_real(issued, w.coeffs);
-      dyn_full = dyn_cal * 32768.0 / rate_ran;
-      dyn_full = clip(dyn_full, 0.0, DynMaxW);
-      slots_nb = longint'(16 - w.nonbudget[core]) * longint'(8 - w.pstate[core]);
-      reach = cap ? real'(rate) : rate_ran;
-      if (reach > 256.0 * real'(slots_nb)) begin
-        reach = 256.0 * real'(slots_nb);
-        reach_cut_seen++;
+      dyn_full = clip(dyn_cal * 32768.0 / rate_ran, 0.0, DynMaxW);
+      slot_ratio = 0.0;
+      dyn_slot = dyn_full;
+      if (band != BAND_UNDER && w.slots[core] != 0) begin
+        slot_ratio = 128.0 * real'(w.coeffs.interval) / real'(w.slots[core]);
+        if (slot_ratio > 16777215.0 / 65536.0) begin
+          slot_ratio = 16777215.0 / 65536.0;
+          slot_saturated_seen++;
+        end
+        dyn_slot = clip(dyn_cal * slot_ratio, 0.0, DynMaxW);
       end
-      demand = clip(leak_cal + dyn_full * reach / 32768.0, 0.0, PowerMaxW);
 
-      if (!cap) rate_issue_seen++;
-      else if (cap_high) rate_full_seen++;
-      else rate_kept_seen++;
-      if (!cap && real'(issued) * real'(w.coeffs.rate_scale) / 512.0 < 256.0) rate_floor_seen++;
-      if (!cap && real'(issued) * real'(w.coeffs.rate_scale) / 512.0 > 32768.0) rate_top_seen++;
+      // Demand, the lower of the two reaches at the non-budget level
+      slots_nb = longint'(16 - w.nonbudget[core]) * longint'(8 - w.pstate[core]);
+      reach_full = dyn_full * real'(rate);
+      reach_slot = dyn_slot * 256.0 * real'(slots_nb);
+      demand = clip(leak_cal + ((reach_full < reach_slot) ? reach_full : reach_slot) / 32768.0, 0.0,
+                    PowerMaxW);
+      if (reach_slot < reach_full) reach_cut_seen++;
+
+      // The issue rate limits reach every band through the full-rate ratio
+      if (real'(issued) * real'(w.coeffs.rate_scale) / 512.0 < 256.0) rate_floor_seen++;
+      if (real'(issued) * real'(w.coeffs.rate_scale) / 512.0 > 32768.0) rate_top_seen++;
 
       saturated_features += saturated;
       if (dynamic == 0.0) zero_dynamic++;
-      if (cap) cap_limited_seen++;
+      band_seen[int'(band)]++;
       checked_cores++;
 
       got = real'(est[core].estimate) * PowerLsb;
@@ -369,33 +456,47 @@ module tb_hrt_activity_estimator;
               issued
               ));
       end
-      if (est[core].cap_limited != cap) begin
+      if (est[core].band != band) begin
         error($sformatf(
-              "window %0d core %0d cap_limited %0b model %0b",
+              "window %0d core %0d band %s model %s (slots %0d issued %0d shift %0d)",
               window_index - 1,
               core,
-              est[core].cap_limited,
-              cap
+              est[core].band.name(),
+              band.name(),
+              w.slots[core],
+              issued,
+              cfg.estimator.cap_tol_shift
               ));
       end
       if (longint'(est[core].rate) != rate) begin
         error($sformatf(
-              "window %0d core %0d rate %0d model %0d (cap %0b memory %0d slots %0d issued %0d)",
+              "window %0d core %0d rate %0d model %0d (band %s memory %0d cap %0d step %0d runs %0d)",
               window_index - 1,
               core,
               est[core].rate,
               rate,
+              band.name(),
+              memory,
               cap,
-              memory_model[core],
-              w.slots[core],
-              issued
+              step,
+              runs_model[core]
+              ));
+      end
+      if (int'(u_estimator.runs[core]) != int'(runs_next[core])) begin
+        error($sformatf(
+              "window %0d core %0d run count %0d model %0d",
+              window_index - 1,
+              core,
+              u_estimator.runs[core],
+              runs_next[core]
               ));
       end
 
-      // The full-rate figures carry the estimate error times the slot ratio,
-      // so they are held to 1% of the model plus the output LSB.
+      // The full-rate and per-slot figures carry the estimate error times
+      // their ratios, so they are held to 1% of the model plus the output LSB
+      // and the rounding of the dynamic figure (2^-13 W) times the ratio.
       got = real'(est[core].dyn_full) * DynLsb;
-      tolerance = 0.01 * dyn_full + DynLsb;
+      tolerance = 0.01 * dyn_full + DynLsb + gain * 32768.0 / rate_ran / 8192.0;
       if (dyn_full > 0.5 && fabs(got - dyn_full) / dyn_full > max_full_ratio) begin
         max_full_ratio = fabs(got - dyn_full) / dyn_full;
       end
@@ -404,14 +505,65 @@ module tb_hrt_activity_estimator;
               "window %0d core %0d dyn_full %f model %f", window_index - 1, core, got, dyn_full));
       end
 
+      if (band == BAND_UNDER || w.slots[core] == 0) begin
+        if (est[core].dyn_slot != est[core].dyn_full) begin
+          error($sformatf(
+                "window %0d core %0d dyn_slot %0d differs from dyn_full %0d (band %s slots %0d)",
+                window_index - 1,
+                core,
+                est[core].dyn_slot,
+                est[core].dyn_full,
+                band.name(),
+                w.slots[core]
+                ));
+        end
+      end else begin
+        got = real'(est[core].dyn_slot) * DynLsb;
+        tolerance = 0.01 * dyn_slot + DynLsb + gain * slot_ratio / 8192.0;
+        if (dyn_slot > 0.5 && fabs(got - dyn_slot) / dyn_slot > max_slot_ratio) begin
+          max_slot_ratio = fabs(got - dyn_slot) / dyn_slot;
+        end
+        if (generator != GenFullRange && fabs(got - dyn_slot) > tolerance) begin
+          error($sformatf(
+                "window %0d core %0d dyn_slot %f model %f (slots %0d interval %0d)",
+                window_index - 1,
+                core,
+                got,
+                dyn_slot,
+                w.slots[core],
+                w.coeffs.interval
+                ));
+        end
+      end
+
+      // The demand rule on the figures the estimator reported is exact
+      full_exact = longint'(est[core].dyn_full) * longint'(est[core].rate);
+      slot_exact = longint'(est[core].dyn_slot) * 256 * slots_nb;
+      if (slot_exact < full_exact) slot_path_seen++;
+      else if (full_exact < slot_exact) full_path_seen++;
+      demand_exact = longint'(est[core].leak)
+                     + (((slot_exact < full_exact) ? slot_exact : full_exact) + (1 << 18)) / (1 << 19);
+      if (demand_exact > longint'(POWER_MAX)) demand_exact = longint'(POWER_MAX);
+      if (longint'(est[core].demand) != demand_exact) begin
+        error($sformatf(
+              "window %0d core %0d demand %0d from its figures %0d",
+              window_index - 1,
+              core,
+              est[core].demand,
+              demand_exact
+              ));
+      end
+
       got = real'(est[core].demand) * PowerLsb;
-      tolerance = 0.01 * demand + PowerLsb;
+      tolerance = 0.01 * demand + PowerLsb
+                  + gain * ((slot_ratio > 32768.0 / rate_ran) ? slot_ratio : 32768.0 / rate_ran)
+                  / 8192.0;
       if (demand > 0.5 && fabs(got - demand) / demand > max_demand_ratio) begin
         max_demand_ratio = fabs(got - demand) / demand;
       end
       if (generator != GenFullRange && fabs(got - demand) > tolerance) begin
         error($sformatf(
-              "window %0d core %0d demand %f model %f (nb %0d p %0d slots %0d cap %0b)",
+              "window %0d core %0d demand %f model %f (nb %0d p %0d slots %0d band %s)",
               window_index - 1,
               core,
               got,
@@ -419,18 +571,22 @@ module tb_hrt_activity_estimator;
               w.nonbudget[core],
               w.pstate[core],
               w.slots[core],
-              cap
+              band.name()
               ));
       end
     end
-    for (int core = 0; core < NUM_CORES; core++) memory_model[core] = memory_next[core];
+    for (int core = 0; core < NUM_CORES; core++) begin
+      memory_model[core] = memory_next[core];
+      runs_model[core]   = runs_next[core];
+    end
   endtask
 
   // WINDOW GENERATORS
   task automatic random_table();
     for (int t = 0; t < LEAK_POINTS; t++) begin
       for (int v = 0; v < LEAK_POINTS; v++) begin
-        cfg.estimator.leak_table[t][v] = power_t'(rnd_range(0, (generator == GenFullRange) ? 1048575 : 1536));
+        cfg.estimator.leak_table[t][v] =
+            power_t'(rnd_range(0, (generator == GenFullRange) ? 1048575 : 1536));
       end
     end
     cfg.estimator.leak_v_base  = 12'(rnd_range(0, 1200));
@@ -503,17 +659,40 @@ module tb_hrt_activity_estimator;
           pstate_t'((generator == GenDemand) ? (combo / 16) % 8 : rnd_range(0, 7));
       current.slots[core] = avail_t'(length * (16 - level) * (8 - pstate));
       if (generator != GenFullRange) begin
-        // Within the tolerance for most cores, clearly below it for the rest
+        // Filled for half the cores, held near a fill of 1 - t for some and
+        // clearly under for the rest
         longint unsigned top;
-        top = (3 * longint'(current.slots[core]) + 127) / 128;
-        if (rnd_range(0, 3) != 0) begin
+        longint          pick;
+        top  = (3 * longint'(current.slots[core]) + 127) / 128;
+        pick = rnd_range(0, 7);
+        if (pick < 4) begin
           current.target[core][cfg.estimator.issue_event] = int'(top - rnd_range(0, top / 200));
+        end else if (pick == 4) begin
+          current.target[core][cfg.estimator.issue_event] =
+              int'(top - (top >> cfg.estimator.cap_tol_shift));
         end else begin
           current.target[core][cfg.estimator.issue_event] = int'(rnd_range(0, top * 3 / 4));
         end
       end
+      current.slow_level[core] = level_t'(rnd_range(0, 15));
+      current.grant[core]      = grant_t'(rnd_range(0, 120));
     end
     if (generator == GenDemand) demand_combo += NUM_CORES;
+
+    // Grant pulses: none, one anywhere, one in the t0 cycle, or two
+    current.rate_limit = int'(rnd_range(0, 15));
+    current.grant_at   = '{-1, -1};
+    case (rnd_range(
+        0, 3
+    ))
+      1: current.grant_at[1] = int'(rnd_range(0, length - 1));
+      2: current.grant_at[1] = 0;
+      3: begin
+        current.grant_at[0] = int'(rnd_range(0, length / 2 - 1));
+        current.grant_at[1] = int'(rnd_range(length / 2, length - 1));
+      end
+      default: ;
+    endcase
 
     // A core issuing at a low rate against few slots, and zero slots, which
     // are never cap-limited
@@ -620,6 +799,26 @@ module tb_hrt_activity_estimator;
     #4;
   endtask
 
+  // The slow level of the ended window in the t0 cycle and noise elsewhere,
+  // and the grant pulses of the window being driven, noting what the
+  // estimator latches
+  task automatic drive_boundary(input int cycle);
+    if (cycle == 0) current.granted = 1'b0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      slow_level[core] = (cycle == 0) ? previous.slow_level[core] : level_t'(rnd64());
+      grant[core]      = grant_t'(rnd64());
+    end
+    grant_valid = 1'b0;
+    if (cycle == current.grant_at[0] || cycle == current.grant_at[1]) begin
+      grant_valid = 1'b1;
+      if (cycle == current.grant_at[1]) begin
+        for (int core = 0; core < NUM_CORES; core++) grant[core] = current.grant[core];
+      end
+      current.granted = 1'b1;
+      for (int core = 0; core < NUM_CORES; core++) current.grant_taken[core] = grant[core];
+    end
+  endtask
+
   // Runs one window of events, and stage E for the previous window during it.
   task automatic run_window(input bit check, input int abort_at);
     int start_cycle;
@@ -639,6 +838,7 @@ module tb_hrt_activity_estimator;
         nonbudget[core] = previous.nonbudget[core];
         pstate[core]    = previous.pstate[core];
       end
+      core_rate_limit = 4'(previous.rate_limit);
       for (int rail = 0; rail < NUM_RAILS; rail++) begin
         rail_voltage[rail] = VOLTAGE_W'(previous.voltage[rail]);
         est_gain[rail]     = previous.gain[rail];
@@ -656,6 +856,7 @@ module tb_hrt_activity_estimator;
         end
       end
       seq.abort = (abort_at >= 0) && (cycle == start_cycle + abort_at);
+      drive_boundary(cycle);
       tick(cycle == 0, check && cycle == start_cycle);
       if (cycle == 0 && switch_issue_event >= 0) begin
         cfg.estimator.issue_event = EVENT_IDX_W'(switch_issue_event);
@@ -692,20 +893,26 @@ module tb_hrt_activity_estimator;
   endtask
 
   task automatic reset_statistics();
-    max_estimate_error = 0.0;
-    max_leak_error     = 0.0;
-    max_demand_ratio   = 0.0;
-    max_full_ratio     = 0.0;
-    saturated_features = 0;
-    zero_dynamic       = 0;
-    cap_limited_seen   = 0;
-    rate_issue_seen    = 0;
-    rate_kept_seen     = 0;
-    rate_full_seen     = 0;
-    rate_floor_seen    = 0;
-    rate_top_seen      = 0;
-    reach_cut_seen     = 0;
-    checked_cores      = 0;
+    max_estimate_error  = 0.0;
+    max_leak_error      = 0.0;
+    max_demand_ratio    = 0.0;
+    max_full_ratio      = 0.0;
+    max_slot_ratio      = 0.0;
+    saturated_features  = 0;
+    zero_dynamic        = 0;
+    band_seen           = '{0, 0, 0};
+    rate_issue_seen     = 0;
+    rate_kept_seen      = 0;
+    rate_cap_seen       = 0;
+    rate_run_seen       = 0;
+    run_grow_seen       = 0;
+    slot_path_seen      = 0;
+    full_path_seen      = 0;
+    slot_saturated_seen = 0;
+    rate_floor_seen     = 0;
+    rate_top_seen       = 0;
+    reach_cut_seen      = 0;
+    checked_cores       = 0;
   endtask
 
   // CALIBRATION MODEL
@@ -767,7 +974,8 @@ module tb_hrt_activity_estimator;
     bit keep;
     changed = load_changed(rail, sum);
     keep = window_quiet(rail, sum) && !dropped && samples != 0 && (energy >> POWER_W) < samples;
-    if (changed) settle[rail] = (cfg.calibration.cal_settle == 0) ? 0 : longint'(cfg.calibration.cal_settle) - 1;
+    if (changed)
+      settle[rail] = (cfg.calibration.cal_settle == 0) ? 0 : longint'(cfg.calibration.cal_settle) - 1;
     else if (settle[rail] != 0) settle[rail]--;
     if (changed && level_count[rail] != 0) begin
       ref_load[rail]  = level_load[rail];
@@ -946,6 +1154,7 @@ module tb_hrt_activity_estimator;
     cfg = '0;
     cfg.estimator.issue_event = EVENT_IDX_W'(rnd_range(0, 15));
     cfg.estimator.cap_tol_shift = 3'(rnd_range(3, 6));
+    cfg.estimator.fill_runs = FILL_RUNS_W'(rnd_range(0, 5));
     for (int e = 0; e < NUM_EVENTS; e++) begin
       cfg.estimator.blame_weight[e] = BLAME_WEIGHT_W'(rnd_range(0, 15));
     end
@@ -964,98 +1173,265 @@ module tb_hrt_activity_estimator;
     rst_n = 1'b0;
     seq = '0;
     events = '0;
+    grant_valid = 1'b0;
     repeat (4) @(posedge clk);
     #5;
     rst_n = 1'b1;
   endtask
 
-  // REMEMBERED RATE SEQUENCE
-  // Each step sets the window of core 0 of every cluster. The slots are given
-  // per cycle in 1/128 of peak, or relative to the rate the core should hold
-  // (memory_offset), and the core issues at its cap when cap_limited is set.
-  typedef struct {
-    int slots;
-    bit at_memory;
-    int memory_offset;
-    int issued_per_1000;
-    bit capped;
-    bit abort;
-    int outcome;  // 0 issue rate, 1 kept, 2 full
-  } rate_step_t;
+  // STEP TO THE NEXT WINDOW
+  // The window just driven becomes the one whose stage E runs next.
+  task automatic next_window();
+    window_index++;
+    previous = current;
+    generate_window();
+  endtask
 
-  task automatic run_rate_memory();
-    int length;
-    rate_step_t steps[10];
-    longint unsigned held_rate;
-    longint unsigned issued;
-    longint unsigned slots;
-    int checked;
-
-    // Uncapped at 2.07 of 3 slots, capped below it, capped at or above it,
-    // capped below the full rate, uncapped again, an aborted window, then
-    // capped one slot-cycle under and exactly at the remembered rate
-    steps[0]  = '{128, 1'b0, 0, 2070, 1'b0, 1'b0, 0};
-    steps[1]  = '{72, 1'b0, 0, 0, 1'b1, 1'b0, 1};
-    steps[2]  = '{64, 1'b0, 0, 0, 1'b1, 1'b0, 1};
-    steps[3]  = '{96, 1'b0, 0, 0, 1'b1, 1'b0, 2};
-    steps[4]  = '{72, 1'b0, 0, 0, 1'b1, 1'b0, 1};
-    steps[5]  = '{128, 1'b0, 0, 1200, 1'b0, 1'b0, 0};
-    steps[6]  = '{40, 1'b0, 0, 0, 1'b1, 1'b1, 1};
-    steps[7]  = '{0, 1'b1, -1, 0, 1'b1, 1'b0, 1};
-    steps[8]  = '{0, 1'b1, 0, 0, 1'b1, 1'b0, 2};
-    steps[9]  = '{128, 1'b0, 0, 0, 1'b0, 1'b0, 0};
-
+  // BAND EDGES
+  // With A = 128 x 2^(k+1) x m the thresholds are whole issued counts:
+  // filled from 3m(2^(k+1) - 1), under below 3m(2^(k+1) - 4).
+  task automatic run_band_edges();
+    int    shifts[5];
+    band_e expect_band[NUM_CORES];
+    bit    expect_set[NUM_CORES];
+    int    checked;
+    shifts = '{4, 3, 2, 7, 0};
     generator = GenRealistic;
     default_config();
     reset_statistics();
     checked = 0;
+    fixed_length = 4096;
     window_index = 0;
     generate_window();
     run_window(1'b0, -1);
-    held_rate = longint'(RATE_FULL);
+    for (int index = 0; index < 5; index++) begin
+      int shift;
+      shift = shifts[index];
+      next_window();
+      expect_set = '{default: 1'b0};
+      for (int group = 0; group < 2; group++) begin
+        longint unsigned span;
+        longint unsigned filled_count;
+        longint          under_count;
+        int              base;
+        base = 4 * group;
+        span = longint'(1) << (shift + 1);
+        filled_count = 3 * (1 + 7 * group) * (span - 1);
+        under_count = 3 * (1 + 7 * group) * (longint'(span) - 4);
+        for (int core = base; core < base + 4; core++) begin
+          current.slots[core] = avail_t'(128 * span * (1 + 7 * group));
+          expect_set[core] = 1'b1;
+        end
+        current.target[base][cfg.estimator.issue_event] = int'(filled_count);
+        current.target[base+1][cfg.estimator.issue_event] = int'(filled_count - 1);
+        expect_band[base] = BAND_FILLED;
+        expect_band[base+1] = BAND_HELD;
+        if (under_count > 0) begin
+          current.target[base+2][cfg.estimator.issue_event] = int'(under_count);
+          current.target[base+3][cfg.estimator.issue_event] = int'(under_count - 1);
+          expect_band[base+2] = BAND_HELD;
+          expect_band[base+3] = BAND_UNDER;
+        end else begin
+          // Below a tolerance of 1/4 nothing is under
+          current.target[base+2][cfg.estimator.issue_event] = 0;
+          current.target[base+3][cfg.estimator.issue_event] = 1;
+          expect_band[base+2] = BAND_HELD;
+          expect_band[base+3] = BAND_HELD;
+        end
+      end
+
+      // No slots, full slots at full issue, one slot
+      current.slots[8] = '0;
+      current.target[8][cfg.estimator.issue_event] = 0;
+      current.slots[9] = '0;
+      current.target[9][cfg.estimator.issue_event] = 500;
+      current.slots[10] = avail_t'(128 * 4096);
+      current.target[10][cfg.estimator.issue_event] = 3 * 4096;
+      current.slots[11] = avail_t'(1);
+      current.target[11][cfg.estimator.issue_event] = 0;
+      expect_band[8] = BAND_HELD;
+      expect_band[9] = BAND_HELD;
+      expect_band[10] = BAND_FILLED;
+      expect_band[11] = (shift >= 2) ? BAND_UNDER : BAND_HELD;
+      for (int core = 8; core < 12; core++) expect_set[core] = 1'b1;
+      run_window(1'b1, -1);
+
+      // The edge window runs its stage under the new tolerance
+      cfg.estimator.cap_tol_shift = 3'(shift);
+      next_window();
+      run_window(1'b1, -1);
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (!expect_set[core]) continue;
+        checked++;
+        if (est[core].band != expect_band[core]) begin
+          error($sformatf(
+                "shift %0d core %0d band %s expected %s (slots %0d issued %0d)",
+                shift,
+                core,
+                est[core].band.name(),
+                expect_band[core].name(),
+                previous.slots[core],
+                est[core].issued
+                ));
+        end
+      end
+    end
+    fixed_length = 0;
+    report("band_edges", $sformatf(
+           "shifts=4,3,2,7,0 checked=%0d under=%0d held=%0d filled=%0d",
+           checked,
+           band_seen[BAND_UNDER],
+           band_seen[BAND_HELD],
+           band_seen[BAND_FILLED]
+           ));
+  endtask
+
+  // FILLED RULE SEQUENCE
+  // Each step sets the window of core 0 of every cluster at P-state 0 with a
+  // rate limit of 2 levels (4096 in the rate format) and a tolerance of 1/8.
+  typedef enum int {
+    FillUnder,
+    FillHeld,
+    FillFilled
+  } fill_kind_e;
+
+  typedef enum int {
+    TakeIssue,
+    TakeKept,
+    TakeCap,
+    TakeRun
+  } fill_outcome_e;
+
+  typedef struct {
+    fill_kind_e    kind;
+    int            issue_128;    // issue rate of an under window, in 1/128 of peak
+    int            slow_level;
+    int            grant;        // value of the pulse
+    int            grant_cycle;  // -1 none, else the cycle of the pulse in the window
+    bit            abort;
+    int            fill_runs;    // FILL_RUNS for the step's stage
+    fill_outcome_e outcome;
+  } fill_step_t;
+
+  task automatic run_fill_rule();
+    localparam int Steps = 28;
+    localparam longint unsigned Step = 4096;
+    fill_step_t      steps         [Steps];
+    int              length;
+    longint unsigned held_rate;
+    int              checked;
+    int              counted_grant;
+
+    // In order: under, the cap with a grant, a run broken by a held window,
+    // a run step, a grant in the t0 cycle of the next window, a boundary with
+    // no grant after one that had one, the cap equal to M, an aborted stage,
+    // a run broken by an under window, the cap without a grant, FILL_RUNS of
+    // 0 and 1, and a run left open for the reset.
+    steps[0]  = '{FillUnder, 40, 0, 0, -1, 1'b0, 3, TakeIssue};
+    steps[1]  = '{FillFilled, 0, 12, 16, 512, 1'b0, 3, TakeCap};
+    steps[2]  = '{FillFilled, 0, 10, 0, -1, 1'b0, 3, TakeKept};
+    steps[3]  = '{FillHeld, 0, 10, 0, -1, 1'b0, 3, TakeKept};
+    steps[4]  = '{FillFilled, 0, 10, 0, -1, 1'b0, 3, TakeKept};
+    steps[5]  = '{FillFilled, 0, 10, 0, -1, 1'b0, 3, TakeKept};
+    steps[6]  = '{FillFilled, 0, 10, 0, -1, 1'b0, 3, TakeRun};
+    steps[7]  = '{FillFilled, 0, 10, 0, -1, 1'b0, 3, TakeKept};
+    steps[8]  = '{FillFilled, 0, 10, 40, 0, 1'b0, 3, TakeCap};
+    steps[9]  = '{FillFilled, 0, 8, 0, -1, 1'b0, 3, TakeKept};
+    steps[10] = '{FillFilled, 0, 8, 40, 900, 1'b0, 3, TakeCap};
+    steps[11] = '{FillFilled, 0, 15, 0, -1, 1'b1, 3, TakeKept};
+    steps[12] = '{FillFilled, 0, 15, 0, -1, 1'b0, 3, TakeKept};
+    steps[13] = '{FillFilled, 0, 15, 0, -1, 1'b0, 3, TakeKept};
+    steps[14] = '{FillUnder, 90, 15, 0, -1, 1'b0, 3, TakeIssue};
+    steps[15] = '{FillFilled, 0, 15, 0, -1, 1'b0, 3, TakeKept};
+    steps[16] = '{FillFilled, 0, 15, 0, -1, 1'b0, 3, TakeKept};
+    steps[17] = '{FillFilled, 0, 15, 0, -1, 1'b0, 3, TakeRun};
+    steps[18] = '{FillUnder, 20, 15, 0, -1, 1'b0, 3, TakeIssue};
+    steps[19] = '{FillFilled, 0, 12, 0, -1, 1'b0, 3, TakeCap};
+    steps[20] = '{FillUnder, 20, 15, 0, -1, 1'b0, 0, TakeIssue};
+    steps[21] = '{FillFilled, 0, 15, 0, -1, 1'b0, 0, TakeRun};
+    steps[22] = '{FillFilled, 0, 15, 0, -1, 1'b0, 0, TakeRun};
+    steps[23] = '{FillFilled, 0, 15, 0, -1, 1'b0, 1, TakeRun};
+    steps[24] = '{FillUnder, 20, 15, 0, -1, 1'b0, 2, TakeIssue};
+    steps[25] = '{FillFilled, 0, 15, 0, -1, 1'b0, 2, TakeKept};
+    steps[26] = '{FillFilled, 0, 15, 0, -1, 1'b0, 2, TakeRun};
+    steps[27] = '{FillFilled, 0, 15, 0, -1, 1'b0, 2, TakeKept};
+
+    generator = GenRealistic;
+    default_config();
+    cfg.estimator.cap_tol_shift = 3'd3;
+    reset_statistics();
+    checked = 0;
+    window_index = 0;
     length = 1024;
     fixed_length = length;
-    for (int step = 0; step <= 10; step++) begin
-      window_index++;
-      previous = current;
-      generate_window();
+    generate_window();
+    run_window(1'b0, -1);
+    held_rate = longint'(RATE_FULL);
+    for (int step = 0; step <= Steps; step++) begin
+      next_window();
       current.coeffs.rate_scale = RATE_SCALE_W'(16777216 / (3 * length));
-      if (step < 10) begin
+      if (step < Steps) begin
+        current.rate_limit = 2;
+        current.grant_at   = '{-1, steps[step].grant_cycle};
         for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
           int core;
+          longint unsigned slots;
+          longint unsigned issued;
           core = 4 * cluster;
-          slots = steps[step].at_memory ?
-              longint'(held_rate * length / 256) + longint'(steps[step].memory_offset) :
-              longint'(steps[step].slots) * length;
-          issued = steps[step].capped ? (3 * slots + 127) / 128 :
-              longint'(steps[step].issued_per_1000) * length / 1000;
+          current.pstate[core] = '0;
+          current.slow_level[core] = level_t'(steps[step].slow_level);
+          current.grant[core] = grant_t'(steps[step].grant);
+          case (steps[step].kind)
+            FillUnder: begin
+              slots  = 128 * length;
+              issued = longint'(steps[step].issue_128) * 3 * length / 128;
+            end
+            FillHeld: begin
+              slots  = 64 * length;
+              issued = (3 * slots / 128) - ((3 * slots / 128) >> 3);
+            end
+            default: begin
+              slots  = 64 * length;
+              issued = 3 * slots / 128;
+            end
+          endcase
           current.slots[core] = avail_t'(slots);
           current.target[core][cfg.estimator.issue_event] = int'(issued);
         end
       end
 
       // The stage of the previous step runs during this window
+      if (step > 0) cfg.estimator.fill_runs = FILL_RUNS_W'(steps[step-1].fill_runs);
       run_window(1'b1, (step > 0 && steps[step-1].abort) ? int'(rnd_range(0, 70)) : -1);
       if (step > 0 && !steps[step-1].abort) begin
         longint unsigned expect_rate;
+        counted_grant = (steps[step-1].grant_cycle >= 0) ? steps[step-1].grant : 0;
         for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
           int core;
+          band_e expect_band;
           core = 4 * cluster;
+          case (steps[step-1].kind)
+            FillUnder: expect_band = BAND_UNDER;
+            FillHeld:  expect_band = BAND_HELD;
+            default:   expect_band = BAND_FILLED;
+          endcase
           case (steps[step-1].outcome)
-            0: expect_rate = issue_rate_int(longint'(est[core].issued), previous.coeffs);
-            1: expect_rate = held_rate;
-            default: expect_rate = longint'(RATE_FULL);
+            TakeIssue: expect_rate = issue_rate_int(longint'(est[core].issued), previous.coeffs);
+            TakeKept: expect_rate = held_rate;
+            TakeCap:
+            expect_rate = min_full(256 * (longint'(16 - steps[step-1].slow_level) * 8 +
+                                          longint'(counted_grant)) + Step);
+            default: expect_rate = min_full(held_rate + Step);
           endcase
           checked++;
-          if (est[core].cap_limited != steps[step-1].capped
-              || longint'(est[core].rate) != expect_rate) begin
+          if (est[core].band != expect_band || longint'(est[core].rate) != expect_rate) begin
             error($sformatf(
-                  "step %0d core %0d cap_limited %0b rate %0d, expected %0b %0d",
+                  "step %0d core %0d band %s rate %0d, expected %s %0d",
                   step - 1,
                   core,
-                  est[core].cap_limited,
+                  est[core].band.name(),
                   est[core].rate,
-                  steps[step-1].capped,
+                  expect_band.name(),
                   expect_rate
                   ));
           end
@@ -1063,11 +1439,107 @@ module tb_hrt_activity_estimator;
         held_rate = expect_rate;
       end
     end
+
+    // Two filled windows into a run, then reset clears the count
+    begin
+      int runs_before;
+      runs_before = int'(u_estimator.runs[0]);
+      if (runs_before == 0) error("no run count before the reset");
+      rst_n = 1'b0;
+      #1;
+      if (u_estimator.runs != '0 || est[0].rate != RATE_FULL)
+        error("run count or rate kept over reset");
+      @(posedge clk);
+      #4;
+      apply_reset();
+    end
     fixed_length = 0;
-    report(
-        "rate_memory", $sformatf(
-        "steps=10 checked=%0d last_rate=%0d demand_rel=%.5f", checked, held_rate, max_demand_ratio
-        ));
+    report("fill_rule", $sformatf(
+           "steps=%0d checked=%0d last_rate=%0d cap=%0d run=%0d kept=%0d",
+           Steps,
+           checked,
+           held_rate,
+           rate_cap_seen,
+           rate_run_seen,
+           rate_kept_seen
+           ));
+  endtask
+
+  // PER-SLOT FIGURE AND DEMAND
+  // The dynamic figure is the bias alone, so the per-slot figure of a nearly
+  // empty window stays inside its range.
+  task automatic run_slot_figure();
+    int length;
+    int checked;
+    generator = GenRealistic;
+    default_config();
+    cfg.estimator.cap_tol_shift = 3'd3;
+    reset_statistics();
+    checked = 0;
+    length = 1024;
+    fixed_length = length;
+    window_index = 0;
+    generate_window();
+    run_window(1'b0, -1);
+    for (int trial = 0; trial < 3; trial++) begin
+      next_window();
+      for (int e = 0; e < NUM_EVENTS; e++) current.coeffs.est_weight[e] = '0;
+      current.coeffs.est_bias = 24'(rnd_range(2 * 4096, 4 * 4096));
+      for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+        int base;
+        base = 4 * cluster;
+        case (cluster)
+          0: current.slots[base] = avail_t'(128 * length);
+          1: current.slots[base] = avail_t'(128 * length - 1);
+          2: current.slots[base] = avail_t'(length / 2 + 1);
+          3: current.slots[base] = avail_t'(length / 2);
+          4: current.slots[base] = avail_t'(1);
+          5: current.slots[base] = avail_t'(64 * length);
+          6: current.slots[base] = avail_t'(length / 2 + 1);
+          default: current.slots[base] = '0;
+        endcase
+        // Filled, except an under core with few slots and a held core with none
+        current.target[base][cfg.estimator.issue_event] =
+            (cluster == 6) ? 0 : int'((3 * longint'(current.slots[base]) + 127) / 128);
+        if (cluster == 7) current.target[base][cfg.estimator.issue_event] = 300;
+        // Filled at half the slots, at every non-budget level
+        current.slots[base+1] = avail_t'(64 * length);
+        current.target[base+1][cfg.estimator.issue_event] = 3 * 64 * length / 128;
+        current.nonbudget[base+1] = level_t'(2 * cluster + trial % 2);
+        current.pstate[base+1] = '0;
+      end
+      run_window(1'b1, -1);
+      checked++;
+    end
+    next_window();
+    run_window(1'b1, -1);
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      band_e expect_band;
+      int base;
+      base = 4 * cluster;
+      expect_band = (cluster == 6) ? BAND_UNDER : (cluster == 7) ? BAND_HELD : BAND_FILLED;
+      if (est[base].band != expect_band) begin
+        error($sformatf("slot case %0d band %s", cluster, est[base].band.name()));
+      end
+    end
+    if (slot_saturated_seen == 0 || slot_path_seen == 0 || full_path_seen == 0) begin
+      error($sformatf(
+            "saturated=%0d slot_path=%0d full_path=%0d",
+            slot_saturated_seen,
+            slot_path_seen,
+            full_path_seen
+            ));
+    end
+    fixed_length = 0;
+    report("slot_figure", $sformatf(
+           "windows=%0d slot_rel=%.5f demand_rel=%.5f saturated=%0d slot_path=%0d full_path=%0d",
+           checked + 1,
+           max_slot_ratio,
+           max_demand_ratio,
+           slot_saturated_seen,
+           slot_path_seen,
+           full_path_seen
+           ));
   endtask
 
   // TEST CASES
@@ -1094,6 +1566,10 @@ module tb_hrt_activity_estimator;
     pstate = '0;
     rail_voltage = '0;
     hotspot_temp = '0;
+    slow_level = '0;
+    grant_valid = 1'b0;
+    grant = '0;
+    core_rate_limit = '0;
     est_gain = '0;
     est_offset = '0;
     win = '0;
@@ -1154,15 +1630,18 @@ module tb_hrt_activity_estimator;
     if (rate_floor_seen == 0 || rate_top_seen == 0) error("rate limits not reached");
     detail = $sformatf(
         {
-          "cores=%0d max_err=%.4fW leak_err=%.4fW full_rel=%.5f demand_rel=%.5f cap_limited=%0d",
-          " rate_floor=%0d rate_top=%0d"
+          "cores=%0d max_err=%.4fW leak_err=%.4fW full_rel=%.5f slot_rel=%.5f demand_rel=%.5f",
+          " under=%0d held=%0d filled=%0d rate_floor=%0d rate_top=%0d"
         },
         checked_cores,
         max_estimate_error,
         max_leak_error,
         max_full_ratio,
+        max_slot_ratio,
         max_demand_ratio,
-        cap_limited_seen,
+        band_seen[BAND_UNDER],
+        band_seen[BAND_HELD],
+        band_seen[BAND_FILLED],
         rate_floor_seen,
         rate_top_seen
     );
@@ -1171,31 +1650,40 @@ module tb_hrt_activity_estimator;
     // Full-rate demand at every non-budget level and cap level
     generator = GenDemand;
     default_config();
+    cfg.estimator.fill_runs = 4'd3;
     reset_statistics();
     demand_combo = 0;
     run_windows(8);
-    if (rate_issue_seen == 0 || rate_kept_seen == 0 || rate_full_seen == 0 || reach_cut_seen == 0) begin
+    if (rate_issue_seen == 0 || rate_kept_seen == 0 || rate_cap_seen == 0 || rate_run_seen == 0
+        || run_grow_seen == 0 || reach_cut_seen == 0 || slot_path_seen == 0 || full_path_seen == 0) begin
       error("a kind of rate or reach was not reached");
     end
     detail = $sformatf(
         {
-          "combos=%0d max_err=%.4fW full_rel=%.5f demand_rel=%.5f cap_limited=%0d",
-          " rate_issue=%0d rate_kept=%0d rate_full=%0d reach_cut=%0d"
+          "combos=%0d max_err=%.4fW full_rel=%.5f slot_rel=%.5f demand_rel=%.5f",
+          " rate_issue=%0d rate_kept=%0d rate_cap=%0d rate_run=%0d run_grow=%0d",
+          " slot_path=%0d full_path=%0d"
         },
         checked_cores,
         max_estimate_error,
         max_full_ratio,
+        max_slot_ratio,
         max_demand_ratio,
-        cap_limited_seen,
         rate_issue_seen,
         rate_kept_seen,
-        rate_full_seen,
-        reach_cut_seen
+        rate_cap_seen,
+        rate_run_seen,
+        run_grow_seen,
+        slot_path_seen,
+        full_path_seen
     );
     report("demand_levels", detail);
 
-    // Remembered rate across windows, on core 0 of every cluster
-    run_rate_memory();
+    // Fill bands at their thresholds, the filled rule and run count across
+    // windows, and the per-slot figure at full and nearly empty counts
+    run_band_edges();
+    run_fill_rule();
+    run_slot_figure();
 
     // Counter at its largest count at a boundary
     begin
@@ -1280,12 +1768,17 @@ module tb_hrt_activity_estimator;
       issue_model = '{default: '{default: 0}};
       events = '0;
       seq = '0;
+      grant_valid = 1'b0;
       rst_n = 1'b1;
 
-      // The window that ends at the next boundary starts from zero counts
+      // The window that ends at the next boundary starts from zero counts,
+      // and with no boundary since reset its slow level and grant are 0
       for (int core = 0; core < NUM_CORES; core++) begin
         for (int e = 0; e < NUM_EVENTS; e++) previous.target[core][e] = 0;
+        previous.slow_level[core] = '0;
       end
+      previous.granted = 1'b0;
+      if (u_estimator.runs != '0) error("run counts not cleared by reset");
       begin
         int cycles;
         win = previous.coeffs;
@@ -1294,6 +1787,7 @@ module tb_hrt_activity_estimator;
           nonbudget[core] = previous.nonbudget[core];
           pstate[core]    = previous.pstate[core];
         end
+        core_rate_limit = 4'(previous.rate_limit);
         for (int rail = 0; rail < NUM_RAILS; rail++) begin
           rail_voltage[rail] = VOLTAGE_W'(previous.voltage[rail]);
           est_gain[rail]     = previous.gain[rail];
