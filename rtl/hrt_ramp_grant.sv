@@ -16,7 +16,7 @@ module hrt_ramp_grant
     input  logic                                              abort_i,
     input  level_t [          NUM_CORES-1:0]                  slow_level_i,
     input  level_t [          NUM_CORES-1:0]                  target_level_i,
-    input  logic   [          NUM_CORES-1:0]                  cap_limited_i,
+    input  logic   [          NUM_CORES-1:0]                  filled_i,
     input  logic   [          NUM_PARTS-1:0]                  penalized_i,
     input  step_t                                             budget_i,
     input  logic                                              caps_i,
@@ -82,16 +82,16 @@ module hrt_ramp_grant
   end
 
   // ROOM
-  // Room is what a core may still be granted: zero unless it was cap-limited
-  // and below its target cap, and never above the per-core rate limit. A
-  // cap-limited core keeps the higher of its slow and target levels, so its
-  // room is taken from those two alone.
+  // Room is what a core may still be granted: zero unless its window was
+  // filled and it sits below its target cap, and never above the per-core
+  // rate limit. A filled core is never reclaimed and keeps the higher of its
+  // slow and target levels, so its room is taken from those two alone.
   level_t [NUM_CORES-1:0] room_start;
 
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
       room_start[core] = '0;
-      if (cap_limited_i[core] && slow_level_i[core] > target_level_i[core]) begin
+      if (filled_i[core] && slow_level_i[core] > target_level_i[core]) begin
         automatic level_t gap = slow_level_i[core] - target_level_i[core];
         room_start[core] = (gap > core_rate_limit_i) ? core_rate_limit_i : gap;
       end

@@ -13,6 +13,7 @@ module hrt_ramp_limiter
     input  cfg_t                                              cfg_i,
     input  logic           [   NUM_CORES-1:0][PART_IDX_W-1:0] core_part_i,
     input  logic           [   NUM_PARTS-1:0]                 part_enable_i,
+    input  logic           [             2:0]                 cap_tol_shift_i,
     input  logic           [RATE_SCALE_W-1:0]                 win_rate_scale_i,
     input  hrt_seq_t                                          seq_i,
     input  hrt_core_est_t  [   NUM_CORES-1:0]                 est_i,
@@ -152,15 +153,17 @@ module hrt_ramp_limiter
 
   // RECLAIM AND SLACK
   count_t [NUM_CORES-1:0] issued;
-  logic   [NUM_CORES-1:0] cap_limited;
+  logic   [NUM_CORES-1:0] under;
+  logic   [NUM_CORES-1:0] filled;
   level_t [NUM_CORES-1:0] ramp_raise_level;
   step_t                  ramp_budget;
   logic                   clamp_raise;
 
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      issued[core]      = est_i[core].issued;
-      cap_limited[core] = est_i[core].cap_limited;
+      issued[core] = est_i[core].issued;
+      under[core]  = est_i[core].band == BAND_UNDER;
+      filled[core] = est_i[core].band == BAND_FILLED;
     end
   end
 
@@ -168,8 +171,9 @@ module hrt_ramp_limiter
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .settings_i    (ramp_settings),
+      .tol_shift_i   (cap_tol_shift_i),
       .issued_i      (issued),
-      .cap_limited_i (cap_limited),
+      .under_i       (under),
       .slow_level_i  (slow_level_i),
       .target_level_i(target_level_i),
       .pstate_i      (pstate_i),
@@ -197,7 +201,7 @@ module hrt_ramp_limiter
       .abort_i          (seq_i.abort),
       .slow_level_i     (slow_level_i),
       .target_level_i   (target_level_i),
-      .cap_limited_i    (cap_limited),
+      .filled_i         (filled),
       .penalized_i      (penalized_o),
       .budget_i         (ramp_budget),
       .caps_i           (ramp_caps),

@@ -90,7 +90,7 @@ package hrt_ramp_pkg;
     return cap_t'(sum);
   endfunction
 
-  // Lowest level whose slots at the P-state fit in the reclaim limit
+  // Clamp level: the lowest level whose slots at the P-state fit in the reclaim limit
   function automatic level_t reclaim_level(input cap_t usage, input logic [3:0] headroom,
                                            input pstate_t pstate);
     slots_t limit;
@@ -99,6 +99,40 @@ package hrt_ramp_pkg;
     result = level_t'(LEVEL_MAX);
     for (int candidate = LEVEL_MAX; candidate >= 0; candidate--) begin
       if (slots_of(level_t'(candidate), pstate) <= limit) begin
+        result = level_t'(candidate);
+      end
+    end
+    return result;
+  endfunction
+
+  // Band reclaim of stage R: the largest level whose filled threshold,
+  // slots less slots >> (shift + 1), stays above usage plus headroom. The
+  // thresholds fall with the level, so the last level that passes is the answer.
+  // A case over fixed shifts picks the band share. A loop over the shifts
+  // would exceed the unroll limit of the synthesis front end at 32 cores.
+  function automatic level_t band_level(input cap_t usage, input logic [3:0] headroom,
+                                        input pstate_t pstate, input logic [2:0] tol_shift);
+    logic   [CAP_W:0] sum;
+    slots_t           demand;
+    slots_t           slots;
+    slots_t           share;
+    level_t           result;
+    sum    = {1'b0, usage} + (CAP_W + 1)'(headroom);
+    demand = (sum > (CAP_W + 1)'(CAP_FULL)) ? slots_t'(AVAIL_UNIT) : slots_t'(sum) << SlotFrac;
+    result = '0;
+    for (int candidate = 0; candidate <= LEVEL_MAX; candidate++) begin
+      slots = slots_of(level_t'(candidate), pstate);
+      case (tol_shift)
+        3'd0: share = slots >> 1;
+        3'd1: share = slots >> 2;
+        3'd2: share = slots >> 3;
+        3'd3: share = slots >> 4;
+        3'd4: share = slots >> 5;
+        3'd5: share = slots >> 6;
+        3'd6: share = slots >> 7;
+        default: share = '0;  // slots never reach 2^8
+      endcase
+      if (demand < slots - share) begin
         result = level_t'(candidate);
       end
     end

@@ -9,8 +9,9 @@ module hrt_ramp_reclaim
     input  logic                      rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  settings_t                 settings_i,      // scale of the window set
+    input  logic      [          2:0] tol_shift_i,
     input  count_t    [NUM_CORES-1:0] issued_i,
-    input  logic      [NUM_CORES-1:0] cap_limited_i,
+    input  logic      [NUM_CORES-1:0] under_i,
     input  level_t    [NUM_CORES-1:0] slow_level_i,
     input  level_t    [NUM_CORES-1:0] target_level_i,
     input  pstate_t   [NUM_CORES-1:0] pstate_i,
@@ -30,6 +31,7 @@ module hrt_ramp_reclaim
   // compare. This is exact because the active and window sets change only at
   // a boundary, and stage R never starts within a cycle of one.
   settings_t                 settings;
+  logic      [          2:0] tol_shift;
 
   // USAGE
   // The counts are registered ahead of the multiply, so the usage of the
@@ -46,6 +48,7 @@ module hrt_ramp_reclaim
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settings      <= '0;
+      tol_shift     <= '0;
       count         <= '0;
       count_group   <= '0;
       count_valid   <= 1'b0;
@@ -54,6 +57,7 @@ module hrt_ramp_reclaim
       product_valid <= 1'b0;
     end else begin
       settings      <= settings_i;
+      tol_shift     <= tol_shift_i;
       count_valid   <= multiply_i;
       product_valid <= count_valid;
       if (multiply_i) begin
@@ -86,14 +90,17 @@ module hrt_ramp_reclaim
   end
 
   // CAP DECREASES
+  // Only an under core is reclaimed, and only down to the level whose filled
+  // band sits above its usage plus headroom. Held and filled cores keep the
+  // higher of their slow and target levels.
   level_t [NUM_CORES-1:0] ramp_level;
 
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
       ramp_level[core] = level_max(slow_level_i[core], target_level_i[core]);
-      if (!cap_limited_i[core]) begin
-        ramp_level[core] = level_max(ramp_level[core],
-                                     reclaim_level(usage[core], settings.headroom, pstate_i[core]));
+      if (under_i[core]) begin
+        ramp_level[core] = level_max(ramp_level[core], band_level(usage[core], settings.headroom,
+                                                                  pstate_i[core], tol_shift));
       end
     end
   end
@@ -163,6 +170,12 @@ module hrt_ramp_reclaim
     a_raise_not_below_target :
     assert property (@(posedge clk_i) disable iff (!rst_ni) caps_i |=> raise_level_o[core] >= $past(
         target_level_i[core]
+    ));
+
+    a_only_under_reclaimed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) caps_i && !under_i[core] |=>
+      raise_level_o[core] == level_max(
+        $past(slow_level_i[core]), $past(target_level_i[core])
     ));
   end
 

@@ -49,6 +49,7 @@ module tb_hrt_ramp_limiter;
       .cfg_i           (cfg.ramp),
       .core_part_i     (cfg.partition.core_part),
       .part_enable_i   (cfg.partition.part_enable),
+      .cap_tol_shift_i (cfg.estimator.cap_tol_shift),
       .win_rate_scale_i(win.rate_scale),
       .seq_i           (seq),
       .est_i           (est),
@@ -176,11 +177,45 @@ module tb_hrt_ramp_limiter;
     return (a > b) ? a : b;
   endfunction
 
-  // Reclaim at a P-state: the lowest level whose slots, (16 - level) x (8 - P-state)
+  // Clamp at a P-state: the lowest level whose slots, (16 - level) x (8 - P-state)
   // in eighths of a sixteenth, fit in usage plus headroom
   function automatic int reclaim_model(int used, int headroom, int pstate);
     int limit = max2(1, min2(Sixteenths, used + headroom));
     return max2(0, Sixteenths - (8 * limit) / (8 - pstate));
+  endfunction
+
+  // Stage R reclaim of an under core: the largest level whose slots S keep
+  // v = 8 x min(16, usage + headroom) below S - (S >> (shift + 1)), else 0
+  function automatic int band_reclaim_model(int used, int headroom, int pstate, int shift);
+    int v = 8 * min2(Sixteenths, used + headroom);
+    int level = 0;
+    for (int candidate = 0; candidate <= LEVEL_MAX; candidate++) begin
+      int slots = (Sixteenths - candidate) * (8 - pstate);
+      if (v < slots - (slots >> (shift + 1))) level = candidate;
+    end
+    return level;
+  endfunction
+
+  // Band of a window as the estimator reads it, from the issued count and the
+  // available slots, both summed over the window
+  function automatic band_e band_model(longint issued, longint avail, int shift);
+    longint x = 3 * avail;
+    longint under_limit = x - 2 * (x >> shift);
+    if (avail == 0) return BAND_HELD;
+    if (128 * issued >= x - (x >> (shift + 1))) return BAND_FILLED;
+    if (under_limit > 0 && 128 * issued < under_limit) return BAND_UNDER;
+    return BAND_HELD;
+  endfunction
+
+  // Band of a window at one level and P-state for a core that issues the
+  // given count, with every cycle at that level
+  function automatic band_e band_at_level(int level, int pstate, longint issued, int shift);
+    return band_model(issued, longint'(Window) * (Sixteenths - level) * (8 - pstate), shift);
+  endfunction
+
+  // B of commit check code 8
+  function automatic int band_share(int shift);
+    return (shift < 3) ? (1 << (3 - shift)) : 1;
   endfunction
 
   // Charge in 1/16 of a sixteenth: slots above usage count twice, plus the excess
@@ -189,7 +224,7 @@ module tb_hrt_ramp_limiter;
   endfunction
 
   function automatic ramp_result_t ramp_model(int slow[NUM_CORES], int target[NUM_CORES],
-                                              int issued[NUM_CORES], bit limited[NUM_CORES],
+                                              int issued[NUM_CORES], band_e band[NUM_CORES],
                                               int pstate_of[NUM_CORES], hrt_cfg_t c, int scale,
                                               bit pen[NUM_PARTS]);
     ramp_result_t r;
@@ -205,13 +240,13 @@ module tb_hrt_ramp_limiter;
       int target_cap = Sixteenths - target[core];
       int used = usage_model(issued[core], scale);
       int new_cap = min2(cap, target_cap);
-      if (!limited[core])
-        new_cap = min2(new_cap,
-                       Sixteenths - reclaim_model(used, c.ramp.ramp_headroom, pstate_of[core]));
+      if (band[core] == BAND_UNDER)
+        new_cap = min2(new_cap, Sixteenths - band_reclaim_model(
+                       used, c.ramp.ramp_headroom, pstate_of[core], c.estimator.cap_tol_shift));
       r.level[core] = Sixteenths - new_cap;
       charges += charge_model(r.level[core], pstate_of[core], used,
                               excess_model(issued[core], scale));
-      room[core] = (limited[core] && new_cap < target_cap) ?
+      room[core] = (band[core] == BAND_FILLED && new_cap < target_cap) ?
           min2(c.ramp.core_rate_limit, target_cap - new_cap) : 0;
       r.grant[core] = 0;
     end
@@ -309,12 +344,12 @@ module tb_hrt_ramp_limiter;
   int load[NUM_CORES];
   int issue_acc[NUM_CORES];  // sixteenths of an instruction
   int window_issue[NUM_CORES];  // completed window
-  bit window_limited[NUM_CORES];
-  bit limited_now[NUM_CORES];
+  int avail_acc[NUM_CORES];  // slots, (16 - level) x (8 - P-state) a cycle
+  band_e window_band[NUM_CORES];
 
   // Directed inputs when the core model is off
   int plan_issued[NUM_CORES];
-  bit plan_limited[NUM_CORES];
+  band_e plan_band[NUM_CORES];
   int plan_live[NUM_CORES];
   int plan_target[NUM_CORES];
   int plan_pstate[NUM_CORES];
@@ -371,7 +406,7 @@ module tb_hrt_ramp_limiter;
       for (int core = 0; core < NUM_CORES; core++) begin
         int cap = Sixteenths - slow_model[core];
         issue_acc[core] += 3 * min2(load[core], cap);
-        if (load[core] >= cap) limited_now[core] = 1'b1;
+        avail_acc[core] += cap * (8 - plan_pstate[core]);
         issue_live[core] = count_t'(issue_acc[core] / Sixteenths);
       end
     end
@@ -389,6 +424,7 @@ module tb_hrt_ramp_limiter;
     hrt_cfg_t c;
     c                   = '0;
     c.sequencer.interval          = interval_t'(Window);
+    c.estimator.cap_tol_shift     = 3'd3;
     c.ramp.rate_scale        = 16'((64'd16 << RATE_SCALE_FRAC) / (3 * Window));
     c.ramp.ramp_step         = 10'd64;
     c.ramp.ramp_headroom     = 4'd1;
@@ -420,9 +456,10 @@ module tb_hrt_ramp_limiter;
       target_model[core]  = 0;
       latched_grant[core] = 0;
       issue_acc[core]     = 0;
+      avail_acc[core]     = 0;
       load[core]          = 0;
       plan_issued[core]   = 0;
-      plan_limited[core]  = 1'b0;
+      plan_band[core]     = BAND_UNDER;
       plan_live[core]     = 0;
       plan_target[core]   = 0;
       plan_pstate[core]   = 0;
@@ -451,7 +488,7 @@ module tb_hrt_ramp_limiter;
     int                  slow_at_ramp         [NUM_CORES];
     int                  slow_at_clamp        [NUM_CORES];
     int                  issued_now           [NUM_CORES];
-    bit                  limited_ended        [NUM_CORES];
+    band_e               band_ended           [NUM_CORES];
     int                  live_at_pre          [NUM_CORES];
     int                  pstate_at_clamp      [NUM_CORES];
     int                  pstate_at_deliver    [NUM_CORES];
@@ -485,11 +522,12 @@ module tb_hrt_ramp_limiter;
         if (closed_loop) begin
           longint total = 0;
           for (int core = 0; core < NUM_CORES; core++) begin
-            window_issue[core]   = issue_acc[core] / Sixteenths;
-            window_limited[core] = limited_now[core];
+            window_issue[core] = issue_acc[core] / Sixteenths;
+            window_band[core]  = band_model(window_issue[core], avail_acc[core],
+                                            cfg.estimator.cap_tol_shift);
             total += window_issue[core];
-            issue_acc[core]   = 0;
-            limited_now[core] = 1'b0;
+            issue_acc[core] = 0;
+            avail_acc[core] = 0;
           end
           if (check_invariant && previous_valid) begin
             longint bound = previous_issue_total + (longint'(cfg.ramp.ramp_step) * 3 * Window) / 16;
@@ -517,10 +555,10 @@ module tb_hrt_ramp_limiter;
         win.rate_scale = cfg.ramp.rate_scale;
         win.core_part  = cfg.partition.core_part;
         for (int core = 0; core < NUM_CORES; core++) begin
-          issued_now[core]      = closed_loop ? window_issue[core] : plan_issued[core];
-          limited_ended[core]   = closed_loop ? window_limited[core] : plan_limited[core];
-          est[core].issued      = count_t'(issued_now[core]);
-          est[core].cap_limited = limited_ended[core];
+          issued_now[core] = closed_loop ? window_issue[core] : plan_issued[core];
+          band_ended[core] = closed_loop ? window_band[core] : plan_band[core];
+          est[core].issued = count_t'(issued_now[core]);
+          est[core].band   = band_ended[core];
           if (!closed_loop) target_model[core] = plan_target[core];
         end
         push_levels();
@@ -530,7 +568,7 @@ module tb_hrt_ramp_limiter;
         seq.start[STAGE_RAMP] = 1'b1;
         for (int core = 0; core < NUM_CORES; core++) slow_at_ramp[core] = slow_model[core];
         for (int part = 0; part < NUM_PARTS; part++) pen[part] = use_penalty && penalized[part];
-        expected_ramp = ramp_model(slow_at_ramp, target_model, issued_now, limited_ended,
+        expected_ramp = ramp_model(slow_at_ramp, target_model, issued_now, band_ended,
                                    plan_pstate, cfg, int'(win.rate_scale), pen);
       end
       if (do_ramp && abort_after >= 0 && cycle == ramp_at + abort_after) begin
@@ -648,7 +686,7 @@ module tb_hrt_ramp_limiter;
     for (int core = 0; core < NUM_CORES; core++) begin
       slow_model[core]   = 0;
       plan_target[core]  = core % 16;
-      plan_limited[core] = 1'b1;
+      plan_band[core] = BAND_FILLED;
       plan_issued[core]  = 3 * Window;
       plan_live[core]    = 3 * (Window - PreLead);
     end
@@ -668,19 +706,21 @@ module tb_hrt_ramp_limiter;
     cfg.ramp.ramp_step     = 10'd96;
     reset_dut();
     for (int core = 0; core < NUM_CORES; core++) begin
-      slow_model[core]   = (core < 16) ? 0 : 12;
-      plan_target[core]  = 0;
-      plan_limited[core] = 1'b0;
+      plan_target[core] = 0;
+      plan_band[core]   = BAND_UNDER;
       // Usage from 0 to 15 sixteenths, with a partial count on odd cores
-      plan_issued[core]  = ((core % 16) * 3 * Window) / 16 + (core % 2);
-      plan_live[core]    = plan_issued[core];
+      plan_issued[core] = ((core % 16) * 3 * Window) / 16 + (core % 2);
+      plan_live[core]   = plan_issued[core];
     end
     run_window(1'b0);
+    // The clamp of that window has already lowered the caps, so stage R
+    // starts again from caps of 16 and 4
+    for (int core = 0; core < NUM_CORES; core++) slow_model[core] = (core < 16) ? 0 : 12;
     run_window(1'b1);
     for (int core = 0; core < NUM_CORES; core++) begin
       int used = (core % 16) + (core % 2);
-      int cap = min2((core < 16) ? 16 : 4, max2(1, min2(16, used + 2)));
-      check_int($sformatf("reclaimed level of core %0d", core), seen_ramp_raise[core], 16 - cap);
+      int level = max2((core < 16) ? 0 : 12, band_reclaim_model(used, 2, 0, 3));
+      check_int($sformatf("reclaimed level of core %0d", core), seen_ramp_raise[core], level);
     end
     // Headroom 0 keeps an idle core at one sixteenth
     cfg.ramp.ramp_headroom = 4'd0;
@@ -695,10 +735,117 @@ module tb_hrt_ramp_limiter;
     end_case(100);
   endtask
 
+  // Under cores at tolerances 1/4, 1/8 and 1/16 with one sixteenth of
+  // headroom. Cores 0 to 15 run at P-state 0 and cores 16 to 31 at P-state 3,
+  // core c with a usage of c mod 16 sixteenths. A core that issues its usage
+  // plus headroom at the reclaimed level must not read filled there, unless
+  // that level is 0, and must read filled one level further down.
+  task automatic case_band_reclaim();
+    // Usage 6 worked by hand for shifts 2, 3 and 4, at P-states 0 and 3
+    int usage_six_level[3][2] = '{'{7, 3}, '{8, 4}, '{8, 4}};
+    start_case("band_reclaim");
+    cfg = default_cfg();
+    cfg.ramp.ramp_headroom = 4'd1;
+    cfg.ramp.ramp_step     = 10'd400;
+    reset_dut();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      plan_target[core] = 0;
+      plan_band[core]   = BAND_UNDER;
+      plan_pstate[core] = (core < 16) ? 0 : 3;
+      plan_issued[core] = ((core % 16) * 3 * Window) / 16;
+      plan_live[core]   = plan_issued[core];
+    end
+    run_window(1'b0);
+    for (int shift = 2; shift <= 4; shift++) begin
+      cfg.estimator.cap_tol_shift = 3'(shift);
+      for (int core = 0; core < NUM_CORES; core++) slow_model[core] = 0;
+      run_window(1'b1);
+      for (int core = 0; core < NUM_CORES; core++) begin
+        int     pstate = plan_pstate[core];
+        int     level = seen_ramp_raise[core];
+        longint demand = longint'(min2(Sixteenths, core % 16 + 1)) * 3 * Window / 16;
+        check_int($sformatf("shift %0d band level of core %0d", shift, core), level,
+                  band_reclaim_model(core % 16, 1, pstate, shift));
+        if (level != 0) begin
+          check_int($sformatf("shift %0d core %0d filled at its level", shift, core),
+                    int'(band_at_level(level, pstate, demand, shift) == BAND_FILLED), 0);
+        end
+        if (level != LEVEL_MAX) begin
+          check_int($sformatf("shift %0d core %0d filled one level down", shift, core),
+                    int'(band_at_level(level + 1, pstate, demand, shift) == BAND_FILLED), 1);
+        end
+      end
+      check_int($sformatf("shift %0d level of core 6", shift), seen_ramp_raise[6],
+                usage_six_level[shift-2][0]);
+      check_int($sformatf("shift %0d level of core 22", shift), seen_ramp_raise[22],
+                usage_six_level[shift-2][1]);
+    end
+    end_case(250);
+  endtask
+
+  // Cores 3n are held, 3n + 1 filled and 3n + 2 under, all at level 8 with
+  // target 0. Held and under cores used 2 sixteenths, filled cores their cap.
+  // The held core keeps its level and gets no grant, the filled core gets the
+  // rate limit and the under core is reclaimed to level 12 with no grant.
+  task automatic case_band_held_filled();
+    start_case("band_held_filled");
+    cfg = default_cfg();
+    cfg.ramp.ramp_step = 10'd400;
+    reset_dut();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      plan_target[core] = 0;
+      plan_band[core]   = (core % 3 == 0) ? BAND_HELD : (core % 3 == 1) ? BAND_FILLED : BAND_UNDER;
+      plan_issued[core] = (((core % 3 == 1) ? 8 : 2) * 3 * Window) / 16;
+      plan_live[core]   = (((core % 3 == 1) ? 8 : 2) * 3 * (Window - PreLead)) / 16;
+    end
+    run_window(1'b0);
+    for (int core = 0; core < NUM_CORES; core++) slow_model[core] = 8;
+    run_window(1'b1);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int want_level = (core % 3 == 2) ? 12 : 8;
+      int want_grant = (core % 3 == 1) ? 4 : 0;
+      check_int($sformatf("R level of core %0d", core), seen_ramp_raise[core], want_level);
+      check_int($sformatf("grant of core %0d", core), seen_grant[core], want_grant);
+    end
+    end_case(64);
+  endtask
+
+  // A core that issues one instruction a cycle has a usage of 6 sixteenths.
+  // At headroom 0 and tolerance 1/8 it is reclaimed to level 9, a cap of 7.
+  // A cap of 6 would leave it filled.
+  task automatic case_one_slot();
+    longint usage_count = 6 * 3 * Window / 16;
+    start_case("band_one_slot");
+    cfg = default_cfg();
+    cfg.ramp.ramp_headroom = 4'd0;
+    cfg.ramp.ramp_step     = 10'd400;
+    reset_dut();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      plan_target[core] = 0;
+      plan_band[core]   = BAND_UNDER;
+      plan_issued[core] = Window;
+      plan_live[core]   = Window - PreLead;
+    end
+    run_window(1'b0);
+    for (int core = 0; core < NUM_CORES; core++) slow_model[core] = 0;
+    run_window(1'b1);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      check_int($sformatf("level of core %0d", core), seen_ramp_raise[core], 9);
+    end
+    check_int("issue of one a cycle filled at level 9",
+              int'(band_at_level(9, 0, Window, 3) == BAND_FILLED), 0);
+    check_int("usage of 6 filled at level 9",
+              int'(band_at_level(9, 0, usage_count, 3) == BAND_FILLED), 0);
+    check_int("usage of 6 filled at level 10",
+              int'(band_at_level(10, 0, usage_count, 3) == BAND_FILLED), 1);
+    end_case(35);
+  endtask
+
   // Core c runs at P-state c mod 8 and level 4. Even cores use every slot and
-  // read as cap-limited, so neither stage R nor the clamp may raise them. Odd
-  // cores are idle and are reclaimed to the level whose slots fit in one
-  // sixteenth of headroom at their own P-state.
+  // read as filled, so neither stage R nor the clamp may raise them. Odd
+  // cores are idle and under. The clamp of the first window lowers them to the
+  // level whose slots fit in one sixteenth of headroom at their own P-state,
+  // and stage R, whose band level is never above it, keeps them there.
   task automatic case_clamp_pstate();
     start_case("clamp_at_pstate");
     cfg = default_cfg();
@@ -708,9 +855,9 @@ module tb_hrt_ramp_limiter;
       slow_model[core]   = 4;
       plan_pstate[core]  = core % 8;
       plan_target[core]  = 4;
-      plan_limited[core] = core % 2 == 0;
-      plan_issued[core]  = plan_limited[core] ? (3 * Window * slots) / 128 : 0;
-      plan_live[core]    = plan_limited[core] ? (3 * (Window - PreLead) * slots) / 128 : 0;
+      plan_band[core]    = (core % 2 == 0) ? BAND_FILLED : BAND_UNDER;
+      plan_issued[core]  = (core % 2 == 0) ? (3 * Window * slots) / 128 : 0;
+      plan_live[core]    = (core % 2 == 0) ? (3 * (Window - PreLead) * slots) / 128 : 0;
     end
     run_window(1'b0);
     run_window(1'b1);
@@ -737,7 +884,7 @@ module tb_hrt_ramp_limiter;
       plan_pstate[core]  = core % 8;
       late_pstate[core]  = (core % 2 == 1 && core % 8 != 7) ? core % 8 + 1 : core % 8;
       plan_target[core]  = 0;
-      plan_limited[core] = 1'b1;
+      plan_band[core] = BAND_FILLED;
       plan_issued[core]  = (3 * Window * slots) / 128;
       plan_live[core]    = (3 * (Window - PreLead) * slots) / 128;
     end
@@ -762,7 +909,7 @@ module tb_hrt_ramp_limiter;
     for (int core = 0; core < NUM_CORES; core++) begin
       slow_model[core]   = level;
       plan_target[core]  = target;
-      plan_limited[core] = 1'b1;
+      plan_band[core] = BAND_FILLED;
       plan_issued[core]  = (used * 3 * Window) / 16;
       plan_live[core]    = (used * 3 * (Window - PreLead)) / 16;
     end
@@ -798,9 +945,9 @@ module tb_hrt_ramp_limiter;
     for (int core = 0; core < NUM_CORES; core++) begin
       slow_model[core]   = 8;
       plan_target[core]  = 0;
-      plan_limited[core] = (core >= 8 && core < 12);
-      plan_issued[core]  = plan_limited[core] ? Window : 0;
-      plan_live[core]    = plan_limited[core] ? (Window - PreLead) : 0;
+      plan_band[core]    = (core >= 8 && core < 12) ? BAND_FILLED : BAND_UNDER;
+      plan_issued[core]  = (core >= 8 && core < 12) ? Window : 0;
+      plan_live[core]    = (core >= 8 && core < 12) ? (Window - PreLead) : 0;
     end
     run_window(1'b0);
     for (int interval = 0; interval < 3; interval++) begin
@@ -837,9 +984,9 @@ module tb_hrt_ramp_limiter;
     for (int core = 0; core < NUM_CORES; core++) begin
       slow_model[core]   = 10;
       plan_target[core]  = 0;
-      plan_limited[core] = (core < 8);
-      plan_issued[core]  = plan_limited[core] ? (6 * 3 * Window) / 16 : 0;
-      plan_live[core]    = plan_limited[core] ? (6 * 3 * (Window - PreLead)) / 16 + 1 : 0;
+      plan_band[core]    = (core < 8) ? BAND_FILLED : BAND_UNDER;
+      plan_issued[core]  = (core < 8) ? (6 * 3 * Window) / 16 : 0;
+      plan_live[core]    = (core < 8) ? (6 * 3 * (Window - PreLead)) / 16 + 1 : 0;
     end
     run_window(1'b0);
     run_window(1'b1);
@@ -860,7 +1007,7 @@ module tb_hrt_ramp_limiter;
     for (int core = 0; core < NUM_CORES; core++) begin
       slow_model[core]   = 12;
       plan_target[core]  = (core == 5) ? 10 : 0;
-      plan_limited[core] = 1'b1;
+      plan_band[core] = BAND_FILLED;
       plan_issued[core]  = (4 * 3 * Window) / 16;
       plan_live[core]    = plan_issued[core];
     end
@@ -884,7 +1031,7 @@ module tb_hrt_ramp_limiter;
     for (int core = 0; core < NUM_CORES; core++) begin
       slow_model[core]   = 8;
       plan_target[core]  = 0;
-      plan_limited[core] = 1'b1;
+      plan_band[core] = BAND_FILLED;
       // Cores 0 to 15 used 6 of a cap of 8, the rest ran at the cap
       plan_issued[core]  = (((core < 16) ? 6 : 8) * 3 * Window) / 16;
       plan_live[core]    = (8 * 3 * (Window - PreLead)) / 16;
@@ -911,7 +1058,7 @@ module tb_hrt_ramp_limiter;
     reset_dut();
     for (int core = 0; core < NUM_CORES; core++) begin
       plan_target[core]  = 0;
-      plan_limited[core] = 1'b1;
+      plan_band[core] = BAND_FILLED;
       plan_issued[core]  = 3 * Window;
       plan_live[core]    = 3 * Window;
       cut_before[core]   = 1'b0;
@@ -953,7 +1100,7 @@ module tb_hrt_ramp_limiter;
     for (int core = 0; core < NUM_CORES; core++) begin
       slow_model[core]   = 8;
       plan_target[core]  = 0;
-      plan_limited[core] = 1'b1;
+      plan_band[core] = BAND_FILLED;
       plan_issued[core]  = (8 * 3 * Window) / 16;
       plan_live[core]    = (8 * 3 * (Window - PreLead)) / 16;
     end
@@ -983,7 +1130,7 @@ module tb_hrt_ramp_limiter;
     for (int core = 0; core < NUM_CORES; core++) begin
       slow_model[core]   = 8;
       plan_target[core]  = 0;
-      plan_limited[core] = 1'b1;
+      plan_band[core] = BAND_FILLED;
       plan_issued[core]  = (8 * 3 * Window) / 16;
       plan_live[core]    = (8 * 3 * (Window - PreLead)) / 16;
     end
@@ -1007,7 +1154,9 @@ module tb_hrt_ramp_limiter;
       // New policy now and then, always legal for the commit check
       if (window % 8 == 0) begin
         cfg.ramp.ramp_headroom   = 4'(rand_range(0, 3));
-        cfg.ramp.ramp_step       = 10'(rand_range(32 * (cfg.ramp.ramp_headroom + 1), 400));
+        cfg.estimator.cap_tol_shift = 3'(rand_range(0, 7));
+        cfg.ramp.ramp_step       = 10'(rand_range(
+            32 * (cfg.ramp.ramp_headroom + 1 + band_share(cfg.estimator.cap_tol_shift)), 400));
         cfg.ramp.core_rate_limit = 4'(rand_range(1, 15));
         for (int part = 0; part < NUM_PARTS; part++) begin
           cfg.ramp.part_allowance[part] = 8'(rand_range(0, 40));
@@ -1017,7 +1166,7 @@ module tb_hrt_ramp_limiter;
       end
       for (int core = 0; core < NUM_CORES; core++) begin
         plan_target[core]  = (rand_range(0, 3) == 0) ? rand_range(0, 15) : rand_range(0, 3);
-        plan_limited[core] = rand_range(0, 1);
+        plan_band[core]    = band_e'(rand_range(0, 2));
         plan_pstate[core]  = (rand_range(0, 3) == 0) ? rand_range(0, 7) : 0;
         plan_issued[core]  = rand_range(0, 3 * Window);
         plan_live[core]    = rand_range(0, 3 * (Window - PreLead));
@@ -1374,9 +1523,9 @@ module tb_hrt_ramp_limiter;
     for (int core = 0; core < NUM_CORES; core++) begin
       slow_model[core]   = 10;
       plan_target[core]  = 0;
-      plan_limited[core] = (core >= 8 && core < 12);
-      plan_issued[core]  = plan_limited[core] ? (6 * 3 * Window) / 16 : 0;
-      plan_live[core]    = plan_limited[core] ? (6 * 3 * (Window - PreLead)) / 16 + 1 : 0;
+      plan_band[core]    = (core >= 8 && core < 12) ? BAND_FILLED : BAND_UNDER;
+      plan_issued[core]  = (core >= 8 && core < 12) ? (6 * 3 * Window) / 16 : 0;
+      plan_live[core]    = (core >= 8 && core < 12) ? (6 * 3 * (Window - PreLead)) / 16 + 1 : 0;
     end
     droop[10].droop_event = 1'b1;
     blame_tick();
@@ -1399,6 +1548,9 @@ module tb_hrt_ramp_limiter;
 
     case_decrease_to_target();
     case_reclaim();
+    case_band_reclaim();
+    case_band_held_filled();
+    case_one_slot();
     case_round_robin();
     case_second_pass();
     case_rate_limit();
