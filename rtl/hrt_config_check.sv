@@ -164,10 +164,10 @@ module hrt_config_check
   // The step floor is kept in units of 32 sixteenths
   localparam int unsigned StepUnitShift = 5;
   localparam int unsigned StepUnitW = STEP_W - StepUnitShift;
-  localparam int unsigned BandShiftTop = 3;  // tolerances of 1/8 and finer add one unit
+  localparam int unsigned BandTop = 8;  // band units at a shift of 0
 
   // Headroom 15, one unit and the widest band share
-  if ((1 << StepUnitW) <= 16 + (1 << BandShiftTop)) begin : g_step_floor_width
+  if ((1 << StepUnitW) <= 16 + BandTop) begin : g_step_floor_width
     $error("hrt_config_check: the step floor does not fit RAMP_STEP");
   end
 
@@ -182,12 +182,14 @@ module hrt_config_check
       wd_short[s] = sequencer_cfg_i.wd_limit[s] < WD_LIMIT_W'(WcLimit[s]);
     end
 
-    // 32 x (headroom + 1 + B)
-    if (cap_tol_shift_i < 3'(BandShiftTop)) begin
-      band_units = StepUnitW'(1) << (3'(BandShiftTop) - cap_tol_shift_i);
-    end else begin
-      band_units = StepUnitW'(1);
-    end
+    // 32 x (headroom + 1 + B), B the band share of a full cap and one level
+    unique case (cap_tol_shift_i)
+      3'd0: band_units = StepUnitW'(8);
+      3'd1: band_units = StepUnitW'(4);
+      3'd2: band_units = StepUnitW'(3);
+      3'd3, 3'd4: band_units = StepUnitW'(2);
+      default: band_units = StepUnitW'(1);
+    endcase
     step_units = StepUnitW'(ramp_headroom_i) + StepUnitW'(1) + band_units;
     step_floor = {step_units, StepUnitShift'(0)};
 

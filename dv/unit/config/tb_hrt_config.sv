@@ -433,7 +433,8 @@ module tb_hrt_config;
     bit watchdog_short = 0;
     int unsigned worst[NUM_STAGES] = '{90, 16, 12, 200, 36, 72};
     int unsigned tolerance_shift = value("CAP_TOL_SHIFT");
-    int unsigned band_share = (tolerance_shift < 3) ? (1 << (3 - tolerance_shift)) : 1;
+    int unsigned band_shares[8] = '{8, 4, 3, 2, 2, 1, 1, 1};
+    int unsigned band_share = band_shares[tolerance_shift];
     for (int p = 0; p < NUM_PARTS; p++) begin
       if (enable[p]) begin
         min_sum += value("PART_MIN", p);
@@ -1610,8 +1611,8 @@ module tb_hrt_config;
   // table, so they also check the bench's own rule.
   task automatic case_step_floor();
     int unsigned tolerance_shifts[6] = '{7, 4, 3, 2, 1, 0};
-    int unsigned floor_headroom_0[6] = '{64, 64, 64, 96, 160, 288};
-    int unsigned floor_headroom_15[6] = '{544, 544, 544, 576, 640, 768};
+    int unsigned floor_headroom_0[6] = '{64, 96, 96, 128, 160, 288};
+    int unsigned floor_headroom_15[6] = '{544, 576, 576, 608, 640, 768};
     int unsigned commits = 0;
     int unsigned code;
 
@@ -1630,18 +1631,18 @@ module tb_hrt_config;
       end
     end
 
-    // A commit that moves only the tolerance is checked again. Step 96 with
+    // A commit that moves only the tolerance is checked again. Step 128 with
     // headroom 1 passes at shift 3 and is below 32 x (1 + 1 + 4) at shift 1.
-    set_reg("RAMP_STEP", 0, 96);
-    commit_and_follow(code, "step_floor step 96 at shift 3");
-    if (code != 0) fail($sformatf("step 96 at shift 3 gave code %0d", code));
+    set_reg("RAMP_STEP", 0, 128);
+    commit_and_follow(code, "step_floor step 128 at shift 3");
+    if (code != 0) fail($sformatf("step 128 at shift 3 gave code %0d", code));
     set_reg("CAP_TOL_SHIFT", 0, 1);
     commit_and_follow(code, "step_floor shift 3 to 1 alone");
-    if (code != 8) fail($sformatf("shift 1 with step 96 gave code %0d", code));
+    if (code != 8) fail($sformatf("shift 1 with step 128 gave code %0d", code));
     else last_reject_code = code;
     @(posedge clk iff seq.t0);
     @(posedge clk);
-    if (cfg.estimator.cap_tol_shift !== 3'd3 || cfg.ramp.ramp_step !== STEP_W'(96)) begin
+    if (cfg.estimator.cap_tol_shift !== 3'd3 || cfg.ramp.ramp_step !== STEP_W'(128)) begin
       fail($sformatf("active shift %0d step %0d after the rejected commit",
                      cfg.estimator.cap_tol_shift, cfg.ramp.ramp_step));
     end
