@@ -380,3 +380,93 @@ requirements once more.
      - ``closed_rate_rail_cut`` (shares and core budgets within 1% of the
        model after 10 intervals of constant demand under a rail cut),
        ``closed_rate_budget_step``
+
+Review of the fourth round of rule changes
+------------------------------------------
+
+The rate rule of the third round read a core as either cap-limited or not. We
+replaced it with three fill bands (under, held and filled), a remembered rate
+that steps with the ramp, a dynamic figure per offered slot, reclaim out of the
+filled band and grants to filled cores only. Where the earlier rows mention
+cap-limited cores, the filled band now takes their place. The new rules and
+the step bound of the commit check were read against the requirements once
+more. The first five cases came out of that reading, and the last was found
+while the step bound was derived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - All 32 cores wake after two idle intervals, with PL2 at 48 and a budget
+       of 46, both in issue slots a cycle. Each core steps its rate one level
+       to 0.375, its budget equals that demand, and a candidate that stays
+       flat at that rate from level 0 gives it target level 0. The grants then
+       run 4 levels a window ahead of the demand the allocation sees, and in
+       window 4 the cores draw about 64 against 48 (+34%).
+     - high
+     - The candidate of a held or filled core is its per-slot figure times the
+       slots of the level, so no budget level gives it more slots than its
+       rate needs. The remembered rate steps to the cap, counted with the
+       grants not yet applied, plus ``CORE_RATE_LIMIT``.
+     - ``closed_wake_idle``
+   * - A core at 2.07 of its 3 slots is held at level 4 (2.25 slots, where the
+       old cap-limited threshold at a tolerance of 1/8 is 1.969) and issues
+       1.93 to 2.03. Every window under 1.969 rewrote the remembered rate
+       below the threshold, so the next window read as cap-limited always
+       stepped it. The demand flipped between about 1.95 and 2.44 and moved
+       the share of a neighbouring partition by about 2% against the 1%
+       target.
+     - high
+     - Three fill bands. Only an under window rewrites the rate, a filled
+       window may step it, and a held window changes nothing.
+     - ``closed_held_core`` (tolerances of 1/16, 1/8 and 1/4),
+       ``closed_rate_rail_cut`` (listed in ``dv/known_failures.txt``)
+   * - Cores A and B share a partition whose share binds. B has been cut since
+       reset (rate 3) and A is known at 0.8. The split parks A at level 13
+       (0.54 slots), and when the work of A rises to that of B, A is cut below
+       its remembered rate and keeps 0.8 for good. A 255-cycle stretch at half
+       clock freezes the rate in the same way, and so does a stepped rate that
+       a fill of 96% can never reach.
+     - high
+     - After ``FILL_RUNS`` filled windows in a row the rate steps. Available
+       slots count only unstretched cycles, and the step is judged on the
+       filled band.
+     - ``closed_rate_growth``
+   * - 32 cores at 2.6 slots on level 0 go idle for exactly one 512-cycle
+       interval and resume. The reclaim for the idle window lands only when
+       stage R ends, near cycle 440 of the next window, so that window could
+       rise by 386 sixteenths against a step of 128.
+     - high
+     - No change of rule is needed. Just before each boundary the clamp
+       lowers every cap to its usage so far plus the headroom, as the
+       interface specification states.
+     - ``closed_dip_invariant``, ``closed_wake_all``
+   * - The step bound 32 x (headroom + 1) left out the band of the reclaim. At
+       a tolerance of 1/8 and headroom 0 a step of 32 passed, while 32 cores
+       at 2.6 slots reclaimed to full left 68 sixteenths of slack, and a commit
+       that raised only the tolerance passed as well. At headroom 0 a core at
+       1.0 slots reclaimed to 1.125 slots read as cap-limited at its own
+       usage.
+     - medium
+     - The bound adds B, the share of the band in a full cap and one level of
+       rounding (the table under Boundary clamp in doc/interface.rst), and is
+       checked on every commit, one that changes only the tolerance included.
+       Reclaim goes to the level that leaves the usage plus the headroom below
+       the filled band.
+     - ``dir_step_bound``, ``closed_min_step``, ``closed_headroom_zero``,
+       ``make unit-config`` (``step_floor``), ``make unit-ramp``
+       (``band_reclaim``, ``band_one_slot``)
+   * - A first form of the new bound, B = 2^(3 - k) for a shift k below 3 and
+       1 above, counted the share of the band but not one level of rounding of
+       the reclaim level. At a tolerance of 1/8, headroom 0, P-state 1 and a
+       usage just above 9 sixteenths, the reclaim level 3 leaves a charge of
+       38 against the 32 that bound allows.
+     - medium
+     - B is taken from an enumeration of every usage, headroom and P-state,
+       which gives 3 at a shift of 2 and 2 at shifts of 3 and 4.
+     - ``make unit-config`` (``step_floor``), the enumeration under Boundary
+       clamp in doc/interface.rst

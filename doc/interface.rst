@@ -383,8 +383,8 @@ Code  Name              Condition
 6     MIN_CAP           ``PART_MIN`` above ``PART_CAP`` for an enabled partition
 7     FAULT_TIME        ``FAULT_TIME`` not above ``DROOP_HOLD``
 8     STEP              ``RAMP_STEP`` below 32 x (``RAMP_HEADROOM`` + 1 + B), with
-                        B = 2^(3 - ``CAP_TOL_SHIFT``) for a shift below 3 and 1
-                        otherwise
+                        B = 2^(3 - ``CAP_TOL_SHIFT``) for a shift below 2, 3 for
+                        a shift of 2, 2 for a shift of 3 or 4 and 1 otherwise
 9     WATCHDOG          A ``WD_LIMIT`` element below its stage's worst case
 10    RANGE             ``CODE_VALID_MIN`` above ``CODE_VALID_MAX``,
                         ``TEMP_VALID_MIN`` above ``TEMP_VALID_MAX``,
@@ -397,12 +397,14 @@ Code  Name              Condition
 
 Code 8 reads ``CAP_TOL_SHIFT`` as well as the two ramp registers, and every
 commit is checked as a whole, so a commit that changes only the tolerance can
-be rejected. With ``RAMP_STEP`` at 96 and ``RAMP_HEADROOM`` at 1, for example,
-a shift of 3 passes and a shift of 1 is rejected, because its floor is
-32 x (1 + 1 + 4) = 192. The floor runs from 64 (headroom 0, shift 3 or above)
-to 768 (headroom 15, shift 0), so it always fits the 10 bits of ``RAMP_STEP``.
-The reset set has a floor of 96 against a step of 128. ``FILL_RUNS`` is not
-checked, because every value from 0 to 15 is legal.
+be rejected. With ``RAMP_STEP`` at 128 and ``RAMP_HEADROOM`` at 1, for
+example, a shift of 3 passes and a shift of 1 is rejected, because its floor is
+32 x (1 + 1 + 4) = 192. The reset set is the first of these, and its floor of
+32 x (1 + 1 + 2) is exactly its step of 128. The floor runs from 64 (headroom 0,
+shift 5 or above) to 768 (headroom 15, shift 0), so it always fits the 10 bits
+of ``RAMP_STEP``. B is the reclaim charge of one core above the headroom, and
+its derivation is given under Boundary clamp in the ramp limiter.
+``FILL_RUNS`` is not checked, because every value from 0 to 15 is legal.
 
 Rail feasibility
   Each enabled partition's ``PART_MIN`` is split equally over its n(p) cores,
@@ -1373,8 +1375,8 @@ Activity estimator and calibration
 
 The activity estimator (``hrt_activity_estimator``) counts the activity events
 of every core over each window and, in stage E, turns the counts into a raw
-power estimate, a calibrated leakage figure, a full-rate dynamic figure and a
-demand per core. The calibration unit (``hrt_calibration``) runs in stage C and
+power estimate, a calibrated leakage figure, a fill band, a full-rate dynamic
+figure, a dynamic figure per offered slot and a demand per core. The calibration unit (``hrt_calibration``) runs in stage C and
 keeps a gain and an offset per rail that bring the estimates of the rail's
 eight cores in line with the regulator energy.
 
@@ -1386,10 +1388,10 @@ multiplied by weights and summed with a bias, and one pipeline per cluster is
 shared by its four cores.
 
 The estimator is split over six files: ``hrt_activity_estimator`` (control,
-staging), ``hrt_estimator_counters``, ``hrt_estimator_mac`` and
-``hrt_estimator_scale`` (one of each per cluster, the last with one
-``hrt_divider``), and ``hrt_estimator_post`` and ``hrt_estimator_leakage`` (one
-of each for the die).
+boundary latches, staging), ``hrt_estimator_counters``, ``hrt_estimator_mac``
+and ``hrt_estimator_scale`` (one of each per cluster, the last with two
+``hrt_divider`` lanes side by side), and ``hrt_estimator_post`` and
+``hrt_estimator_leakage`` (one of each for the die).
 
 Ports
 ~~~~~
@@ -1403,7 +1405,7 @@ Ports
    * - ``win_interval_i``, ``win_rate_scale_i``
      - in
      - N and s of the window set (Outputs below), read during stage E for the
-       demand rate and the full-rate factor
+       demand rate, the full-rate factor and the per-slot factor
    * - ``win_est_offset_i``, ``win_est_scale_i``, ``win_est_weight_i``,
        ``win_est_bias_i``
      - in
@@ -1414,7 +1416,8 @@ Ports
      - 16 events of 2 bits per core, counted every cycle
    * - ``avail_i``
      - in
-     - available slots of the ended window, read during stage E
+     - available slots of the ended window, read during stage E for the band
+       and the per-slot factor
    * - ``nonbudget_level_i``
      - in
      - sampled at start
@@ -1440,7 +1443,7 @@ Ports
    * - ``est_o``
      - out
      - all fields written at the clock edge that raises ``done_o``, 0 in reset
-       except ``rate``, which is 128.0 (``0x8000``)
+       (``band`` under) except ``rate``, which is 128.0 (``0x8000``)
    * - ``issue_live_o``
      - out
      - registered running count of ``cfg.estimator.issue_event`` in the present window
@@ -1449,7 +1452,7 @@ Ports
      - registered sum over events of count times ``cfg.estimator.blame_weight``
    * - ``done_o``
      - out
-     - one-cycle pulse, 86 cycles after start
+     - one-cycle pulse, 87 cycles after start
 
 .. list-table:: ``hrt_calibration``
    :header-rows: 1
@@ -1565,7 +1568,7 @@ t = 2^-``CAP_TOL_SHIFT``, each window falls in one of three bands
   issue rate of the window, and M takes it.
 - *Held*, between the two thresholds. Nothing can be told from the window. M
   stands, the core gets no grant and is not reclaimed.
-- *Filled*, fill at or above 1 - t/2. The core is cap-limited and may get
+- *Filled*, fill at or above 1 - t/2. The cap held the core, and it may get
   grants. When its cap, counted with the grants handed out but not yet
   applied, is at or above M, M steps to that cap plus ``CORE_RATE_LIMIT``
   levels at its P-state, at most the full rate, so demand and grants rise
@@ -1690,9 +1693,9 @@ figure, and its demand is ``leak_cal`` plus the calibrated dynamic figure.
 ``dyn_full`` saturates at 4096 W, which at a rate of 1.0 takes a calibrated
 dynamic figure above 32 W, twice the full scale of an estimate. The rate is
 also held at 128.0 or below, because a ``RATE_SCALE`` rounded up can put a core
-at its peak a little above it. ``slot_ratio`` saturates below 256.0, which
-takes a window in which fewer than one cycle in two was unstretched at level
-15 and P-state 7.
+at its peak a little above it. ``slot_ratio`` is held below 256.0. It
+saturates for a window with at most N/2 available slots, which at level 15 and
+P-state 7 is a window in which at most one cycle in two was unstretched.
 
 Number formats
 ~~~~~~~~~~~~~~
@@ -1721,18 +1724,36 @@ gives the width and the bound that fixes it.
    * - issued x s
      - 34
      - 2^18 x 2^16
-   * - 2^8 x A, M x N
-     - 31, 32
-     - 2^23 x 2^8, 2^16 x 2^16
    * - 2^31 / issue_rate
      - 24-bit quotient of a 39-bit dividend
      - issue_rate >= 2^8
+   * - 128 x issued, X = 3A and the two thresholds
+     - 25
+     - 2^18 x 2^7, 3 x 2^23
+   * - cap and cap + step, in slots
+     - 9, 10
+     - 128 + 127 and 255 + 120
+   * - M + step
+     - 17
+     - 2^15 + 120 x 2^8
+   * - 2^23 N / A
+     - 24-bit quotient of a 39-bit dividend
+     - A > floor(N/2), else 2^24 - 1 without a division
    * - dynamic x factor
      - 50, as two 24 x 13 partial products
      - factor < 2^26 because g < 4 and ratio < 2^24
-   * - dyn_full x reach
+   * - dynamic x slot_factor
+     - 50, as two 24 x 13 partial products
+     - slot_factor < 2^26 because g < 4 and slot_ratio < 2^24
+   * - dyn_full x rate
      - 40, as two 24 x 8 partial products
-     - 2^24 x 2^15, because reach <= 2^15
+     - 2^24 x 2^15, because rate <= 2^15
+   * - dyn_slot x h (8 - p)
+     - 32, one 24 x 8 product, then x 2^8
+     - 2^24 x 128
+   * - leak_cal x 2^19 + reach + 2^18
+     - 42, one sum for each reach
+     - 2^39 + 2^39 + 2^18
    * - leakage lerp sums
      - 38 and 42 signed
      - 2^20 x 2^16 and 2^24 x 2^16
@@ -1762,38 +1783,54 @@ is far smaller.
 
 The floating-point model of the demand evaluates the equations of the outputs
 in real arithmetic too, with ``issue_rate`` unrounded and held to the same
-range. The cap-limited test, the choice of the rate and the remembered rate are
-exact integer rules and are the same in both.
+range and ``slot_ratio`` unrounded and held below 256.0. The band, the demand
+rate, the run count and the cap are exact integer rules and are the same in
+both.
 
-The demand multiplies the dynamic error by reach over the rate the core ran
+The demand multiplies the dynamic error by the reach over the rate the core ran
 at, so its relative error is what matters.
 
 - The ratio is off by less than 2^-16 and the factor by less than 2^-17
   against values of at least 0.5, so both add at most 2^-15 in relative terms.
-- A core that was not cap-limited has its ratio and its reach taken from the
-  same rounded ``issue_rate``, so they cancel while reach is the rate. When a
-  non-budget level cuts reach below the rate, the rounding of ``issue_rate``
-  (half an LSB) adds at most 2^-9 in relative terms at a rate of 1.0, and at
-  most 2^-13 at rates of 16.0 (an eighth of peak) and above.
-- The rounding of ``dyn_full`` (2^-13 W) times reach over 2^15 adds at most
-  2^-13 W to the demand, and the final rounding 2^-9 W. The rounding of
-  ``dynamic`` (2^-13 W) times the largest ratio of a cap-limited core (128) is
-  2^-6 W in ``dyn_full``, and the four extra fraction bits of ``dpower_t`` keep
-  it there.
+  The same holds for ``slot_ratio`` and ``slot_factor``, because a window has
+  at most 128N available slots and ``slot_ratio`` is then at least 1.0.
+- An under core has its ratio and its rate taken from the same rounded
+  ``issue_rate``, so they cancel in ``reach_full``. When a non-budget level
+  makes ``reach_slot`` the lower one, the rounding of ``issue_rate`` (half an
+  LSB) adds at most 2^-9 in relative terms at a rate of 1.0, and at most 2^-13
+  at rates of 16.0 and above.
+- The rounding of ``dyn_full`` and of ``dyn_slot`` (2^-13 W) times the reach
+  over 2^15 adds at most 2^-13 W to the demand, and the final rounding 2^-9 W.
+  The rounding of ``dynamic`` (2^-13 W) is multiplied by the ratio of the
+  figure, at most 128 in ``dyn_full`` and at most 256 in ``dyn_slot``. In the
+  demand it is multiplied back by the reach, so it stays below 2^-13 W times
+  the available slots of the non-budget level over those of the window.
+- The lower of two values is off by at most the larger of their errors, so the
+  demand is as accurate as the reach it takes. Rounding down commutes with the
+  lower of two values, so the estimator cuts both sums and then compares them,
+  which is the specified result exactly.
 
 The relative error of the demand is thus the relative error of the dynamic
-estimate plus about 2^-15, plus 2^-9 W, at every level and P-state. Both models
-take ``RATE_SCALE`` as programmed. A scale rounded down by one LSB makes every
-issue rate low by 1/s of itself, which is 0.07% at 4,096 cycles and 1.2% near
-65,535. That does not move the demand of a core that was not cap-limited,
-whose ratio comes from the same rate, but it moves the level at which the
-conversion rule starts to cut that core, and the dynamic part of a cap-limited
-core that keeps its remembered rate, by that fraction.
+estimate plus about 2^-15, plus 2^-9 W, at every level, P-state and band. The
+unit testbench holds ``dyn_full``, ``dyn_slot`` and ``demand`` to 1% of the
+model plus one output LSB and the rounding of ``dynamic`` times the ratio, and
+checks the demand rule exactly from the reported ``leak``, ``dyn_full``,
+``dyn_slot`` and ``rate``. Its worst relative errors on seed 1
+(``make unit-estimator``) are 0.23% for
+``dyn_full`` (a core at the lowest issue rate), 0.03% for ``dyn_slot`` and
+0.19% for the demand.
+
+Both models take ``RATE_SCALE`` as programmed. A scale rounded down by one LSB
+makes every issue rate low by 1/s of itself, which is 0.07% at 4,096 cycles and
+1.2% near 65,535. That does not move the demand of an under core, whose ratio
+comes from the same rate, but it moves the level at which the conversion rule
+starts to cut that core by that fraction. ``slot_ratio`` does not use the
+scale, so the per-slot figure of a held or filled core is not affected.
 
 Cycle figures
 ~~~~~~~~~~~~~
 
-Stage E has a fixed latency of 86 cycles from the start pulse to ``done_o``,
+Stage E has a fixed latency of 87 cycles from the start pulse to ``done_o``,
 against ``WC_ESTIMATE`` = 90.
 
 .. list-table::
@@ -1806,28 +1843,32 @@ against ``WC_ESTIMATE`` = 90.
    * - 1 to 18
      - leakage for the eight clusters, one per cycle, then calibration
    * - 1 to 4
-     - cap-limited test, three registered steps
-   * - 1 to 6
-     - issue rates and the cap against the remembered rate, one core a cycle
-       in each cluster, three registered steps
+     - fill bands, three registered steps
+   * - 1 to 7
+     - issue rates, caps and steps, then the rate rule and the run count, one
+       core a cycle in each cluster, four registered steps
    * - 5 to 64
-     - ratios, 15 cycles per core in each cluster (launch, 12 radix-4 steps,
-       done, factor and rate)
+     - ratios over the issue rate and over the available slots, two dividers
+       side by side, 15 cycles per core in each cluster (launch, 12 radix-4
+       steps, done, factors)
    * - 2 to 70
      - MAC pipeline (select and offset, two multiply halves, rounding sum,
        saturation, weight multiply, accumulate)
-   * - 23 to 84
-     - shared output pipeline of 7 cycles, taking the eight clusters' figures
+   * - 23 to 85
+     - shared output pipeline of 8 cycles, taking the eight clusters' figures
        of one core in eight consecutive cycles, starting every 16 cycles
-   * - 85
-     - staging copied to ``est_o`` at the end of the cycle
    * - 86
+     - staging copied to ``est_o`` at the end of the cycle
+   * - 87
      - ``done_o``
 
 Assertions in ``hrt_estimator_post`` check that the leakage and each core's
-factor are ready when the output pipeline reads them. The worst margin is
-3 cycles, for the factor of the first core (ready in cycle 20, read in cycle
+factors are ready when the output pipeline reads them. The worst margin is
+3 cycles, for the factors of the first core (ready in cycle 20, read in cycle
 23), so the walk order must not change without moving the divisions earlier.
+The rate rule of the first core ends in cycle 4 and its division is launched
+in cycle 5, which an assertion in ``hrt_estimator_scale`` checks, so the rate
+walk cannot take another step without delaying the launch.
 
 Stage C finishes 13 cycles after start, against ``WC_CALIBRATE`` = 16.
 
@@ -2007,16 +2048,31 @@ Engineering notes
   subtract in the same cycle. The coefficient select is shared by the eight
   clusters because they walk in lockstep.
 - No multiply in the estimator is fed by a select in the same cycle. The
-  output pipeline registers the selected dynamic figure and factor in its
-  first stage, which follows the MAC valid, and selects the rate and the
-  non-budget slots a stage ahead of the demand multiply. The rate walk of
-  each cluster registers the core's count, slots and remembered rate before
-  its two products. The leakage unit selects the cluster gain a stage ahead of
-  the calibration multiply. The first of these adds the one cycle that takes
-  stage E from 85 to 86 cycles.
+  output pipeline registers the selected dynamic figure and both factors in
+  its first stage, which follows the MAC valid, and selects the rate and the
+  non-budget slots a stage ahead of the demand multiplies. The rate walk of
+  each cluster registers the core's count, remembered rate, run count, cap and
+  step before its products. The leakage unit selects the cluster gain a stage
+  ahead of the calibration multiply. The first of these adds the one cycle
+  that takes stage E from 85 to 86 cycles, and the compare of the two demand
+  sums adds the cycle to 87.
 - The remembered rate is not a separate register. It is ``est_o.rate`` itself,
   which only a finished stage E writes, so an abort keeps it as the
-  specification requires.
+  specification requires. The run count has its own 4-bit register per core,
+  written in the same cycle as ``est_o``.
+- The estimator keeps its own copy of the slow level of the boundary cycle and
+  of the grant latched for that boundary, with the same latch rule as the
+  actuator, because both are needed after t0 when the actuator has moved on.
+  The cap and the step in slots are formed at start from these and the sampled
+  P-state, so the rate walk only adds and compares.
+- A slot quotient that would pass 24 bits (A at most floor(N/2), A = 0
+  included) is replaced by a division of 2^24 - 1 by 1 in the same lane. Both
+  lanes therefore always run and finish together, and no select sits between
+  the quotient and the factor multiplies.
+- An under core, or a core with no available slots, gets its full-rate factor
+  as its per-slot factor. The output pipeline then computes ``dyn_slot`` with
+  the same rounding as ``dyn_full`` and gives exactly ``dyn_full`` for those
+  cores, with no band select in front of its multiplies.
 - The divider of each rail starts in the first cycle of stage C and takes its
   10 radix-4 steps, so its quotient is ready in the commit cycle and the level
   takes the mean of the window being committed. An assertion checks this
@@ -2499,13 +2555,14 @@ under the limit.
 
 The guard turns a level into power in one place. A raise of candidate c to
 its keep level is counted as removing x(c) from the excess. By the rule of
-stage E, a core at a level issues the lower of its demand rate and the level's
-slots, and stage X takes the guard level as the lowest level whose draw by
-that rule fits the guaranteed portion. A core with a guaranteed portion
+stage E, an under core at a level issues the lower of its demand rate and the
+level's slots, and a held or filled core is taken to use the level's slots at
+its per-slot figure. Stage X takes the guard level as the lowest level whose
+draw by that rule fits the guaranteed portion. A core with a guaranteed portion
 therefore draws at its keep level at least that portion and less than that
 portion plus one level's power. Its raise removes at most x(c), and up to one
-level's power less. A core whose demand rate already lies below the keep
-level's slots removes nothing. Any shortfall shows in the forecast of the next
+level's power less. An under core whose demand rate already lies below the
+keep level's slots removes nothing. Any shortfall shows in the forecast of the next
 evaluation that sees the raised levels, which raises the next candidates. The
 guard makes no other conversion between levels and power. The escalation
 levels come from TRIP_LEVEL and TRIP_STEP, and the guard levels come from
@@ -3278,17 +3335,31 @@ Stage R starts on ``seq_i.start[STAGE_RAMP]`` and runs in this order:
 1. Usage of all 32 cores, 8 cores a cycle on one multiplier per cluster.
 2. New caps, all cores in one cycle. Every cap above its target cap
    (16 - ``target_level_i``) drops to the target cap. An under core
-   (``est_i.band``) then drops, if that is lower, to the reclaim level, the
-   first level whose slots leave its usage plus the headroom below the filled
-   band. With S(L) = (16 - L)(8 - p), k = ``CAP_TOL_SHIFT`` and
-   v = 8 x min(16, usage + ``RAMP_HEADROOM``), the reclaim level is the largest
-   L in 0..15 with v < S(L) - (S(L) >> (k + 1)), and 0 when there is none.
-   Held and filled cores are not reclaimed. A cap is never raised. The new levels go out with one
-   ``raise_valid_o`` pulse, and ``raise_level_o`` is 16 - new cap for every
-   core, never below the slow level that was read.
+   (``est_i.band``) then drops, if that is lower, to its reclaim level, the
+   level with the fewest slots that still leave its usage plus the headroom
+   below the filled band. With S(L) = (16 - L)(8 - p), k = ``CAP_TOL_SHIFT``
+   and v = 8 x min(16, usage + ``RAMP_HEADROOM``), the reclaim level is the
+   largest L in 0..15 with v < S(L) - (S(L) >> (k + 1)), and 0 when there is
+   none. Held and filled cores are not reclaimed. A cap is never raised. The
+   new levels go out with one ``raise_valid_o`` pulse, and ``raise_level_o``
+   is 16 - new cap for every core, never below the slow level that was read.
+
+   S(L) - (S(L) >> (k + 1)) is the filled threshold of the estimator for a
+   window spent at level L, so a core that issues its usage plus headroom at
+   its reclaim level does not read filled, and at the next level it would. The
+   threshold falls as L rises, so the levels that pass run from 0 to the
+   reclaim level. k is the active ``CAP_TOL_SHIFT``, registered one cycle
+   ahead of the new caps. The boundary clamp keeps its own rule (below).
+
+   Note that an under window needs a fill below 1 - 2t. With k = 0 no window
+   is under, and with k = 1 only an idle core with an odd count of available
+   slots is, so stage R reclaims almost nothing at these settings and only the
+   clamp lowers caps.
+
 3. Room per core: min(``CORE_RATE_LIMIT``, target cap - new cap) for a
    filled core below its target cap, 0 for every other core, so under and held
-   cores get no grant.
+   cores get no grant. A filled core is not reclaimed, so its new level is the
+   higher of its slow and target levels.
 4. Pass 1, in parallel for every partition. The allowance is
    ``PART_ALLOWANCE[p]``, or ``PART_ALLOWANCE[p] >> PENALTY_SHIFT`` while the
    partition is penalized. The partition walks the 32 core positions once,
@@ -3385,19 +3456,52 @@ With these rules the slots of the next window sum to at most the usage of the
 ending window plus ``RAMP_STEP``, so the total issue of a window is at most the
 previous window's plus the step in issued counts. A P-state step down only
 removes slots, and a step up keeps them (see the actuator), so this holds
-across P-state changes. The commit check keeps
-``RAMP_STEP`` at or above 32 x (``RAMP_HEADROOM`` + 1 + B) (code 8 of the
-commit check) so that the slack of 32 reclaimed or clamped cores never takes
-the whole step. A reclaimed cap sits above the usage by at most the headroom,
-one sixteenth of the usage's rounding and B, the band's share of a full cap
-(16 x t/2 sixteenths) or one level when that share is under one sixteenth.
+across P-state changes.
+
+The commit check keeps ``RAMP_STEP`` at or above 32 x (``RAMP_HEADROOM`` + 1 +
+B) (code 8) so that the charges of 32 reclaimed or clamped cores never take
+the whole step. The charge of one such core is at most 16 x (H + 1 + B) in
+1/16 of a sixteenth, with H the headroom:
+
+- A clamped core has S(L) <= 8 x max(1, min(16, usage + H)), so its charge is
+  at most 16H plus its excess, or 16 for an idle core at headroom 0. The
+  excess is at most 16, and it is 0 when the usage is 0.
+- A core at its stage R reclaim level L below 15 fails the rule at L + 1, so
+  S(L + 1) - (S(L + 1) >> (k + 1)) <= v <= 8 x (usage + H). One level holds
+  8 - p slots, so its charge is at most
+  16H + 2 x (8 - p) + 2 x (S(L + 1) >> (k + 1)) plus its excess. At level 15
+  the charge is at most 16, because S(15) <= 8 and the excess is 0 for a
+  usage of 0. A higher slow or target level only lowers S(L).
+
+The reclaim part of the bound is therefore one level and the band share of the
+slots one level up, which is at most 120 >> (k + 1) slots (7.5 sixteenths at
+k = 0). Taking every usage, headroom and P-state with the largest excess of 16
+gives the largest charge above 16 x (H + 1):
+
+=====  ==============================  ===
+k      Largest charge above 16(H + 1)  B
+=====  ==============================  ===
+0      128                             8
+1      64                              4
+2      36                              3
+3      22                              2
+4      18                              2
+5..7   16                              1
+=====  ==============================  ===
+
+B is the charge above 16 x (H + 1) rounded up to whole sixteenths. At k = 3,
+H = 0 and P-state 1, a core whose count puts its usage just above 9
+sixteenths (usage 10, excess 16) has v = 80, and S(3) = 91 passes (threshold
+86) while S(4) = 84 does not (threshold 79). Its charge is
+2 x (91 - 80) + 16 = 38, above 16 x 2, so a share of 16 x t/2 sixteenths alone
+does not cover the level step.
 
 Release after an emergency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Take N cores that are all D levels above their target levels, as after an
 emergency, with the targets and P-states holding still, every core of the die
-cap-limited at full demand at whatever P-state it runs, and partition
+filled at full demand at whatever P-state it runs, and partition
 allowances that cover every request. With S the ``RAMP_STEP`` and r the
 ``CORE_RATE_LIMIT``, every core is back at its target level once the grants of
 boundary
@@ -3411,8 +3515,9 @@ is W + 2 + 9 + 4 = W + 15. The bound follows from these points:
 - The first grants are applied at W + 3 at the latest. They come from the
   stage R of window W, or of window W + 1 when the emergency ends after stage
   R has read the slow levels. A core that was below its cap before the
-  emergency can take one more window to read as cap-limited.
-- A cap-limited core at full demand uses every slot, so it is charged its
+  emergency can take one more window to read as filled, and it gets no grant
+  while it reads held.
+- A filled core at full demand uses every slot, so it is charged its
   rounding excess, under one sixteenth, plus at most the grant it received at
   the boundary that opened the window, because stage R compares the raised
   level with the usage of the window before. A level granted at P-state p adds
@@ -3504,10 +3609,12 @@ Port                   Direction  Use
                                   fields, rate scale
 ``core_part_i``        in         Partition of each core
 ``part_enable_i``      in         Partition enables
+``cap_tol_shift_i``    in         ``cfg.estimator.cap_tol_shift``, the fill band
+                                  tolerance k of the stage R reclaim
 ``win_rate_scale_i``   in         ``RATE_SCALE`` of the window set, for stage R
 ``seq_i``              in         ``start[STAGE_RAMP]``, ``pre_t0``, ``t0``,
                                   ``abort``
-``est_i``              in         ``issued`` and ``cap_limited``
+``est_i``              in         ``issued`` and ``band``
 ``issue_live_i``       in         Running issue count, sampled at ``pre_t0``
 ``activity_i``         in         Blame activity per core and cycle
 ``droop_i``            in         ``droop_event``
