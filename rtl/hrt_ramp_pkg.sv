@@ -105,11 +105,10 @@ package hrt_ramp_pkg;
     return result;
   endfunction
 
-  // Band reclaim of stage R: the largest level whose filled threshold,
-  // slots less slots >> (shift + 1), stays above usage plus headroom. The
-  // thresholds fall with the level, so the last level that passes is the answer.
-  // A case over fixed shifts picks the band share. A loop over the shifts
-  // would exceed the unroll limit of the synthesis front end at 32 cores.
+  // Band reclaim level as the spec gives it: the largest level whose filled
+  // threshold, slots less slots >> (shift + 1), stays above usage plus
+  // headroom. Stage R takes the same level through the band floor below, and
+  // this form is kept as the reference of its checks.
   function automatic level_t band_level(input cap_t usage, input logic [3:0] headroom,
                                         input pstate_t pstate, input logic [2:0] tol_shift);
     logic   [CAP_W:0] sum;
@@ -133,6 +132,63 @@ package hrt_ramp_pkg;
         default: share = '0;  // slots never reach 2^8
       endcase
       if (demand < slots - share) begin
+        result = level_t'(candidate);
+      end
+    end
+    return result;
+  endfunction
+
+  // BAND FLOOR
+  // The filled threshold never falls as the slots rise, so a level passes the
+  // band test when its slots reach the fewest slots whose threshold lies above
+  // the demand. That floor depends on the demand and the shift alone, and is
+  // taken from a table. Level 0 never needs the test, so a floor above the
+  // slots of level 1 at P-state 0 is held one above them, and no level passes.
+  localparam int unsigned DemandSteps = CAP_FULL + 1;
+  localparam int unsigned ShiftSteps = 8;
+  localparam int unsigned FloorTop = (CAP_FULL - 1) * PSTATE_STEPS + 1;
+  localparam int unsigned FloorW = $clog2(FloorTop + 1);
+
+  typedef logic [FloorW-1:0] floor_t;
+  typedef floor_t [DemandSteps-1:0] floor_row_t;
+  typedef floor_row_t [ShiftSteps-1:0] floor_table_t;
+
+  // The floor rises with the demand, so each row carries its search forward
+  function automatic floor_table_t floor_table_of();
+    floor_table_t result;
+    int unsigned  slots;
+    for (int shift = 0; shift < ShiftSteps; shift++) begin
+      slots = 1;
+      for (int demand = 0; demand < DemandSteps; demand++) begin
+        while (slots <= AVAIL_UNIT && slots - (slots >> (shift + 1)) <= (demand << SlotFrac)) begin
+          slots++;
+        end
+        result[shift][demand] = floor_t'((slots < FloorTop) ? slots : FloorTop);
+      end
+    end
+    return result;
+  endfunction
+
+  localparam floor_table_t BandFloor = floor_table_of();
+
+  // Band demand in sixteenths: usage plus headroom, at most a full core
+  function automatic cap_t demand_of(input cap_t usage, input logic [3:0] headroom);
+    logic [CAP_W:0] sum;
+    sum = {1'b0, usage} + (CAP_W + 1)'(headroom);
+    return (sum > (CAP_W + 1)'(CAP_FULL)) ? cap_t'(CAP_FULL) : cap_t'(sum);
+  endfunction
+
+  function automatic floor_t band_floor_of(input cap_t usage, input logic [3:0] headroom,
+                                           input logic [2:0] tol_shift);
+    return BandFloor[tol_shift][demand_of(usage, headroom)];
+  endfunction
+
+  // Largest level whose slots at the P-state reach the floor, 0 when none does
+  function automatic level_t floor_level(input floor_t floor, input pstate_t pstate);
+    level_t result;
+    result = '0;
+    for (int candidate = 1; candidate <= LEVEL_MAX; candidate++) begin
+      if (slots_of(level_t'(candidate), pstate) >= slots_t'(floor)) begin
         result = level_t'(candidate);
       end
     end

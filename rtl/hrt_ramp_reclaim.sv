@@ -33,7 +33,7 @@ module hrt_ramp_reclaim
   settings_t                 settings;
   logic      [          2:0] tol_shift;
 
-  // USAGE
+  // USAGE AND BAND FLOOR
   // The counts are registered ahead of the multiply, so the usage of the
   // last group lands in the idle cycle before the caps step.
   count_t    [    Lanes-1:0] count;
@@ -42,8 +42,11 @@ module hrt_ramp_reclaim
   product_t  [    Lanes-1:0] product;
   logic      [          1:0] product_group;
   logic                      product_valid;
+  cap_t      [    Lanes-1:0] lane_usage;
+  floor_t    [    Lanes-1:0] lane_floor;
   cap_t      [NUM_CORES-1:0] usage;
   excess_t   [NUM_CORES-1:0] excess;
+  floor_t    [NUM_CORES-1:0] band_floor;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -75,16 +78,27 @@ module hrt_ramp_reclaim
     end
   end
 
+  // The band floor of a core is taken with its usage, so the caps step only
+  // compares it with the slots at the P-state of that cycle. The P-state may
+  // still change after the usage step, but the headroom and the shift hold
+  // for the whole of stage R.
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_usage[lane] = usage_of(product[lane].whole, product[lane].sticky);
+      lane_floor[lane] = band_floor_of(lane_usage[lane], settings.headroom, tol_shift);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      usage  <= '0;
-      excess <= '0;
+      usage      <= '0;
+      excess     <= '0;
+      band_floor <= '0;
     end else if (product_valid) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        usage[lane*Groups+int'(product_group)] <= usage_of(
-            product[lane].whole, product[lane].sticky
-        );
-        excess[lane*Groups+int'(product_group)] <= excess_of(product[lane]);
+        usage[lane*Groups+int'(product_group)]      <= lane_usage[lane];
+        excess[lane*Groups+int'(product_group)]     <= excess_of(product[lane]);
+        band_floor[lane*Groups+int'(product_group)] <= lane_floor[lane];
       end
     end
   end
@@ -99,8 +113,8 @@ module hrt_ramp_reclaim
     for (int core = 0; core < NUM_CORES; core++) begin
       ramp_level[core] = level_max(slow_level_i[core], target_level_i[core]);
       if (under_i[core]) begin
-        ramp_level[core] = level_max(ramp_level[core], band_level(usage[core], settings.headroom,
-                                                                  pstate_i[core], tol_shift));
+        ramp_level[core] = level_max(ramp_level[core],
+                                     floor_level(band_floor[core], pstate_i[core]));
       end
     end
   end
@@ -178,6 +192,39 @@ module hrt_ramp_reclaim
         $past(slow_level_i[core]), $past(target_level_i[core])
     ));
   end
+
+  // BAND LEVEL
+  // The band floors are taken a few cycles ahead of the caps step, and the
+  // proof drives the headroom and the shift freely, so these checks run in
+  // simulation only.
+`ifndef FORMAL
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_band_checks
+    a_band_level :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) caps_i && under_i[core] |=>
+      raise_level_o[core] == level_max(
+        level_max($past(slow_level_i[core]), $past(target_level_i[core])),
+        band_level($past(usage[core]), $past(settings.headroom), $past(pstate_i[core]),
+                   $past(tol_shift))
+    ));
+  end
+
+  // Every usage, headroom, P-state and shift
+  initial begin
+    for (int usage_case = 0; usage_case <= CAP_FULL; usage_case++) begin
+      for (int headroom_case = 0; headroom_case < 16; headroom_case++) begin
+        for (int pstate_case = 0; pstate_case < PSTATE_STEPS; pstate_case++) begin
+          for (int shift_case = 0; shift_case < ShiftSteps; shift_case++) begin
+            assert (floor_level(band_floor_of(cap_t'(usage_case), 4'(headroom_case),
+                                              3'(shift_case)), pstate_t'(pstate_case))
+                    == band_level(cap_t'(usage_case), 4'(headroom_case), pstate_t'(pstate_case),
+                                  3'(shift_case)))
+            else $fatal(1, "hrt_ramp_reclaim: band floor table disagrees with the band level");
+          end
+        end
+      end
+    end
+  end
+`endif
 
   a_no_caps_while_multiplying :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

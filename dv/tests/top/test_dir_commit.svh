@@ -71,7 +71,7 @@ function automatic void dir_commit_cases(ref dir_commit_case_t cases[$]);
       ));
   cases.push_back(
       dir_case(
-      "step below 32 x (headroom + 1)", 8, '{ADDR_RAMP_HEADROOM, ADDR_RAMP_STEP}, '{32'd3, 32'd127}
+      "step below 32 x (headroom + 1 + B)", 8, '{ADDR_RAMP_HEADROOM, ADDR_RAMP_STEP}, '{32'd3, 32'd127}
       ));
   cases.push_back(
       dir_case("step with headroom 15", 8, '{ADDR_RAMP_HEADROOM, ADDR_RAMP_STEP}, '{32'd15, 32'd511}
@@ -129,7 +129,7 @@ function automatic void dir_commit_cases(ref dir_commit_case_t cases[$]);
                   '{
                       32'd8,
                       32'd9,
-                      32'd64,
+                      32'd128,
                       32'd95,
                       32'h10000,
                       32'h100,
