@@ -12,6 +12,7 @@ module hrt_core_model
     input int workload_i,
     input real rate_i,  // issues per cycle, below 0 keeps the workload's
     input real mix_scale_i,  // scales events 1 to 14 per issued instruction
+    input real fill_i,  // part of the offered slots a cut core issues
     input logic ack_enable_i,
     input logic saturate_events_i,  // every event at 3 counts, unthrottled
     output logic [NUM_EVENTS-1:0][EVENT_W-1:0] events_o,
@@ -58,8 +59,11 @@ module hrt_core_model
   real event_mix[NUM_EVENTS];  // events per issued instruction
   int unsigned ack_delay = 16;
 
+  localparam int unsigned BacklogDepth = 16;  // instructions waiting to issue
+
   // STATE
   real credit;
+  int unsigned backlog;
   pstate_t pstate;
   int unsigned ack_count;
   longint stretched_cycles;
@@ -107,38 +111,48 @@ module hrt_core_model
   // ISSUE AND EVENTS
   // The throttle cap and the P-state feed a credit bucket one issue deep
   // beyond a cycle's peak, so the issued count of any window stays within
-  // three of the integrated cap.
+  // four of the integrated cap. A real core never fills every slot a cap
+  // offers, so the credit only gets fill_i of them. Work the core wants but
+  // cannot issue waits in a short backlog, so a core cut below its demand
+  // issues fill_i of its slots and not fewer.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit <= 0.0;
+      backlog <= 0;
       events_q <= '0;
       stretched_cycles <= 0;
     end else begin
       real                                allowed;
       real                                next_credit;
       int                                 wanted;
+      int                                 waiting;
       int                                 issue;
       int                                 count;
       logic [NUM_EVENTS-1:0][EVENT_W-1:0] next_events;
 
       allowed = real'(CAP_FULL - int'(rsp_i.throttle)) / real'(CAP_FULL) * real'(ISSUE_PEAK)
-              * real'(PSTATE_STEPS - int'(pstate)) / real'(PSTATE_STEPS);
-      // No issue at all in a stretched cycle
+              * real'(PSTATE_STEPS - int'(pstate)) / real'(PSTATE_STEPS) * fill_i;
+
+      // Half clock while stretched
       if (rsp_i.stretch) begin
-        allowed = 0.0;
+        allowed = 0.5 * allowed;
         stretched_cycles <= stretched_cycles + 1;
       end
       next_credit = credit + allowed;
-      if (next_credit > real'(ISSUE_PEAK)) next_credit = real'(ISSUE_PEAK);
+      if (next_credit > real'(ISSUE_PEAK + 1)) next_credit = real'(ISSUE_PEAK + 1);
 
       // Demand draw: three issue slots, each wanted with probability rate / 3
       wanted = 0;
       for (int slot = 0; slot < ISSUE_PEAK; slot++) begin
         if (real'($urandom_range(65535)) / 65536.0 < demand_rate / real'(ISSUE_PEAK)) wanted++;
       end
+      waiting = int'(backlog) + wanted;
+      if (waiting > int'(BacklogDepth)) waiting = int'(BacklogDepth);
       issue = int'($floor(next_credit));
-      if (issue > wanted) issue = wanted;
+      if (issue > waiting) issue = waiting;
+      if (issue > int'(ISSUE_PEAK)) issue = int'(ISSUE_PEAK);
       credit <= next_credit - real'(issue);
+      backlog <= waiting - issue;
 
       next_events = '0;
       next_events[0] = EVENT_W'(issue);
@@ -147,7 +161,7 @@ module hrt_core_model
         if (count > ISSUE_PEAK) count = ISSUE_PEAK;
         next_events[e] = EVENT_W'(count);
       end
-      next_events[NUM_EVENTS-1] = (issue == 0 && wanted > 0) ? EVENT_W'(1) : '0;
+      next_events[NUM_EVENTS-1] = (issue == 0 && waiting > 0) ? EVENT_W'(1) : '0;
       if (saturate_events_i) next_events = '1;
       events_q <= next_events;
     end

@@ -24,6 +24,7 @@
     int unsigned part_cap[NUM_PARTS];
     int unsigned ramp_step;
     int unsigned ramp_headroom;
+    int unsigned cap_tol_shift;
     int unsigned rail_current_limit[NUM_RAILS];
     int unsigned rail_margin;
     int unsigned rail_nominal_voltage;
@@ -100,6 +101,7 @@
     end
     set.ramp_step = 128;
     set.ramp_headroom = 1;
+    set.cap_tol_shift = 3;
     for (int r = 0; r < NUM_RAILS; r++) set.rail_current_limit[r] = 8000;
     set.rail_margin = 800;
     set.rail_nominal_voltage = 'h6CD;
@@ -155,6 +157,8 @@
     else if (word == REG_RAMP_STEP) set.ramp_step = ref_merge(set.ramp_step, data, strb, STEP_W);
     else if (word == REG_RAMP_HEADROOM)
       set.ramp_headroom = ref_merge(set.ramp_headroom, data, strb, 4);
+    else if (word == REG_CAP_TOL_SHIFT)
+      set.cap_tol_shift = ref_merge(set.cap_tol_shift, data, strb, 3);
     else if (in_array(word, REG_RAIL_CURRENT_LIMIT, NUM_RAILS, i))
       set.rail_current_limit[i] = ref_merge(set.rail_current_limit[i], data, strb, 16);
     else if (word == REG_RAIL_MARGIN) set.rail_margin = ref_merge(set.rail_margin, data, strb, 16);
@@ -173,7 +177,7 @@
                set.code_valid_max, set.fault_time, set.issue_event, set.cal_gain_min,
                set.cal_gain_max, set.pl1_limit, set.pl2_limit, set.reserve, set.temp_valid_min,
                set.temp_valid_max, set.part_enable, set.ramp_step, set.ramp_headroom,
-               set.rail_margin, set.rail_nominal_voltage};
+               set.cap_tol_shift, set.rail_margin, set.rail_nominal_voltage};
     foreach (set.rail_current_limit[r]) fields.push_back(set.rail_current_limit[r]);
     foreach (set.core_part[c]) fields.push_back(set.core_part[c]);
     foreach (set.wd_limit[s]) fields.push_back(set.wd_limit[s]);
@@ -189,6 +193,21 @@
     second = ref_commit_fields(b);
     foreach (first[i]) if (first[i] != second[i]) return 1'b0;
     return 1'b1;
+  endfunction
+
+  // Lowest RAMP_STEP of code 8. B is the largest reclaim or clamp charge of
+  // one core above 16 x (headroom + 1), in whole sixteenths, by tolerance shift.
+  function automatic longint ref_step_floor(input int unsigned headroom,
+                                            input int unsigned cap_tol_shift);
+    longint band_share;
+    case (cap_tol_shift)
+      0: band_share = 8;
+      1: band_share = 4;
+      2: band_share = 3;
+      3, 4: band_share = 2;
+      default: band_share = 1;
+    endcase
+    return 32 * (longint'(headroom) + 1 + band_share);
   endfunction
 
   // Sum of the minimums of the enabled partitions
@@ -243,7 +262,7 @@
         end
       end
       7: fails = set.fault_time <= set.droop_hold;
-      8: fails = set.ramp_step < 32 * (set.ramp_headroom + 1);
+      8: fails = longint'(set.ramp_step) < ref_step_floor(set.ramp_headroom, set.cap_tol_shift);
       9: begin
         for (int s = 0; s < NUM_STAGES; s++) begin
           if (set.wd_limit[s] < REF_STAGE_WORST[s]) fails = 1'b1;

@@ -71,6 +71,7 @@ package hrt_ref_pkg;
   localparam logic [15:0] REG_RAIL_BIAS_SHIFT = 16'h0678;
   localparam logic [15:0] REG_RAIL_RISE = 16'h067C;
   localparam logic [15:0] REG_CAL_SETTLE = 16'h0680;
+  localparam logic [15:0] REG_FILL_RUNS = 16'h0684;
   localparam logic [15:0] REG_SENSOR_HOTSPOT = 16'h03CC;
   localparam logic [15:0] REG_SENSOR_ENABLE = 16'h046C;
   localparam logic [15:0] REG_TEMP_VALID_MIN = 16'h0474;
@@ -157,6 +158,7 @@ package hrt_ref_pkg;
     int unsigned droop_hold;
     int unsigned emergency_level;
     int unsigned cap_tol_shift;
+    int unsigned fill_runs;
     int unsigned core_rate_limit;
     int unsigned stagger;
     int unsigned pstate_target[NUM_CORES];
@@ -199,6 +201,7 @@ package hrt_ref_pkg;
     cfg.droop_hold = 255;
     cfg.emergency_level = 15;
     cfg.cap_tol_shift = 3;
+    cfg.fill_runs = 4;
     cfg.core_rate_limit = 4;
     cfg.stagger = 1;
     for (int c = 0; c < NUM_CORES; c++) cfg.pstate_target[c] = 0;
@@ -258,6 +261,7 @@ package hrt_ref_pkg;
     else if (word == REG_DROOP_HOLD) cfg.droop_hold = data[7:0];
     else if (word == REG_EMERGENCY_LEVEL) cfg.emergency_level = data[3:0];
     else if (word == REG_CAP_TOL_SHIFT) cfg.cap_tol_shift = data[2:0];
+    else if (word == REG_FILL_RUNS) cfg.fill_runs = data[3:0];
     else if (word == REG_CORE_RATE_LIMIT) cfg.core_rate_limit = data[3:0];
     else if (word == REG_STAGGER) cfg.stagger = data[7:0];
     else if (in_array(word, REG_PSTATE_TARGET, NUM_CORES, i)) cfg.pstate_target[i] = data[2:0];
@@ -333,11 +337,82 @@ package hrt_ref_pkg;
   // Rates are in 1/128 of a core's peak issue rate, so 128.0 is the full
   // rate, and the integer code of a rate is 256 times that. Slots are the
   // available slots of the window, 128 a cycle at level 0 and P-state 0.
+  // The band, the choice of the rate and the remembered rate are integer
+  // rules, the same in the exact and the floating-point model.
   localparam real RATE_FULL_REAL = 128.0;
+  localparam longint RATE_FULL_CODE = 32768;
 
-  function automatic bit ref_cap_limited(input longint issued, input longint avail,
-                                         input int unsigned cap_tol_shift);
-    return avail != 0 && 128 * issued >= 3 * avail - ((3 * avail) >>> cap_tol_shift);
+  // Fill band of a window. Issued and available slots are compared in
+  // 1/384 of an instruction, and both thresholds are truncated toward the
+  // core.
+  function automatic band_e ref_band(input longint issued, input longint avail,
+                                     input int unsigned cap_tol_shift);
+    longint available;
+    longint filled_from;
+    longint under_below;
+    if (avail == 0) return BAND_HELD;
+    available = 3 * avail;
+    filled_from = available - (available >>> (cap_tol_shift + 1));
+    under_below = available - 2 * (available >>> cap_tol_shift);
+    if (under_below < 0) under_below = 0;
+    if (128 * issued >= filled_from) return BAND_FILLED;
+    if (128 * issued < under_below) return BAND_UNDER;
+    return BAND_HELD;
+  endfunction
+
+  // Remembered rate M and the run of filled windows below it
+  typedef struct {
+    longint      rate;
+    int unsigned runs;
+  } ref_rate_state_t;
+
+  function automatic ref_rate_state_t ref_rate_reset();
+    ref_rate_state_t state;
+    state.rate = RATE_FULL_CODE;
+    state.runs = 0;
+    return state;
+  endfunction
+
+  // Cap of the filled rule: slow level in the boundary cycle plus the grant
+  // latched for that boundary, both in slots at the P-state of the start
+  function automatic longint ref_fill_cap(input int slow_level, input longint grant_slots,
+                                          input int unsigned pstate);
+    return 256 * (longint'(16 - slow_level) * longint'(PSTATE_STEPS - pstate) + grant_slots);
+  endfunction
+
+  function automatic longint ref_fill_step(input int unsigned core_rate_limit,
+                                           input int unsigned pstate);
+    return 256 * longint'(core_rate_limit) * longint'(PSTATE_STEPS - pstate);
+  endfunction
+
+  function automatic ref_rate_state_t ref_rate_update(
+      input band_e band, input longint issue_rate, input ref_rate_state_t previous,
+      input int slow_level, input longint grant_slots, input int unsigned pstate,
+      input int unsigned core_rate_limit, input int unsigned fill_runs);
+    ref_rate_state_t updated;
+    longint cap;
+    longint step;
+    int unsigned runs;
+    cap = ref_fill_cap(slow_level, grant_slots, pstate);
+    step = ref_fill_step(core_rate_limit, pstate);
+    runs = (fill_runs == 0) ? 1 : fill_runs;
+    updated.rate = previous.rate;
+    updated.runs = 0;
+    case (band)
+      BAND_UNDER: updated.rate = issue_rate;
+      BAND_FILLED: begin
+        if (cap >= previous.rate) begin
+          updated.rate = (cap + step < RATE_FULL_CODE) ? cap + step : RATE_FULL_CODE;
+        end else if (previous.runs + 1 >= runs) begin
+          updated.rate = (previous.rate + step < RATE_FULL_CODE) ? previous.rate + step
+                                                               : RATE_FULL_CODE;
+        end else begin
+          updated.runs = (previous.runs + 1 < 15) ? previous.runs + 1 : 15;
+        end
+      end
+      default: ;
+    endcase
+    return updated;
   endfunction
 
   // Issued slots per cycle, unrounded, held to 1.0 to 128.0. The scale is
@@ -346,48 +421,55 @@ package hrt_ref_pkg;
     return clamp_real(real'(issued) * real'(rate_scale) / 131072.0, 1.0, RATE_FULL_REAL);
   endfunction
 
-  // Demand rate of a window. A cap-limited core keeps the remembered rate
-  // (the code of the last rate) while its cap sits below it, and takes the
-  // full rate once its cap reaches it. The choice is an integer rule, the
-  // same in the exact model.
-  function automatic real ref_demand_rate(
-      input longint issued, input longint avail, input int unsigned interval,
-      input int unsigned rate_scale, input int unsigned cap_tol_shift, input longint memory);
-    if (!ref_cap_limited(issued, avail, cap_tol_shift))
-      return ref_issue_rate_slots(issued, rate_scale);
-    if (256 * avail >= memory * longint'(interval)) return RATE_FULL_REAL;
+  // Demand rate of a window: the unrounded issue rate of an under core, and
+  // the remembered rate code that the integer rule chose for the others
+  function automatic real ref_demand_rate(input longint issued, input int unsigned rate_scale,
+                                          input band_e band, input longint memory);
+    if (band == BAND_UNDER) return ref_issue_rate_slots(issued, rate_scale);
     return real'(memory) / 256.0;
   endfunction
 
-  // Calibrated dynamic power at the full rate, scaled from the issue rate of
-  // every core, cap-limited or not
-  function automatic real ref_dyn_full(
-      input real dynamic_w, input real gain, input longint issued, input longint avail,
-      input int unsigned interval, input int unsigned rate_scale, input int unsigned cap_tol_shift);
+  // Calibrated dynamic power at the full rate, scaled from the issue rate
+  function automatic real ref_dyn_full(input real dynamic_w, input real gain, input longint issued,
+                                       input int unsigned rate_scale);
     real ratio;
     ratio = RATE_FULL_REAL / ref_issue_rate_slots(issued, rate_scale);
     return clamp_real(gain * dynamic_w * ratio, 0.0, 4096.0);
   endfunction
 
-  // Power of a core of rate r at level L and P-state p: the leakage and the
-  // full-rate dynamic figure times the slots it would issue there
-  function automatic real ref_level_power(input real leak_w, input real dyn_full_w, input real rate,
+  // Calibrated dynamic power per offered slot, scaled from the available
+  // slots of a held or filled core to the full rate. The ratio saturates
+  // just below 256.0 as the integer one does.
+  function automatic real ref_dyn_slot(input real dynamic_w, input real gain, input longint avail,
+                                       input int unsigned interval, input band_e band,
+                                       input real dyn_full_w);
+    real ratio;
+    if (band == BAND_UNDER || avail == 0) return dyn_full_w;
+    ratio = clamp_real(RATE_FULL_REAL * real'(interval) / real'(avail), 0.0,
+                       real'((1 << 24) - 1) / 65536.0);
+    return clamp_real(gain * dynamic_w * ratio, 0.0, 4096.0);
+  endfunction
+
+  // Power of a core of rate r at level L and P-state p. An under core has
+  // dyn_slot equal to dyn_full, so the one form covers every band.
+  function automatic real ref_level_power(input real leak_w, input real dyn_full_w,
+                                          input real dyn_slot_w, input real rate,
                                           input int level, input int unsigned pstate);
     real slots;
+    real full_part;
+    real slot_part;
     slots = real'((16 - level) * (int'(PSTATE_STEPS) - int'(pstate)));
-    return leak_w + dyn_full_w * ((rate < slots) ? rate : slots) / RATE_FULL_REAL;
+    full_part = dyn_full_w * rate / RATE_FULL_REAL;
+    slot_part = dyn_slot_w * slots / RATE_FULL_REAL;
+    return leak_w + ((full_part < slot_part) ? full_part : slot_part);
   endfunction
 
   // Demand capped by the non-budget level at the present P-state
-  function automatic real ref_demand(input real leak_w, input real dyn_full_w, input real rate,
+  function automatic real ref_demand(input real leak_w, input real dyn_full_w,
+                                     input real dyn_slot_w, input real rate,
                                      input int nonbudget_level, input int unsigned pstate);
-    return clamp_real(
-        ref_level_power(
-            leak_w, dyn_full_w, rate, nonbudget_level, pstate
-        ),
-        0.0,
-        real'(POWER_MAX) * POWER_LSB
-    );
+    return clamp_real(ref_level_power(leak_w, dyn_full_w, dyn_slot_w, rate, nonbudget_level,
+                                      pstate), 0.0, real'(POWER_MAX) * POWER_LSB);
   endfunction
 
   // ALLOCATION
@@ -477,6 +559,42 @@ package hrt_ref_pkg;
   // Total issue rate of a window in sixteenths of one core's peak.
   function automatic real ref_issue_rate(input longint issued, input int unsigned interval);
     return real'(issued) * real'(CAP_FULL) / (real'(ISSUE_PEAK) * real'(interval));
+  endfunction
+
+  // Usage of a window in sixteenths, rounded up and held to 16
+  function automatic int ref_usage(input longint issued, input int unsigned rate_scale);
+    longint product;
+    longint usage;
+    product = issued * longint'(rate_scale);
+    usage = (product + (longint'(1) << 20) - 1) >>> 20;
+    return (usage > 16) ? 16 : int'(usage);
+  endfunction
+
+  // Reclaim level of an under core: the largest level whose slots at the
+  // slot P-state leave the usage plus the headroom below the filled band,
+  // 0 when no level does
+  function automatic int ref_reclaim_level(input int usage, input int unsigned headroom,
+                                           input int unsigned pstate,
+                                           input int unsigned cap_tol_shift);
+    longint wanted;
+    int reclaim;
+    wanted = 8 * longint'((usage + int'(headroom) < 16) ? usage + int'(headroom) : 16);
+    reclaim = 0;
+    for (int level = 0; level < 16; level++) begin
+      longint slots;
+      slots = longint'((16 - level) * (int'(PSTATE_STEPS) - int'(pstate)));
+      if (wanted < slots - (slots >>> (cap_tol_shift + 1))) reclaim = level;
+    end
+    return reclaim;
+  endfunction
+
+  // Room of stage R in levels, for filled cores below their target cap only
+  function automatic int ref_room(input band_e band, input int target_level, input int new_level,
+                                  input int unsigned core_rate_limit);
+    int room;
+    if (band != BAND_FILLED || new_level <= target_level) return 0;
+    room = new_level - target_level;
+    return (room < int'(core_rate_limit)) ? room : int'(core_rate_limit);
   endfunction
 
   `include "hrt_ref_commit.svh"

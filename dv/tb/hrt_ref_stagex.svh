@@ -13,17 +13,19 @@
     int hi;
   } ref_level_range_t;
 
-  // What stage X reads of one core: leakage in 1/256 W, full-rate dynamic
-  // figure in 1/4096 W, demand rate in 1/32768 of the peak rate and the
-  // budget in 1/256 W
+  // What stage X reads of one core: leakage in 1/256 W, full-rate and
+  // per-slot dynamic figures in 1/4096 W, demand rate in 1/32768 of the peak
+  // rate, the band and the budget in 1/256 W
   typedef struct {
     longint leak_lo;
     longint leak_hi;
     longint dyn_lo;
     longint dyn_hi;
+    longint slot_lo;
+    longint slot_hi;
     longint rate;
     longint budget;
-    bit     cap_limited;
+    band_e  band;
   } ref_stagex_core_t;
 
   function automatic int unsigned ref_rev4(input int unsigned value);
@@ -36,32 +38,38 @@
     return 2 * ref_rev4(core % 16) + 1;
   endfunction
 
-  // Dynamic power at a level in 1/2^19 of 1/256 W: the full-rate figure
-  // times the slots the core would issue there, the lower of its rate and
-  // the level's slots at P-state p
-  function automatic longint ref_level_dynamic(input longint dyn_full, input longint rate,
+  // Rate that caps the candidate: the demand rate of an under core, and the
+  // full rate for held and filled cores, whose candidate has no flat part
+  function automatic longint ref_candidate_rate(input band_e band, input longint rate);
+    return (band == BAND_UNDER) ? rate : RATE_FULL_CODE;
+  endfunction
+
+  // Dynamic power at a level in 1/2^19 of 1/256 W: the figure f times the
+  // slots the core would issue there, the lower of q and the level's slots
+  // at P-state p
+  function automatic longint ref_level_dynamic(input longint figure, input longint rate,
                                                input int level, input int unsigned pstate);
     longint slots;
     slots = 256 * longint'(16 - level) * longint'(PSTATE_STEPS - pstate);
-    return dyn_full * ((rate < slots) ? rate : slots);
+    return figure * ((rate < slots) ? rate : slots);
   endfunction
 
   // Smallest level whose candidate power at P-state p fits the budget, 15
   // when none does. Without the spread this is the guard level search.
   function automatic int ref_budget_level(input longint budget, input longint leak,
-                                          input longint dyn_full, input longint rate,
+                                          input longint figure, input longint rate,
                                           input int unsigned pstate, input int unsigned core,
                                           input bit spread);
     longint d;
     longint room;
-    d = dyn_full * longint'(PSTATE_STEPS - pstate);
+    d = figure * longint'(PSTATE_STEPS - pstate);
     room = 0;
     if (budget >= leak) begin
       room = (longint'(1) << 19) * (budget - leak);
       if (spread) room += 8 * d * longint'(ref_spread(core));
     end
     for (int level = 0; level < 16; level++) begin
-      if (ref_level_dynamic(dyn_full, rate, level, pstate) <= room) return level;
+      if (ref_level_dynamic(figure, rate, level, pstate) <= room) return level;
     end
     return 15;
   endfunction
@@ -72,8 +80,14 @@
                                                         input int unsigned pstate,
                                                         input int unsigned core);
     ref_level_range_t range;
-    range.lo = ref_budget_level(x.budget, x.leak_lo, x.dyn_lo, x.rate, pstate, core, 1'b1);
-    range.hi = ref_budget_level(x.budget, x.leak_hi, x.dyn_hi, x.rate, pstate, core, 1'b1);
+    longint q;
+    longint figure_lo;
+    longint figure_hi;
+    q = ref_candidate_rate(x.band, x.rate);
+    figure_lo = (x.band == BAND_UNDER) ? x.dyn_lo : x.slot_lo;
+    figure_hi = (x.band == BAND_UNDER) ? x.dyn_hi : x.slot_hi;
+    range.lo = ref_budget_level(x.budget, x.leak_lo, figure_lo, q, pstate, core, 1'b1);
+    range.hi = ref_budget_level(x.budget, x.leak_hi, figure_hi, q, pstate, core, 1'b1);
     if (range.hi < range.lo) range.hi = range.lo;
     return range;
   endfunction
@@ -87,12 +101,12 @@
 
   // Stage E outputs that stage X reads, from the floating-point dynamic and
   // leakage figures, the rail's calibration (gain UQ2.14, offset in 1/256 W),
-  // the exact issued and available counts of the window and the remembered
-  // rate code
+  // the exact issued and available counts of the window, and the band and
+  // rate that the integer rules chose
   function automatic ref_stagex_core_t ref_stagex_inputs(
       input real dynamic_w, input real leak_w, input longint gain, input longint offset,
       input longint issued, input longint avail, input longint interval,
-      input int unsigned rate_scale, input int unsigned cap_tol_shift, input longint memory,
+      input int unsigned rate_scale, input band_e band, input longint rate,
       input longint budget);
     ref_stagex_core_t x;
     real gain_real;
@@ -100,21 +114,25 @@
     real leak_high;
     real dyn_low;
     real dyn_high;
+    real full_low;
+    real full_high;
 
     gain_real = real'(gain) / 16384.0;
-    x.cap_limited = ref_cap_limited(issued, avail, cap_tol_shift);
-    x.rate = ref_rate_code(issued, avail, interval, rate_scale, cap_tol_shift, memory);
+    x.band = band;
+    x.rate = rate;
 
-    // Full-rate dynamic figure
+    // Full-rate and per-slot dynamic figures
     dyn_low = dynamic_w - STAGEX_DYNAMIC_TOL;
     dyn_high = dynamic_w + STAGEX_DYNAMIC_TOL;
     if (dyn_low < 0.0) dyn_low = 0.0;
-    x.dyn_lo = clamp_long(longint'($floor(4096.0 * ref_dyn_full(
-        dyn_low, gain_real, issued, avail, int'(interval), rate_scale, cap_tol_shift))), 0,
-                          STAGEX_DPOWER_MAX);
-    x.dyn_hi = clamp_long(longint'($ceil(4096.0 * ref_dyn_full(
-        dyn_high, gain_real, issued, avail, int'(interval), rate_scale, cap_tol_shift))), 0,
-                          STAGEX_DPOWER_MAX);
+    full_low = ref_dyn_full(dyn_low, gain_real, issued, rate_scale);
+    full_high = ref_dyn_full(dyn_high, gain_real, issued, rate_scale);
+    x.dyn_lo = clamp_long(longint'($floor(4096.0 * full_low)), 0, STAGEX_DPOWER_MAX);
+    x.dyn_hi = clamp_long(longint'($ceil(4096.0 * full_high)), 0, STAGEX_DPOWER_MAX);
+    x.slot_lo = clamp_long(longint'($floor(4096.0 * ref_dyn_slot(
+        dyn_low, gain_real, avail, int'(interval), band, full_low))), 0, STAGEX_DPOWER_MAX);
+    x.slot_hi = clamp_long(longint'($ceil(4096.0 * ref_dyn_slot(
+        dyn_high, gain_real, avail, int'(interval), band, full_high))), 0, STAGEX_DPOWER_MAX);
 
     // Calibrated leakage
     leak_low = (leak_w - STAGEX_LEAK_TOL) * 256.0;
@@ -194,61 +212,84 @@
     return ref_round_shift(row_low * 65536 + (row_high - row_low) * ft, 20);
   endfunction
 
-  // Issue rate and demand rate codes of a window (1/32768 of the peak rate)
+  // Issue rate code of a window (1/32768 of the peak rate)
   function automatic longint ref_issue_rate_code(input longint issued,
                                                  input int unsigned rate_scale);
     return clamp_long(ref_round_shift(issued * longint'(rate_scale), 9), 256, 32768);
   endfunction
 
-  function automatic longint ref_rate_code(input longint issued, input longint avail,
-                                           input longint interval, input int unsigned rate_scale,
-                                           input int unsigned cap_tol_shift,
-                                           input longint memory);
-    if (!ref_cap_limited(issued, avail, cap_tol_shift))
-      return ref_issue_rate_code(issued, rate_scale);
-    if (256 * avail >= memory * interval) return 32768;
-    return memory;
+  function automatic longint ref_dyn_full_code(input longint dynamic_code, input longint gain,
+                                               input longint issued,
+                                               input int unsigned rate_scale);
+    longint ratio;
+    longint factor;
+    ratio = (longint'(1) << 31) / ref_issue_rate_code(issued, rate_scale);
+    factor = ref_round_shift(gain * ratio, 14);
+    return clamp_long(ref_round_shift(dynamic_code * factor, 16), 0, STAGEX_DPOWER_MAX);
+  endfunction
+
+  function automatic longint ref_dyn_slot_code(input longint dynamic_code, input longint gain,
+                                               input longint avail, input longint interval,
+                                               input band_e band, input longint dyn_full);
+    longint ratio;
+    longint factor;
+    if (band == BAND_UNDER || avail == 0) return dyn_full;
+    ratio = ((longint'(1) << 23) * interval) / avail;
+    if (ratio > (longint'(1) << 24) - 1) ratio = (longint'(1) << 24) - 1;
+    factor = ref_round_shift(gain * ratio, 14);
+    return clamp_long(ref_round_shift(dynamic_code * factor, 16), 0, STAGEX_DPOWER_MAX);
+  endfunction
+
+  function automatic longint ref_leak_cal_code(input longint leak_code, input longint gain,
+                                               input longint offset);
+    return clamp_long(ref_round_shift(gain * leak_code + offset * 2048, 14), 0, STAGEX_POWER_MAX);
   endfunction
 
   // Stage X inputs from the exact raw figures, with every range closed
   function automatic ref_stagex_core_t ref_stagex_exact(
       input longint dynamic_code, input longint leak_code, input longint gain,
       input longint offset, input longint issued, input longint avail, input longint interval,
-      input int unsigned rate_scale, input int unsigned cap_tol_shift, input longint memory,
+      input int unsigned rate_scale, input band_e band, input longint rate,
       input longint budget);
     ref_stagex_core_t x;
-    longint ratio;
-    longint factor;
-    longint leak_cal;
     longint dyn_full;
-    x.cap_limited = ref_cap_limited(issued, avail, cap_tol_shift);
-    x.rate = ref_rate_code(issued, avail, interval, rate_scale, cap_tol_shift, memory);
-    ratio = (longint'(1) << 31) / ref_issue_rate_code(issued, rate_scale);
-    factor = ref_round_shift(gain * ratio, 14);
-    dyn_full = clamp_long(ref_round_shift(dynamic_code * factor, 16), 0, STAGEX_DPOWER_MAX);
-    leak_cal = clamp_long(ref_round_shift(gain * leak_code + offset * 2048, 14), 0,
-                          STAGEX_POWER_MAX);
+    longint dyn_slot;
+    x.band = band;
+    x.rate = rate;
+    dyn_full = ref_dyn_full_code(dynamic_code, gain, issued, rate_scale);
+    dyn_slot = ref_dyn_slot_code(dynamic_code, gain, avail, interval, band, dyn_full);
     x.dyn_lo = dyn_full;
     x.dyn_hi = dyn_full;
-    x.leak_lo = leak_cal;
-    x.leak_hi = leak_cal;
+    x.slot_lo = dyn_slot;
+    x.slot_hi = dyn_slot;
+    x.leak_lo = ref_leak_cal_code(leak_code, gain, offset);
+    x.leak_hi = x.leak_lo;
     x.budget = budget;
     return x;
   endfunction
 
   // Demand of stage E in 1/256 W at the non-budget level and P-state p
+  function automatic longint ref_demand_exact(input longint leak_cal, input longint dyn_full,
+                                              input longint dyn_slot, input longint rate,
+                                              input int nonbudget_level,
+                                              input int unsigned pstate);
+    longint reach_full;
+    longint reach_slot;
+    reach_full = dyn_full * rate;
+    reach_slot = dyn_slot * 256 * longint'(16 - nonbudget_level) * longint'(PSTATE_STEPS - pstate);
+    return clamp_long(leak_cal + ref_round_shift((reach_full < reach_slot) ? reach_full : reach_slot,
+                                                 19), 0, STAGEX_POWER_MAX);
+  endfunction
+
   function automatic longint ref_demand_code(input ref_stagex_core_t x, input int nonbudget_level,
                                              input int unsigned pstate);
-    longint slots;
-    longint reach;
-    slots = 256 * longint'(16 - nonbudget_level) * longint'(PSTATE_STEPS - pstate);
-    reach = (x.rate < slots) ? x.rate : slots;
-    return clamp_long(x.leak_lo + ref_round_shift(x.dyn_lo * reach, 19), 0, STAGEX_POWER_MAX);
+    return ref_demand_exact(x.leak_lo, x.dyn_lo, x.slot_lo, x.rate, nonbudget_level, pstate);
   endfunction
 
   function automatic bit ref_stagex_within(input ref_stagex_core_t exact,
                                            input ref_stagex_core_t range);
     return exact.dyn_lo >= range.dyn_lo && exact.dyn_hi <= range.dyn_hi
+        && exact.slot_lo >= range.slot_lo && exact.slot_hi <= range.slot_hi
         && exact.leak_lo >= range.leak_lo && exact.leak_hi <= range.leak_hi;
   endfunction
 

@@ -77,6 +77,7 @@ module hrt_tb;
   int                     core_workload        [   NUM_CORES];
   real                    core_rate            [   NUM_CORES];
   real                    core_mix_scale       [   NUM_CORES];
+  real                    core_fill            [   NUM_CORES];
   logic [  NUM_CORES-1:0] core_ack_enable = '1;
   logic [  NUM_CORES-1:0] core_saturate = '0;
   real                    rail_droop           [   NUM_RAILS];
@@ -91,6 +92,7 @@ module hrt_tb;
       core_workload[c] = 0;
       core_rate[c] = -1.0;
       core_mix_scale[c] = 1.0;
+      core_fill[c] = 0.95 + 0.03 * real'((7 * c) % NUM_CORES) / real'(NUM_CORES - 1);
       code_force[c] = -1;
     end
     for (int r = 0; r < NUM_RAILS; r++) rail_droop[r] = 0.0;
@@ -122,6 +124,7 @@ module hrt_tb;
         .workload_i       (core_workload[c]),
         .rate_i           (core_rate[c]),
         .mix_scale_i      (core_mix_scale[c]),
+        .fill_i           (core_fill[c]),
         .ack_enable_i     (core_ack_enable[c]),
         .saturate_events_i(core_saturate[c]),
         .events_o         (events),

@@ -162,6 +162,13 @@ endtask
 `include "test_closed_rail_guard.svh"
 `include "test_closed_hotspot_order.svh"
 `include "test_closed_demand_rate.svh"
+`include "hrt_closed_fill.svh"
+`include "test_closed_wake_idle.svh"
+`include "test_closed_held_core.svh"
+`include "test_closed_rate_growth.svh"
+`include "test_closed_dip_invariant.svh"
+`include "test_closed_min_step.svh"
+`include "test_closed_headroom_zero.svh"
 
 // TEST PROCESSES
 // Each test runs in a process of its own. Called from one task, every test
@@ -343,6 +350,42 @@ initial begin : closed_load_step_process
   closed_finished = 1'b1;
 end
 
+initial begin : closed_wake_idle_process
+  wait (closed_selected == 60);
+  test_closed_wake_idle();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_held_core_process
+  wait (closed_selected == 61);
+  test_closed_held_core();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_rate_growth_process
+  wait (closed_selected == 62);
+  test_closed_rate_growth();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_dip_invariant_process
+  wait (closed_selected == 63);
+  test_closed_dip_invariant();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_min_step_process
+  wait (closed_selected == 64);
+  test_closed_min_step();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_headroom_zero_process
+  wait (closed_selected == 65);
+  test_closed_headroom_zero();
+  closed_finished = 1'b1;
+end
+
 task automatic run_closed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -375,6 +418,12 @@ task automatic run_closed_test(input string name, output bit found);
     "closed_rate_budget_step":   closed_selected = 27;
     "closed_rate_thermal":       closed_selected = 28;
     "closed_rate_rail_cut":      closed_selected = 29;
+    "closed_wake_idle":          closed_selected = 60;
+    "closed_held_core":          closed_selected = 61;
+    "closed_rate_growth":        closed_selected = 62;
+    "closed_dip_invariant":      closed_selected = 63;
+    "closed_min_step":           closed_selected = 64;
+    "closed_headroom_zero":      closed_selected = 65;
     default: found = 1'b0;
   endcase
   if (!found) begin

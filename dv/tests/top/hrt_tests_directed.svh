@@ -86,6 +86,7 @@ endfunction
 `include "test_dir_gate.svh"
 `include "test_dir_leak_voltage.svh"
 `include "test_dir_mon_errors.svh"
+`include "test_dir_step_bound.svh"
 
 // TEST PROCESSES
 // Each test runs in its own process, started by the dispatcher, so Verilator
@@ -238,6 +239,12 @@ initial begin : dir_commit_deferral_process
   dir_finished = 1'b1;
 end
 
+initial begin : dir_step_bound_process
+  wait (dir_selected == 60);
+  test_dir_step_bound();
+  dir_finished = 1'b1;
+end
+
 task automatic run_directed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -265,6 +272,7 @@ task automatic run_directed_test(input string name, output bit found);
     "dir_leak_voltage":      dir_selected = 40;
     "dir_mon_errors":        dir_selected = 41;
     "dir_commit_deferral":   dir_selected = 42;
+    "dir_step_bound":        dir_selected = 60;
     default:                 found = 1'b0;
   endcase
   if (found) wait (dir_finished);

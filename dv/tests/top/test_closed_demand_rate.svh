@@ -1,6 +1,6 @@
 // Closed-loop tests of the demand rate rule on a core that issues part of its slots.
 localparam int unsigned RateCore = 0;
-localparam real RateCoreIssue = 2.07;  // issues a cycle, not cap-limited at headroom 1
+localparam real RateCoreIssue = 2.07;  // issues a cycle, never filled at headroom 1
 localparam real RateFullIssue = 3.0;
 localparam int unsigned RateInterval = 1024;
 localparam int unsigned RateWarmWindows = 14;
@@ -108,8 +108,8 @@ task automatic test_closed_rate_budget_step();
     baseline += window_core_power[RateCore] / real'(RateBaseWindows);
     issued_slots += rate_issued_slots(RateCore) / real'(RateBaseWindows);
     leak += rate_plant_leak(RateCore) / real'(RateBaseWindows);
-    if (ref_cap_limited(window_counts[RateCore][window_set.issue_event], stagex_avail[RateCore],
-                        window_active.cap_tol_shift)) begin
+    if (ref_band(window_counts[RateCore][window_set.issue_event], stagex_avail[RateCore],
+                 window_active.cap_tol_shift) == BAND_FILLED) begin
       limited_windows++;
     end
   end
@@ -118,9 +118,9 @@ task automatic test_closed_rate_budget_step();
   measure("baseline_power", baseline, "W");
   measure("baseline_issued_slots", issued_slots, "of 128");
   measure("level_step", step, "W");
-  measure("baseline_cap_limited_windows", real'(limited_windows), "windows");
+  measure("baseline_filled_windows", real'(limited_windows), "windows");
   test_check(2 * limited_windows < RateBaseWindows, $sformatf(
-             "core %0d cap-limited in %0d of %0d baseline windows, so the case was not set up",
+             "core %0d filled in %0d of %0d baseline windows, so the case was not set up",
              RateCore, limited_windows, RateBaseWindows));
   test_check(issued_slots > 80.0 && issued_slots < 96.0, $sformatf(
              "core %0d issued %0.1f of 128 slots, not about two thirds", RateCore, issued_slots));
@@ -163,25 +163,27 @@ task automatic test_closed_rate_budget_step();
       next_level = int'(data[11:8]);
       rate_model(boundary_cycle, model);
       $display(
-          "RATE %s phase %0d window %0d power %0.4f W cap %0.4f W level %0d, then budget %0.4f W target %0d, model rate %0.2f cap-limited %0d issued %0.2f of %0.2f slots, %0d cycles stretched",
+          "RATE %s phase %0d window %0d power %0.4f W cap %0.4f W level %0d, then budget %0.4f W target %0d, model rate %0.2f band %0d issued %0.2f of %0.2f slots, %0d cycles stretched",
           test_name, phase, window, power[window], budget, level[window], seen_budget, next_level,
           model.valid ? real'(model.inputs[RateCore].rate) / 256.0 : -1.0,
-          model.valid ? model.inputs[RateCore].cap_limited : 1'b0, rate_issued_slots(RateCore),
+          model.valid ? int'(model.inputs[RateCore].band) : -1, rate_issued_slots(RateCore),
           real'(stagex_avail[RateCore]) / real'(window_set.interval), stretched);
       if (model.valid) begin
         real leak_w;
         real dyn_w;
+        real slot_w;
         real rate;
         leak_w = real'(model.inputs[RateCore].leak_lo) * POWER_LSB;
         dyn_w = real'(model.inputs[RateCore].dyn_lo) / 4096.0;
+        slot_w = real'(model.inputs[RateCore].slot_lo) / 4096.0;
         rate = real'(model.inputs[RateCore].rate) / 256.0;
         // Stage X inputs of the sequence and the calibration read after it
         $display(
-            "RATEX %s phase %0d window %0d leak %0.4f W dyn_full %0.4f W estimate %0.4f W at the issued slots, candidate %0.4f W at level %0d and %0.4f W at level %0d, rail 0 gain %0.4f offset %0.4f W at %0.4f V",
-            test_name, phase, window, leak_w, dyn_w,
+            "RATEX %s phase %0d window %0d leak %0.4f W dyn_full %0.4f W dyn_slot %0.4f W estimate %0.4f W at the issued slots, candidate %0.4f W at level %0d and %0.4f W at level %0d, rail 0 gain %0.4f offset %0.4f W at %0.4f V",
+            test_name, phase, window, leak_w, dyn_w, slot_w,
             leak_w + dyn_w * rate_issued_slots(RateCore) / 128.0,
-            ref_level_power(leak_w, dyn_w, rate, next_level, 0), next_level,
-            ref_level_power(leak_w, dyn_w, rate, (next_level > 0) ? next_level - 1 : 0, 0),
+            ref_level_power(leak_w, dyn_w, slot_w, rate, next_level, 0), next_level,
+            ref_level_power(leak_w, dyn_w, slot_w, rate, (next_level > 0) ? next_level - 1 : 0, 0),
             (next_level > 0) ? next_level - 1 : 0, real'(stagex_gain[0]) / 16384.0,
             real'(stagex_offset[0]) * POWER_LSB, rail_voltage[0]);
       end
@@ -295,15 +297,14 @@ task automatic test_closed_rate_thermal();
                "window %0d: the sequence at cycle %0d was not modelled", window, base - cycle0));
 
     // Premises: the safe level holds the core and leaves it more slots
-    // than it issues. A window counted cap-limited within the tolerance
-    // takes the full rate, which gives the same demand by the rule.
+    // than it issues. The model follows the band of every window.
     test_check(target >= int'(RateSafeLevel), $sformatf(
                "window %0d: core %0d target level %0d below the safe level %0d", window, RateCore,
                target, RateSafeLevel));
     test_check(rate_issued_slots(RateCore) < real'((16 - RateSafeLevel) * 8), $sformatf(
                "window %0d: core %0d issued %0.2f of 128 slots, not fewer than level %0d gives",
                window, RateCore, rate_issued_slots(RateCore), RateSafeLevel));
-    if (model.inputs[RateCore].cap_limited) limited_windows++;
+    if (model.inputs[RateCore].band == BAND_FILLED) limited_windows++;
 
     expected = model.demand_w[RateCore];
     if (rate_abs(seen - expected) / expected > error_max) error_max = rate_abs(seen - expected) / expected;
@@ -317,9 +318,10 @@ task automatic test_closed_rate_thermal();
              * real'(RateSafeLevel) / 16.0;
     if ((expected - old_rule) / expected < old_gap_min) old_gap_min = (expected - old_rule) / expected;
     scored++;
-    $display("RATE %s window %0d demand %0.4f W model %0.4f W exact %0.4f W rate %0.2f level %0d",
+    $display("RATE %s window %0d demand %0.4f W model %0.4f W exact %0.4f W rate %0.2f band %0d level %0d",
              test_name, window, seen, expected, real'(model.demand[RateCore]) * POWER_LSB,
-             real'(model.inputs[RateCore].rate) / 256.0, target);
+             real'(model.inputs[RateCore].rate) / 256.0, int'(model.inputs[RateCore].band),
+             target);
     test_check(rate_abs(seen - expected) <= RateTolerance * expected, $sformatf(
                "window %0d: core %0d CORE_DEMAND %0.4f W, model %0.4f W at rate %0.2f of 128 under level %0d",
                window, RateCore, seen, expected, real'(model.inputs[RateCore].rate) / 256.0,
@@ -330,9 +332,9 @@ task automatic test_closed_rate_thermal();
   measure("demand_error_max", 100.0 * error_max, "% of model demand");
   measure("demand_exact_lsb_max", real'(exact_max), "LSB");
   measure("old_rule_gap_min", 100.0 * old_gap_min, "% of model demand");
-  measure("cap_limited_windows", real'(limited_windows), "windows");
+  measure("filled_windows", real'(limited_windows), "windows");
   test_check(2 * limited_windows < RateDemandWindows, $sformatf(
-             "core %0d cap-limited in %0d of %0d windows, so the case was not set up", RateCore,
+             "core %0d filled in %0d of %0d windows, so the case was not set up", RateCore,
              limited_windows, RateDemandWindows));
   test_check(scored == RateDemandWindows, "too few demand checks");
   test_check(old_gap_min > 2.0 * RateTolerance,
@@ -354,6 +356,7 @@ task automatic test_closed_rate_rail_cut();
   real         previous_alloc[NUM_PARTS][$];
   int unsigned alternations;
   int unsigned limited_windows;
+  real         demand_ratio_max;
 
   set_watchdog(200_000);
   set_workloads(0, 7, WorkHeavy);
@@ -385,6 +388,7 @@ task automatic test_closed_rate_rail_cut();
   cut_ratio_max = 0.0;
   alternations = 0;
   limited_windows = 0;
+  demand_ratio_max = 0.0;
   for (int window = 0; window < RateScoredWindows; window++) begin
     stagex_sequence_t model;
     longint           base;
@@ -477,18 +481,31 @@ task automatic test_closed_rate_rail_cut();
       end
     end
 
-    // The partial core keeps its rate while the cut holds it
-    if (model.inputs[RateCore].cap_limited) limited_windows++;
-    test_check(model.inputs[RateCore].rate < 3 * longint'(RATE_FULL) / 4, $sformatf(
-               "window %0d: core %0d model rate %0.2f of 128, so the case was not set up", window,
-               RateCore, real'(model.inputs[RateCore].rate) / 256.0));
+    // The partial core's demand stays clear of its full-rate demand while
+    // the cut holds it
+    if (model.inputs[RateCore].band == BAND_FILLED) limited_windows++;
+    begin
+      real full_demand;
+      full_demand = real'(model.inputs[RateCore].leak_lo) * POWER_LSB
+                  + real'(model.inputs[RateCore].dyn_lo) / 4096.0;
+      if (model.demand_w[RateCore] / full_demand > demand_ratio_max) begin
+        demand_ratio_max = model.demand_w[RateCore] / full_demand;
+      end
+      test_check(model.demand_w[RateCore] <= (1.0 - 2.0 * RateTolerance) * full_demand,
+                 $sformatf(
+                 "window %0d: core %0d model demand %0.4f W at rate %0.2f band %0d, within 2%% of its full-rate demand %0.4f W, so the case was not set up",
+                 window, RateCore, model.demand_w[RateCore],
+                 real'(model.inputs[RateCore].rate) / 256.0, int'(model.inputs[RateCore].band),
+                 full_demand));
+    end
   end
 
   measure("rail0_cut_ratio_max", cut_ratio_max, "");
   measure("share_error_max", 100.0 * share_error_max, "% of model share");
   measure("allocation_error_max", 100.0 * alloc_error_max, "% of model allocation");
   measure("allocation_swing_max", 100.0 * swing_max, "% of model allocation");
-  measure("core0_cap_limited_windows", real'(limited_windows), "windows");
+  measure("core0_filled_windows", real'(limited_windows), "windows");
+  measure("core0_demand_to_full_max", demand_ratio_max, "");
   test_check(cut_ratio_max > 0.0 && cut_ratio_max < 0.99,
              "rail 0 was not cut, so the case was not set up");
   test_check(alternations == 0, $sformatf("allocations alternated %0d times", alternations));
