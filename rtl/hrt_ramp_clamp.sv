@@ -9,6 +9,7 @@ module hrt_ramp_clamp
     input  logic                      rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  settings_t                 settings_i,     // scale of the active set
+    input  logic      [          2:0] tol_shift_i,
     // Only the boundary fields of the sequence are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  hrt_seq_t                  seq_i,
@@ -38,10 +39,11 @@ module hrt_ramp_clamp
   localparam int unsigned Digits = (COUNT_W + Digit - 1) / Digit;
 
   // CONFIGURATION
-  // The fields are registered on entry to keep the port out of the reclaim
+  // The fields are registered on entry to keep the port out of the band
   // compare. This is exact because the active set changes only at a
   // boundary, and the clamp runs in the eight cycles before one.
   settings_t                  settings;
+  logic      [           2:0] tol_shift;
 
   // CLAMP STEPS
   // Timing relative to the pre_t0 cycle (step 0)
@@ -51,9 +53,11 @@ module hrt_ramp_clamp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settings   <= '0;
+      tol_shift  <= '0;
       clamp_step <= '0;
     end else begin
       settings   <= settings_i;
+      tol_shift  <= tol_shift_i;
       clamp_step <= {clamp_step[ClampSteps-2:0], seq_i.pre_t0};
     end
   end
@@ -130,10 +134,15 @@ module hrt_ramp_clamp
   // CLAMP
   // Group g multiplies at step g and is clamped at step g + 1, so the last
   // levels are registered at step 4 and the raise reaches the actuator at t0 - 3.
+  // Every core is lowered to its band reclaim level, the level stage R gives
+  // an under core, so a core that keeps its rate so far reads held or under
+  // in the next window.
   level_t [NUM_CORES-1:0] clamp_level;
   level_t [NUM_CORES-1:0] clamp_level_next;
   logic                   clamp_compute;
   logic   [          1:0] compute_group;
+  cap_t   [    Lanes-1:0] lane_usage;
+  floor_t [    Lanes-1:0] lane_floor;
 
   always_comb begin
     clamp_compute = |clamp_step[3:0];
@@ -141,15 +150,16 @@ module hrt_ramp_clamp
     for (int step = 0; step < 4; step++) begin
       if (clamp_step[step]) compute_group = 2'(step);
     end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_usage[lane] = usage_of(product[lane].whole, product[lane].sticky);
+      lane_floor[lane] = band_floor_of(lane_usage[lane], settings.headroom, tol_shift);
+    end
     clamp_level_next = clamp_level;
     if (clamp_compute) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         automatic int core = lane * Groups + int'(compute_group);
-        clamp_level_next[core] = level_max(
-          slow_level_i[core],
-          reclaim_level(
-            usage_of(product[lane].whole, product[lane].sticky), settings.headroom, pstate_i[core])
-        );
+        clamp_level_next[core] = level_max(slow_level_i[core],
+                                           floor_level(lane_floor[lane], pstate_i[core]));
       end
     end
   end
@@ -199,7 +209,7 @@ module hrt_ramp_clamp
         charge_group <= compute_group;
         for (int lane = 0; lane < Lanes; lane++) begin
           charge_pstate[lane] <= pstate_i[lane*Groups+int'(compute_group)];
-          charge_usage[lane]  <= usage_of(product[lane].whole, product[lane].sticky);
+          charge_usage[lane]  <= lane_usage[lane];
           charge_excess[lane] <= excess_of(product[lane]);
         end
       end
@@ -352,6 +362,23 @@ module hrt_ramp_clamp
 
   a_grant_before_t0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_o |=> seq_i.t0);
+
+  // BAND LEVEL
+  // The proof drives the headroom and the shift freely, and the floor table
+  // is checked against the band level in stage R, so this runs in simulation
+  // only.
+`ifndef FORMAL
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_band_checks
+    a_band_level :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clamp_compute && compute_group == 2'(core % Groups) |=>
+      clamp_level[core] == level_max(
+        $past(slow_level_i[core]),
+        band_level($past(lane_usage[core/Groups]), $past(settings.headroom),
+                   $past(pstate_i[core]), $past(tol_shift))
+    ));
+  end
+`endif
 `endif
 
 endmodule

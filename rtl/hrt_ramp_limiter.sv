@@ -224,6 +224,7 @@ module hrt_ramp_limiter
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .settings_i   (clamp_settings),
+      .tol_shift_i  (cap_tol_shift_i),
       .seq_i        (seq_i),
       .issue_live_i (issue_live_i),
       .slow_level_i (slow_level_i),

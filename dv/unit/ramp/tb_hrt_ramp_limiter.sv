@@ -177,15 +177,8 @@ module tb_hrt_ramp_limiter;
     return (a > b) ? a : b;
   endfunction
 
-  // Clamp at a P-state: the lowest level whose slots, (16 - level) x (8 - P-state)
-  // in eighths of a sixteenth, fit in usage plus headroom
-  function automatic int reclaim_model(int used, int headroom, int pstate);
-    int limit = max2(1, min2(Sixteenths, used + headroom));
-    return max2(0, Sixteenths - (8 * limit) / (8 - pstate));
-  endfunction
-
-  // Stage R reclaim of an under core: the largest level whose slots S keep
-  // v = 8 x min(16, usage + headroom) below S - (S >> (shift + 1)), else 0
+  // Band reclaim level of stage R and the clamp: the largest level whose slots S
+  // keep v = 8 x min(16, usage + headroom) below S - (S >> (shift + 1)), else 0
   function automatic int band_reclaim_model(int used, int headroom, int pstate, int shift);
     int v = 8 * min2(Sixteenths, used + headroom);
     int level = 0;
@@ -312,7 +305,9 @@ module tb_hrt_ramp_limiter;
     int charges = 0;
     for (int core = 0; core < NUM_CORES; core++) begin
       int used = usage_model(live[core], c.ramp.rate_scale);
-      r.level[core] = max2(slow[core], reclaim_model(used, c.ramp.ramp_headroom, pstate_of[core]));
+      r.level[core] = max2(slow[core], band_reclaim_model(used, c.ramp.ramp_headroom,
+                                                          pstate_of[core],
+                                                          c.estimator.cap_tol_shift));
       charges += charge_model(r.level[core], pstate_of[core], used,
                               excess_model(live[core], c.ramp.rate_scale));
     end
@@ -844,9 +839,11 @@ module tb_hrt_ramp_limiter;
   // Core c runs at P-state c mod 8 and level 4. Even cores use every slot and
   // read as filled, so neither stage R nor the clamp may raise them. Odd
   // cores are idle and under. The clamp of the first window lowers them to the
-  // level whose slots fit in one sixteenth of headroom at their own P-state,
-  // and stage R, whose band level is never above it, keeps them there.
+  // band level of one sixteenth of headroom at their own P-state, and stage R
+  // keeps them there.
   task automatic case_clamp_pstate();
+    // Idle levels worked by hand at shift 3 for P-states 1, 3, 5 and 7
+    int idle_level[4] = '{14, 14, 13, 7};
     start_case("clamp_at_pstate");
     cfg = default_cfg();
     reset_dut();
@@ -862,12 +859,54 @@ module tb_hrt_ramp_limiter;
     run_window(1'b0);
     run_window(1'b1);
     for (int core = 0; core < NUM_CORES; core++) begin
-      int idle_level = 16 - 8 / (8 - core % 8);
-      int want = (core % 2 == 0) ? 4 : idle_level;
+      int want = (core % 2 == 0) ? 4 : idle_level[(core % 8) / 2];
       check_int($sformatf("R level of core %0d", core), seen_ramp_raise[core], want);
       check_int($sformatf("clamp level of core %0d", core), seen_clamp_raise[core], want);
     end
     end_case(64);
+  endtask
+
+  // Every core issues 5.4 sixteenths a cycle, so its usage so far at pre_t0
+  // is 6. At headroom 0 the clamp lowers it to its band level, where a window
+  // at the same rate must not read filled, and where a usage of 6 reads
+  // filled one level further down. Cores 0 to 15 run at P-state 0 and cores
+  // 16 to 31 at P-state 3.
+  task automatic case_clamp_band();
+    // Levels worked by hand for shifts 3 and 4, at P-states 0 and 3
+    int     band_level_of[2][2] = '{'{9, 5}, '{9, 6}};
+    longint rate_count = 54 * 3 * Window / 160;
+    longint usage_count = 6 * 3 * Window / 16;
+    start_case("clamp_band");
+    cfg = default_cfg();
+    cfg.ramp.ramp_headroom = 4'd0;
+    cfg.ramp.ramp_step     = 10'd400;
+    reset_dut();
+    for (int core = 0; core < NUM_CORES; core++) begin
+      plan_target[core] = 0;
+      plan_band[core]   = BAND_HELD;
+      plan_pstate[core] = (core < 16) ? 0 : 3;
+      plan_issued[core] = int'(rate_count);
+      plan_live[core]   = 54 * 3 * (Window - PreLead) / 160;
+    end
+    check_int("usage so far", usage_model(plan_live[0], int'(cfg.ramp.rate_scale)), 6);
+    for (int shift = 3; shift <= 4; shift++) begin
+      cfg.estimator.cap_tol_shift = 3'(shift);
+      for (int core = 0; core < NUM_CORES; core++) slow_model[core] = 0;
+      run_window(1'b0);
+      for (int core = 0; core < NUM_CORES; core++) begin
+        int pstate = plan_pstate[core];
+        int level = seen_clamp_raise[core];
+        check_int($sformatf("shift %0d clamped level of core %0d", shift, core), level,
+                  band_level_of[shift-3][(core < 16) ? 0 : 1]);
+        check_int($sformatf("shift %0d core %0d filled at its rate", shift, core),
+                  int'(band_at_level(level, pstate, rate_count, shift) == BAND_FILLED), 0);
+        check_int($sformatf("shift %0d core %0d filled at its usage", shift, core),
+                  int'(band_at_level(level, pstate, usage_count, shift) == BAND_FILLED), 0);
+        check_int($sformatf("shift %0d core %0d filled one level down", shift, core),
+                  int'(band_at_level(level + 1, pstate, usage_count, shift) == BAND_FILLED), 1);
+      end
+    end
+    end_case(250);
   endtask
 
   // Grants leave in slots at the P-state of the delivery cycle. Odd cores step
@@ -1201,12 +1240,13 @@ module tb_hrt_ramp_limiter;
     repeat (3) run_window(1'b1);
     for (int core = 0; core < NUM_CORES; core++) load[core] = 0;
     run_window(1'b1);
-    // Clamped to one sixteenth each, so the caps of the next window sum to
-    // 32 plus the grants
+    // Clamped to two sixteenths each, the band level of an idle core at one
+    // sixteenth of headroom, so the caps of the next window sum to 64 plus
+    // the grants
     cap_sum = 0;
     for (int core = 0; core < NUM_CORES; core++) begin
-      check_int($sformatf("clamped level of core %0d", core), seen_clamp_raise[core], 15);
-      cap_sum += 1 + seen_grant[core];
+      check_int($sformatf("clamped level of core %0d", core), seen_clamp_raise[core], 14);
+      cap_sum += 2 + seen_grant[core];
     end
     if (cap_sum > int'(cfg.ramp.ramp_step)) fail($sformatf("cap sum %0d above the step", cap_sum));
     for (int core = 0; core < NUM_CORES; core++) load[core] = 16;
@@ -1557,6 +1597,7 @@ module tb_hrt_ramp_limiter;
     case_withheld();
     case_rotation();
     case_clamp_pstate();
+    case_clamp_band();
     case_grant_slots();
     case_trip_hold();
     case_abort();
