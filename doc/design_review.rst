@@ -460,6 +460,16 @@ while the step bound was derived.
      - ``dir_step_bound``, ``closed_min_step``, ``closed_headroom_zero``,
        ``make unit-config`` (``step_floor``), ``make unit-ramp``
        (``band_reclaim``, ``band_one_slot``)
+   * - With the reclaim out of the filled band, the boundary clamp still
+       lowered every cap to the whole sixteenth above its usage so far plus
+       the headroom. At headroom 0 a core issuing 5.4 sixteenths was clamped
+       to a cap of 6 every boundary, read filled in 6 of 20 windows, was
+       granted and clamped back.
+     - medium
+     - The clamp lowers every cap to the band reclaim level of its usage so
+       far plus the headroom, the rule of stage R, so its charge has the same
+       bound B.
+     - ``closed_headroom_zero``, ``make unit-ramp`` (``clamp_band``)
    * - A first form of the new bound, B = 2^(3 - k) for a shift k below 3 and
        1 above, counted the share of the band but not one level of rounding of
        the reclaim level. At a tolerance of 1/8, headroom 0, P-state 1 and a

@@ -1501,6 +1501,136 @@ needs more buffers than the flow allows. Either a margin per unit or a
 higher buffer limit in the flow's hold repair would be the next step, and
 neither was tried.
 
+Runs on the fill-band revision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fill bands change the estimator, the stage X search, the slot count, the
+ramp reclaim, grant and clamp and the configuration blocks. The blocks below
+are not touched by that change, and their RTL is the same on 99e76e2 and on
+the commits named. Each row is one ``make pnr UNIT=<block> HRT_FLOW_CORES=2``
+from a clone of its commit under ``/usr/bin/time -v``, with up to three
+layouts, a full synthesis and the test builds of the change on the machine.
+Every row that passes was checked by ``scripts/pnr_report.sh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Area (um2)
+     - Setup WNS, WC and BC
+     - Hold WNS, WC and BC
+     - DRC
+     - Unrouted nets
+     - Wall time
+     - Peak memory
+     - Result
+   * - ``hrt_limit_package`` (99e76e2)
+     - 20,182
+     - 2,402.0
+     - +27.0, +629.5
+     - +70.6, +13.1
+     - 0
+     - 0
+     - 2,088 s of stages (35:34 under ``time -v``)
+     - 5,525 MB
+     - pass
+   * - ``hrt_calibration_rail`` (99e76e2)
+     - 19,817 after synthesis
+     -
+     -
+     -
+     -
+     -
+     - 24:21 to the stop
+     - 6,078 MB
+     - stopped by the kernel for lack of memory in detailed routing
+   * - ``hrt_calibration_rail`` (c9941b1)
+     - 23,061
+     - 2,739.1
+     - +28.9, +701.2
+     - +70.2, +12.5
+     - 0
+     - 0
+     - 1,945 s of stages (33:14)
+     - 6,010 MB
+     - pass
+   * - ``hrt_rail_loop`` (c9941b1)
+     - 8,565
+     - 1,016.2
+     - +282.5, +725.2
+     - +81.4, +13.8
+     - 0
+     - 0
+     - 784 s of stages (13:46)
+     - 2,661 MB
+     - pass
+   * - ``hrt_rail_model`` (bb48231)
+     - 17,585
+     - 2,101.6
+     - +107.2, +723.1
+     - +72.6, +12.6
+     - 0
+     - 0
+     - 3,564 s of stages (1:00:13)
+     - 4,868 MB
+     - pass
+   * - ``hrt_monitor`` (99e76e2), fifth attempt
+     - 21,764 after synthesis
+     - repaired hold after the clock tree with the 40 percent buffer limit
+     -
+     -
+     - 4,187 violations at 40% of the first optimization pass
+     -
+     - 43:08 to the stop
+     - 8,043 MB
+     - stopped by the kernel for lack of memory in detailed routing, while a
+       top-level test build ran
+   * - ``hrt_monitor`` (3abb00b), sixth attempt
+     - 21,764 after synthesis
+     - MONITOR_AREA
+     - MONITOR_SETUP
+     - MONITOR_HOLD
+     - MONITOR_DRC
+     - MONITOR_UNROUTED
+     - MONITOR_WALL
+     - MONITOR_PEAK
+     - MONITOR_RESULT
+
+The two runs stopped by the kernel do not count as attempts at their block.
+After them a small script raised the kernel's out-of-memory score of every
+compiler and Verilator process on the machine, so that a test build, not a
+layout, is the first to be stopped.
+
+The synthesis of the blocks the change touches was run alone on the change
+(``make synth UNIT=<block> HRT_FLOW_CORES=1``). Two of them are now above the
+layout limit of 40,000 cells:
+
+==================================  =======  =======  ========  ========  ==================
+Block                               Cells    Area     WC setup  BC setup  Before the change
+==================================  =======  =======  ========  ========  ==================
+``hrt_estimator_cluster_slice``     41,308   5,345.8  +232.6    +775.0    37,877 cells
+``hrt_estimator_post``              19,148   2,220.5  +42.8     +697.7    11,526 cells
+``hrt_actuator_search``             21,936   2,558.4  +499.2    +784.1    21,902 cells
+``hrt_actuator_slots``              12,118   1,664.0  +716.8    +784.1    12,051 cells
+``hrt_ramp_reclaim``                35,015   4,129.6  +246.3    +784.2    32,415 cells
+``hrt_ramp_grant``                  13,507   1,593.8  +441.4    +663.3    unchanged
+``hrt_config_check``                6,634    840.4    +351.7    +784.4    6,753 cells
+``hrt_allocator_reduced_slice``     38,241   4,904.8  +480.2    +790.7    new
+==================================  =======  =======  ========  ========  ==================
+
+The cluster slice holds the counters (16,133 cells before the change), the
+MAC and the scale block with its two dividers (13,165 cells), so it can be
+laid out as the counters and a MAC and scale slice. The reclaim block first
+grew to 41,750 cells with a band compare per level and core in one cycle,
+and the band floor now comes from a table in the usage step, 8 cores a
+cycle. The allocator slice is the whole allocator at 8 cores, 4 partitions
+and 2 rails with the full 20-bit power (``syn/slices/hrt_allocator_reduced_slice.sv``),
+the only smaller size its lane structure accepts, because each divider lane
+serves two partitions, the multiplier lanes carry the partition jobs and the
+demand combine has four rail inputs. None of these blocks was laid out on the
+change.
+
 The units and slices of layout are these:
 
 .. list-table::

@@ -3349,7 +3349,7 @@ Stage R starts on ``seq_i.start[STAGE_RAMP]`` and runs in this order:
    its reclaim level does not read filled, and at the next level it would. The
    threshold falls as L rises, so the levels that pass run from 0 to the
    reclaim level. k is the active ``CAP_TOL_SHIFT``, registered one cycle
-   ahead of the new caps. The boundary clamp keeps its own rule (below).
+   ahead of the new caps.
 
    Note that an under window needs a fill below 1 - 2t. With k = 0 no window
    is under, and with k = 1 only an idle core with an odd count of available
@@ -3426,14 +3426,26 @@ t0 - 3   ``raise_valid_o`` with the clamped levels
 t0 - 1   ``grant_valid_o`` with the final ``grant_o``
 =======  =====================================================================
 
-The clamp lowers every cap, where that is lower, to the cap of the lowest level
-whose slots at the present P-state fit in max(1, min(16, usage +
-``RAMP_HEADROOM``)) sixteenths, with the slow level and the P-state read at the
-clamp cycle of the core. A core that uses every slot at a slow P-state is
-therefore left alone. The budget after the clamp is computed as in stage R from
-the clamped caps. The pending grants are then trimmed in the order of stage R:
-core c keeps min(grant, max(0, budget - sum of the stage R grants of the cores
-before c)).
+The clamp lowers every cap, where that is lower, to the cap of the band reclaim
+level of the core, the level that stage R gives an under core, taken here for
+every core whatever its band. With S(L) = (16 - L)(8 - p), k =
+``CAP_TOL_SHIFT`` and v = 8 x min(16, usage + ``RAMP_HEADROOM``), the band
+reclaim level is the largest L in 0..15 with v < S(L) - (S(L) >> (k + 1)), and
+0 when there is none. The slow level and the P-state p are read at the clamp
+cycle of the core, and k is the active ``CAP_TOL_SHIFT``. A core that goes on
+issuing at its rate so far therefore reads held or under in the next window,
+so it is neither granted nor clamped back at the boundary after it. A core
+whose usage plus headroom is at or above the filled threshold of its present
+level keeps its cap, because no higher level passes the rule. An idle core is
+still brought down, to level 15 at a headroom of 0. The budget after the clamp
+is computed as in stage R from the clamped caps. The pending grants are then
+trimmed in the order of stage R: core c keeps min(grant, max(0, budget - sum
+of the stage R grants of the cores before c)).
+
+For example, a core that issues 5.4 sixteenths reaches a usage of 6 at
+``pre_t0``. At headroom 0, k = 3 and P-state 0 it is clamped to level 9, a cap
+of 7 and 56 slots, where a window at that rate has a fill of 0.77. A cap of 6
+would put the threshold at 45 slots, below the 48 of its usage.
 
 ``grant_o[c]`` carries the kept grant g in slots, g x (8 - s) with s the
 core's ``pstate_i`` in cycle t0 - 2. Every granted level is charged as a whole
@@ -3463,15 +3475,20 @@ B) (code 8) so that the charges of 32 reclaimed or clamped cores never take
 the whole step. The charge of one such core is at most 16 x (H + 1 + B) in
 1/16 of a sixteenth, with H the headroom:
 
-- A clamped core has S(L) <= 8 x max(1, min(16, usage + H)), so its charge is
-  at most 16H plus its excess, or 16 for an idle core at headroom 0. The
-  excess is at most 16, and it is 0 when the usage is 0.
-- A core at its stage R reclaim level L below 15 fails the rule at L + 1, so
-  S(L + 1) - (S(L + 1) >> (k + 1)) <= v <= 8 x (usage + H). One level holds
-  8 - p slots, so its charge is at most
-  16H + 2 x (8 - p) + 2 x (S(L + 1) >> (k + 1)) plus its excess. At level 15
-  the charge is at most 16, because S(15) <= 8 and the excess is 0 for a
-  usage of 0. A higher slow or target level only lowers S(L).
+ the first two items of the list that follows "The commit check
+   keeps RAMP_STEP at or above 32 x (RAMP_HEADROOM + 1 + B)" under "Boundary
+   clamp". The clamp now shares the bound of stage R, so the two items become
+   one.
+
+- A core at its band reclaim level L below 15, whether reclaimed by stage R or
+  clamped at the boundary, fails the rule at L + 1, so
+  S(L + 1) - (S(L + 1) >> (k + 1)) <= v <= 8 x (usage + H). The usage of a
+  clamped core is its usage so far, and S is taken at the P-state read at its
+  clamp. One level holds 8 - p slots, so its charge is at most
+  16H + 2 x (8 - p) + 2 x (S(L + 1) >> (k + 1)) plus its excess. The excess is
+  at most 16, and it is 0 when the usage is 0. At level 15 the charge is at
+  most 16, because S(15) <= 8 and the excess is 0 for a usage of 0. A higher
+  slow or target level only lowers S(L).
 
 The reclaim part of the bound is therefore one level and the band share of the
 slots one level up, which is at most 120 >> (k + 1) slots (7.5 sixteenths at
