@@ -42,14 +42,19 @@ of the plan in `doc/design_review.rst`. The C register header is
 - Actuator: most-restrictive combine of the slow level, droop, fault, trip and
   emergency levels, slow levels lowered only by staggered grants carried in
   issue slots and converted at each core's P-state, the budget-to-level search
-  of stage X at the present P-state, guard levels, available-slot counting, a
+  of stage X at the present P-state with the per-slot figure for held and
+  filled cores, guard levels, available-slot counting over unstretched
+  cycles, a
   P-state policy whose step up is compensated in the cycle it is issued (and
   withheld at level 15), and the handshake with a timeout.
 - Activity estimator: 32 x 16 windowed event counters, one MAC pipeline per
   cluster for the standardized linear model, one shared full-rate stage, one
-  bilinear leakage interpolator, a demand rate per core that a cap-limited
-  core keeps from its last uncapped window, and a demand that counts the
-  slots the non-budget levels leave at the present P-state.
+  bilinear leakage interpolator, three fill bands per window (under, held,
+  filled) over the unstretched available slots, a remembered demand rate that
+  an under window rewrites and a filled window steps with the ramp, a
+  per-slot dynamic figure from a second divider lane per cluster, and a
+  demand that counts the slots the non-budget levels leave at the present
+  P-state, in 87 cycles.
 - Calibration of a gain and an offset per rail against regulator energy, with
   bounded steps, learning the gain from two load levels and skipping the
   windows after a load change (`CAL_SETTLE`).
@@ -71,14 +76,16 @@ of the plan in `doc/design_review.rst`. The C register header is
 - Allocator: weighted max-min shares with floors and caps by bisection, scaled
   minimums, a proportional split through reciprocals from a radix-4 divider,
   and a per-rail cut above the guaranteed portions, in 172 cycles at most.
-- Ramp limiter: decreases to target, reclaim, slack charged against the step
-  in issue slots, round-robin grants per partition with a rotating second
-  pass and trim, the boundary clamp, droop blame over the rail by
-  power-weighted activity, and allowance penalties.
+- Ramp limiter: decreases to target, reclaim of under cores and a boundary
+  clamp of every core to the level that leaves the usage plus the headroom
+  below the filled band, slack charged against the step in issue slots,
+  round-robin grants to filled cores per partition with a rotating second
+  pass and trim, droop blame over the rail by power-weighted activity, and
+  allowance penalties.
 - Configuration: APB4 slave, shadow, active and window sets, a sequential
   commit check (one shared multiplier, result 54 cycles after the write,
-  rejection codes 1 to 11) whose commit waits for the first boundary after it
-  passes, and lock bits. Sequencer with per-stage watchdogs.
+  rejection codes 1 to 11, a step bound that counts the fill band) whose
+  commit waits for the first boundary after it passes, and lock bits. Sequencer with per-stage watchdogs.
 - Monitor: timestamped 128-entry event log in RAM, 120 64-bit counters in RAM
   updated once per interval, write-one-to-clear interrupts.
 
