@@ -116,6 +116,13 @@ Endpoints          94,909
 
 The gate-level checks have not been run on this netlist.
 
+A ``make synth`` of bb48231, the fill-band RTL before the boundary clamp took
+the band reclaim level, ran at three cores beside the layouts and the test
+builds of that change. The kernel stopped Yosys for lack of memory after
+1 h 29 min at 5,255 MB, in the technology mapping of the last modules, when
+``.ci/run`` started. It has no figure, so the full design on the fill-band
+RTL is timed only block by block (Layout, below).
+
 A ``make synth`` of 18add6b, the first commit with the member configuration,
 started with two cores beside the layouts and test builds of that revision.
 After 2 h 45 min, at 4.6 GB, Yosys was still mapping modules (106 mappings
@@ -1587,15 +1594,20 @@ Every row that passes was checked by ``scripts/pnr_report.sh``.
      - stopped by the kernel for lack of memory in detailed routing, while a
        top-level test build ran
    * - ``hrt_monitor`` (3abb00b), sixth attempt
-     - 21,764 after synthesis
-     - MONITOR_AREA
-     - MONITOR_SETUP
-     - MONITOR_HOLD
-     - MONITOR_DRC
-     - MONITOR_UNROUTED
-     - MONITOR_WALL
-     - MONITOR_PEAK
-     - MONITOR_RESULT
+     - 30,841
+     - 4,236.1
+     - +44.4, +697.2
+     - +69.1, +4.1
+     - 0
+     - 0
+     - 6,875 s of stages (1:56:00)
+     - 8,294 MB
+     - pass
+
+The monitor passes on its sixth attempt, with the hold repair's buffer limit
+of 40 percent (``syn/hold_repair.tcl``). Its BC hold slack is the smallest of
+the passing blocks (+4.1 ps), and 7,611 timing repair buffers sit among its
+30,841 cells, against 21,764 cells after synthesis.
 
 The two runs stopped by the kernel do not count as attempts at their block.
 After them a small script raised the kernel's out-of-memory score of every
@@ -1651,15 +1663,15 @@ The units and slices of layout are these:
    * - ``hrt_activity_estimator``
      - 1
      - ``hrt_estimator_post``, ``hrt_estimator_leakage``, ``hrt_estimator_cluster_slice`` (one of eight)
-     - post and leakage pass, the cluster slice failed WC setup by 12.1 ps at global route on 39eb107 (not finished), and on bbae4f2 it meets WC setup at synthesis by 234.4 ps but has not been laid out again
+     - leakage passes (older RTL, unchanged since), post passed on older RTL and is synthesized only on the fill-band RTL (19,148 cells, WC +42.8 ps), the cluster slice is 41,308 cells on the fill-band RTL, above the layout limit, so it must be laid out as the counters and a MAC and scale slice, none laid out
    * - ``hrt_monitor``
      - 1
      - whole
-     - the first attempt failed WC setup by 336.0 ps after the clock tree (``reg_req_i`` through the counter read decode into ``u_counters/stretch_charged``), the second (bbae4f2) meets WC setup by 104.5 ps after the clock tree and has not finished
+     - passes on the sixth attempt (3abb00b), WC setup +44.4 ps, BC hold +4.1 ps
    * - ``hrt_limit_controller``
      - 1
-     - ``hrt_rail_guard`` (one of four), ``hrt_limit_sample`` (one of four), ``hrt_limit_package`` (package averages and stage L)
-     - the rail guard (bbae4f2) meets setup at global route by 2.8 ps and has not finished routing, the package block meets setup at global route by 0.5 ps and its router was stopped by the kernel, the sample path passes
+     - ``hrt_rail_model``, ``hrt_rail_rank`` and ``hrt_rail_loop`` (the rail guard, one of four), ``hrt_limit_sample`` (one of four), ``hrt_limit_package`` (package averages and stage L)
+     - the sample path, ``hrt_limit_package`` (99e76e2), ``hrt_rail_model`` (bb48231) and ``hrt_rail_loop`` (c9941b1) pass, ``hrt_rail_rank`` has synthesis figures only
    * - ``hrt_actuator``
      - 1
      - ``hrt_actuator_levels``, ``hrt_actuator_slots``, ``hrt_actuator_search``, ``hrt_actuator_pstate_slice`` (the 32 P-state blocks)
@@ -1671,11 +1683,11 @@ The units and slices of layout are these:
    * - ``hrt_allocator``
      - 1
      - ``hrt_allocator_divider_slice`` (the 4 dividers), ``hrt_allocator_search``, ``hrt_allocator_bank``
-     - the divider slice passes, the search passes (376657f), the bank is synthesized only (bbae4f2) and its layout was started on this revision, the rest of the unit (53,085 cells) needs an RTL split, which stays out until its proof decides
+     - the divider slice and the search pass (376657f), the bank is synthesized only, and the whole allocator at 8 cores, 4 partitions and 2 rails (``hrt_allocator_reduced_slice``, 38,241 cells, WC +480.2 ps at synthesis) has not been laid out
    * - ``hrt_calibration``
      - 1
      - ``hrt_calibration_rail`` (one of four)
-     - the rail block synthesized alone (19,817 cells, WC setup +90.2 ps) waits for layout, the stage chain and ``done_o`` stay in the unit
+     - the rail block passes (c9941b1), the stage chain and ``done_o`` stay in the unit
    * - ``hrt_config``
      - 1
      - ``hrt_config_port``, ``hrt_config_shadow_slice``, ``hrt_config_active_slice``, ``hrt_config_check``
@@ -1683,16 +1695,14 @@ The units and slices of layout are these:
    * - ``hrt_ramp_limiter``
      - 1
      - ``hrt_ramp_reclaim``, ``hrt_ramp_grant``, ``hrt_ramp_clamp``, ``hrt_ramp_blame``
-     - synthesized only, every block under 40,000 cells and meeting WC setup alone (the clamp +220.8 ps at b12ecb1), none laid out yet
+     - synthesized only, every block under 40,000 cells and meeting WC setup alone on the fill-band RTL (reclaim 35,015 cells, clamp 38,199), none laid out yet
 
 The slice wrappers in ``syn/slices/`` instantiate the unit's own submodules
 unchanged, with the unit's parameters and constant ties.
 
-The units that still have logic above 40,000 cells outside any submodule need
-an RTL split along functions they already have:
-
-- allocator: demand capture and bounds, and result collection (53,085 cells
-  together), beside the bank, search and dividers.
+The allocator keeps 53,085 cells outside its submodules at full size, so it
+is laid out whole at the reduced size of ``hrt_allocator_reduced_slice`` and
+timed at full size by the full synthesis.
 
 The limit controller has been split along these lines into
 ``hrt_limit_sample`` (one per rail) and ``hrt_limit_package`` beside the rail

@@ -121,7 +121,17 @@ decides every commit from the mirrored shadow set: accept, or the first
 failing rejection code in the order RESERVE, MIN_SUM, then codes 3 to 11.
 For RAIL_MIN it mirrors the rail current limits, ``RAIL_MARGIN``,
 ``RAIL_NOMINAL_VOLTAGE`` and the shadow ``CORE_PART`` map, and truncates each
-minimum per core as the specification does. The result cycle R = w + 54 is
+minimum per core as the specification does. For STEP (code 8) it mirrors
+``CAP_TOL_SHIFT`` and rejects a ``RAMP_STEP`` below
+32 x (``RAMP_HEADROOM`` + 1 + B), where B is the largest reclaim or clamp
+charge of one core above the headroom, in sixteenths:
+
+===================  ====  ====  ====  ======  =======
+``CAP_TOL_SHIFT``    0     1     2     3, 4    5 to 7
+B                    8     4     3     2       1
+===================  ====  ====  ====  ======  =======
+
+The result cycle R = w + 54 is
 given once as ``REF_COMMIT_RESULT`` in the model, and ``ref_commit_applies``
 picks the boundary that applies an accepted commit, the first at or after R.
 The testbench, the droop scoreboard and the directed tests count from these
@@ -168,16 +178,28 @@ virus      2.9                     0.55 of every event per issued instruction
 vector     1.5                     0.7 of each vector event (4 to 7)
 =========  ======================  ===============================================
 
-Each cycle three issue slots are drawn, each wanted with probability rate/3.
-The issue is limited by a credit bucket filled by (16 - L)/16 x 3 x
-(8 - p)/8 per cycle, where L is the throttle output and p the acknowledged
-P-state, and capped at 3. The issued count of any window therefore stays
-within 3 of the integrated cap. A stretched cycle issues nothing. Event 0
-counts issued instructions, events 1 to 14 are drawn per issued instruction
-from the mix with stochastic rounding, and event 15 counts cycles in which
-the core wanted to issue and could not. A test can scale the mix of events 1
-to 14 of each core (``core_mix_scale``), which changes the energy per
-instruction at an unchanged issue rate.
+Each cycle three issue slots are drawn, each wanted with probability rate/3,
+and the wanted instructions join a backlog of at most 16 from which the core
+issues. The issue is limited by a credit bucket filled by
+(16 - L)/16 x 3 x (8 - p)/8 x f per cycle, where L is the throttle output, p
+the acknowledged P-state and f the fill of the core (``core_fill[c]``). The
+bucket holds at most 4 issues, and at most 3 issue in a cycle, so the issued
+count of any window stays within 4 of the integrated credit.
+
+A real core never issues every slot a cap offers, so each core has a fixed
+fill between 0.95 and 0.98, 0.95 + 0.03 x ((7c) mod 32) / 31 for core c. A
+core cut below its demand issues f of its offered slots, and the backlog
+keeps a run of short draws from taking it lower. A core that wants fewer
+issues than that issues what it wants. A stretched core runs at half clock,
+so the bucket gets half its credit in a stretched cycle. Note that stage E
+counts no available slots in a stretched cycle, so a core stretched through
+much of a window can issue more than its available slots and read filled.
+
+Event 0 counts issued instructions, events 1 to 14 are drawn per issued
+instruction from the mix with stochastic rounding, and event 15 counts cycles
+in which work was waiting and nothing issued. A test can scale the mix of
+events 1 to 14 of each core (``core_mix_scale``), which changes the energy
+per instruction at an unchanged issue rate.
 
 The P-state acknowledge is a one-cycle pulse 16 cycles after a valid
 request, and the target becomes the present P-state with it. Acknowledges
@@ -235,21 +257,52 @@ The model in ``hrt_ref_pkg`` evaluates the specification in floating point.
   regulator sample of the rail at the port up to T - 1, which the testbench
   reads at the port on the edge that ends T - 1, and the temperature is
   ``HOTSPOT_TEMP`` of the core's cluster.
-- Demand rate. A core that was not cap-limited has the rate it issued,
-  issued x ``RATE_SCALE`` x 2^-17 in 1/128 of its peak, unrounded and held to
-  1.0 to 128.0. A cap-limited core keeps the remembered rate while its cap,
-  the window's available slots per cycle, is below it, and takes 128.0
-  otherwise. The cap-limited test and this choice are the integer rules of the
-  specification, and the remembered rate is the integer rate the testbench
-  tracks from cycle 0 (next section).
-- Full-rate figure. The calibrated dynamic power is scaled to the full rate
-  by 128 over the issue rate for a core that was not cap-limited, and by
-  128 x interval over the available slots for one that was (256 when the
-  slots are half the interval or fewer).
+- Fill band. Each window puts a core in one of three bands by its issued
+  slots against its available slots, both in 1/384 of an instruction
+  (128 x issued against X = 3 x available). The thresholds are truncated
+  toward the core, with t = 2^-k and k = ``CAP_TOL_SHIFT``. A window with no
+  available slot is held.
+- Remembered rate. Every core keeps a remembered rate M, the full rate in
+  reset, and a count n of filled windows in a row below it, 0 in reset.
+  Each band moves them as the table gives. The cap is the slow level
+  in the boundary cycle plus the grant latched for that boundary, and the
+  step is ``CORE_RATE_LIMIT`` levels, both in slots at the P-state of the
+  start of stage E. Every step of M clears n. The demand rate is the
+  unrounded issue rate of an under core, issued x ``RATE_SCALE`` x 2^-17 in
+  1/128 of its peak held to 1.0 to 128.0, and M for a held or filled core.
+  The bands and M are integer rules, the same in the exact and the
+  floating-point model, with rates in 1/32768 of the peak.
+
+  ======  ==============================  ====================================================
+  Band    Fill of the window              M and n after stage E
+  ======  ==============================  ====================================================
+  under   below 1 - 2t, 128 x issued      M takes the issue rate, n = 0
+          below max(0, X - 2 (X >> k))
+  held    between the two thresholds,     M stands, n = 0
+          or no available slot
+  filled  at least 1 - t/2, 128 x issued  cap at or above M: M = min(full, cap + step), n = 0
+          at least X - (X >> (k + 1))
+                                          cap below M and n + 1 >= max(1, ``FILL_RUNS``):
+                                          M = min(full, M + step), n = 0
+
+                                          otherwise M stands, n = min(15, n + 1)
+  ======  ==============================  ====================================================
+
+- Dynamic figures. The full-rate figure dyn_full is the calibrated dynamic
+  power scaled by 128 over the issue rate, for every core. The per-slot
+  figure dyn_slot of a held or filled core is the calibrated dynamic power
+  scaled by 128 x interval over the available slots, held just below 256.
+  For an under core, and for a core with no available slot, it is dyn_full.
 - Demand. A core of rate r at level L and P-state p is taken to draw
-  leak + dyn_full x min(r, (16 - L)(8 - p)) / 128, with the calibrated
-  leakage. The demand is that draw at the core's non-budget level and its
-  P-state at the start of stage E.
+  leak + min(dyn_full x r, dyn_slot x (16 - L)(8 - p)) / 128, with the
+  calibrated leakage. For an under core this is dyn_full x min(r, slots). The
+  demand is that draw at the core's non-budget level and its P-state at the
+  start of stage E.
+- Reclaim level. The usage of a window is issued x ``RATE_SCALE`` x 2^-20
+  sixteenths, rounded up and held to 16. The reclaim level of an under core
+  is the largest level whose slots S at the slot P-state leave
+  8 x min(16, usage + ``RAMP_HEADROOM``) below S - (S >> (k + 1)), and 0
+  when no level does.
 - Shares. For each enabled partition lo = min(minimum, D) and
   hi = min(cap, D), where D is the sum of ``CORE_DEMAND`` over its cores by
   the active map. The share is clamp(weight x lambda, lo, hi) for the largest
@@ -261,6 +314,7 @@ The model in ``hrt_ref_pkg`` evaluates the specification in floating point.
   their demand.
 - Ramp. The total issue rate of a window in sixteenths is 16 x issued /
   (3 x interval), from the issued counts the plant drove.
+
 
 Monitor model
 ~~~~~~~~~~~~~
@@ -590,15 +644,15 @@ closed_pstate_up_levels        Cores 16 to 31 at full demand and P-state 1 are s
                                target then drops to 0. Each core steps up once from its own level with
                                exactly the compensating level in the first cycle of the request, and
                                the core at level 15 never requests. Step-up checks below.
-closed_rate_budget_step        Core 0 issues 2.07 of its 3 instructions a cycle and is not cap-limited
-                               (at least 3 of 4 baseline windows). Alone in partition 1 on a 1,024-cycle
+closed_rate_budget_step        Core 0 issues 2.07 of its 3 instructions a cycle and is not filled in at
+                               least 3 of 4 baseline windows. Alone in partition 1 on a 1,024-cycle
                                interval, its budget is set by the partition cap to 90%, 70% and 50% of
                                its unthrottled plant power. In each phase of 28 intervals its plant power
                                must lie between one level step under the budget and its spread term
                                (1/32 of a step) above it from interval 20 on, and its target level
                                (``CORE_LEVEL``) must never turn back after settling. The level step is
                                8 slots of its plant dynamic power per issued slot. Each window's
-                               ``CORE_BUDGET``, target level, model rate, cap-limited state, stretched
+                               ``CORE_BUDGET``, target level, model rate and band, stretched
                                cycles, stage X inputs, candidate powers and rail 0 calibration are
                                printed, and the windows whose budget is off the cap by more than 1% are
                                reported. ``+cal_freeze`` holds the calibration of every rail.
@@ -606,7 +660,7 @@ closed_rate_thermal            The same core with every sensor of hotspot 0 inva
                                ``HOTSPOT_SAFE_LEVEL`` 3, which leaves it 104 slots against the 82 to 84
                                it issues. ``CORE_DEMAND`` within 1% of the floating-point demand of the
                                model in each of 10 windows, the target level at 3 or above, the core
-                               uncapped in a majority of them, and the demand that a cut by the level's
+                               not filled in a majority of them, and the demand that a cut by the level's
                                slots alone would give at least 2% away from the model's.
 closed_rate_rail_cut           Rail 0 carries partition 0 (core 0 at 2.07 issues a cycle, cores 1 to 3 at
                                the full rate) and partition 1 (cores 4 to 7 at the full rate), and a 36 W
@@ -615,7 +669,64 @@ closed_rate_rail_cut           Rail 0 carries partition 0 (core 0 at 2.07 issues
                                partition within 1% of the model, which takes the shares, the split and
                                the rail cut from the model's own demands and the captured rail budget.
                                No allocation may change by more than 1% twice in a row in opposite
-                               directions, rail 0 must be cut, and core 0 must keep its remembered rate.
+                               directions and rail 0 must be cut. In every scored window the model's
+                               demand of core 0 must lie at least 2% under its full-rate demand (the
+                               calibrated leakage plus dyn_full).
+closed_wake_idle               All 32 cores run heavy work under a binding 100 W PL2 (PL1 200 W) and
+                               wake from two and from six idle intervals. Cores 16 to 31 then turn
+                               light in a partition of their own while PL2 steps to 80 W, and the heavy
+                               partition beside them must get a share under 98% of its demand. Last,
+                               the light cores step to 3.0 issues a cycle. Each of these four steps must
+                               settle within 2% of the limit in 20 intervals with a short-window
+                               overshoot of at most 5%. In every window the package budget must equal
+                               the lower loop budget with no rail sum under it, no hotspot may reach
+                               95 C and every core must stay at P-state 0.
+closed_held_core               Core 0 at 2.07 issues a cycle, alone in partition 1, beside 31 heavy
+                               cores that are share-limited under a 100 W PL1 and PL2, on a 1,024-cycle
+                               interval with the estimator at the plant's gain and ``RAMP_STEP`` 160.
+                               At ``CAP_TOL_SHIFT`` 4, 3 and 2 in turn, the core runs uncut, is cut by
+                               a partition cap worth 60 of its issued slots, and is then given a cap
+                               worth 97, above the 96 slots of level 4 and under the 104 of level 3
+                               at its fill. Caps are its calibrated leakage plus that many slots at its
+                               measured dynamic power per issued slot. After 10 constant intervals, in
+                               each of 6 scored windows: core 0's ``CORE_DEMAND`` within 1% of the
+                               model, every partition's share within 1% plus 1 LSB and its core
+                               budgets within 1% plus 8 LSB of the model fed with its own demands, and
+                               package power within 2% of the limit. The model must know every demand
+                               in at least 3 of the 6 windows. The core must sit at level 3 or 4 and
+                               not under in more than half of them at every tolerance, checked after
+                               all three have run.
+closed_rate_growth             Cores 9 and 13 on rail 1, in two clusters, form partition 1 beside light
+                               cores, with ``FILL_RUNS`` 4 and no limit binding. Core 9 is set apart
+                               three times, and each time the late-window output levels of the two
+                               must come within one level of each other within ``FILL_RUNS`` + 10
+                               intervals and stay there. First, core 9 issues 2.4 a cycle, reads
+                               under at least once at ``CAP_TOL_SHIFT`` 4, and is cut by a partition
+                               cap of 55% of the pair's plant power to fewer slots than that rate
+                               needs, before its work rises to core 13's 3.0. Second, at
+                               ``CAP_TOL_SHIFT`` 3 under a new cut, a forced code below threshold 2
+                               stretches core 9 for at least ``DROOP_HOLD`` cycles. Third, rail 1 runs
+                               full work under a 36 W ``RAIL_BUDGET_MAX`` (rail budget under 95% of
+                               its demand) while core 9 idles until it is reclaimed to level 8 or
+                               above, and its work then rises to 3.0.
+closed_dip_invariant           All 32 cores at 3.0 issues a cycle dip for single intervals, to idle,
+                               to half work and in 16 random dips on a fixed seed of the test (each
+                               core taken with probability one half to a random part of its work).
+                               Full work returns for 4 windows after the first two dips and for 1 to
+                               3 after each random one. The issue-rate invariant in every window,
+                               with the largest rise over the dips reported against ``RAMP_STEP``.
+closed_min_step                All 32 cores at 87% of their peak, with ``RAMP_STEP`` committed at the
+                               code-8 bound for ``CAP_TOL_SHIFT`` 3 (B = 2), once at
+                               ``RAMP_HEADROOM`` 1 (step 128) and once at 0 (step 96), step to full
+                               work. The issue-rate invariant in every window, and the total issue
+                               rate after 16 windows of full work at least 90% of the die's peak in
+                               both runs.
+closed_headroom_zero           Core 0 at 1.0 issues a cycle beside light cores at ``RAMP_HEADROOM`` 0
+                               and ``RAMP_STEP`` 128, with no limit binding. Over 20 intervals after 6
+                               to settle, the core must have left level 0, its band, taken from the
+                               issued count and the available slots at the ports, must never be
+                               filled, and its output level must never fall (no grant), watched to one
+                               boundary past the last window.
 =============================  ============================================================================
 
 ``closed_hotspot_order`` fails for an escalation that follows the budget
@@ -642,6 +753,13 @@ The step-up checks run every cycle on the cores of the three step-up tests:
 
 The issue-rate and level invariants are reported as in every closed-loop test.
 
+The issue-rate invariant takes the step of a window from the set active at
+the boundary that closes it, while the grants that opened the window were
+computed under the set before. A commit that lowers ``RAMP_STEP`` while the
+cores ramp is therefore checked one window early, so ``closed_min_step``
+commits its step only after 10 windows of steady work and waits 10 more
+before the step to full work.
+
 Stage X model
 ~~~~~~~~~~~~~
 
@@ -655,44 +773,47 @@ inputs:
 Input                           Source
 ==============================  =====================================================================
 Issued count                    Plant events at the port, window by window
-Available slots                 (16 - L)(8 - P) summed over the window from ``throttle`` and the
-                                acknowledged P-state at the ports
-Dynamic figure and leakage      Integer stage E equations of the specification on the window
-                                counts, the last regulator voltage and ``HOTSPOT_TEMP``
+Available slots                 (16 - L)(8 - P) summed over the unstretched cycles of the window,
+                                from ``throttle``, ``stretch`` and the acknowledged P-state at the
+                                ports
+Band                            Integer rule of the specification from the issued count, the
+                                available slots and ``CAP_TOL_SHIFT`` of the active set
+Dynamic figures and leakage     Integer stage E equations of the specification (dyn_full, dyn_slot
+                                and the calibrated leakage) on the window counts, the last
+                                regulator voltage and ``HOTSPOT_TEMP``
 Gain and offset                 ``CAL_GAIN`` and ``CAL_OFFSET`` read after stage C of the sequence
                                 before
-Demand rate                     Integer rule of the specification from the issued count, the
-                                available slots, ``RATE_SCALE`` of the window set and the
-                                remembered rate
-Remembered rate                 The rate of every window from cycle 0, 128.0 after reset, kept by
-                                the testbench at each boundary whether or not the sequence is
-                                modelled
+Remembered rate and run count   Kept by the testbench at every boundary from cycle 0, whether or
+                                not the sequence is modelled (below)
 Budget                          ``CORE_BUDGET``
 Stage X start S                 ``STAGE_CYCLES`` of stages E to A
 P-state read in S + c           Acknowledges at the ports
 ==============================  =====================================================================
 
-The search follows the demand rate rule. The candidate power of level L is
-the calibrated leakage plus dyn_full x min(r, 256 (16 - L)(8 - p)) / 2^19 in
-1/256 W, with the rate r in 1/32768 of the peak rate. The model walks the 16
-levels against that power directly, rather than taking the two compares that
-the specification derives from it, so a fault in either compare shows as a
-different level.
+The search follows the fill bands. The candidate power of level L is the
+calibrated leakage plus f x min(q, 256 (16 - L)(8 - p)) / 2^19 in 1/256 W,
+with rates in 1/32768 of the peak. An under core searches with f = dyn_full
+and q its demand rate. A held or filled core searches with f = dyn_slot and
+q = 2^15, so its candidate has no flat part. The target levels therefore
+never depend on M. The model walks the 16 levels against that power
+directly, rather than taking the two compares that the specification derives
+from it, so a fault in either compare shows as a different level.
 
 The specification fixes stage E to the bit: every intermediate is exact
 except at the roundings it names. The model therefore evaluates the feature,
 accumulator, leakage interpolation, calibration, issue rate, demand rate,
-ratio and factor equations in integers, and each target is a single level.
-The floating-point estimator model stays beside it as a check on the model
+ratio, factor, band and remembered rate equations in integers, and each
+target is a single level. The floating-point estimator model stays beside it as a check on the model
 itself. Its figures, widened by the 0.0197 W accuracy bound of the raw
 estimate on the dynamic and the leakage part separately, give a range of
-levels, and the exact leakage and full-rate dynamic figure must lie inside
-that range. A figure outside it counts as a violation.
+levels, and the exact leakage, full-rate and per-slot figures must lie
+inside that range. A figure outside it counts as a violation.
 
-Where a test holds every non-budget level known (``stagex_nonbudget``), the
-model also gives each core's demand, both exact and in floating point, at
-that level and at the P-state the core held over the start of stage E. The
-demand-rate tests compare ``CORE_DEMAND`` and the allocation with it.
+Where a test holds every non-budget level known (``stagex_nonbudget``) and
+the testbench knows M, the model also gives each core's demand, both exact
+and in floating point, at that level and at the P-state the core held over
+the start of stage E. The demand-rate and fill-band tests compare
+``CORE_DEMAND`` and the allocation with it.
 
 The register reads wait for an idle bus and are given up 24 cycles before a
 boundary, so that the boundary read of ``INTERVAL_COUNT`` keeps its cycle. A
@@ -704,17 +825,22 @@ The model checks, in every closed-loop test:
   boundary, the slots of every core at its present P-state are at most those
   of the model target at the P-state stage X read. Grants, raises and
   the step-up compensation all keep this bound.
+- Over the same span, an under core with no P-state request valid from
+  T - 2 on has at most the slots of its reclaim level at the P-state stage X
+  read. Stage R and the boundary clamp both take an under core down to that
+  level. The check ends for a core once a request is valid after S.
 - In ``closed_pstate`` and the first two step-up tests, where no thermal, trip,
-  fault or emergency level can raise a target, a cap-limited core whose level,
-  P-state and model target held over 4 windows is at or below the model
-  target. This is the settled throttle of a cap-limited core.
+  fault or emergency level can raise a target, a core filled in each of 4
+  windows over which its level, P-state and model target held is at or below
+  the model target. This is the settled throttle of a filled core.
 
 A test fails when no sequence was modelled. The ``MEASURE`` lines give the
 sequences modelled and given up, the core targets modelled, the targets that
 the accuracy bound alone would leave open between levels, the exact figures
-found outside that bound, the core cycles and settled cores checked, and the
-checks that the range model alone would also have failed
-(``stagex_range_violations``).
+found outside that bound, the core cycles, reclaim cycles and settled cores
+checked, the checks that the range model alone would also have failed
+(``stagex_range_violations``), the updates of M with those that left it
+unknown, and the windows in each band.
 
 We used these readings where the specification is silent:
 
@@ -731,10 +857,40 @@ We used these readings where the specification is silent:
 - The P-state policy model is unchanged by the demand rate. Its high and
   relief windows compare the slots of target levels, which the specification
   keeps, and it follows the rule through the model's target levels.
-- The remembered rate is kept for every window, also when a sequence is
-  aborted. The specification leaves it unchanged by an aborted stage E, which
-  the model does not follow, so a test with aborts must not rely on the
+- M and the run count are moved at every boundary, also when a sequence is
+  aborted. The specification leaves them unchanged by an aborted stage E,
+  which the model does not follow, so a test with aborts must not rely on the
   demand model.
+
+Remembered rate and grants
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The testbench moves M and the run count of every core at each boundary T by
+the rules of the reference model. An under or held window needs only the
+window counts. A filled window also needs the slow level, which is
+``throttle`` at the port in the boundary cycle, and the grant latched for
+T, which no register shows. The testbench infers that grant from the fall of
+the output level at the core's grant application in T + c x ``STAGGER``: the
+level in that cycle less the level in the next, in slots at the present
+P-state.
+
+The grant is taken as unknown when:
+
+- the output level moved between T and the application, or rose at it,
+- the application falls more than 200 cycles after T,
+- a P-state request was valid in any cycle from T - 2 on,
+- the droop model held a droop or fault floor on the core from T - 2 on,
+- an emergency was seen from T - 4 on,
+- the grant was not applied before the next boundary, where the actuator
+  drops it and stage E still counts it.
+
+A filled window with an unknown grant marks M unknown, and M stays unknown
+through later filled windows whose outcome depends on it. An under window
+makes M known again, and so does a filled window with a known grant whose
+cap reaches the full rate or a known M, because M then steps from the cap
+alone. A trip level that clips a grant without moving the output level is
+not seen. Sequence entries carry ``rate_known`` for each core, and the demand
+is modelled only where it is set.
 
 Planted faults against the model
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -780,7 +936,7 @@ Fault  Change                               Result on seed 1
 The stage X bound and the settle check did not fire first for either
 P-state fault. The P-state policy model reads the model's target levels, so a
 wrong level shows there as a request the block does not raise, some windows
-before a cap-limited core settles.
+before the settle check, which then took cap-limited cores, could fire.
 
 Fault 2 survives ``closed_hotspot_order`` because no core of that test is
 flagged, so every step is an escalation and no keep level is ever applied.
@@ -1008,10 +1164,10 @@ allocation (seed 1, every second window) showed two states of the rail:
   budget, because the calibrated estimate reads about 13% under the 41.5 W the
   cores draw. The next allocation does not cut the rail.
 - Cores held at output level 4 (2.25 slots, of which they issue 1.93 to 2.03)
-  fall inside the 1/8 cap-limited tolerance in some windows and read the full
-  rate, about 6.9 W against the 5.1 W they draw. The rail's demand then reads
-  42 to 50 W, the rail is cut, and the budget given to those cores is not
-  used.
+  fall inside the 1/8 tolerance of the cap-limited flag, which the fill bands
+  have since replaced, in some windows and read the full rate, about 6.9 W
+  against the 5.1 W they draw. The rail's demand then reads 42 to 50 W, the
+  rail is cut, and the budget given to those cores is not used.
 
 The rail draws about 41.5 W in the first state and 36 to 38 W in the second,
 so no budget holds it at its setpoint of about 40 W (47.2 A). The calibration
@@ -1022,11 +1178,12 @@ test stays a known failure.
 Demand-rate runs
 ~~~~~~~~~~~~~~~~
 
-The runs below came before the estimator scaled a cap-limited core's
-full-rate figure from its issued slots rather than from its cap (commit
-acaa535), which the first failure below led to. The figures of this revision
-are those of the table in "Figures of the demand-rate rule and the nominal
-rail" above. With the change, the core of ``closed_rate_budget_step`` draws
+These runs used the earlier rule, in which a single cap-limited flag (a fill
+of at least 1 - t) took the place of the fill bands. They came before the
+estimator scaled a cap-limited core's full-rate figure from its issued slots
+rather than from its cap (commit acaa535), which the first failure below led
+to. The figures after that change are those of the table in "Figures of the
+demand-rate rule and the nominal rail" above. With the change, the core of ``closed_rate_budget_step`` draws
 3.46 to 3.60 W under its 3.67 W budget from the first window on seed 1, and
 the test now fails on one turn of its level after settling.
 
@@ -1224,9 +1381,9 @@ dir_reset_stages       Reset in the middle of each stage window E to R and in th
                        own stretch first low in cycle 257, siblings in 258, other cores in 255
 dir_commit_random      200 random shadow sets on a fixed seed (``$urandom``), each committed and
                        compared with the commit model, with fields on and next to the edge of
-                       every rule. One draw in ten puts a rail limit on, or one code below, the
-                       guaranteed power of its rail. Fails when any verdict (accept and codes 1
-                       to 11) is never reached
+                       every rule and ``CAP_TOL_SHIFT`` drawn with the step. One draw in ten
+                       puts a rail limit on, or one code below, the guaranteed power of its
+                       rail. Fails when any verdict (accept and codes 1 to 11) is never reached
 dir_commit_deferral    A commit written at every offset from 0 to 56 cycles before a boundary,
                        accepted and rejected. Against the model: ``COMMIT_STATUS`` read at up to
                        nine cycles around the check's end and the boundary, ``irq_o`` from
@@ -1234,6 +1391,12 @@ dir_commit_deferral    A commit written at every offset from 0 to 56 cycles befo
                        raised by one seen as the stretch of core 5 two cycles after the
                        applying boundary and not before, and the committed interval in the
                        boundary timing
+dir_step_bound         ``RAMP_STEP`` committed at the code-8 bound and one under it, for every
+                       ``CAP_TOL_SHIFT`` from 0 to 7 and a spread of headrooms, with the verdict
+                       and ``COMMIT_STATUS`` of each. Commits that write ``CAP_TOL_SHIFT``
+                       alone under steps of 128 and 96, which are legal at some tolerances
+                       and not at others, and the order of code 8 after code 5 and before
+                       code 9
 dir_irq_log            Interrupt enable, W1C status, ``irq_o``, a set and a clear in one cycle
 dir_mon_energy         Eight partitions of four cores over six 2,048-cycle windows of random
                        workloads, every energy counter against the model after each walk, core 5
