@@ -1423,11 +1423,11 @@ module tb_hrt_config;
         expected = 7;
         set_reg("FAULT_TIME", 0, 255);
       end
-      // Headroom 2 at the reset tolerance puts the floor at 128
+      // Headroom 1 at the reset tolerance puts the floor at 128
       12, 13: begin
         what = (k == 12) ? "step" : "step_equal";
         expected = (k == 12) ? 8 : 0;
-        set_reg("RAMP_HEADROOM", 0, 2);
+        set_reg("RAMP_HEADROOM", 0, 1);
         set_reg("RAMP_STEP", 0, (k == 12) ? 127 : 128);
       end
       14, 15, 16, 17, 18, 19: begin
