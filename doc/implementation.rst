@@ -1582,6 +1582,16 @@ Every row that passes was checked by ``scripts/pnr_report.sh``.
      - 3,564 s of stages (1:00:13)
      - 4,868 MB
      - pass
+   * - ``hrt_rail_rank`` (195a7a8)
+     - 13,789
+     - 1,625.1
+     - +54.4, +718.6
+     - +74.5, +14.6
+     - 0
+     - 0
+     - 1,203 s of stages (21:27)
+     - 4,059 MB
+     - pass
    * - ``hrt_monitor`` (99e76e2), fifth attempt
      - 21,764 after synthesis
      - repaired hold after the clock tree with the 40 percent buffer limit
@@ -1671,7 +1681,7 @@ The units and slices of layout are these:
    * - ``hrt_limit_controller``
      - 1
      - ``hrt_rail_model``, ``hrt_rail_rank`` and ``hrt_rail_loop`` (the rail guard, one of four), ``hrt_limit_sample`` (one of four), ``hrt_limit_package`` (package averages and stage L)
-     - the sample path, ``hrt_limit_package`` (99e76e2), ``hrt_rail_model`` (bb48231) and ``hrt_rail_loop`` (c9941b1) pass, ``hrt_rail_rank`` has synthesis figures only
+     - the sample path, ``hrt_limit_package`` (99e76e2), ``hrt_rail_model`` (bb48231) and ``hrt_rail_loop`` (c9941b1) and ``hrt_rail_rank`` (195a7a8) pass
    * - ``hrt_actuator``
      - 1
      - ``hrt_actuator_levels``, ``hrt_actuator_slots``, ``hrt_actuator_search``, ``hrt_actuator_pstate_slice`` (the 32 P-state blocks)

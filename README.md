@@ -246,8 +246,8 @@ Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 
 - The full design on the fill-band RTL has no synthesis figure: `make synth` of bb48231 was stopped by the kernel for lack of memory after 1 h 29 min at 5,255 MB; the last full figure is 2df73a0 (WC setup +37.2 ps).
 - `make gate-sim` and `make gate-reset` have no result on a netlist of this RTL, because no full netlist of it exists; `make gate-sim` has never finished on a full netlist (about 14.6 GB needed).
-- `make pnr` passes for the monitor (WC setup +44.4 ps, BC hold +4.1 ps), limit package, calibration rail, rail model and rail loop on RTL the fill bands do not touch; table in `doc/implementation.rst`.
-- Not laid out: rail rank, thermal levels and hotspot slice, allocator bank and reduced slice, actuator levels, search, slots and P-state slice, every configuration block, every ramp block and the estimator post on the fill-band RTL, because each run took 15 to 120 minutes and 3 to 8 GB beside the test builds.
+- `make pnr` passes for the monitor (WC setup +44.4 ps, BC hold +4.1 ps), limit package, calibration rail, rail model, rail rank and rail loop on RTL the fill bands do not touch; table in `doc/implementation.rst`.
+- Not laid out: thermal levels and hotspot slice, allocator bank and reduced slice, actuator levels, search, slots and P-state slice, every configuration block, every ramp block and the estimator post on the fill-band RTL, because each run took 15 to 120 minutes and 3 to 8 GB beside the test builds.
 - The estimator cluster slice is 41,308 cells on the fill-band RTL (`make synth UNIT=hrt_estimator_cluster_slice`), above the 40,000-cell layout limit, so it has to be laid out as the counters and a MAC and scale slice.
 - The allocator is laid out only at 8 cores, 4 partitions and 2 rails (`hrt_allocator_reduced_slice`, 38,241 cells, WC +480.2 ps at `make synth`), the only smaller size its lanes accept; the full size is timed by the full synthesis only.
 - `make pnr UNIT=hrt_droop_agent` passes only with a 20 ps hold margin (BC hold +8.8 ps on 721b043), because global-route parasitics overstate short nets by up to 11 ps.
