@@ -167,15 +167,15 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Event counters at their largest count at a boundary | count for count | 196,605 counts in two 65,535-cycle windows | `make test` (`closed_counter_wrap`) |
 | Monitor read latency | the specification's bound | `COUNTER_LO` 3 to 4 wait states, `LOG_DATA_LO` 3, errors 2 | `make test` (`dir_mon_read_walk`, `dir_mon_errors`), `make formal` |
 | Critical reading to the emergency level | 3 cycles | 3 cycles | `make test` (`closed_thermal`) |
-| Line and branch coverage of the RTL | 90% each | 98.6% of lines and 98.7% of branches, every unit at 93.3% or above (thermal limiter branches lowest), without the coverage of the four failing tests, which write none (9b2d2a3) | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 98.2% of lines and 98.4% of branches, without the coverage of the seven failing tests, which write none | `make coverage` |
 | Cover points | every one hit | 18 of 19; `cover_rail_trip_in_limits` is waived in `dv/coverage/exclusions.txt`, because its only test, `dir_rail_trip_stages`, fails before its limits window (see known issues) | `make coverage` |
-| Formal proofs | every proof decided | 8 of 8 proved by k-induction (allocator budget sum at depth 4 at 8 cores, 4 partitions, 2 rails and a 4-bit power in 2,196 s in `.ci/run` on 9b2d2a3 beside the full synthesis, commit at depth 2 in 846 s, divider 8, hold 24, monitor 4, P-state 4, ramp 1, sequencer 6) | `make formal` |
-| Mutants | every row killed, proved or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent (m12, m15, m24), 2 waived (m25, m26), in 1,838 s beside the tests (9b2d2a3) | `make mutants` |
+| Formal proofs | every proof decided | 8 of 8 proved by k-induction in 869 s of `.ci/run` (allocator budget sum at depth 4 at 8 cores, 4 partitions, 2 rails and a 4-bit power, commit at depth 2, divider 8, hold 24, monitor 4, P-state 4, ramp 1, sequencer 6) | `make formal` |
+| Mutants | every row killed, proved or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent (m12, m15, m24), 2 waived (m25, m26), in 817 s | `make mutants` |
 | Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt`; no configuration input of the 137 in 29 modules under an unused-signal waiver, and `hrt_cfg_t` taken whole only inside the configuration unit | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none, and no warning | none, and no warning | `make elab` |
 | Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +37.2 ps, BC +1,026.6 ps, 1,092,131 cells and 138,406.7 um2 on commit 2df73a0, before the fill bands; the fill-band RTL has no full synthesis figure (see known issues; hold is repaired only in layout) | `make synth` |
 | Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 39eb107 | `make gate-reset GATE_MEMORY_GB=11` |
-| `.ci/run` wall time | about half an hour | 36 min 29 s (2,189 s) from a clean clone of db71089 with an empty HOME, which passed: lint 220 s, elab 478 s, formal 8 of 8 in 2,035 s (allocator 1,940 s), mutants 1,562 s beside the tests, and coverage 2,188 s (220 passed, 4 failed, all listed; lines 98.6%, branches 98.7%, 18 of 19 cover points, 1 waived). Nothing else ran on the machine during the run. The later commits change only documents. No run on an idle machine was made | `.ci/run` |
+| `.ci/run` wall time | about half an hour | 23 min 33 s from a clean clone of d3b6812 with an empty HOME, which passed: lint 243 s, elab 167 s, coverage 1,413 s (234 passed, 7 failed, all listed), formal 869 s, mutants 817 s, with one layout beside it; later commits change only documents | `.ci/run` |
 
 ## Known issues
 
@@ -240,7 +240,7 @@ Verification:
 - Mutants m25 and m26 are waived (equivalent by reading, deeper than eqy's induction reaches over the ramp limiter).
 - Verilator 5.052 emits no coverage counter for an `if` arm whose body is a function `return`, so those arms of the monitor log are excluded.
 - `scripts/config_ports.py` checks a port only when its type is a configuration type or its parent connects it straight to a configuration path.
-- `.ci/run` took 30 min 32 s on this revision's RTL with one layout beside it, and failed on the configuration bench's code-8 boundary case and the coverage exclusion of the commit check, both fixed in the tree that lands; the repeat run is in `doc/verification.rst` only if it finished.
+- A first `.ci/run` of this RTL (30 min 32 s) failed on the configuration bench's code-8 boundary case and the coverage exclusion of the commit check; both were fixed and the repeat passed (results table).
 
 Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 
