@@ -1614,12 +1614,22 @@ its present cap is its estimate, and no budget level gives it more slots than
 its demand rate needs. The conversions that follow this rule are the demand
 cap of stage E (below), and the budget level and the guard level of stage X.
 
+The demand counts the slots at the firmware P-state pf, the fastest P-state
+the policy may step the core up to, and not at its present P-state. A step of
+the P-state policy therefore leaves the demand, and with it the core's part of
+its partition's share, where it was, and stage X converts that part at the new
+P-state. Counted at the present P-state, every step down of a core under a
+binding share would lower its part, which raises its target level and gives it
+more high windows, so a core left one level above identical siblings steps
+down alone to P-state 7 and stays there.
+
 Outputs
 ^^^^^^^
 
 For core c, g is the gain (UQ2.14) and o the offset (``spower_t``) of its rail,
 N = ``win.interval``, s = ``win.rate_scale``, A = ``avail_i[c]``, h = 16 -
-``nonbudget_level_i[c]``, p = ``pstate_i[c]``, k = ``cfg.estimator.cap_tol_shift``,
+``nonbudget_level_i[c]``, p = ``pstate_i[c]``, pf = ``PSTATE_TARGET[c]`` of
+the active set, both sampled at start, k = ``cfg.estimator.cap_tol_shift``,
 and ``issued`` the window count of the issue event (``est_o.issued``). L0 is
 ``slow_level_i[c]`` in the boundary cycle and G0 the grant taken at that
 boundary (above). The remembered rate M is ``est_o[c].rate`` as it stood before
@@ -1657,7 +1667,7 @@ and n unchanged.
                = dyn_full                                                       otherwise
 
    reach_full  = dyn_full * rate
-   reach_slot  = dyn_slot * 2^8 * h * (8 - p)
+   reach_slot  = dyn_slot * 2^8 * h * (8 - pf)
    demand      = sat[0, 2^20 - 1]( leak_cal + round( min(reach_full, reach_slot) * 2^-19 ) )
 
 ``est_o.leak`` is ``leak_cal``, ``est_o.dyn_full`` is ``dyn_full``,
@@ -1678,7 +1688,7 @@ gain into one multiply per core.
 
 ``dyn_full`` is the calibrated dynamic figure at the full rate for every core,
 and ``demand`` is the draw of the conversion rule above at the non-budget level
-and the present P-state. For an under core ``reach_slot`` is ``dyn_full`` times
+and the firmware P-state pf. For an under core ``reach_slot`` is ``dyn_full`` times
 the slots of the non-budget level, so its demand is ``leak_cal`` plus its
 unscaled calibrated dynamic figure, to within the roundings, unless a
 non-budget level leaves it fewer slots than it issued. A held or filled core
@@ -3589,14 +3599,16 @@ takes the charged partition one cycle after the droop and holds it until the
 next droop of core c. It is 0 from reset until the first droop of core c, so
 the monitor counts the stretched cycles before that droop for partition 0.
 
-Charges are counted per partition and drained one a cycle on ``charge_valid_o``
-and ``charge_part_o``, round robin over partitions from the one after the last
-drained. Droops of one cycle are all charged, so none is lost, but they come
-out in partition order rather than core order. Nothing is drained in a t0
-cycle or in the cycle after it, so no charge comes out in the two cycles after
-a boundary. The window counts of the older intervals and ``BLAME_INTERVALS``
-are registered ahead of the charge, and in those two cycles they do not yet
-include the shift of the boundary or a new window length.
+Charges are counted per partition and handed on as counts, every partition in
+the same cycle (``charge_count_o[p]``), so droops at any rate the ports allow
+are all charged and none waits behind another. The count of a cycle goes to
+the partition's history of the present interval and to counter 104 + p in
+that cycle. Charges that come due in a t0 cycle or in the cycle after it are
+held and come out with those of the next cycle, because the window counts of
+the older intervals and ``BLAME_INTERVALS`` are registered ahead of the charge
+and in those two cycles do not yet include the shift of the boundary or a new
+window length. One core gives at most one droop event a cycle, so a count is
+at most 96.
 
 Penalties
 ~~~~~~~~~
@@ -3644,8 +3656,7 @@ Port                   Direction  Use
 ``grant_valid_o``      out        One pulse per boundary, in cycle t0 - 1
 ``grant_o``            out        Grants in slots, applied from the next t0
 ``withheld_o``         out        The step cut a grant
-``charge_valid_o``     out        One charge a cycle
-``charge_part_o``      out        Charged partition
+``charge_count_o``     out        Droop charges of each partition in the cycle
 ``blamed_part_o``      out        Partition charged for each core's last droop
 ``penalized_o``        out        Allowance cut in force
 ``penalty_o``          out        One-cycle pulse when a cut starts
@@ -3885,8 +3896,7 @@ Port                   Direction  Use
 ``throttle_i``         in         Output level of each core
 ``stretch_i``          in         Stretch of each core
 ``est_i``              in         ``estimate``, for the energy counters
-``charge_valid_i``     in         One droop charge a cycle
-``charge_part_i``      in         Charged partition
+``charge_count_i``     in         Droop charges of each partition in the cycle
 ``blamed_part_i``      in         Partition charged for each core's stretch
 ``irq_o``              out        Registered interrupt
 =====================  =========  ==============================================
@@ -3938,7 +3948,7 @@ A fast raise and a grant on one core in the    The raise wins; the grant still l
 same cycle                                     its converted size, and never below the raised source
 Emergency, trip or droop raise during a stage  The raise applies at once; grants computed earlier are applied
                                                as decrements and cannot undo it
-Two droops on one rail in one cycle            Both are charged, one per cycle, in core order
+Two droops on one rail in one cycle            Both are charged, and both counts come out in one cycle
 =============================================  ===============================================================
 
 Errors and their outcomes

@@ -21,6 +21,7 @@ package hrt_pkg;
   localparam int unsigned EVENT_IDX_W = $clog2(NUM_EVENTS);
   localparam int unsigned HOTSPOT_IDX_W = $clog2(NUM_HOTSPOTS);
   localparam int unsigned SENSOR_ID_W = 6;
+  localparam int unsigned CHARGE_COUNT_W = 7;  // droop charges of a partition in one cycle, at most 96
 
   // PORT WIDTHS
   localparam int unsigned APB_ADDR_W = 16;
