@@ -59,6 +59,8 @@ always resets the whole block. Reset is fail-safe:
   at 15, so the cores come up through the ramp limiter at the programmed step.
 - The first APB access may start in the first cycle after the internal reset is
   released.
+- A reset of the block must also return the P-state of every core to 0. The
+  cores' P-state logic is reset by ``rst_ni``.
 
 Ports
 -----
@@ -310,7 +312,7 @@ Offset  Name                   Count  Bits  Reset                    Meaning
 0x066C  RAIL_LOAD_GAIN         1      16    1928                     Rail current per unit of activity per cycle, UQ8.8 current code
 0x0670  RAIL_LOAD_OFFSET       1      16    361                      Rail current at zero activity, current code
 0x0674  RAIL_CORRECT_SHIFT     1      3     0                        A sample corrects the model current by 2^-n of its error
-0x0678  RAIL_BIAS_SHIFT        1      3     2                        A sample moves the model bias by 2^-n of its error
+0x0678  RAIL_BIAS_SHIFT        1      3     2                        A sample moves the model bias by 2^-n of its error, must be at or above RAIL_CORRECT_SHIFT
 0x067C  RAIL_RISE              1      20    6800                     Rail budget ceiling above the rail power, power format
 0x0680  CAL_SETTLE             1      4     5                        Windows skipped from a load change, 0 for none
 0x0684  FILL_RUNS              1      4     4                        Filled windows in a row below the remembered rate before it steps, 1 to 15 (0 acts as 1)
@@ -335,9 +337,9 @@ Offset  Name             Count  Content
 0x0980  CORE_BUDGET      32     Core budget of the last allocation, power format
 0x0A00  CORE_ISSUED      32     Issued instructions of the last window
 0x0A80  PART_SHARE       8      Partition share of the last allocation, power format
-0x0AA0  PACKAGE_BUDGET   1      Package budget less the reserve
-0x0AA4  PL1_BUDGET       1      PL1 loop output
-0x0AA8  PL2_BUDGET       1      PL2 loop output
+0x0AA0  PACKAGE_BUDGET   1      Package budget less the reserve, 0xFFFFF until the first stage L
+0x0AA4  PL1_BUDGET       1      PL1 loop output, 0xFFFFF until the first stage L
+0x0AA8  PL2_BUDGET       1      PL2 loop output, 0xFFFFF until the first stage L
 0x0AAC  PL1_POWER        1      Long-window average of package power
 0x0AB0  PL2_POWER        1      Short-window average of package power
 0x0AC0  RAIL_POWER       4      Latest rail power
@@ -345,7 +347,7 @@ Offset  Name             Count  Content
 0x0AE0  CAL_GAIN         4      Calibration gain per rail
 0x0AF0  CAL_OFFSET       4      Calibration offset per rail, sign-extended
 0x0B00  HOTSPOT_TEMP     8      Hotspot temperature latched at the last boundary
-0x0B20  FLAGS            1      [3:0] rail dropped out, [11:4] hotspot without valid sensor,
+0x0B20  FLAGS            1      [3:0] live ``dropout`` of each rail, [11:4] hotspot without valid sensor,
                                 [19:12] partition penalized, [20] increase withheld,
                                 [21] minimums scaled
 0x0B24  INTERVAL_COUNT   1      Boundaries since reset
@@ -419,6 +421,10 @@ Rail feasibility
   zero). The core-to-partition map of the shadow set is used. Because the
   truncation is per core, a contribution lies less than n(p, r) LSB below
   ``PART_MIN[p] x n(p, r) / n(p)``.
+
+Code 11 leaves out the leakage and the level-15 draw of the rail's other
+cores, so a rail limit that passes it keeps the minimums only if it also covers
+that draw. Otherwise the rail cut scales the guaranteed portions.
 
 Lock bits
   ``LOCK`` bits are set by writing 1 and cleared only by reset. A write to a
@@ -677,8 +683,9 @@ converts it to levels when it is applied.
 latch before the boundary replaces an earlier one. At the next boundary T the
 latched grants start. Core c gets its grant in cycle T + c x w, where w is
 ``STAGGER`` (0 acts as 1), so its level changes in T + c x w + 1. The spacing
-after each application is read in the cycle of that application, so a commit at
-T changes the spacing from core 1 onward. Grants not yet applied when the
+after each application is read in the cycle of that application. A commit at T
+takes effect in the spacing after core 1, so core 1 still follows core 0 by the
+old ``STAGGER``. Grants not yet applied when the
 following boundary arrives are dropped. A boundary with no latch since the one
 before applies nothing. A ``grant_valid_i`` in a boundary cycle is latched for
 the following boundary, while the set latched earlier starts at this one.
@@ -963,7 +970,9 @@ in cycle a, ``pstate_valid`` is low and ``pstate_current_o`` equals the target
 from a+1. An acknowledge without a request is ignored. When the request is
 first valid in cycle v and no acknowledge comes in cycles v to v+N-1, with
 N = ``PSTATE_TIMEOUT``, ``pstate_timeout_o`` pulses in v+N and the request
-stays valid. N = 0 disables the flag. In reset no request is valid and the
+stays valid. N = 0 disables the flag. N is the ``PSTATE_TIMEOUT`` active in
+each cycle, so a commit that raises N above the cycles already waited gives a
+further pulse at v + N. In reset no request is valid and the
 present P-state is 0.
 
 Where requests meet
@@ -1922,7 +1931,8 @@ Load steps
 The regulator current rings for about four intervals of 512 cycles after a
 load step (see Rail trip), and the energy of those windows is off the linear
 law by up to the size of the step. The load has changed when S differs from
-the load S' of the window before and \|S - S'\| >= floor(S' / 8). The window
+the load S' of the window before and \|S - S'\| >= floor(S' / 8). The first
+window after reset is not a load change. The window
 in which the load changes and the ``CAL_SETTLE`` - 1 windows after it are
 skipped, which means that gain and offset are held. A further change restarts
 the count, and ``CAL_SETTLE`` = 0 skips nothing. A window whose load S is zero
@@ -1985,13 +1995,18 @@ o* at their step limits in
 
 .. code-block:: none
 
-   N0 = ceil( |g* - g0| / cal_gain_step ) + ceil( |o* - o0| / cal_offset_step )
+   N0 = ceil( |g* - g0| / cal_gain_step )
+        + ceil( (|o* - o0| + |g* - g0| x A x 2^-14) / cal_offset_step )
 
-windows. After N0 + 32 windows the gain must be within 4 x ``cal_gain_step``
+windows, with A the higher load level, because the offset also travels the
+compensation of the gain steps. After 2 x N0 + 32 windows the gain must be
+within 4 x ``cal_gain_step``
 of g* and the offset within 4 x ``cal_offset_step`` + 4 x ``cal_gain_step`` x
 A x 2^-14 of o*. With ``CAL_SETTLE`` = 5 a change of level loses at most
 eight windows (three changing windows, four more skipped windows and the first
-kept window of the new level), so the 32 windows cover four changes. The
+kept window of the new level), so a change of level can lose eight of every 16
+windows, which the factor of 2 on N0 covers, and the 32 windows cover four
+further changes. The
 residual allows the gain and offset to dither by a few steps around the plant
 values, and a gain error to be traded against the offset at the level.
 
@@ -2003,7 +2018,8 @@ Closed-loop results
 
 The closed-loop test (``closed_calibration``) alternates every rail between
 light and heavy work in blocks of 16 windows and checks the gain and offset
-after N0 + 32 = 62 windows against the plant values averaged over the last 16
+after N0 + 32 = 62 windows, with N0 taken without the compensation term, so
+earlier than the rule asks, against the plant values averaged over the last 16
 windows. We ran it on seeds 1 to 6 with the reset value of ``CAL_SETTLE``.
 
 .. list-table:: ``closed_calibration``, worst rail of each seed
@@ -2260,7 +2276,8 @@ cycle, and the power is registered in the cycle after that.
 - The rail loop error is floor((setpoint - current) x voltage / 2^9), the
   margin to the setpoint in power terms, where the setpoint is
   RAIL_CURRENT_LIMIT[r] - RAIL_MARGIN, or 0 when the margin is larger. It is
-  signed and fits 21 bits.
+  signed and fits 21 bits. The setpoint reads registered copies of
+  RAIL_CURRENT_LIMIT and RAIL_MARGIN, new from T + 2.
 - The rail energy adds the rail power of every sample, saturating at
   2^32 - 1, and the sample count saturates at 2047. Both are captured and
   restarted at ``t0``.
@@ -2280,7 +2297,9 @@ With state A held at 16 fraction bits and k = PL1_SHIFT (or PL2_SHIFT):
 
 ``pl1_power_o`` and ``pl2_power_o`` are floor(A / 2^16), saturated at
 ``POWER_MAX``. With k = 0 the average equals the latest P. Both states reset
-to zero.
+to zero. For a sample at the port in cycle t, the rail powers are summed in
+t + 3 with the dropout flags of that cycle, and the averages are updated in t + 4 with the PL1_SHIFT and PL2_SHIFT
+active then.
 
 Rail loop
 ^^^^^^^^^
@@ -2306,15 +2325,21 @@ that firmware sets to full scale the integrator would otherwise come down at
 RAIL_KI x e a sample, which takes more than a thousand intervals, and until
 then only the trip would bound the rail.
 
-Upward integration is enabled when all of these hold in the cycle the loop
-starts:
+An update starts in t + 3 for a sample at the port in cycle t. RAIL_RISE and
+RAIL_BUDGET_MAX are read as the update starts, in t + 3, and RAIL_KI and
+RAIL_KP in t + 5, all from registered copies new from T + 2.
+
+Upward integration is enabled when all of these hold in t + 3, the cycle the
+update starts:
 
 - ``rail_limited_i[r]`` is set, so the rail budget cut the rail's cores in the
   last allocation,
 - ``withheld_i`` is low,
 - no trip raise (first stage or escalation) has occurred on the rail in the
   present interval or the four before it. Intervals are counted from ``t0``,
-  and a raise in the ``t0`` cycle belongs to the new interval.
+  and a raise in the ``t0`` cycle belongs to the new interval. A raise is
+  dated by its evaluation cycle (phase 31), and every ``rail_trip_o`` pulse is
+  a raise.
 
 A trip raises slow levels that fall only through grants, and for several
 intervals after it the rail runs under its setpoint with its cores held by the
@@ -2446,7 +2471,7 @@ Model step
 ^^^^^^^^^^
 
 Model currents are in current codes with 8 fraction bits, held as 26-bit two's
-complement values and saturated after every sum. A coefficient c in UQ0.16
+complement values. A coefficient c in UQ0.16
 scales a current x as
 
   m(c, x) = floor(floor(x / 2^4) x c / 2^12)
@@ -2463,7 +2488,16 @@ bias b, all reset to 0. In every frame the model steps once:
   b' = b + floor(e / 2^RAIL_BIAS_SHIFT)
 
 u is formed in phase 1, u - I in phase 2, W' in phase 4, and I' and b' in
-phase 5. RAIL_LOAD_GAIN is the rail current per unit of activity per cycle and
+phase 5. Each sum is saturated once, after all its terms: u =
+sat(sat(S x RAIL_LOAD_GAIN / 2^5) + RAIL_LOAD_OFFSET x 2^8 + b), u - I, W',
+I' with its correction, b', the innovation y x 2^8 - I, and in the look-ahead
+W(k+1), I(k+1) and u - I(k+1), which is formed as sat((u - I(k)) - W(k+1)).
+m() is saturated after its shift, and W0 = sat(W' x 2^RAIL_AHEAD_SHIFT).
+
+RAIL_BIAS_SHIFT must be at or above RAIL_CORRECT_SHIFT. With the bias two or
+more steps faster than the correction the model oscillates at the reset
+coefficients, and the rail then trips and escalates every other evaluation.
+The commit check accepts every pair. RAIL_LOAD_GAIN is the rail current per unit of activity per cycle and
 RAIL_LOAD_OFFSET the current at zero activity. For a rail that rings with a
 period of T cycles and a damping ratio z, the coefficients of a step of h
 cycles are A = (2 pi h / T)^2 and B = 4 pi z h / T, with h = 32 for the model
@@ -2472,8 +2506,9 @@ step.
 The model reads RAIL_LOAD_GAIN, RAIL_LOAD_OFFSET, the four coefficients,
 RAIL_CORRECT_SHIFT and RAIL_BIAS_SHIFT from registered copies, and the rail
 loop reads RAIL_RISE and RAIL_BUDGET_MAX the same way. A commit reaches these
-uses one cycle after it applies. The bias clear and the over test of the trip
-rule see the new values in the cycle of the commit.
+uses one cycle after it applies. A change of RAIL_LOAD_GAIN or RAIL_LOAD_OFFSET
+clears b at the end of T + 1, the first cycle of the new active set, and both
+over tests of the trip rule read the active RAIL_CURRENT_LIMIT, new from T + 1.
 
 Correction
 ^^^^^^^^^^
@@ -2484,9 +2519,9 @@ is in cycle c. The step in phase 5 uses the latest innovation set since the
 previous step, or e = 0 if there is none. A sample in phase 5 or later
 corrects the next frame's step.
 
-A change of RAIL_LOAD_GAIN or RAIL_LOAD_OFFSET, as a commit applies it, clears
-b at the end of that cycle. The bias has taken up whatever load the old
-settings missed, and it would otherwise count that load a second time.
+The bias is cleared on a change of RAIL_LOAD_GAIN or RAIL_LOAD_OFFSET (see
+Model step), because it has taken up whatever load the old settings missed and
+would otherwise count that load a second time.
 
 Look-ahead
 ^^^^^^^^^^
@@ -2532,9 +2567,10 @@ The figures of a frame's loads are formed one core a cycle. S(c) is read in
 phase c, p(c) is registered at the end of phase c + 3, and the guaranteed
 portion is read in phase c + 3 and registered, so x(c) and the live-above bit
 are registered at the end of phase c + 4. All eight hold the figures of one
-frame from phase 12 to phase 4 of the next. RAIL_LOAD_GAIN, RAIL_LOAD_OFFSET
-and RAIL_NOMINAL_VOLTAGE are read from registered copies that follow a commit
-one cycle later.
+frame from phase 12 to phase 4 of the next. For core c, RAIL_LOAD_GAIN is
+read in phase c + 1, RAIL_LOAD_OFFSET in phase c + 2 and RAIL_NOMINAL_VOLTAGE
+in phase c + 3, each from its registered copy, which follows a commit one
+cycle later.
 
 Order and sums
 ^^^^^^^^^^^^^^
@@ -2546,7 +2582,8 @@ to the lower core index. For each core, A(c) is the sum of x over the
 candidates ahead of it in that order, formed in phases 13 to 20. A candidate
 with no candidate ahead of it is the first candidate. The candidate marks, the
 order, A(c) and the live-above bits used at an evaluation are those of the
-same frame.
+same frame. A candidate is raised to its keep level as it stands at the
+evaluation, while the marks and the order stay those of phase 12.
 
 The excess that the candidates must cover is also taken in power, at the
 nominal voltage. The forecast excess E and the sample excess Ey of a sample
@@ -2556,7 +2593,8 @@ with current y are
 
   Ey = floor((y - RAIL_CURRENT_LIMIT[r]) x RAIL_NOMINAL_VOLTAGE / 2^9)
 
-E is formed from P in phases 25 and 26. For Ey, y x RAIL_NOMINAL_VOLTAGE is
+E reads both registered copies in phase 25 and is formed from P in phases 25
+and 26. For Ey, y x RAIL_NOMINAL_VOLTAGE is
 taken in the cycle the sample is at the guard input and RAIL_CURRENT_LIMIT[r] x
 RAIL_NOMINAL_VOLTAGE in every cycle, and the evaluation uses their difference.
 All of these read the registered copies of the limit and the voltage, which
@@ -2744,8 +2782,9 @@ Dropout
 
 A rail drops out when no valid sample reaches the port for more than
 DROPOUT_TIMEOUT cycles. If its last valid sample was at the port in cycle t,
-``dropout_o[r]`` is high from cycle t + DROPOUT_TIMEOUT + 3. While a rail is
-dropped out:
+``dropout_o[r]`` is high from cycle t + DROPOUT_TIMEOUT + 3. A commit at T
+that lowers DROPOUT_TIMEOUT below the silence already passed raises
+``dropout_o[r]`` in T + 2. While a rail is dropped out:
 
 - its loop is not run and its budget is held,
 - the package averages use ``rail_estimate_i[r]``, and the package trims do
@@ -3877,7 +3916,10 @@ the register holds the new value from S + 2 and ``irq_o`` follows in S + 3.
 An error answered in the next cycle gives an APB access with two wait states.
 
 An APB counter read takes the RAM port between two read-modify-write pairs, so
-it is never held back by more than one write slot.
+it is never held back by more than one write slot. A COUNTER_LO read takes the
+counter RAM port in A1, or in A1 + 1 when A1 is a write slot of the walk, and a
+read that takes the port in the cycle the walk would start delays the walk by
+one cycle.
 
 Ports
 ~~~~~
@@ -3992,3 +4034,8 @@ Allocations never exceed the budget less its reserve; no stretch      Assertions
 released before its hold; the issue rate of a window at most the      ramp limiter, top-level scoreboard on issued
 previous window's plus the step                                       counts
 ====================================================================  ==============================================
+
+After a step that raises power at a constant issue rate, the short-window
+overshoot counts from the third interval after the step, once the loops have
+acted. A change of instruction mix raises power within a cycle, before any
+interval loop can act.

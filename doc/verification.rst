@@ -608,8 +608,8 @@ closed_counter_wrap            Cores 0 to 3 drive 3 counts on every event in eve
                                by one in any event changes it.
 closed_calibration             Every rail alternates between light and heavy work in blocks of sixteen
                                intervals, with no leakage table.
-                               ``CAL_GAIN`` and ``CAL_OFFSET`` of each rail after N0 + 32 intervals
-                               against the plant's gain and offset, which follow from the plant's voltage
+                               ``CAL_GAIN`` and ``CAL_OFFSET`` of each rail after N0 + 32 intervals, with
+                               N0 taken without the compensation term, against the plant's gain and offset, which follow from the plant's voltage
                                scale and leakage law and the programmed estimator gain of 0.7, within the
                                convergence bound of the specification.
 closed_min_scaled              Four partitions with 30 W minimums and every rail budget clamped at 15 W
