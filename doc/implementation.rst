@@ -21,15 +21,31 @@ The SDC budgets every port with separate maximum and minimum delays:
 Ports                           Input delay         Output delay        Reason
                                 max / min (ps)      max / min (ps)
 ==============================  ==================  ==================  ======================================================
-Full design, chip ports         667 / 20            667 / 20            The cores, regulators and sensor bus use 30 percent of
-                                                                        the period on their side.
+Full design, chip ports         667 / 20            667 / -20           The cores, regulators and sensor bus use 30 percent of
+                                                                        the period on their side and hold for 20 ps, so an
+                                                                        output must hold 20 ps after the edge.
 Unit run, every port            889 / 20            1,333 / -20         Each unit-to-unit or unit-to-pad path is split at 40
                                                                         percent of the period, and hold at 20 ps, measured from
                                                                         the clock pin of one of the unit's flops, which stands
                                                                         for the neighbouring flop on the same balanced tree.
-``emergency_i``, ``rst_ni``     false path                              Two-flop synchronizer, and a unit's reset release is
-                                                                        timed at the top level where its tree is built.
+``emergency_i``, ``rst_ni``     false path                              Two-flop synchronizer, and an asynchronous reset
+                                                                        assertion. The release is not timed (below).
 ==============================  ==================  ==================  ======================================================
+
+The release of the synchronized reset is timed by no run of this flow.
+``make synth`` runs without recovery and removal checks, because the reset
+tree is not built there, the full design does not enter ``make pnr``, and in a
+unit run ``rst_ni`` is the synchronizer output on a false path. The integrator
+builds the tree from the second flop of ``hrt_reset_sync`` to the reset pins of
+every flop (about 104,000) and must time it. Its budget, from the launching
+edge of that flop, is to arrive at each reset pin after the removal time and
+before one period less the clock uncertainty and the recovery time, both
+counted with the clock skew between the two flops. For the ASAP7 reset flop
+(``DFFASRHQNx1``) the library gives a removal time of at most 107.1 ps at the
+slow corner and 67.5 ps at the fast corner, and a recovery time of at most
+46.1 ps and 31.7 ps, so at the slow corner the release must land between
+about 107 ps and 2,126 ps after the edge. The interface promises that every
+flop leaves reset in cycle 0, which holds only within that budget.
 
 A unit's die is sized by ``syn/die_area.sh`` for its cells at 45 percent and
 for its port count, with pins on M4 to M7, because a unit used to take the

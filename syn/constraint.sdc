@@ -18,7 +18,8 @@ foreach port [all_inputs] {
 # SYNCHRONOUS PORTS
 # Full design: the cores, regulators and sensor bus launch and capture on the
 # same uncore clock, so each side of a chip port gets 30 percent of the period
-# and holds at least 20 ps.
+# and holds at least 20 ps. An input may change 20 ps after the edge, and an
+# output must hold for 20 ps, which is a minimum output delay of -20.
 #
 # A unit run: every unit port ends on another unit or on a chip port through
 # the top-level wiring. Each such path is split at 40 percent of the period.
@@ -30,7 +31,7 @@ if { $design eq "hrt_pmc" } {
   set input_max  [expr $clk_period * 0.3]
   set input_min  20
   set output_max [expr $clk_period * 0.3]
-  set output_min 20
+  set output_min -20
 } else {
   set input_max  [expr $clk_period * 0.4]
   set input_min  20
@@ -56,10 +57,11 @@ set_output_delay -min $output_min -clock clk {*}$reference [all_outputs]
 
 # ASYNCHRONOUS PORTS
 # The emergency input enters through the two-flop synchronizer and has no timed
-# path to the first flop. The chip reset enters through the reset synchronizer.
-# A unit's reset is the synchronizer output, and its release is timed at the
-# top level where the reset tree to every unit is built, so it is left untimed
-# in a unit run.
+# path to the first flop. The chip reset asserts asynchronously and needs no
+# timing on its way into the reset synchronizer. In a unit run rst_ni stands
+# for the synchronizer output. Its release to the reset flops (recovery and
+# removal) is timed by no run of this flow, because the reset tree is built
+# only by the integrator, and the implementation notes give its budget.
 set async_ports [get_ports -quiet $async_names]
 if { [llength $async_ports] > 0 } {
   set_input_delay -max 0 -clock clk $async_ports
