@@ -3814,6 +3814,10 @@ cases:
 - the log holds 128 entries when the entry is written,
 - the source fires again while its pending bit is still set.
 
+Every dropped entry counts, so one cycle can add several to LOG_STATUS (the
+write to a full log and each re-fired source). The count is pipelined and
+takes a drop one cycle after LOG_OVERFLOW is set in IRQ_STATUS.
+
 Counters
 ~~~~~~~~
 

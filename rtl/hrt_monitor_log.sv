@@ -276,22 +276,77 @@ module hrt_monitor_log
       head         <= '0;
       tail         <= '0;
       count_o      <= '0;
-      dropped_o    <= '0;
       read_valid_o <= 1'b0;
       read_empty   <= 1'b0;
     end else begin
       if (push) tail <= tail + 1'b1;
       if (pop) head <= head + 1'b1;
-      count_o <= count_o + 8'(push) - 8'(pop);
-      if (drop && dropped_o != '1) begin
-        dropped_o <= dropped_o + 1'b1;
-      end
+      count_o      <= count_o + 8'(push) - 8'(pop);
       read_valid_o <= read_i;
       read_empty   <= count_o == '0;
     end
   end
 
   assign read_data_o = read_empty ? '0 : ram_rdata;
+
+  // DROP COUNT
+  // The re-fired sources are counted in groups of 32 into flops, and the one
+  // drained in that cycle is taken back out in the next. This keeps the count
+  // off the arbiter path, so LOG_STATUS takes a drop one cycle after
+  // LOG_OVERFLOW is set.
+  localparam int unsigned GroupW = 32;
+  localparam int unsigned Groups = (Sources + GroupW - 1) / GroupW;
+  localparam int unsigned GroupCountW = $clog2(GroupW + 1);
+  localparam int unsigned DropTotalW = $clog2(Groups * GroupW + 2);
+
+  logic [Groups*GroupW-1:0]                  refire_candidates;
+  logic [       Groups-1:0][GroupCountW-1:0] group_refired;
+  logic [       Groups-1:0][GroupCountW-1:0] group_count;
+  logic                                      refire_drained;
+  logic                                      full_drop;
+  logic [   DropTotalW-1:0]                  drop_total;
+  logic [             16:0]                  dropped_sum;
+
+  assign refire_candidates = (Groups * GroupW)'(raised & pending);
+
+  always_comb begin
+    for (int group = 0; group < Groups; group++) begin
+      group_count[group] = '0;
+      for (int bit_index = 0; bit_index < GroupW; bit_index++) begin
+        group_count[group] += GroupCountW'(refire_candidates[group*GroupW+bit_index]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_refired  <= '0;
+      refire_drained <= 1'b0;
+      full_drop      <= 1'b0;
+    end else begin
+      group_refired  <= group_count;
+      refire_drained <= |(raised & pending & drained);
+      full_drop      <= stage_valid && !ram_busy && full;
+    end
+  end
+
+  always_comb begin
+    drop_total = DropTotalW'(full_drop) - DropTotalW'(refire_drained);
+    for (int group = 0; group < Groups; group++) begin
+      drop_total += DropTotalW'(group_refired[group]);
+    end
+  end
+
+  assign dropped_sum = 17'(dropped_o) + 17'(drop_total);
+
+  // Saturates at 0xFFFF
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_o <= '0;
+    end else begin
+      dropped_o <= dropped_sum[16] ? '1 : dropped_sum[15:0];
+    end
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -304,6 +359,9 @@ module hrt_monitor_log
 
   a_no_read_and_pop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(read_i && pop_i));
+
+  a_dropped_never_falls :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dropped_o >= $past(dropped_o));
 
   a_drain_from_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) choose |-> pending[choice]);

@@ -13,6 +13,7 @@ module tb_hrt_monitor;
   localparam logic [15:0] AddrLogDataHi = 16'h1014;
   localparam logic [15:0] AddrTimestamp = 16'h1018;
   localparam logic [15:0] AddrCounter = 16'h1100;
+  localparam int BurstCores[2] = '{3, 8};
 
   logic                                             clk;
   // Reset is asynchronous in the design and also gates the testbench checks
@@ -273,18 +274,23 @@ module tb_hrt_monitor;
     end_case();
   endtask
 
+  // Every core droops at once, with room to drain between bursts
+  task automatic droop_bursts(input int bursts);
+    repeat (bursts) begin
+      events.droop = '1;
+      tick();
+      events = '0;
+      tick(40);
+    end
+  endtask
+
   // 160 droop entries, 32 at a time with room to drain: 128 kept, 32 dropped
   task automatic case_overflow();
     logic [31:0] data;
     start_case("log_overflow");
     reset_dut();
     tick(140);
-    for (int burst = 0; burst < 5; burst++) begin
-      events.droop = '1;
-      tick();
-      events = '0;
-      tick(40);
-    end
+    droop_bursts(5);
     rd(AddrLogStatus, data);
     check("entries when full", data[7:0], 128);
     check("dropped", data[31:16], 32);
@@ -299,6 +305,48 @@ module tb_hrt_monitor;
     rd(AddrLogStatus, data);
     check("entries after a pop and a push", data[7:0], 128);
     check("dropped after a pop and a push", data[31:16], 32);
+    end_case();
+  endtask
+
+  // Droops of the cores in mask every other cycle for six rounds, then a wait
+  // long enough to drain what is left pending
+  task automatic droop_rounds(input logic [NUM_CORES-1:0] mask);
+    for (int round = 0; round < 6; round++) begin
+      events.droop = mask;
+      tick();
+      events = '0;
+      tick();
+    end
+    tick(20);
+  endtask
+
+  // Several drops in one cycle each count. Expected values follow the pending
+  // bits and the round-robin drain of one entry a cycle.
+  task automatic case_drops_per_cycle();
+    logic [31:0] data;
+    int dropped_before;
+    start_case("log_drops_in_one_cycle");
+    reset_dut();
+    tick(140);
+
+    // Cores 0, 4, 8 and 12 every other cycle for six rounds: 14 kept, 10 dropped
+    droop_rounds(32'h0000_1111);
+    rd(AddrLogStatus, data);
+    check("entries after re-fired bursts", data[7:0], 14);
+    check("dropped after re-fired bursts", data[31:16], 10);
+    check("entries and drops of 24 events", data[7:0] + data[31:16], 24);
+
+    // Fill the log, then n cores at once six times: all 6n are dropped
+    droop_bursts(4);
+    foreach (BurstCores[i]) begin
+      rd(AddrLogStatus, data);
+      check("entries when full", data[7:0], 128);
+      dropped_before = int'(data[31:16]);
+      droop_rounds(NUM_CORES'((64'd1 << BurstCores[i]) - 1));
+      rd(AddrLogStatus, data);
+      check($sformatf("drops of %0d cores on a full log", BurstCores[i]),
+            int'(data[31:16]) - dropped_before, 6 * BurstCores[i]);
+    end
     end_case();
   endtask
 
@@ -405,6 +453,7 @@ module tb_hrt_monitor;
     case_irq();
     case_log();
     case_overflow();
+    case_drops_per_cycle();
     case_counters();
     if (total_failed != 0) $fatal(1, "%0d monitor cases failed", total_failed);
     $display("monitor: all cases passed");
