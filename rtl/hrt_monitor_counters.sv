@@ -132,30 +132,37 @@ module hrt_monitor_counters
   // The restart does not wait for the RAM port. An APB read that holds the
   // walk in its read slot restarts the counter again, and the slot adds the
   // new part to what it took before, so no APB strobe reaches the counters.
-  cycle_acc_t  [NUM_CORES-1:0]                 throttled;
-  cycle_acc_t  [NUM_CORES-1:0]                 stretched;
-  cycle_acc_t  [NUM_PARTS-1:0]                 droops;
-  charge_acc_t [NUM_PARTS-1:0]                 stretch_charged;
-  cycle_acc_t  [NUM_CORES-1:0]                 throttled_base;
-  cycle_acc_t  [NUM_CORES-1:0]                 stretched_base;
-  cycle_acc_t  [NUM_PARTS-1:0]                 droops_base;
-  charge_acc_t [NUM_PARTS-1:0]                 stretch_charged_base;
-  logic        [NUM_CORES-1:0]                 stretch_seen;
-  logic        [NUM_CORES-1:0][PART_IDX_W-1:0] stretch_part;
-  logic        [NUM_PARTS-1:0][  CORE_IDX_W:0] stretch_count;
-  logic                                        read_slot;
-  logic                                        read_slot_q;  // the last cycle was a read slot
-  logic        [         63:0]                 increment;
-  charge_acc_t                                 taken;
+  //
+  // The partition stretch counts are summed from the ports into flops, so the
+  // 32-way sums and the accumulator add fall in separate cycles and the
+  // accumulators run one cycle behind. They are restarted in the write slot
+  // instead, where they hold exactly the cycles before the read slot, and the
+  // write adds them from there.
+  cycle_acc_t  [NUM_CORES-1:0]               throttled;
+  cycle_acc_t  [NUM_CORES-1:0]               stretched;
+  cycle_acc_t  [NUM_PARTS-1:0]               droops;
+  charge_acc_t [NUM_PARTS-1:0]               stretch_charged;
+  cycle_acc_t  [NUM_CORES-1:0]               throttled_base;
+  cycle_acc_t  [NUM_CORES-1:0]               stretched_base;
+  cycle_acc_t  [NUM_PARTS-1:0]               droops_base;
+  charge_acc_t [NUM_PARTS-1:0]               stretch_charged_base;
+  logic        [NUM_PARTS-1:0][CORE_IDX_W:0] stretch_count;
+  logic        [NUM_PARTS-1:0][CORE_IDX_W:0] stretch_count_q;
+  logic                                      read_slot;
+  logic                                      write_slot;
+  logic                                      read_slot_q;  // the last cycle was a read slot
+  logic        [         63:0]               increment;
+  charge_acc_t                               taken;
 
-  assign read_slot = (state == WALK_READ);
+  assign read_slot  = (state == WALK_READ);
+  assign write_slot = (state == WALK_WRITE);
 
   always_comb begin
     for (int part = 0; part < NUM_PARTS; part++) begin
       stretch_count[part] = '0;
       for (int core = 0; core < NUM_CORES; core++) begin
-        stretch_count[part] += (CORE_IDX_W + 1)'(stretch_seen[core]
-                                                && stretch_part[core] == PART_IDX_W'(part));
+        stretch_count[part] += (CORE_IDX_W + 1)'(stretch_i[core]
+                                                && blamed_part_i[core] == PART_IDX_W'(part));
       end
     end
   end
@@ -171,7 +178,7 @@ module hrt_monitor_counters
       droops_base[part]          = droops[part];
       stretch_charged_base[part] = stretch_charged[part];
       if (read_slot && int'(index) == CntDroopPart + part) droops_base[part] = '0;
-      if (read_slot && int'(index) == CntStretchPart + part) stretch_charged_base[part] = '0;
+      if (write_slot && int'(index) == CntStretchPart + part) stretch_charged_base[part] = '0;
     end
   end
 
@@ -181,11 +188,9 @@ module hrt_monitor_counters
       stretched       <= '0;
       droops          <= '0;
       stretch_charged <= '0;
-      stretch_seen    <= '0;
-      stretch_part    <= '0;
+      stretch_count_q <= '0;
     end else begin
-      stretch_seen <= stretch_i;
-      stretch_part <= blamed_part_i;
+      stretch_count_q <= stretch_count;
       for (int core = 0; core < NUM_CORES; core++) begin
         throttled[core] <= throttled_base[core] + cycle_acc_t'(throttle_i[core] != '0);
         stretched[core] <= stretched_base[core] + cycle_acc_t'(stretch_i[core]);
@@ -193,7 +198,7 @@ module hrt_monitor_counters
       for (int part = 0; part < NUM_PARTS; part++) begin
         droops[part] <= droops_base[part]
                       + cycle_acc_t'(charge_valid_i && charge_part_i == PART_IDX_W'(part));
-        stretch_charged[part] <= stretch_charged_base[part] + charge_acc_t'(stretch_count[part]);
+        stretch_charged[part] <= stretch_charged_base[part] + charge_acc_t'(stretch_count_q[part]);
       end
     end
   end
@@ -261,8 +266,6 @@ module hrt_monitor_counters
       increment = 64'(stretched[i-CntStretched]);
     end else if (i < CntStretchPart) begin
       increment = 64'(droops[i-CntDroopPart]);
-    end else if (i < Counters) begin
-      increment = 64'(stretch_charged[i-CntStretchPart]);
     end
   end
 
@@ -285,9 +288,22 @@ module hrt_monitor_counters
   index_t        ram_addr;
   logic   [63:0] ram_wdata;
   logic   [63:0] ram_rdata;
+  logic   [63:0] addend;
   logic   [63:0] added;
 
-  assign added = ram_rdata + ((int'(index) < CntThrottled) ? increment : 64'(taken));
+  always_comb begin
+    automatic int unsigned i = int'(index);
+    addend = '0;
+    if (i < CntThrottled) begin
+      addend = increment;
+    end else if (i < CntStretchPart) begin
+      addend = 64'(taken);
+    end else if (i < Counters) begin
+      addend = 64'(stretch_charged[i-CntStretchPart]);
+    end
+  end
+
+  assign added = ram_rdata + addend;
 
   always_comb begin
     ram_req   = 1'b0;

@@ -447,6 +447,61 @@ module tb_hrt_monitor;
     end_case();
   endtask
 
+  // Read slot of counter i at 2i cycles into the walk. Cores 0 to 3 stretched
+  // throughout and blamed on partition 0 give counter 112 what counters 72 to
+  // 75 hold plus the cycles between their read slots and its own.
+  localparam int StretchPartOffset = 2 * ((112 - 72) + (112 - 73) + (112 - 74) + (112 - 75));
+
+  int cycle_count = 0;
+  always @(posedge clk) cycle_count++;
+
+  task automatic read_counter(input int index, output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    rd(AddrCounter + 16'(8 * index), low);
+    rd(AddrCounter + 16'(8 * index + 4), high);
+    value = {high, low};
+  endtask
+
+  task automatic case_stretch_read_slot();
+    longint core_stretch[4];
+    longint last_core_stretch[4];
+    longint core_sum;
+    longint part_stretch;
+    int walk_start;
+    int last_walk_start;
+    start_case("stretch_charge_read_slot");
+    reset_dut();
+    read_counter(0, part_stretch);
+    stretch[3:0] = '1;
+    tick(500);
+
+    for (int walk = 0; walk < 3; walk++) begin
+      seq.start[STAGE_CALIBRATE] = 1'b1;
+      walk_start = cycle_count;
+      tick();
+      seq = '0;
+      tick(260);
+      core_sum = 0;
+      for (int core = 0; core < 4; core++) begin
+        read_counter(72 + core, core_stretch[core]);
+        core_sum += core_stretch[core];
+        if (walk > 0) begin
+          check($sformatf("stretch of core %0d in update %0d", core, walk),
+                core_stretch[core] - last_core_stretch[core], walk_start - last_walk_start);
+        end
+        last_core_stretch[core] = core_stretch[core];
+      end
+      read_counter(112, part_stretch);
+      check($sformatf("stretch charged to partition 0 after update %0d", walk), part_stretch,
+            core_sum + StretchPartOffset);
+      last_walk_start = walk_start;
+      tick(300);
+    end
+    stretch = '0;
+    end_case();
+  endtask
+
   initial begin
     total_failed = 0;
     reset_dut();
@@ -455,6 +510,7 @@ module tb_hrt_monitor;
     case_overflow();
     case_drops_per_cycle();
     case_counters();
+    case_stretch_read_slot();
     if (total_failed != 0) $fatal(1, "%0d monitor cases failed", total_failed);
     $display("monitor: all cases passed");
     $finish;
