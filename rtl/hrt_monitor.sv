@@ -2,24 +2,23 @@
 module hrt_monitor
   import hrt_pkg::*;
 (
-    input  logic                                             clk_i,
+    input  logic                                                clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                             rst_ni,
+    input  logic                                                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  interval_t                                        win_interval_i,
-    input  logic            [ NUM_CORES-1:0][PART_IDX_W-1:0] win_core_part_i,
-    input  hrt_seq_t                                         seq_i,
-    input  hrt_regbus_req_t                                  reg_req_i,
-    output hrt_regbus_rsp_t                                  reg_rsp_o,
-    input  hrt_mon_events_t                                  events_i,
-    input  level_t          [ NUM_CORES-1:0]                 throttle_i,
-    input  logic            [ NUM_CORES-1:0]                 stretch_i,
-    input  hrt_core_est_t   [ NUM_CORES-1:0]                 est_i,
-    input  logic                                             charge_valid_i,
-    input  logic            [PART_IDX_W-1:0]                 charge_part_i,
-    input  logic            [ NUM_CORES-1:0][PART_IDX_W-1:0] blamed_part_i,
-    output logic                                             irq_o
+    input  interval_t                                           win_interval_i,
+    input  logic            [NUM_CORES-1:0][    PART_IDX_W-1:0] win_core_part_i,
+    input  hrt_seq_t                                            seq_i,
+    input  hrt_regbus_req_t                                     reg_req_i,
+    output hrt_regbus_rsp_t                                     reg_rsp_o,
+    input  hrt_mon_events_t                                     events_i,
+    input  level_t          [NUM_CORES-1:0]                     throttle_i,
+    input  logic            [NUM_CORES-1:0]                     stretch_i,
+    input  hrt_core_est_t   [NUM_CORES-1:0]                     est_i,
+    input  logic            [NUM_PARTS-1:0][CHARGE_COUNT_W-1:0] charge_count_i,
+    input  logic            [NUM_CORES-1:0][    PART_IDX_W-1:0] blamed_part_i,
+    output logic                                                irq_o
 );
 
   // REGISTER OFFSETS
@@ -91,8 +90,7 @@ module hrt_monitor
       .est_i          (est_i),
       .throttle_i     (throttle_i),
       .stretch_i      (stretch_i),
-      .charge_valid_i (charge_valid_i),
-      .charge_part_i  (charge_part_i),
+      .charge_count_i (charge_count_i),
       .blamed_part_i  (blamed_part_i),
       .read_i         (counter_read),
       .read_index_i   (counter_index),

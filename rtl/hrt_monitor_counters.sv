@@ -2,29 +2,28 @@
 module hrt_monitor_counters
   import hrt_pkg::*;
 (
-    input  logic                                           clk_i,
+    input  logic                                              clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                           rst_ni,
+    input  logic                                              rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  interval_t                                      win_interval_i,
-    input  logic          [ NUM_CORES-1:0][PART_IDX_W-1:0] win_core_part_i,
+    input  interval_t                                         win_interval_i,
+    input  logic          [NUM_CORES-1:0][    PART_IDX_W-1:0] win_core_part_i,
     // Only t0, the stage C start and the abort of the sequence and the raw estimates are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hrt_seq_t                                       seq_i,
-    input  hrt_core_est_t [ NUM_CORES-1:0]                 est_i,
+    input  hrt_seq_t                                          seq_i,
+    input  hrt_core_est_t [NUM_CORES-1:0]                     est_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  level_t        [ NUM_CORES-1:0]                 throttle_i,
-    input  logic          [ NUM_CORES-1:0]                 stretch_i,
-    input  logic                                           charge_valid_i,
-    input  logic          [PART_IDX_W-1:0]                 charge_part_i,
-    input  logic          [ NUM_CORES-1:0][PART_IDX_W-1:0] blamed_part_i,
-    input  logic                                           read_i,
-    input  logic          [           6:0]                 read_index_i,
-    output logic                                           read_taken_o,
-    output logic                                           read_valid_o,
-    output logic          [          63:0]                 read_data_o,
-    output logic                                           clearing_o
+    input  level_t        [NUM_CORES-1:0]                     throttle_i,
+    input  logic          [NUM_CORES-1:0]                     stretch_i,
+    input  logic          [NUM_PARTS-1:0][CHARGE_COUNT_W-1:0] charge_count_i,
+    input  logic          [NUM_CORES-1:0][    PART_IDX_W-1:0] blamed_part_i,
+    input  logic                                              read_i,
+    input  logic          [          6:0]                     read_index_i,
+    output logic                                              read_taken_o,
+    output logic                                              read_valid_o,
+    output logic          [         63:0]                     read_data_o,
+    output logic                                              clearing_o
 );
 
   localparam int unsigned Slots = 128;
@@ -32,6 +31,8 @@ module hrt_monitor_counters
   localparam int unsigned IndexW = $clog2(Slots);
   localparam int unsigned CycleAccW = 18;
   localparam int unsigned ChargeAccW = CycleAccW + CORE_IDX_W + 1;
+  localparam int unsigned DroopAccW = CycleAccW + CHARGE_COUNT_W;
+  localparam int unsigned ChargeCountMax = 96;  // per partition and cycle
   localparam int unsigned EnergyW = POWER_W + INTERVAL_W;
   localparam int unsigned PartEnergyW = EnergyW + CORE_IDX_W;
 
@@ -45,6 +46,7 @@ module hrt_monitor_counters
   typedef logic [IndexW-1:0] index_t;
   typedef logic [CycleAccW-1:0] cycle_acc_t;
   typedef logic [ChargeAccW-1:0] charge_acc_t;
+  typedef logic [DroopAccW-1:0] droop_acc_t;
 
   typedef enum logic [1:0] {
     WALK_CLEAR,
@@ -140,11 +142,11 @@ module hrt_monitor_counters
   // write adds them from there.
   cycle_acc_t  [NUM_CORES-1:0]               throttled;
   cycle_acc_t  [NUM_CORES-1:0]               stretched;
-  cycle_acc_t  [NUM_PARTS-1:0]               droops;
+  droop_acc_t  [NUM_PARTS-1:0]               droops;
   charge_acc_t [NUM_PARTS-1:0]               stretch_charged;
   cycle_acc_t  [NUM_CORES-1:0]               throttled_base;
   cycle_acc_t  [NUM_CORES-1:0]               stretched_base;
-  cycle_acc_t  [NUM_PARTS-1:0]               droops_base;
+  droop_acc_t  [NUM_PARTS-1:0]               droops_base;
   charge_acc_t [NUM_PARTS-1:0]               stretch_charged_base;
   logic        [NUM_PARTS-1:0][CORE_IDX_W:0] stretch_count;
   logic        [NUM_PARTS-1:0][CORE_IDX_W:0] stretch_count_q;
@@ -152,7 +154,7 @@ module hrt_monitor_counters
   logic                                      write_slot;
   logic                                      read_slot_q;  // the last cycle was a read slot
   logic        [         63:0]               increment;
-  charge_acc_t                               taken;
+  droop_acc_t                                taken;
 
   assign read_slot  = (state == WALK_READ);
   assign write_slot = (state == WALK_WRITE);
@@ -196,8 +198,7 @@ module hrt_monitor_counters
         stretched[core] <= stretched_base[core] + cycle_acc_t'(stretch_i[core]);
       end
       for (int part = 0; part < NUM_PARTS; part++) begin
-        droops[part] <= droops_base[part]
-                      + cycle_acc_t'(charge_valid_i && charge_part_i == PART_IDX_W'(part));
+        droops[part] <= droops_base[part] + droop_acc_t'(charge_count_i[part]);
         stretch_charged[part] <= stretch_charged_base[part] + charge_acc_t'(stretch_count_q[part]);
       end
     end
@@ -277,7 +278,7 @@ module hrt_monitor_counters
     end else begin
       read_slot_q <= read_slot;
       if (read_slot) begin
-        taken <= (read_slot_q ? taken : '0) + ChargeAccW'(increment);
+        taken <= (read_slot_q ? taken : '0) + DroopAccW'(increment);
       end
     end
   end
@@ -368,6 +369,17 @@ module hrt_monitor_counters
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_acc_checks
     a_throttled_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !throttled[core][CycleAccW-1]);
+  end
+
+  // Room for 96 charges in every cycle over two intervals of 65,535 cycles,
+  // more than can pass between two read slots of a counter
+  for (genvar part = 0; part < NUM_PARTS; part++) begin : g_droop_checks
+    a_charge_count_max :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      charge_count_i[part] <= CHARGE_COUNT_W'(ChargeCountMax));
+
+    a_droops_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !droops[part][DroopAccW-1]);
   end
 `endif
 

@@ -88,6 +88,7 @@ module hrt_pmc
   // Blame charges to the monitor
   logic                    charge_valid;
   logic [PART_IDX_W-1:0]   charge_part;
+  logic [NUM_PARTS-1:0][CHARGE_COUNT_W-1:0] charge_count;
   logic [NUM_PARTS-1:0]    penalized;
   logic [NUM_PARTS-1:0]    penalty;
 
@@ -444,6 +445,13 @@ module hrt_pmc
     end
   end
 
+  // Charges as counts per partition
+  always_comb begin
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      charge_count[part] = CHARGE_COUNT_W'(charge_valid && charge_part == PART_IDX_W'(part));
+    end
+  end
+
   hrt_monitor u_monitor (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
@@ -456,8 +464,7 @@ module hrt_pmc
     .throttle_i     (throttle),
     .stretch_i      (stretch),
     .est_i          (core_est),
-    .charge_valid_i (charge_valid),
-    .charge_part_i  (charge_part),
+    .charge_count_i (charge_count),
     .blamed_part_i  (blamed_part),
     .irq_o          (irq_o)
   );

@@ -2,19 +2,18 @@
 module hrt_formal_monitor
   import hrt_pkg::*;
 (
-    input logic                                             clk_i,
-    input logic                                             rst_ni,
-    input interval_t                                        win_interval_i,
-    input logic            [ NUM_CORES-1:0][PART_IDX_W-1:0] win_core_part_i,
-    input hrt_seq_t                                         seq_i,
-    input hrt_regbus_req_t                                  reg_req_i,
-    input hrt_mon_events_t                                  events_i,
-    input level_t          [ NUM_CORES-1:0]                 throttle_i,
-    input logic            [ NUM_CORES-1:0]                 stretch_i,
-    input hrt_core_est_t   [ NUM_CORES-1:0]                 est_i,
-    input logic                                             charge_valid_i,
-    input logic            [PART_IDX_W-1:0]                 charge_part_i,
-    input logic            [ NUM_CORES-1:0][PART_IDX_W-1:0] blamed_part_i
+    input logic                                                clk_i,
+    input logic                                                rst_ni,
+    input interval_t                                           win_interval_i,
+    input logic            [NUM_CORES-1:0][    PART_IDX_W-1:0] win_core_part_i,
+    input hrt_seq_t                                            seq_i,
+    input hrt_regbus_req_t                                     reg_req_i,
+    input hrt_mon_events_t                                     events_i,
+    input level_t          [NUM_CORES-1:0]                     throttle_i,
+    input logic            [NUM_CORES-1:0]                     stretch_i,
+    input hrt_core_est_t   [NUM_CORES-1:0]                     est_i,
+    input logic            [NUM_PARTS-1:0][CHARGE_COUNT_W-1:0] charge_count_i,
+    input logic            [NUM_CORES-1:0][    PART_IDX_W-1:0] blamed_part_i
 );
 
   // Latency bounds, in cycles after the first cycle of a request
@@ -56,8 +55,7 @@ module hrt_formal_monitor
       .throttle_i     (throttle_i),
       .stretch_i      (stretch_i),
       .est_i          (est_i),
-      .charge_valid_i (charge_valid_i),
-      .charge_part_i  (charge_part_i),
+      .charge_count_i (charge_count_i),
       .blamed_part_i  (blamed_part_i),
       .irq_o          (irq)
   );

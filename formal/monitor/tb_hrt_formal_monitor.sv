@@ -7,21 +7,20 @@ module tb_hrt_formal_monitor
   localparam int Interval = 600;
   localparam int CalibrateAt = 40;  // stage C start after t0
 
-  logic                                             clk;
-  logic                                             rst_n;
-  hrt_win_t                                         win;
-  hrt_seq_t                                         seq;
-  hrt_regbus_req_t                                  req;
-  hrt_mon_events_t                                  events;
-  level_t          [ NUM_CORES-1:0]                 throttle;
-  logic            [ NUM_CORES-1:0]                 stretch;
-  hrt_core_est_t   [ NUM_CORES-1:0]                 est;
-  logic                                             charge_valid;
-  logic            [PART_IDX_W-1:0]                 charge_part;
-  logic            [ NUM_CORES-1:0][PART_IDX_W-1:0] blamed_part;
-  int                                               answered      [3];
-  int                                               slow_counter;
-  int                                               early_counter;
+  logic                                                clk;
+  logic                                                rst_n;
+  hrt_win_t                                            win;
+  hrt_seq_t                                            seq;
+  hrt_regbus_req_t                                     req;
+  hrt_mon_events_t                                     events;
+  level_t          [NUM_CORES-1:0]                     throttle;
+  logic            [NUM_CORES-1:0]                     stretch;
+  hrt_core_est_t   [NUM_CORES-1:0]                     est;
+  logic            [NUM_PARTS-1:0][CHARGE_COUNT_W-1:0] charge_count;
+  logic            [NUM_CORES-1:0][    PART_IDX_W-1:0] blamed_part;
+  int                                                  answered      [3];
+  int                                                  slow_counter;
+  int                                                  early_counter;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -37,8 +36,7 @@ module tb_hrt_formal_monitor
       .throttle_i     (throttle),
       .stretch_i      (stretch),
       .est_i          (est),
-      .charge_valid_i (charge_valid),
-      .charge_part_i  (charge_part),
+      .charge_count_i (charge_count),
       .blamed_part_i  (blamed_part)
   );
 
@@ -73,8 +71,7 @@ module tb_hrt_formal_monitor
     throttle     = '0;
     stretch      = '0;
     est          = '0;
-    charge_valid = 1'b0;
-    charge_part  = '0;
+    charge_count = '0;
     blamed_part  = '0;
     rst_n        = 1'b0;
     repeat (3) @(posedge clk);
@@ -92,8 +89,10 @@ module tb_hrt_formal_monitor
         est[c].estimate <= power_t'($urandom);
         blamed_part[c]  <= PART_IDX_W'($urandom);
       end
-      charge_valid <= $urandom_range(0, 31) == 0;
-      charge_part  <= PART_IDX_W'($urandom);
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        charge_count[p] <= ($urandom_range(0, 31) == 0) ? CHARGE_COUNT_W'($urandom_range(1, 96)) :
+            '0;
+      end
       events.droop <= ($urandom_range(0, 63) == 0) ? NUM_CORES'($urandom) : '0;
 
       if (req.valid && u_harness.reg_rsp.ready) begin

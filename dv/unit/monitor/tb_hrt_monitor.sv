@@ -15,24 +15,23 @@ module tb_hrt_monitor;
   localparam logic [15:0] AddrCounter = 16'h1100;
   localparam int BurstCores[2] = '{3, 8};
 
-  logic                                             clk;
+  logic                                                clk;
   // Reset is asynchronous in the design and also gates the testbench checks
   /* verilator lint_off SYNCASYNCNET */
-  logic                                             rst_n;
+  logic                                                rst_n;
   /* verilator lint_on SYNCASYNCNET */
 
-  hrt_win_t                                         win;
-  hrt_seq_t                                         seq;
-  hrt_regbus_req_t                                  req;
-  hrt_regbus_rsp_t                                  rsp;
-  hrt_mon_events_t                                  events;
-  level_t          [ NUM_CORES-1:0]                 throttle;
-  logic            [ NUM_CORES-1:0]                 stretch;
-  hrt_core_est_t   [ NUM_CORES-1:0]                 est;
-  logic                                             charge_valid;
-  logic            [PART_IDX_W-1:0]                 charge_part;
-  logic            [ NUM_CORES-1:0][PART_IDX_W-1:0] blamed_part;
-  logic                                             irq;
+  hrt_win_t                                            win;
+  hrt_seq_t                                            seq;
+  hrt_regbus_req_t                                     req;
+  hrt_regbus_rsp_t                                     rsp;
+  hrt_mon_events_t                                     events;
+  level_t          [NUM_CORES-1:0]                     throttle;
+  logic            [NUM_CORES-1:0]                     stretch;
+  hrt_core_est_t   [NUM_CORES-1:0]                     est;
+  logic            [NUM_PARTS-1:0][CHARGE_COUNT_W-1:0] charge_count;
+  logic            [NUM_CORES-1:0][    PART_IDX_W-1:0] blamed_part;
+  logic                                                irq;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -49,8 +48,7 @@ module tb_hrt_monitor;
       .throttle_i     (throttle),
       .stretch_i      (stretch),
       .est_i          (est),
-      .charge_valid_i (charge_valid),
-      .charge_part_i  (charge_part),
+      .charge_count_i (charge_count),
       .blamed_part_i  (blamed_part),
       .irq_o          (irq)
   );
@@ -152,8 +150,7 @@ module tb_hrt_monitor;
     throttle     = '0;
     stretch      = '0;
     est          = '0;
-    charge_valid = 1'b0;
-    charge_part  = '0;
+    charge_count = '0;
     blamed_part  = '0;
     win          = '0;
     tick(3);
@@ -350,6 +347,13 @@ module tb_hrt_monitor;
     end_case();
   endtask
 
+  // Droop charges of a partition in one cycle of the counter case: several
+  // partitions at once, up to the most a cycle can bring
+  function automatic int charges_in(int cycle, int part);
+    if (cycle >= 10 || (cycle + part) % 3 == 0) return 0;
+    return (cycle == 4 && part == 2) ? 96 : 1 + (cycle * 7 + part * 5) % 12;
+  endfunction
+
   // Counters: known throttle, stretch and charge activity, one walk, then reads
   task automatic case_counters();
     logic [31:0] low;
@@ -381,13 +385,14 @@ module tb_hrt_monitor;
         throttle[core] = (cycle < core + 1) ? level_t'(3) : '0;
         stretch[core]  = cycle < 2 * core + 3;
       end
-      charge_valid = cycle < 10;
-      charge_part  = 3'(cycle % 3);
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        charge_count[part] = CHARGE_COUNT_W'(charges_in(cycle, part));
+      end
       tick();
     end
     throttle = '0;
     stretch = '0;
-    charge_valid = 1'b0;
+    charge_count = '0;
 
     seq.start[STAGE_CALIBRATE] = 1'b1;
     tick();
@@ -411,7 +416,7 @@ module tb_hrt_monitor;
       rd(AddrCounter + 16'(8 * (32 + part)), low);
       rd(AddrCounter + 16'(8 * (32 + part) + 4), high);
       check($sformatf("energy of partition %0d", part), {high, low}, part_energy[part]);
-      for (int cycle = 0; cycle < 10; cycle++) if (cycle % 3 == part) charged++;
+      for (int cycle = 0; cycle < 10; cycle++) charged += charges_in(cycle, part);
       rd(AddrCounter + 16'(8 * (104 + part)), low);
       check($sformatf("droops charged to partition %0d", part), low, charged);
       for (int core = 0; core < NUM_CORES; core++) begin
@@ -449,7 +454,9 @@ module tb_hrt_monitor;
 
   // Read slot of counter i at 2i cycles into the walk. Cores 0 to 3 stretched
   // throughout and blamed on partition 0 give counter 112 what counters 72 to
-  // 75 hold plus the cycles between their read slots and its own.
+  // 75 hold plus the cycles between their read slots and its own. A partition
+  // charged c in every cycle gives counter 104 + p c times the cycles up to
+  // its own read slot.
   localparam int StretchPartOffset = 2 * ((112 - 72) + (112 - 73) + (112 - 74) + (112 - 75));
 
   int cycle_count = 0;
@@ -463,17 +470,20 @@ module tb_hrt_monitor;
     value = {high, low};
   endtask
 
-  task automatic case_stretch_read_slot();
+  task automatic case_partition_read_slot();
     longint core_stretch[4];
     longint last_core_stretch[4];
     longint core_sum;
     longint part_stretch;
+    longint droops;
     int walk_start;
     int last_walk_start;
-    start_case("stretch_charge_read_slot");
+    start_case("partition_counts_read_slot");
     reset_dut();
     read_counter(0, part_stretch);
     stretch[3:0] = '1;
+    for (int part = 0; part < NUM_PARTS; part++)
+      charge_count[part] = CHARGE_COUNT_W'(12 * (part + 1));
     tick(500);
 
     for (int walk = 0; walk < 3; walk++) begin
@@ -495,10 +505,16 @@ module tb_hrt_monitor;
       read_counter(112, part_stretch);
       check($sformatf("stretch charged to partition 0 after update %0d", walk), part_stretch,
             core_sum + StretchPartOffset);
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        read_counter(104 + part, droops);
+        check($sformatf("droops charged to partition %0d after update %0d", part, walk), droops,
+              12 * (part + 1) * (core_stretch[0] + 2 * (104 + part - 72)));
+      end
       last_walk_start = walk_start;
       tick(300);
     end
     stretch = '0;
+    charge_count = '0;
     end_case();
   endtask
 
@@ -510,7 +526,7 @@ module tb_hrt_monitor;
     case_overflow();
     case_drops_per_cycle();
     case_counters();
-    case_stretch_read_slot();
+    case_partition_read_slot();
     if (total_failed != 0) $fatal(1, "%0d monitor cases failed", total_failed);
     $display("monitor: all cases passed");
     $finish;
