@@ -2,29 +2,28 @@
 module hrt_monitor_counters
   import hrt_pkg::*;
 (
-    input  logic                                           clk_i,
+    input  logic                                              clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                           rst_ni,
+    input  logic                                              rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  interval_t                                      win_interval_i,
-    input  logic          [ NUM_CORES-1:0][PART_IDX_W-1:0] win_core_part_i,
+    input  interval_t                                         win_interval_i,
+    input  logic          [NUM_CORES-1:0][    PART_IDX_W-1:0] win_core_part_i,
     // Only t0, the stage C start and the abort of the sequence and the raw estimates are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hrt_seq_t                                       seq_i,
-    input  hrt_core_est_t [ NUM_CORES-1:0]                 est_i,
+    input  hrt_seq_t                                          seq_i,
+    input  hrt_core_est_t [NUM_CORES-1:0]                     est_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  level_t        [ NUM_CORES-1:0]                 throttle_i,
-    input  logic          [ NUM_CORES-1:0]                 stretch_i,
-    input  logic                                           charge_valid_i,
-    input  logic          [PART_IDX_W-1:0]                 charge_part_i,
-    input  logic          [ NUM_CORES-1:0][PART_IDX_W-1:0] blamed_part_i,
-    input  logic                                           read_i,
-    input  logic          [           6:0]                 read_index_i,
-    output logic                                           read_taken_o,
-    output logic                                           read_valid_o,
-    output logic          [          63:0]                 read_data_o,
-    output logic                                           clearing_o
+    input  level_t        [NUM_CORES-1:0]                     throttle_i,
+    input  logic          [NUM_CORES-1:0]                     stretch_i,
+    input  logic          [NUM_PARTS-1:0][CHARGE_COUNT_W-1:0] charge_count_i,
+    input  logic          [NUM_CORES-1:0][    PART_IDX_W-1:0] blamed_part_i,
+    input  logic                                              read_i,
+    input  logic          [          6:0]                     read_index_i,
+    output logic                                              read_taken_o,
+    output logic                                              read_valid_o,
+    output logic          [         63:0]                     read_data_o,
+    output logic                                              clearing_o
 );
 
   localparam int unsigned Slots = 128;
@@ -32,6 +31,8 @@ module hrt_monitor_counters
   localparam int unsigned IndexW = $clog2(Slots);
   localparam int unsigned CycleAccW = 18;
   localparam int unsigned ChargeAccW = CycleAccW + CORE_IDX_W + 1;
+  localparam int unsigned DroopAccW = CycleAccW + CHARGE_COUNT_W;
+  localparam int unsigned ChargeCountMax = 96;  // per partition and cycle
   localparam int unsigned EnergyW = POWER_W + INTERVAL_W;
   localparam int unsigned PartEnergyW = EnergyW + CORE_IDX_W;
 
@@ -45,6 +46,7 @@ module hrt_monitor_counters
   typedef logic [IndexW-1:0] index_t;
   typedef logic [CycleAccW-1:0] cycle_acc_t;
   typedef logic [ChargeAccW-1:0] charge_acc_t;
+  typedef logic [DroopAccW-1:0] droop_acc_t;
 
   typedef enum logic [1:0] {
     WALK_CLEAR,
@@ -132,30 +134,37 @@ module hrt_monitor_counters
   // The restart does not wait for the RAM port. An APB read that holds the
   // walk in its read slot restarts the counter again, and the slot adds the
   // new part to what it took before, so no APB strobe reaches the counters.
-  cycle_acc_t  [NUM_CORES-1:0]                 throttled;
-  cycle_acc_t  [NUM_CORES-1:0]                 stretched;
-  cycle_acc_t  [NUM_PARTS-1:0]                 droops;
-  charge_acc_t [NUM_PARTS-1:0]                 stretch_charged;
-  cycle_acc_t  [NUM_CORES-1:0]                 throttled_base;
-  cycle_acc_t  [NUM_CORES-1:0]                 stretched_base;
-  cycle_acc_t  [NUM_PARTS-1:0]                 droops_base;
-  charge_acc_t [NUM_PARTS-1:0]                 stretch_charged_base;
-  logic        [NUM_CORES-1:0]                 stretch_seen;
-  logic        [NUM_CORES-1:0][PART_IDX_W-1:0] stretch_part;
-  logic        [NUM_PARTS-1:0][  CORE_IDX_W:0] stretch_count;
-  logic                                        read_slot;
-  logic                                        read_slot_q;  // the last cycle was a read slot
-  logic        [         63:0]                 increment;
-  charge_acc_t                                 taken;
+  //
+  // The partition stretch counts are summed from the ports into flops, so the
+  // 32-way sums and the accumulator add fall in separate cycles and the
+  // accumulators run one cycle behind. They are restarted in the write slot
+  // instead, where they hold exactly the cycles before the read slot, and the
+  // write adds them from there.
+  cycle_acc_t  [NUM_CORES-1:0]               throttled;
+  cycle_acc_t  [NUM_CORES-1:0]               stretched;
+  droop_acc_t  [NUM_PARTS-1:0]               droops;
+  charge_acc_t [NUM_PARTS-1:0]               stretch_charged;
+  cycle_acc_t  [NUM_CORES-1:0]               throttled_base;
+  cycle_acc_t  [NUM_CORES-1:0]               stretched_base;
+  droop_acc_t  [NUM_PARTS-1:0]               droops_base;
+  charge_acc_t [NUM_PARTS-1:0]               stretch_charged_base;
+  logic        [NUM_PARTS-1:0][CORE_IDX_W:0] stretch_count;
+  logic        [NUM_PARTS-1:0][CORE_IDX_W:0] stretch_count_q;
+  logic                                      read_slot;
+  logic                                      write_slot;
+  logic                                      read_slot_q;  // the last cycle was a read slot
+  logic        [         63:0]               increment;
+  droop_acc_t                                taken;
 
-  assign read_slot = (state == WALK_READ);
+  assign read_slot  = (state == WALK_READ);
+  assign write_slot = (state == WALK_WRITE);
 
   always_comb begin
     for (int part = 0; part < NUM_PARTS; part++) begin
       stretch_count[part] = '0;
       for (int core = 0; core < NUM_CORES; core++) begin
-        stretch_count[part] += (CORE_IDX_W + 1)'(stretch_seen[core]
-                                                && stretch_part[core] == PART_IDX_W'(part));
+        stretch_count[part] += (CORE_IDX_W + 1)'(stretch_i[core]
+                                                && blamed_part_i[core] == PART_IDX_W'(part));
       end
     end
   end
@@ -171,7 +180,7 @@ module hrt_monitor_counters
       droops_base[part]          = droops[part];
       stretch_charged_base[part] = stretch_charged[part];
       if (read_slot && int'(index) == CntDroopPart + part) droops_base[part] = '0;
-      if (read_slot && int'(index) == CntStretchPart + part) stretch_charged_base[part] = '0;
+      if (write_slot && int'(index) == CntStretchPart + part) stretch_charged_base[part] = '0;
     end
   end
 
@@ -181,19 +190,16 @@ module hrt_monitor_counters
       stretched       <= '0;
       droops          <= '0;
       stretch_charged <= '0;
-      stretch_seen    <= '0;
-      stretch_part    <= '0;
+      stretch_count_q <= '0;
     end else begin
-      stretch_seen <= stretch_i;
-      stretch_part <= blamed_part_i;
+      stretch_count_q <= stretch_count;
       for (int core = 0; core < NUM_CORES; core++) begin
         throttled[core] <= throttled_base[core] + cycle_acc_t'(throttle_i[core] != '0);
         stretched[core] <= stretched_base[core] + cycle_acc_t'(stretch_i[core]);
       end
       for (int part = 0; part < NUM_PARTS; part++) begin
-        droops[part] <= droops_base[part]
-                      + cycle_acc_t'(charge_valid_i && charge_part_i == PART_IDX_W'(part));
-        stretch_charged[part] <= stretch_charged_base[part] + charge_acc_t'(stretch_count[part]);
+        droops[part] <= droops_base[part] + droop_acc_t'(charge_count_i[part]);
+        stretch_charged[part] <= stretch_charged_base[part] + charge_acc_t'(stretch_count_q[part]);
       end
     end
   end
@@ -261,8 +267,6 @@ module hrt_monitor_counters
       increment = 64'(stretched[i-CntStretched]);
     end else if (i < CntStretchPart) begin
       increment = 64'(droops[i-CntDroopPart]);
-    end else if (i < Counters) begin
-      increment = 64'(stretch_charged[i-CntStretchPart]);
     end
   end
 
@@ -274,7 +278,7 @@ module hrt_monitor_counters
     end else begin
       read_slot_q <= read_slot;
       if (read_slot) begin
-        taken <= (read_slot_q ? taken : '0) + ChargeAccW'(increment);
+        taken <= (read_slot_q ? taken : '0) + DroopAccW'(increment);
       end
     end
   end
@@ -285,9 +289,22 @@ module hrt_monitor_counters
   index_t        ram_addr;
   logic   [63:0] ram_wdata;
   logic   [63:0] ram_rdata;
+  logic   [63:0] addend;
   logic   [63:0] added;
 
-  assign added = ram_rdata + ((int'(index) < CntThrottled) ? increment : 64'(taken));
+  always_comb begin
+    automatic int unsigned i = int'(index);
+    addend = '0;
+    if (i < CntThrottled) begin
+      addend = increment;
+    end else if (i < CntStretchPart) begin
+      addend = 64'(taken);
+    end else if (i < Counters) begin
+      addend = 64'(stretch_charged[i-CntStretchPart]);
+    end
+  end
+
+  assign added = ram_rdata + addend;
 
   always_comb begin
     ram_req   = 1'b0;
@@ -352,6 +369,17 @@ module hrt_monitor_counters
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_acc_checks
     a_throttled_room :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !throttled[core][CycleAccW-1]);
+  end
+
+  // Room for 96 charges in every cycle over two intervals of 65,535 cycles,
+  // more than can pass between two read slots of a counter
+  for (genvar part = 0; part < NUM_PARTS; part++) begin : g_droop_checks
+    a_charge_count_max :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      charge_count_i[part] <= CHARGE_COUNT_W'(ChargeCountMax));
+
+    a_droops_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !droops[part][DroopAccW-1]);
   end
 `endif
 

@@ -13,25 +13,25 @@ module tb_hrt_monitor;
   localparam logic [15:0] AddrLogDataHi = 16'h1014;
   localparam logic [15:0] AddrTimestamp = 16'h1018;
   localparam logic [15:0] AddrCounter = 16'h1100;
+  localparam int BurstCores[2] = '{3, 8};
 
-  logic                                             clk;
+  logic                                                clk;
   // Reset is asynchronous in the design and also gates the testbench checks
   /* verilator lint_off SYNCASYNCNET */
-  logic                                             rst_n;
+  logic                                                rst_n;
   /* verilator lint_on SYNCASYNCNET */
 
-  hrt_win_t                                         win;
-  hrt_seq_t                                         seq;
-  hrt_regbus_req_t                                  req;
-  hrt_regbus_rsp_t                                  rsp;
-  hrt_mon_events_t                                  events;
-  level_t          [ NUM_CORES-1:0]                 throttle;
-  logic            [ NUM_CORES-1:0]                 stretch;
-  hrt_core_est_t   [ NUM_CORES-1:0]                 est;
-  logic                                             charge_valid;
-  logic            [PART_IDX_W-1:0]                 charge_part;
-  logic            [ NUM_CORES-1:0][PART_IDX_W-1:0] blamed_part;
-  logic                                             irq;
+  hrt_win_t                                            win;
+  hrt_seq_t                                            seq;
+  hrt_regbus_req_t                                     req;
+  hrt_regbus_rsp_t                                     rsp;
+  hrt_mon_events_t                                     events;
+  level_t          [NUM_CORES-1:0]                     throttle;
+  logic            [NUM_CORES-1:0]                     stretch;
+  hrt_core_est_t   [NUM_CORES-1:0]                     est;
+  logic            [NUM_PARTS-1:0][CHARGE_COUNT_W-1:0] charge_count;
+  logic            [NUM_CORES-1:0][    PART_IDX_W-1:0] blamed_part;
+  logic                                                irq;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -48,8 +48,7 @@ module tb_hrt_monitor;
       .throttle_i     (throttle),
       .stretch_i      (stretch),
       .est_i          (est),
-      .charge_valid_i (charge_valid),
-      .charge_part_i  (charge_part),
+      .charge_count_i (charge_count),
       .blamed_part_i  (blamed_part),
       .irq_o          (irq)
   );
@@ -151,8 +150,7 @@ module tb_hrt_monitor;
     throttle     = '0;
     stretch      = '0;
     est          = '0;
-    charge_valid = 1'b0;
-    charge_part  = '0;
+    charge_count = '0;
     blamed_part  = '0;
     win          = '0;
     tick(3);
@@ -273,18 +271,23 @@ module tb_hrt_monitor;
     end_case();
   endtask
 
+  // Every core droops at once, with room to drain between bursts
+  task automatic droop_bursts(input int bursts);
+    repeat (bursts) begin
+      events.droop = '1;
+      tick();
+      events = '0;
+      tick(40);
+    end
+  endtask
+
   // 160 droop entries, 32 at a time with room to drain: 128 kept, 32 dropped
   task automatic case_overflow();
     logic [31:0] data;
     start_case("log_overflow");
     reset_dut();
     tick(140);
-    for (int burst = 0; burst < 5; burst++) begin
-      events.droop = '1;
-      tick();
-      events = '0;
-      tick(40);
-    end
+    droop_bursts(5);
     rd(AddrLogStatus, data);
     check("entries when full", data[7:0], 128);
     check("dropped", data[31:16], 32);
@@ -301,6 +304,55 @@ module tb_hrt_monitor;
     check("dropped after a pop and a push", data[31:16], 32);
     end_case();
   endtask
+
+  // Droops of the cores in mask every other cycle for six rounds, then a wait
+  // long enough to drain what is left pending
+  task automatic droop_rounds(input logic [NUM_CORES-1:0] mask);
+    for (int round = 0; round < 6; round++) begin
+      events.droop = mask;
+      tick();
+      events = '0;
+      tick();
+    end
+    tick(20);
+  endtask
+
+  // Several drops in one cycle each count. Expected values follow the pending
+  // bits and the round-robin drain of one entry a cycle.
+  task automatic case_drops_per_cycle();
+    logic [31:0] data;
+    int dropped_before;
+    start_case("log_drops_in_one_cycle");
+    reset_dut();
+    tick(140);
+
+    // Cores 0, 4, 8 and 12 every other cycle for six rounds: 14 kept, 10 dropped
+    droop_rounds(32'h0000_1111);
+    rd(AddrLogStatus, data);
+    check("entries after re-fired bursts", data[7:0], 14);
+    check("dropped after re-fired bursts", data[31:16], 10);
+    check("entries and drops of 24 events", data[7:0] + data[31:16], 24);
+
+    // Fill the log, then n cores at once six times: all 6n are dropped
+    droop_bursts(4);
+    foreach (BurstCores[i]) begin
+      rd(AddrLogStatus, data);
+      check("entries when full", data[7:0], 128);
+      dropped_before = int'(data[31:16]);
+      droop_rounds(NUM_CORES'((64'd1 << BurstCores[i]) - 1));
+      rd(AddrLogStatus, data);
+      check($sformatf("drops of %0d cores on a full log", BurstCores[i]),
+            int'(data[31:16]) - dropped_before, 6 * BurstCores[i]);
+    end
+    end_case();
+  endtask
+
+  // Droop charges of a partition in one cycle of the counter case: several
+  // partitions at once, up to the most a cycle can bring
+  function automatic int charges_in(int cycle, int part);
+    if (cycle >= 10 || (cycle + part) % 3 == 0) return 0;
+    return (cycle == 4 && part == 2) ? 96 : 1 + (cycle * 7 + part * 5) % 12;
+  endfunction
 
   // Counters: known throttle, stretch and charge activity, one walk, then reads
   task automatic case_counters();
@@ -333,13 +385,14 @@ module tb_hrt_monitor;
         throttle[core] = (cycle < core + 1) ? level_t'(3) : '0;
         stretch[core]  = cycle < 2 * core + 3;
       end
-      charge_valid = cycle < 10;
-      charge_part  = 3'(cycle % 3);
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        charge_count[part] = CHARGE_COUNT_W'(charges_in(cycle, part));
+      end
       tick();
     end
     throttle = '0;
     stretch = '0;
-    charge_valid = 1'b0;
+    charge_count = '0;
 
     seq.start[STAGE_CALIBRATE] = 1'b1;
     tick();
@@ -363,7 +416,7 @@ module tb_hrt_monitor;
       rd(AddrCounter + 16'(8 * (32 + part)), low);
       rd(AddrCounter + 16'(8 * (32 + part) + 4), high);
       check($sformatf("energy of partition %0d", part), {high, low}, part_energy[part]);
-      for (int cycle = 0; cycle < 10; cycle++) if (cycle % 3 == part) charged++;
+      for (int cycle = 0; cycle < 10; cycle++) charged += charges_in(cycle, part);
       rd(AddrCounter + 16'(8 * (104 + part)), low);
       check($sformatf("droops charged to partition %0d", part), low, charged);
       for (int core = 0; core < NUM_CORES; core++) begin
@@ -399,13 +452,81 @@ module tb_hrt_monitor;
     end_case();
   endtask
 
+  // Read slot of counter i at 2i cycles into the walk. Cores 0 to 3 stretched
+  // throughout and blamed on partition 0 give counter 112 what counters 72 to
+  // 75 hold plus the cycles between their read slots and its own. A partition
+  // charged c in every cycle gives counter 104 + p c times the cycles up to
+  // its own read slot.
+  localparam int StretchPartOffset = 2 * ((112 - 72) + (112 - 73) + (112 - 74) + (112 - 75));
+
+  int cycle_count = 0;
+  always @(posedge clk) cycle_count++;
+
+  task automatic read_counter(input int index, output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    rd(AddrCounter + 16'(8 * index), low);
+    rd(AddrCounter + 16'(8 * index + 4), high);
+    value = {high, low};
+  endtask
+
+  task automatic case_partition_read_slot();
+    longint core_stretch[4];
+    longint last_core_stretch[4];
+    longint core_sum;
+    longint part_stretch;
+    longint droops;
+    int walk_start;
+    int last_walk_start;
+    start_case("partition_counts_read_slot");
+    reset_dut();
+    read_counter(0, part_stretch);
+    stretch[3:0] = '1;
+    for (int part = 0; part < NUM_PARTS; part++)
+      charge_count[part] = CHARGE_COUNT_W'(12 * (part + 1));
+    tick(500);
+
+    for (int walk = 0; walk < 3; walk++) begin
+      seq.start[STAGE_CALIBRATE] = 1'b1;
+      walk_start = cycle_count;
+      tick();
+      seq = '0;
+      tick(260);
+      core_sum = 0;
+      for (int core = 0; core < 4; core++) begin
+        read_counter(72 + core, core_stretch[core]);
+        core_sum += core_stretch[core];
+        if (walk > 0) begin
+          check($sformatf("stretch of core %0d in update %0d", core, walk),
+                core_stretch[core] - last_core_stretch[core], walk_start - last_walk_start);
+        end
+        last_core_stretch[core] = core_stretch[core];
+      end
+      read_counter(112, part_stretch);
+      check($sformatf("stretch charged to partition 0 after update %0d", walk), part_stretch,
+            core_sum + StretchPartOffset);
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        read_counter(104 + part, droops);
+        check($sformatf("droops charged to partition %0d after update %0d", part, walk), droops,
+              12 * (part + 1) * (core_stretch[0] + 2 * (104 + part - 72)));
+      end
+      last_walk_start = walk_start;
+      tick(300);
+    end
+    stretch = '0;
+    charge_count = '0;
+    end_case();
+  endtask
+
   initial begin
     total_failed = 0;
     reset_dut();
     case_irq();
     case_log();
     case_overflow();
+    case_drops_per_cycle();
     case_counters();
+    case_partition_read_slot();
     if (total_failed != 0) $fatal(1, "%0d monitor cases failed", total_failed);
     $display("monitor: all cases passed");
     $finish;
