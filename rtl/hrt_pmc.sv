@@ -86,8 +86,9 @@ module hrt_pmc
   logic                    withheld;
 
   // Blame charges to the monitor
-  logic                    charge_valid;
-  logic [PART_IDX_W-1:0]   charge_part;
+  logic [NUM_PARTS-1:0][CHARGE_COUNT_W-1:0] charge_count;
+  logic                    mon_charge_valid;  // temporary, one charge a cycle
+  logic [PART_IDX_W-1:0]   mon_charge_part;
   logic [NUM_PARTS-1:0]    penalized;
   logic [NUM_PARTS-1:0]    penalty;
 
@@ -410,8 +411,7 @@ module hrt_pmc
     .grant_valid_o   (grant_valid),
     .grant_o         (grant),
     .withheld_o      (withheld),
-    .charge_valid_o  (charge_valid),
-    .charge_part_o   (charge_part),
+    .charge_count_o  (charge_count),
     .blamed_part_o   (blamed_part),
     .penalized_o     (penalized),
     .penalty_o       (penalty),
@@ -419,6 +419,19 @@ module hrt_pmc
   );
 
   // MONITOR
+  // Until the monitor takes the counts, it sees the lowest partition with a
+  // charge in each cycle. Every other charge of that cycle is lost.
+  always_comb begin
+    mon_charge_valid = 1'b0;
+    mon_charge_part  = '0;
+    for (int part = NUM_PARTS - 1; part >= 0; part--) begin
+      if (charge_count[part] != '0) begin
+        mon_charge_valid = 1'b1;
+        mon_charge_part  = PART_IDX_W'(part);
+      end
+    end
+  end
+
   always_comb begin
     mon_events                = '0;
     mon_events.rail_trip      = rail_trip;
@@ -456,8 +469,8 @@ module hrt_pmc
     .throttle_i     (throttle),
     .stretch_i      (stretch),
     .est_i          (core_est),
-    .charge_valid_i (charge_valid),
-    .charge_part_i  (charge_part),
+    .charge_valid_i (mon_charge_valid),
+    .charge_part_i  (mon_charge_part),
     .blamed_part_i  (blamed_part),
     .irq_o          (irq_o)
   );

@@ -1,42 +1,43 @@
-// Droop blame: rise in activity per rail, serialized charges and allowance penalties.
+// Droop blame: rise in activity per rail, per-partition charge counts and allowance penalties.
 module hrt_ramp_blame
   import hrt_pkg::*;
 (
-    input  logic                                            clk_i,
+    input  logic                                               clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                            rst_ni,
+    input  logic                                               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic           [ NUM_CORES-1:0][PART_IDX_W-1:0] core_part_i,
-    input  logic           [           3:0]                 blame_count_i,
-    input  logic           [           3:0]                 blame_intervals_i,
-    input  logic           [           7:0]                 penalty_intervals_i,
+    input  logic           [NUM_CORES-1:0][    PART_IDX_W-1:0] core_part_i,
+    input  logic           [          3:0]                     blame_count_i,
+    input  logic           [          3:0]                     blame_intervals_i,
+    input  logic           [          7:0]                     penalty_intervals_i,
     // Only t0 of the sequence is used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hrt_seq_t                                        seq_i,
+    input  hrt_seq_t                                           seq_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           [ NUM_CORES-1:0][ACTIVITY_W-1:0] activity_i,
-    input  hrt_droop_rsp_t [ NUM_CORES-1:0]                 droop_i,
-    output logic                                            charge_valid_o,
-    output logic           [PART_IDX_W-1:0]                 charge_part_o,
-    output logic           [ NUM_CORES-1:0][PART_IDX_W-1:0] blamed_part_o,
-    output logic           [ NUM_PARTS-1:0]                 penalized_o,
-    output logic           [ NUM_PARTS-1:0]                 penalty_o
+    input  logic           [NUM_CORES-1:0][    ACTIVITY_W-1:0] activity_i,
+    input  hrt_droop_rsp_t [NUM_CORES-1:0]                     droop_i,
+    output logic           [NUM_PARTS-1:0][CHARGE_COUNT_W-1:0] charge_count_o,
+    output logic           [NUM_CORES-1:0][    PART_IDX_W-1:0] blamed_part_o,
+    output logic           [NUM_PARTS-1:0]                     penalized_o,
+    output logic           [NUM_PARTS-1:0]                     penalty_o
 );
 
   localparam int unsigned SpanLog = 6;
   localparam int unsigned SpanSumW = ACTIVITY_W + SpanLog;
   localparam int unsigned RiseW = SpanSumW + 1;
-  localparam int unsigned PendingW = 8;
   localparam int unsigned HistoryDepth = 16;
   localparam int unsigned HistoryW = 4;
+  // One bit above a full window, so a count can be added on top
   localparam int unsigned WindowSumW = HistoryW + $clog2(HistoryDepth) + 1;
+  localparam int unsigned HeldMax = 2 * NUM_CORES;
   localparam int unsigned RailIdxW = $clog2(CORES_PER_RAIL);
   localparam logic [HistoryW-1:0] HistoryMax = '1;
 
   typedef logic [SpanSumW-1:0] span_sum_t;
   typedef logic signed [RiseW-1:0] rise_t;
   typedef logic [PART_IDX_W-1:0] part_t;
+  typedef logic [CHARGE_COUNT_W-1:0] charge_t;
 
   // SPAN SUMS
   // Activity is summed over aligned 64-cycle spans. A droop compares the two
@@ -137,85 +138,67 @@ module hrt_ramp_blame
     end
   end
 
-  // PENDING CHARGES
-  logic  [ NUM_PARTS-1:0][PendingW-1:0] pending;
-  logic  [ NUM_PARTS-1:0]               pending_any;
-  logic  [ NUM_PARTS-1:0][PendingW-1:0] arrived;
-  logic  [PART_IDX_W-1:0]               drain_pointer;
-  logic                                 drain_valid;
-  logic                                 drain_go;
-  logic                                 t0_q;
-  part_t                                drain_part;
-
-  for (genvar part = 0; part < NUM_PARTS; part++) begin : g_pending_any
-    assign pending_any[part] = pending[part] != '0;
-  end
-
-  // Round robin from the partition after the last one drained
-  always_comb begin
-    drain_valid = 1'b0;
-    drain_part  = '0;
-    for (int offset = NUM_PARTS; offset >= 1; offset--) begin
-      if (pending_any[drain_pointer+part_t'(offset)]) begin
-        drain_valid = 1'b1;
-        drain_part  = drain_pointer + part_t'(offset);
-      end
-    end
-  end
-
-  // Nothing is drained at t0 or in the cycle after it. The registered window
-  // counts miss the boundary shift and a new BLAME_INTERVALS for two cycles,
-  // so no charge may come out then.
-  assign drain_go = drain_valid && !seq_i.t0 && !t0_q;
+  // CHARGE COUNTS
+  // Counts that come due in a t0 cycle or in the cycle after it are held and
+  // added to the next one. The registered window counts miss the boundary
+  // shift and a new BLAME_INTERVALS for those two cycles.
+  charge_t [NUM_PARTS-1:0] arrived;
+  charge_t [NUM_PARTS-1:0] arrived_q;
+  charge_t [NUM_PARTS-1:0] held;
+  logic                    t0_q;
+  logic                    hold;
 
   always_comb begin
     for (int part = 0; part < NUM_PARTS; part++) begin
       arrived[part] = '0;
       for (int core = 0; core < NUM_CORES; core++) begin
-        arrived[part] += PendingW'(droop_seen[core] && droop_part[core] == part_t'(part));
+        arrived[part] += charge_t'(droop_seen[core] && droop_part[core] == part_t'(part));
       end
     end
   end
 
+  assign hold = seq_i.t0 || t0_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending        <= '0;
+      arrived_q      <= '0;
+      held           <= '0;
       t0_q           <= 1'b0;
-      drain_pointer  <= '1;
-      charge_valid_o <= 1'b0;
-      charge_part_o  <= '0;
+      charge_count_o <= '0;
     end else begin
+      arrived_q <= arrived;
+      t0_q      <= seq_i.t0;
       for (int part = 0; part < NUM_PARTS; part++) begin
-        pending[part] <= pending[part] + arrived[part]
-                       - PendingW'(drain_go && drain_part == part_t'(part));
-      end
-      t0_q           <= seq_i.t0;
-      charge_valid_o <= drain_go;
-      if (drain_go) begin
-        charge_part_o <= drain_part;
-        drain_pointer <= drain_part;
+        if (hold) begin
+          held[part]           <= held[part] + arrived_q[part];
+          charge_count_o[part] <= '0;
+        end else begin
+          held[part]           <= '0;
+          charge_count_o[part] <= held[part] + arrived_q[part];
+        end
       end
     end
   end
 
   // PENALTY WINDOW
-  // history[p][0] counts the charges of the present interval and shifts at
-  // t0, so a window of n intervals is the present one and the n - 1 before.
-  // The older intervals of every partition are summed a cycle ahead, with the
-  // window length registered. They change only at t0, when no charge follows
-  // for two cycles, and at a cut, which cut_q marks.
-  logic  [ NUM_PARTS-1:0][HistoryDepth-1:0][HistoryW-1:0] history;
-  logic  [ NUM_PARTS-1:0][             7:0]               penalty_left;
-  logic  [ NUM_PARTS-1:0][  WindowSumW-1:0]               older_sum;
-  logic  [ NUM_PARTS-1:0][  WindowSumW-1:0]               older_sum_q;
-  logic  [ NUM_PARTS-1:0]                                 cut_q;  // history cleared last cycle
-  logic  [$bits(blame_intervals_i)-1:0]                   intervals_q;
-  logic  [ NUM_PARTS-1:0]                                 charged;
-  logic  [ NUM_PARTS-1:0][    HistoryW-1:0]               present;
-  logic  [WindowSumW-1:0]                                 window_older;
-  logic  [WindowSumW-1:0]                                 window_sum;
-  logic                                                   threshold_hit;
-  logic                                                   cut_starts;
+  // history[p][0] counts the charges of the present interval, saturating at
+  // 15, and shifts at t0, so a window of n intervals is the present one and
+  // the n - 1 before. The older intervals of every partition are summed a
+  // cycle ahead, with the window length registered. They change only at t0,
+  // when no count follows for two cycles, and at a cut, which cut_q marks.
+  logic [ NUM_PARTS-1:0][HistoryDepth-1:0][HistoryW-1:0] history;
+  logic [ NUM_PARTS-1:0][             7:0]               penalty_left;
+  logic [ NUM_PARTS-1:0][  WindowSumW-1:0]               older_sum;
+  logic [ NUM_PARTS-1:0][  WindowSumW-1:0]               older_sum_q;
+  logic [ NUM_PARTS-1:0]                                 cut_q;  // history cleared last cycle
+  logic [$bits(blame_intervals_i)-1:0]                   intervals_q;
+  logic [ NUM_PARTS-1:0][  WindowSumW-1:0]               window_sum;
+  logic [ NUM_PARTS-1:0][  WindowSumW-1:0]               reach;  // with this cycle's count
+  logic [ NUM_PARTS-1:0]                                 threshold_hit;
+  logic [ NUM_PARTS-1:0]                                 cut_starts;
+  logic [ NUM_PARTS-1:0][    HistoryW-1:0]               fresh;  // count alone, saturated
+  logic [ NUM_PARTS-1:0][    HistoryW-1:0]               present;
+  logic [ NUM_PARTS-1:0][  WindowSumW-1:0]               present_sum;
 
   always_comb begin
     for (int part = 0; part < NUM_PARTS; part++) begin
@@ -228,20 +211,23 @@ module hrt_ramp_blame
     end
   end
 
-  assign window_older  = cut_q[charge_part_o] ? '0 : older_sum_q[charge_part_o];
-  assign window_sum    = window_older + WindowSumW'(history[charge_part_o][0]);
-  assign threshold_hit = charge_valid_o
-                      && (window_sum + 1'b1 >= WindowSumW'(blame_count_i))
-                      && penalty_intervals_i != '0;
-  assign cut_starts = threshold_hit && !penalized_o[charge_part_o];
-
   always_comb begin
     for (int part = 0; part < NUM_PARTS; part++) begin
-      charged[part] = charge_valid_o && charge_part_o == part_t'(part);
-      present[part] = history[part][0];
-      if (charged[part] && history[part][0] != HistoryMax) begin
-        present[part] = history[part][0] + 1'b1;
+      window_sum[part] = WindowSumW'(history[part][0]);
+      if (!cut_q[part]) begin
+        window_sum[part] += older_sum_q[part];
       end
+      reach[part] = window_sum[part] + WindowSumW'(charge_count_o[part]);
+      threshold_hit[part] = charge_count_o[part] != '0
+                         && reach[part] >= WindowSumW'(blame_count_i)
+                         && penalty_intervals_i != '0;
+      cut_starts[part] = threshold_hit[part] && !penalized_o[part];
+
+      present_sum[part] = WindowSumW'(history[part][0]) + WindowSumW'(charge_count_o[part]);
+      present[part] = present_sum[part] > WindowSumW'(HistoryMax)
+                    ? HistoryMax : HistoryW'(present_sum[part]);
+      fresh[part] = charge_count_o[part] > charge_t'(HistoryMax)
+                  ? HistoryMax : HistoryW'(charge_count_o[part]);
     end
   end
 
@@ -253,7 +239,7 @@ module hrt_ramp_blame
     end else begin
       intervals_q <= blame_intervals_i;
       older_sum_q <= older_sum;
-      cut_q       <= charged & {NUM_PARTS{threshold_hit}};
+      cut_q       <= threshold_hit;
     end
   end
 
@@ -263,20 +249,19 @@ module hrt_ramp_blame
       penalty_left <= '0;
       penalty_o    <= '0;
     end else begin
-      penalty_o <= '0;
       for (int part = 0; part < NUM_PARTS; part++) begin
-        if (charged[part] && threshold_hit) begin
-          // A cut restarts the count, so a further cut needs fresh droops
+        // A cut drops the whole count of its cycle, so a further cut needs fresh droops
+        if (threshold_hit[part]) begin
           history[part] <= '0;
         end else if (seq_i.t0) begin
-          history[part] <= {history[part][HistoryDepth-2:0], HistoryW'(charged[part])};
+          history[part] <= {history[part][HistoryDepth-2:0], fresh[part]};
         end else begin
           history[part][0] <= present[part];
         end
 
-        if (charged[part] && threshold_hit) begin
+        penalty_o[part] <= cut_starts[part];
+        if (threshold_hit[part]) begin
           penalty_left[part] <= penalty_intervals_i;
-          penalty_o[part]    <= cut_starts;
         end else if (seq_i.t0 && penalty_left[part] != '0) begin
           penalty_left[part] <= penalty_left[part] - 1'b1;
         end
@@ -290,41 +275,40 @@ module hrt_ramp_blame
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [NUM_PARTS-1:0] pending_full;
+  for (genvar part = 0; part < NUM_PARTS; part++) begin : g_part_checks
+    a_held_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held[part] <= charge_t'(HeldMax) && charge_count_o[part] <= charge_t'(HeldMax + NUM_CORES));
 
-  for (genvar part = 0; part < NUM_PARTS; part++) begin : g_pending_full
-    assign pending_full[part] = pending[part] > PendingW'((1 << PendingW) - 1 - NUM_CORES);
-  end
+    a_reach_no_wrap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reach[part] >= window_sum[part] && reach[part] >= WindowSumW'(charge_count_o[part]));
 
-  a_pending_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_full == '0);
+    a_history_saturates :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      present[part] >= history[part][0]
+      && (present[part] == HistoryMax || WindowSumW'(present[part]) == present_sum[part]));
 
-  a_charge_from_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    drain_valid |-> pending[drain_part] != '0);
+    // The registered window count agrees with a sum over the history
+    logic [WindowSumW-1:0] window_direct;
 
-  a_penalty_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(penalty_o));
-
-  // The registered window count agrees with a sum over the history
-  logic [WindowSumW-1:0] window_direct;
-
-  always_comb begin
-    window_direct = '0;
-    for (int depth = 0; depth < HistoryDepth; depth++) begin
-      if (depth == 0 || depth < int'(blame_intervals_i)) begin
-        window_direct += WindowSumW'(history[charge_part_o][depth]);
+    always_comb begin
+      window_direct = '0;
+      for (int depth = 0; depth < HistoryDepth; depth++) begin
+        if (depth == 0 || depth < int'(blame_intervals_i)) begin
+          window_direct += WindowSumW'(history[part][depth]);
+        end
       end
     end
-  end
 
-  a_window_sum :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    charge_valid_o |-> window_sum == window_direct);
+    a_window_sum :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      charge_count_o[part] != '0 |-> window_sum[part] == window_direct);
+  end
 
   a_no_charge_after_t0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $past(seq_i.t0) || $past(seq_i.t0, 2) |-> !charge_valid_o);
+    $past(seq_i.t0) || $past(seq_i.t0, 2) |-> charge_count_o == '0);
 
   a_penalty_sets_penalized :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

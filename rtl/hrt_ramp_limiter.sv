@@ -5,36 +5,35 @@ module hrt_ramp_limiter
 #(
     parameter type cfg_t = hrt_ramp_cfg_t
 ) (
-    input  logic                                              clk_i,
+    input  logic                                                  clk_i,
     // The assertions disable on the reset, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                              rst_ni,
+    input  logic                                                  rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  cfg_t                                              cfg_i,
-    input  logic           [   NUM_CORES-1:0][PART_IDX_W-1:0] core_part_i,
-    input  logic           [   NUM_PARTS-1:0]                 part_enable_i,
-    input  logic           [             2:0]                 cap_tol_shift_i,
-    input  logic           [RATE_SCALE_W-1:0]                 win_rate_scale_i,
-    input  hrt_seq_t                                          seq_i,
-    input  hrt_core_est_t  [   NUM_CORES-1:0]                 est_i,
-    input  count_t         [   NUM_CORES-1:0]                 issue_live_i,
-    input  logic           [   NUM_CORES-1:0][ACTIVITY_W-1:0] activity_i,
-    input  hrt_droop_rsp_t [   NUM_CORES-1:0]                 droop_i,
-    input  level_t         [   NUM_CORES-1:0]                 slow_level_i,
-    input  level_t         [   NUM_CORES-1:0]                 target_level_i,
-    input  pstate_t        [   NUM_CORES-1:0]                 pstate_i,
-    input  level_t         [   NUM_CORES-1:0]                 trip_level_i,
-    output logic                                              raise_valid_o,
-    output level_t         [   NUM_CORES-1:0]                 raise_level_o,
-    output logic                                              grant_valid_o,
-    output grant_t         [   NUM_CORES-1:0]                 grant_o,
-    output logic                                              withheld_o,
-    output logic                                              charge_valid_o,
-    output logic           [  PART_IDX_W-1:0]                 charge_part_o,
-    output logic           [   NUM_CORES-1:0][PART_IDX_W-1:0] blamed_part_o,
-    output logic           [   NUM_PARTS-1:0]                 penalized_o,
-    output logic           [   NUM_PARTS-1:0]                 penalty_o,
-    output logic                                              done_o
+    input  cfg_t                                                  cfg_i,
+    input  logic           [   NUM_CORES-1:0][    PART_IDX_W-1:0] core_part_i,
+    input  logic           [   NUM_PARTS-1:0]                     part_enable_i,
+    input  logic           [             2:0]                     cap_tol_shift_i,
+    input  logic           [RATE_SCALE_W-1:0]                     win_rate_scale_i,
+    input  hrt_seq_t                                              seq_i,
+    input  hrt_core_est_t  [   NUM_CORES-1:0]                     est_i,
+    input  count_t         [   NUM_CORES-1:0]                     issue_live_i,
+    input  logic           [   NUM_CORES-1:0][    ACTIVITY_W-1:0] activity_i,
+    input  hrt_droop_rsp_t [   NUM_CORES-1:0]                     droop_i,
+    input  level_t         [   NUM_CORES-1:0]                     slow_level_i,
+    input  level_t         [   NUM_CORES-1:0]                     target_level_i,
+    input  pstate_t        [   NUM_CORES-1:0]                     pstate_i,
+    input  level_t         [   NUM_CORES-1:0]                     trip_level_i,
+    output logic                                                  raise_valid_o,
+    output level_t         [   NUM_CORES-1:0]                     raise_level_o,
+    output logic                                                  grant_valid_o,
+    output grant_t         [   NUM_CORES-1:0]                     grant_o,
+    output logic                                                  withheld_o,
+    output logic           [   NUM_PARTS-1:0][CHARGE_COUNT_W-1:0] charge_count_o,
+    output logic           [   NUM_CORES-1:0][    PART_IDX_W-1:0] blamed_part_o,
+    output logic           [   NUM_PARTS-1:0]                     penalized_o,
+    output logic           [   NUM_PARTS-1:0]                     penalty_o,
+    output logic                                                  done_o
 );
 
   localparam int unsigned Groups = CORES_PER_CLUSTER;
@@ -269,8 +268,7 @@ module hrt_ramp_limiter
       .seq_i              (seq_i),
       .activity_i         (activity_i),
       .droop_i            (droop_i),
-      .charge_valid_o     (charge_valid_o),
-      .charge_part_o      (charge_part_o),
+      .charge_count_o     (charge_count_o),
       .blamed_part_o      (blamed_part_o),
       .penalized_o        (penalized_o),
       .penalty_o          (penalty_o)

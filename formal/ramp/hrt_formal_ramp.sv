@@ -39,8 +39,7 @@ module hrt_formal_ramp
   logic                                  grant_valid;
   grant_t    [NUM_CORES-1:0]             grant;
   logic                                  withheld;
-  logic                                  charge_valid;
-  logic      [PART_IDX_W-1:0]            charge_part;
+  logic      [NUM_PARTS-1:0][CHARGE_COUNT_W-1:0] charge_count;
   logic      [NUM_CORES-1:0][PART_IDX_W-1:0] blamed_part;
   logic      [NUM_PARTS-1:0]             penalized;
   logic      [NUM_PARTS-1:0]             penalty;
@@ -70,8 +69,7 @@ module hrt_formal_ramp
       .grant_valid_o   (grant_valid),
       .grant_o         (grant),
       .withheld_o      (withheld),
-      .charge_valid_o  (charge_valid),
-      .charge_part_o   (charge_part),
+      .charge_count_o  (charge_count),
       .blamed_part_o   (blamed_part),
       .penalized_o     (penalized),
       .penalty_o       (penalty),

@@ -31,8 +31,7 @@ module tb_hrt_ramp_limiter;
   logic                                            grant_valid;
   grant_t         [ NUM_CORES-1:0]                 grant;
   logic                                            withheld;
-  logic                                            charge_valid;
-  logic           [PART_IDX_W-1:0]                 charge_part;
+  logic           [ NUM_PARTS-1:0][CHARGE_COUNT_W-1:0] charge_count;
   logic           [ NUM_CORES-1:0][PART_IDX_W-1:0] blamed_part;
   logic           [ NUM_PARTS-1:0]                 penalized;
   logic           [ NUM_PARTS-1:0]                 penalty;
@@ -65,8 +64,7 @@ module tb_hrt_ramp_limiter;
       .grant_valid_o   (grant_valid),
       .grant_o         (grant),
       .withheld_o      (withheld),
-      .charge_valid_o  (charge_valid),
-      .charge_part_o   (charge_part),
+      .charge_count_o  (charge_count),
       .blamed_part_o   (blamed_part),
       .penalized_o     (penalized),
       .penalty_o       (penalty),
@@ -1315,11 +1313,17 @@ module tb_hrt_ramp_limiter;
     end
   endtask
 
+  int charge_cycles;  // cycles with a charge in the last expect_charges
+
   task automatic expect_charges(int parts[$], string what);
     int seen[$];
+    charge_cycles = 0;
     for (int cycle = 0; cycle < 40; cycle++) begin
       blame_tick();
-      if (charge_valid) seen.push_back(int'(charge_part));
+      if (charge_count != '0) charge_cycles++;
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        for (int n = 0; n < int'(charge_count[part]); n++) seen.push_back(part);
+      end
     end
     check_int({what, " charge count"}, seen.size(), parts.size());
     parts.sort();
@@ -1393,14 +1397,15 @@ module tb_hrt_ramp_limiter;
     droop[3].droop_event = 1'b0;
     expect_charges('{3}, "other rail");
 
-    // Three droops in one cycle are all charged, one a cycle
+    // Three droops in one cycle are all charged in one cycle
     droop[0].droop_event  = 1'b1;
     droop[4].droop_event  = 1'b1;
     droop[21].droop_event = 1'b1;
     blame_tick();
     droop = '0;
     expect_charges('{0, 4, 5}, "same cycle");
-    end_case(10);
+    check_int("cycles with a charge", charge_cycles, 1);
+    end_case(11);
   endtask
 
   // Partition 2 collects blame_count droops within the window and loses
@@ -1470,10 +1475,10 @@ module tb_hrt_ramp_limiter;
   endtask
 
   // Four droops of partition 2 in one cycle after two in the interval before.
-  // The first charge starts the cut and clears the history, and the fourth
-  // restarts it without a pulse, so a droop in the next interval finds an
-  // empty window and the cut ends two boundaries after it started. A charge
-  // due in the cycle after t0 comes two cycles later.
+  // The count of four starts the cut and is dropped with the history, so a
+  // droop in the next interval finds an empty window and the cut ends two
+  // boundaries after it started. A count due in the cycle after t0 comes two
+  // cycles later.
   task automatic case_penalty_burst();
     hrt_cfg_t c;
     int cut_seen;
@@ -1486,7 +1491,7 @@ module tb_hrt_ramp_limiter;
     for (int core = 0; core < NUM_CORES; core++) c.partition.core_part[core] = 3'(core / 4);
     blame_reset(c);
 
-    // A charge due in the cycle after t0 waits one cycle
+    // A count due in the cycle after t0 waits two cycles
     droop[8].droop_event = 1'b1;
     blame_tick();
     droop = '0;
@@ -1494,12 +1499,14 @@ module tb_hrt_ramp_limiter;
     seq.t0 = 1'b1;
     blame_tick();
     seq.t0 = 1'b0;
-    check_int("charge in the cycle after t0", int'(charge_valid), 0);
+    check_int("charges in the cycle after t0", int'(charge_count != '0), 0);
     blame_tick();
-    check_int("charge two cycles after t0", int'(charge_valid), 0);
+    check_int("charges two cycles after t0", int'(charge_count != '0), 0);
     blame_tick();
-    check_int("charge three cycles after t0", int'(charge_valid), 1);
-    check_int("charged partition", int'(charge_part), 2);
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      check_int($sformatf("count of partition %0d three cycles after t0", part),
+                int'(charge_count[part]), (part == 2) ? 1 : 0);
+    end
     repeat (10) blame_tick();
 
     droop[8].droop_event = 1'b1;
@@ -1580,6 +1587,192 @@ module tb_hrt_ramp_limiter;
     end_case(60);
   endtask
 
+  // DROOP RATE
+  // Charges of one partition that come out in the present cycle
+  function automatic int charges_out(int part);
+    return int'(charge_count[part]);
+  endfunction
+
+  // Charge counts of a droop pattern against a cycle model. A droop of cycle
+  // n comes out in cycle n + 3 unless that cycle is one or two cycles after
+  // a t0, in which case it waits for the next cycle that is not.
+  task automatic run_droop_model(bit pattern[$][NUM_CORES], bit t0_at[$], string what);
+    int due[$][NUM_PARTS];
+    int held[NUM_PARTS];
+    int total_in[NUM_PARTS];
+    int total_out[NUM_PARTS];
+    int cycles = pattern.size() + 8;
+    int largest;
+    due = {};
+    largest = 0;
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      held[part]      = 0;
+      total_in[part]  = 0;
+      total_out[part] = 0;
+    end
+
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      int arrive[NUM_PARTS];
+      bit blocked;
+      for (int part = 0; part < NUM_PARTS; part++) arrive[part] = 0;
+      droop   = '0;
+      seq.t0  = 1'b0;
+      if (cycle < pattern.size()) begin
+        seq.t0 = t0_at[cycle];
+        for (int core = 0; core < NUM_CORES; core++) begin
+          droop[core].droop_event = pattern[cycle][core];
+          if (pattern[cycle][core]) arrive[int'(cfg.partition.core_part[core])]++;
+        end
+      end
+      due.push_back(arrive);
+      blame_tick();
+
+      // Outputs seen now belong to cycle + 1
+      if (cycle >= 2) begin
+        bit t0_one = (cycle < pattern.size()) && t0_at[cycle];
+        bit t0_two = (cycle >= 1) && (cycle - 1 < pattern.size()) && t0_at[cycle-1];
+        blocked = t0_one || t0_two;
+        for (int part = 0; part < NUM_PARTS; part++) begin
+          int want;
+          held[part] += due[cycle-2][part];
+          want = blocked ? 0 : held[part];
+          if (!blocked) held[part] = 0;
+          largest = max2(largest, want);
+          total_in[part] += due[cycle-2][part];
+          total_out[part] += charges_out(part);
+          check_int($sformatf("%s count of partition %0d in cycle %0d", what, part, cycle + 1),
+                    charges_out(part), want);
+        end
+      end
+    end
+    seq.t0 = 1'b0;
+    droop  = '0;
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      check_int($sformatf("%s total of partition %0d", what, part), total_out[part], total_in[part]);
+    end
+    $display("  %s: largest count %0d", what, largest);
+  endtask
+
+  // Every core droops every second cycle for 16 cycles, 256 charges of
+  // partition 0 at 16 a cycle. All must be counted.
+  task automatic case_droop_rate();
+    hrt_cfg_t c;
+    int total;
+    start_case("droop_rate_overrun");
+    c = default_cfg();
+    c.ramp.penalty_intervals = 8'd0;
+    blame_reset(c);
+    repeat (4) blame_tick();
+    total = 0;
+    for (int cycle = 0; cycle < 300; cycle++) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        droop[core].droop_event = (cycle < 16) && (cycle % 2 == 0);
+      end
+      blame_tick();
+      total += charges_out(0);
+      for (int part = 1; part < NUM_PARTS; part++) begin
+        if (charges_out(part) != 0) fail($sformatf("charge of partition %0d", part));
+      end
+    end
+    droop = '0;
+    check_int("charges of partition 0", total, 256);
+    end_case(1);
+  endtask
+
+  // Droops at the full rate of every core around a boundary, all of them on
+  // partition 0 and then spread over the partitions at random
+  task automatic case_droop_burst();
+    hrt_cfg_t c;
+    bit pattern[$][NUM_CORES];
+    bit t0_at[$];
+    bit row[NUM_CORES];
+    start_case("droop_burst_at_t0");
+    c = default_cfg();
+    c.ramp.penalty_intervals = 8'd0;
+    blame_reset(c);
+    repeat (4) blame_tick();
+
+    // Three cycles of 32 droops end on the t0 cycle, so one count of 96
+    for (int cycle = 0; cycle < 12; cycle++) begin
+      for (int core = 0; core < NUM_CORES; core++) row[core] = (cycle >= 3 && cycle <= 8);
+      pattern.push_back(row);
+      t0_at.push_back(cycle == 8);
+    end
+    run_droop_model(pattern, t0_at, "one partition");
+
+    // Random droops with boundaries 3 to 9 cycles apart
+    for (int core = 0; core < NUM_CORES; core++) c.partition.core_part[core] = 3'(rand32());
+    cfg = c;
+    pattern = {};
+    t0_at   = {};
+    for (int cycle = 0, gap = 3; cycle < 400; cycle++, gap--) begin
+      for (int core = 0; core < NUM_CORES; core++) row[core] = rand_range(0, 2) != 0;
+      pattern.push_back(row);
+      t0_at.push_back(gap == 0);
+      if (gap == 0) gap = rand_range(3, 9);
+    end
+    run_droop_model(pattern, t0_at, "random");
+    end_case(3000);
+  endtask
+
+  // Every partition reaches a BLAME_COUNT of 15 with 4 charges a cycle in the
+  // same cycle, so all are cut together. The crossing count is not kept, so
+  // 14 droops in the next interval leave the cut to expire, and one more
+  // starts a new cut.
+  task automatic case_penalty_together();
+    hrt_cfg_t c;
+    logic [NUM_PARTS-1:0] pulses[$];
+    start_case("penalty_all_partitions");
+    c = default_cfg();
+    c.ramp.blame_count       = 4'd15;
+    c.ramp.blame_intervals   = 4'd4;
+    c.ramp.penalty_intervals = 8'd2;
+    for (int core = 0; core < NUM_CORES; core++) c.partition.core_part[core] = 3'(core % 8);
+    blame_reset(c);
+    repeat (4) blame_tick();
+
+    for (int cycle = 0; cycle < 12; cycle++) begin
+      for (int core = 0; core < NUM_CORES; core++) droop[core].droop_event = cycle < 4;
+      blame_tick();
+      if (penalty != '0) pulses.push_back(penalty);
+    end
+    droop = '0;
+    check_int("cycles with a penalty pulse", pulses.size(), 1);
+    if (pulses.size() > 0) check_int("partitions cut together", int'(pulses[0]), 8'hff);
+    check_int("penalized after the burst", int'(penalized), 8'hff);
+
+    seq.t0 = 1'b1;
+    blame_tick();
+    seq.t0 = 1'b0;
+    repeat (2) blame_tick();
+    for (int n = 0; n < 14; n++) begin
+      droop[0].droop_event = 1'b1;
+      blame_tick();
+      droop = '0;
+      blame_tick();
+    end
+    repeat (6) blame_tick();
+    check_int("penalty pulses after 14 droops", int'(penalty), 0);
+    check_int("partition 0 penalized after 14 droops", int'(penalized[0]), 1);
+    seq.t0 = 1'b1;
+    blame_tick();
+    seq.t0 = 1'b0;
+    repeat (2) blame_tick();
+    check_int("partition 0 penalized after two boundaries", int'(penalized[0]), 0);
+
+    pulses = {};
+    droop[0].droop_event = 1'b1;
+    blame_tick();
+    droop = '0;
+    for (int cycle = 0; cycle < 6; cycle++) begin
+      blame_tick();
+      if (penalty != '0) pulses.push_back(penalty);
+    end
+    check_int("pulses of the fifteenth droop", pulses.size(), 1);
+    if (pulses.size() > 0) check_int("partition of the new cut", int'(pulses[0]), 1);
+    end_case(7);
+  endtask
+
   initial begin
     rst_n        = 1'b0;
     cfg          = default_cfg();
@@ -1609,6 +1802,9 @@ module tb_hrt_ramp_limiter;
     case_penalty();
     case_penalty_burst();
     case_penalty_grants();
+    case_penalty_together();
+    case_droop_burst();
+    case_droop_rate();
 
     if (total_failed != 0) $fatal(1, "%0d ramp limiter cases failed", total_failed);
     $display("ramp limiter: all cases passed");
