@@ -3601,22 +3601,24 @@ the monitor counts the stretched cycles before that droop for partition 0.
 
 Charges are counted per partition and handed on as counts, every partition in
 the same cycle (``charge_count_o[p]``), so droops at any rate the ports allow
-are all charged and none waits behind another. The count of a cycle goes to
-the partition's history of the present interval and to counter 104 + p in
-that cycle. Charges that come due in a t0 cycle or in the cycle after it are
-held and come out with those of the next cycle, because the window counts of
-the older intervals and ``BLAME_INTERVALS`` are registered ahead of the charge
-and in those two cycles do not yet include the shift of the boundary or a new
-window length. One core gives at most one droop event a cycle, so a count is
-at most 96.
+are all charged and none waits behind another. A droop event in cycle k is
+counted in cycle k + 3. The count of a cycle goes to the partition's history
+of the present interval and to counter 104 + p in that cycle.
+
+``charge_count_o`` is 0 in the two cycles after a t0 cycle T. The charges that
+would have come out in cycles T + 1 and T + 2 are held and added to the count
+of cycle T + 3, because the window counts of the older intervals and
+``BLAME_INTERVALS`` are registered ahead of the charge and in those two cycles
+do not yet include the shift of the boundary or a new window length. One core
+gives at most one droop event a cycle, so a count is at most 96.
 
 Penalties
 ~~~~~~~~~
 
 Each partition keeps its charges per interval for the last 16 intervals. The
 window is the present interval and the ``BLAME_INTERVALS`` - 1 before it (the
-present one alone when ``BLAME_INTERVALS`` is 0 or 1). When a charge brings the
-window count to at least ``BLAME_COUNT``:
+present one alone when ``BLAME_INTERVALS`` is 0 or 1). When the count of a
+cycle brings the window count to at least ``BLAME_COUNT``:
 
 - the partition is penalized for ``PENALTY_INTERVALS`` boundaries, counting the
   interval in which the cut starts as the first,
@@ -3625,8 +3627,12 @@ window count to at least ``BLAME_COUNT``:
 - the partition's charge history is cleared, so a further cut needs
   ``BLAME_COUNT`` new charges.
 
-``PENALTY_INTERVALS`` of 0 disables cuts. ``penalized_o[p]`` is high while the
-cut lasts. Other partitions are not affected.
+The whole count of the cycle that reaches ``BLAME_COUNT`` is dropped with the
+history, including charges beyond those needed to reach it, so the new history
+starts with the charges of the next cycle. ``PENALTY_INTERVALS`` of 0 disables
+cuts. ``penalized_o[p]`` is high while the cut lasts. Every partition is
+checked in the same cycle, so several partitions can be cut together, each as
+if it were alone.
 
 Ports
 ~~~~~
@@ -3673,8 +3679,10 @@ Assertions
 - The clamp raise comes exactly 3 cycles before t0, and ``grant_valid_o`` in
   the cycle before t0.
 - Grants are zero unless stage R finished before ``pre_t0``.
-- The pending charge counts never come near overflow, and a penalty pulse
-  always comes with the partition penalized.
+- A held charge count is at most 64 and a charge count at most 96, the
+  interval counts of the history saturate at 15, and the window count plus a
+  charge count never wraps.
+- A penalty pulse always comes with the partition penalized.
 
 Limits
 ~~~~~~

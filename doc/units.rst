@@ -124,8 +124,8 @@ Ramp limiter (R)
   cap to the usage of the ending window plus the headroom, again through
   ``raise_valid_o``, trims the pending grants to the step less the new slack,
   and asserts ``grant_valid_o`` once with the grants in slots. It also keeps the
-  droop blame, charges each own droop to a partition (``charge_valid_o``,
-  ``charge_part_o``), holds the blamed partition of each core's last droop in
+  droop blame, counts the droops charged to each partition in every cycle
+  (``charge_count_o``), holds the blamed partition of each core's last droop in
   ``blamed_part_o``, and cuts the allowance of penalized partitions.
 
 Monitor
