@@ -86,8 +86,6 @@ module hrt_pmc
   logic                    withheld;
 
   // Blame charges to the monitor
-  logic                    charge_valid;
-  logic [PART_IDX_W-1:0]   charge_part;
   logic [NUM_PARTS-1:0][CHARGE_COUNT_W-1:0] charge_count;
   logic [NUM_PARTS-1:0]    penalized;
   logic [NUM_PARTS-1:0]    penalty;
@@ -411,8 +409,7 @@ module hrt_pmc
     .grant_valid_o   (grant_valid),
     .grant_o         (grant),
     .withheld_o      (withheld),
-    .charge_valid_o  (charge_valid),
-    .charge_part_o   (charge_part),
+    .charge_count_o  (charge_count),
     .blamed_part_o   (blamed_part),
     .penalized_o     (penalized),
     .penalty_o       (penalty),
@@ -442,13 +439,6 @@ module hrt_pmc
     for (int core = 0; core < NUM_CORES; core++) begin
       mon_events.droop[core] = droop[core].droop_event;
       mon_events.fault[core] = droop[core].fault;
-    end
-  end
-
-  // Charges as counts per partition
-  always_comb begin
-    for (int part = 0; part < NUM_PARTS; part++) begin
-      charge_count[part] = CHARGE_COUNT_W'(charge_valid && charge_part == PART_IDX_W'(part));
     end
   end
 
