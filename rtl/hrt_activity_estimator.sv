@@ -25,6 +25,7 @@ module hrt_activity_estimator
     input  avail_t    [   NUM_CORES-1:0]                                avail_i,
     input  level_t    [   NUM_CORES-1:0]                                nonbudget_level_i,
     input  pstate_t   [   NUM_CORES-1:0]                                pstate_i,
+    input  pstate_t   [   NUM_CORES-1:0]                                pstate_target_i,
     input  level_t    [   NUM_CORES-1:0]                                slow_level_i,
     input  logic                                                        grant_valid_i,
     input  grant_t    [   NUM_CORES-1:0]                                grant_i,
@@ -184,8 +185,11 @@ module hrt_activity_estimator
         cluster_offset[cluster]  <= cal_offset_i[cluster / CLUSTERS_PER_RAIL];
       end
       for (int core = 0; core < NUM_CORES; core++) begin
+        // The demand takes the non-budget slots at the firmware P-state, so
+        // that a step of the P-state policy leaves the core's part of its
+        // partition's share where it was.
         slots[core] <= SlotsW'(CAP_FULL - nonbudget_level_i[core])
-                       * SlotsW'(PSTATE_STEPS - pstate_i[core]);
+                       * SlotsW'(PSTATE_STEPS - pstate_target_i[core]);
         cap_slots[core] <= CapSlotsW'(SlotsW'(CAP_FULL - boundary_level[core])
                                       * SlotsW'(PSTATE_STEPS - pstate_i[core]))
                            + CapSlotsW'(boundary_grant[core]);

@@ -226,6 +226,7 @@ module hrt_pmc
     .avail_i           (avail),
     .nonbudget_level_i (nonbudget_level),
     .pstate_i          (pstate_current),
+    .pstate_target_i   (cfg.actuator.pstate_target),
     .slow_level_i      (slow_level),
     .grant_valid_i     (grant_valid),
     .grant_i           (grant),

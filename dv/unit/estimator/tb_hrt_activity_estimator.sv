@@ -17,6 +17,7 @@ module tb_hrt_activity_estimator;
   avail_t        [   NUM_CORES-1:0]                              avail;
   level_t        [   NUM_CORES-1:0]                              nonbudget;
   pstate_t       [   NUM_CORES-1:0]                              pstate;
+  pstate_t       [   NUM_CORES-1:0]                              pstate_target;
   level_t        [   NUM_CORES-1:0]                              slow_level;
   logic                                                          grant_valid;
   grant_t        [   NUM_CORES-1:0]                              grant;
@@ -47,6 +48,7 @@ module tb_hrt_activity_estimator;
       .avail_i          (avail),
       .nonbudget_level_i(nonbudget),
       .pstate_i         (pstate),
+      .pstate_target_i  (pstate_target),
       .slow_level_i     (slow_level),
       .grant_valid_i    (grant_valid),
       .grant_i          (grant),
@@ -140,6 +142,7 @@ module tb_hrt_activity_estimator;
     avail_t      slots[NUM_CORES];
     level_t      nonbudget[NUM_CORES];
     pstate_t     pstate[NUM_CORES];
+    pstate_t     pstate_target[NUM_CORES];       // PSTATE_TARGET during the window's stage E
     int unsigned voltage[NUM_RAILS];
     int unsigned temp[NUM_HOTSPOTS];
     gain_t       gain[NUM_RAILS];
@@ -416,8 +419,9 @@ module tb_hrt_activity_estimator;
         dyn_slot = clip(dyn_cal * slot_ratio, 0.0, DynMaxW);
       end
 
-      // Demand, the lower of the two reaches at the non-budget level
-      slots_nb = longint'(16 - w.nonbudget[core]) * longint'(8 - w.pstate[core]);
+      // Demand, the lower of the two reaches at the non-budget level and the
+      // firmware P-state
+      slots_nb = longint'(16 - w.nonbudget[core]) * longint'(8 - w.pstate_target[core]);
       reach_full = dyn_full * real'(rate);
       reach_slot = dyn_slot * 256.0 * real'(slots_nb);
       demand = clip(leak_cal + ((reach_full < reach_slot) ? reach_full : reach_slot) / 32768.0, 0.0,
@@ -563,13 +567,13 @@ module tb_hrt_activity_estimator;
       end
       if (generator != GenFullRange && fabs(got - demand) > tolerance) begin
         error($sformatf(
-              "window %0d core %0d demand %f model %f (nb %0d p %0d slots %0d band %s)",
+              "window %0d core %0d demand %f model %f (nb %0d pf %0d slots %0d band %s)",
               window_index - 1,
               core,
               got,
               demand,
               w.nonbudget[core],
-              w.pstate[core],
+              w.pstate_target[core],
               w.slots[core],
               band.name()
               ));
@@ -655,7 +659,8 @@ module tb_hrt_activity_estimator;
       level = int'(rnd_range(0, 15));
       pstate = (generator == GenDemand) ? int'(rnd_range(0, 3)) : int'(rnd_range(0, 7));
       current.nonbudget[core] = level_t'((generator == GenDemand) ? combo % 16 : rnd_range(0, 15));
-      current.pstate[core] =
+      current.pstate[core] = pstate_t'(rnd_range(0, 7));
+      current.pstate_target[core] =
           pstate_t'((generator == GenDemand) ? (combo / 16) % 8 : rnd_range(0, 7));
       current.slots[core] = avail_t'(length * (16 - level) * (8 - pstate));
       if (generator != GenFullRange) begin
@@ -834,9 +839,10 @@ module tb_hrt_activity_estimator;
       win   = previous.coeffs;
       avail = '0;
       for (int core = 0; core < NUM_CORES; core++) begin
-        avail[core]     = previous.slots[core];
-        nonbudget[core] = previous.nonbudget[core];
-        pstate[core]    = previous.pstate[core];
+        avail[core]         = previous.slots[core];
+        nonbudget[core]     = previous.nonbudget[core];
+        pstate[core]        = previous.pstate[core];
+        pstate_target[core] = previous.pstate_target[core];
       end
       core_rate_limit = 4'(previous.rate_limit);
       for (int rail = 0; rail < NUM_RAILS; rail++) begin
@@ -1286,6 +1292,19 @@ module tb_hrt_activity_estimator;
            ));
   endtask
 
+  // DIRECTED CASE SETUP
+  // Standardized windows of one length at a tolerance of 1/8, with the first
+  // window generated and not yet driven
+  task automatic begin_directed(input int length);
+    generator = GenRealistic;
+    default_config();
+    cfg.estimator.cap_tol_shift = 3'd3;
+    reset_statistics();
+    fixed_length = length;
+    window_index = 0;
+    generate_window();
+  endtask
+
   // FILLED RULE SEQUENCE
   // Each step sets the window of core 0 of every cluster at P-state 0 with a
   // rate limit of 2 levels (4096 in the rate format) and a tolerance of 1/8.
@@ -1327,16 +1346,16 @@ module tb_hrt_activity_estimator;
     // no grant after one that had one, the cap equal to M, an aborted stage,
     // a run broken by an under window, the cap without a grant, FILL_RUNS of
     // 0 and 1, and a run left open for the reset.
-    steps[0]  = '{FillUnder, 40, 0, 0, -1, 1'b0, 3, TakeIssue};
-    steps[1]  = '{FillFilled, 0, 12, 16, 512, 1'b0, 3, TakeCap};
-    steps[2]  = '{FillFilled, 0, 10, 0, -1, 1'b0, 3, TakeKept};
-    steps[3]  = '{FillHeld, 0, 10, 0, -1, 1'b0, 3, TakeKept};
-    steps[4]  = '{FillFilled, 0, 10, 0, -1, 1'b0, 3, TakeKept};
-    steps[5]  = '{FillFilled, 0, 10, 0, -1, 1'b0, 3, TakeKept};
-    steps[6]  = '{FillFilled, 0, 10, 0, -1, 1'b0, 3, TakeRun};
-    steps[7]  = '{FillFilled, 0, 10, 0, -1, 1'b0, 3, TakeKept};
-    steps[8]  = '{FillFilled, 0, 10, 40, 0, 1'b0, 3, TakeCap};
-    steps[9]  = '{FillFilled, 0, 8, 0, -1, 1'b0, 3, TakeKept};
+    steps[0] = '{FillUnder, 40, 0, 0, -1, 1'b0, 3, TakeIssue};
+    steps[1] = '{FillFilled, 0, 12, 16, 512, 1'b0, 3, TakeCap};
+    steps[2] = '{FillFilled, 0, 10, 0, -1, 1'b0, 3, TakeKept};
+    steps[3] = '{FillHeld, 0, 10, 0, -1, 1'b0, 3, TakeKept};
+    steps[4] = '{FillFilled, 0, 10, 0, -1, 1'b0, 3, TakeKept};
+    steps[5] = '{FillFilled, 0, 10, 0, -1, 1'b0, 3, TakeKept};
+    steps[6] = '{FillFilled, 0, 10, 0, -1, 1'b0, 3, TakeRun};
+    steps[7] = '{FillFilled, 0, 10, 0, -1, 1'b0, 3, TakeKept};
+    steps[8] = '{FillFilled, 0, 10, 40, 0, 1'b0, 3, TakeCap};
+    steps[9] = '{FillFilled, 0, 8, 0, -1, 1'b0, 3, TakeKept};
     steps[10] = '{FillFilled, 0, 8, 40, 900, 1'b0, 3, TakeCap};
     steps[11] = '{FillFilled, 0, 15, 0, -1, 1'b1, 3, TakeKept};
     steps[12] = '{FillFilled, 0, 15, 0, -1, 1'b0, 3, TakeKept};
@@ -1356,15 +1375,9 @@ module tb_hrt_activity_estimator;
     steps[26] = '{FillFilled, 0, 15, 0, -1, 1'b0, 2, TakeRun};
     steps[27] = '{FillFilled, 0, 15, 0, -1, 1'b0, 2, TakeKept};
 
-    generator = GenRealistic;
-    default_config();
-    cfg.estimator.cap_tol_shift = 3'd3;
-    reset_statistics();
     checked = 0;
-    window_index = 0;
     length = 1024;
-    fixed_length = length;
-    generate_window();
+    begin_directed(length);
     run_window(1'b0, -1);
     held_rate = longint'(RATE_FULL);
     for (int step = 0; step <= Steps; step++) begin
@@ -1471,15 +1484,9 @@ module tb_hrt_activity_estimator;
   task automatic run_slot_figure();
     int length;
     int checked;
-    generator = GenRealistic;
-    default_config();
-    cfg.estimator.cap_tol_shift = 3'd3;
-    reset_statistics();
     checked = 0;
-    length = 1024;
-    fixed_length = length;
-    window_index = 0;
-    generate_window();
+    length  = 1024;
+    begin_directed(length);
     run_window(1'b0, -1);
     for (int trial = 0; trial < 3; trial++) begin
       next_window();
@@ -1507,6 +1514,7 @@ module tb_hrt_activity_estimator;
         current.target[base+1][cfg.estimator.issue_event] = 3 * 64 * length / 128;
         current.nonbudget[base+1] = level_t'(2 * cluster + trial % 2);
         current.pstate[base+1] = '0;
+        current.pstate_target[base+1] = '0;
       end
       run_window(1'b1, -1);
       checked++;
@@ -1542,6 +1550,112 @@ module tb_hrt_activity_estimator;
            ));
   endtask
 
+  // DEMAND AT THE FIRMWARE P-STATE
+  // Each cluster runs core 0 filled at level 4 and core 1 under at half the
+  // slots of level 0, both at present P-state p with PSTATE_TARGET pf. A reset
+  // and a window with no available slots, which is held, keep their rates at
+  // 128.0, so core 0 keeps the full rate and its slot reach at non-budget
+  // level 4 is the lower one at every pf.
+  // Core 1 at non-budget level 10 takes the slot reach when 3 (8 - pf) is
+  // below 4 (8 - p), so at p itself but not at pf = 0 or 3 from p = 5.
+  task automatic run_firmware_pstate();
+    int pstates [NUM_CLUSTERS];
+    int targets [NUM_CLUSTERS];
+    int length;
+    int checked;
+    pstates = '{5, 5, 5, 5, 2, 7, 3, 0};
+    targets = '{0, 3, 0, 3, 6, 7, 3, 0};
+    checked = 0;
+    length  = 1024;
+    apply_reset();
+    begin_directed(length);
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      current.slots[4*cluster]   = '0;
+      current.slots[4*cluster+1] = '0;
+    end
+    run_window(1'b0, -1);
+    next_window();
+    for (int e = 0; e < NUM_EVENTS; e++) current.coeffs.est_weight[e] = '0;
+    current.coeffs.est_bias = 24'(rnd_range(2 * 4096, 4 * 4096));
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      int base;
+      int steps;
+      base  = 4 * cluster;
+      steps = 8 - pstates[cluster];
+      for (int core = base; core < base + 2; core++) begin
+        current.pstate[core] = pstate_t'(pstates[cluster]);
+        current.pstate_target[core] = pstate_t'(targets[cluster]);
+      end
+      current.nonbudget[base] = level_t'(4);
+      current.slots[base] = avail_t'(length * 12 * steps);
+      current.target[base][cfg.estimator.issue_event] = 3 * length * 12 * steps / 128;
+      current.nonbudget[base+1] = level_t'(10);
+      current.slots[base+1] = avail_t'(length * 16 * steps);
+      current.target[base+1][cfg.estimator.issue_event] = 3 * length * 16 * steps / 256;
+    end
+    run_window(1'b1, -1);
+    next_window();
+    run_window(1'b1, -1);
+
+    // The demand rule at pf from the reported figures, and the path taken
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      for (int core = 4 * cluster; core < 4 * cluster + 2; core++) begin
+        longint unsigned headroom;
+        longint unsigned reach_full;
+        longint unsigned reach_target;
+        longint unsigned reach_present;
+        longint unsigned expect_demand;
+        longint unsigned present_demand;
+        bit              slot_expected;
+        headroom = 16 - longint'(previous.nonbudget[core]);
+        reach_full = longint'(est[core].dyn_full) * longint'(est[core].rate);
+        reach_target = longint'(est[core].dyn_slot) * 256 * headroom * (8 - targets[cluster]);
+        reach_present = longint'(est[core].dyn_slot) * 256 * headroom * (8 - pstates[cluster]);
+        expect_demand = longint'(est[core].leak)
+                        + (((reach_target < reach_full) ? reach_target : reach_full) + (1 << 18))
+                        / (1 << 19);
+        present_demand = longint'(est[core].leak)
+                         + (((reach_present < reach_full) ? reach_present : reach_full) + (1 << 18))
+                         / (1 << 19);
+        slot_expected = (core == 4 * cluster) || (3 * (8 - targets[cluster]) < 4 * (8 - pstates[cluster]));
+        checked++;
+        if (longint'(est[core].demand) != expect_demand) begin
+          error($sformatf(
+                "core %0d p %0d pf %0d demand %0d, expected %0d (%0d at p)",
+                core,
+                pstates[cluster],
+                targets[cluster],
+                est[core].demand,
+                expect_demand,
+                present_demand
+                ));
+        end
+        if ((reach_target < reach_full) != slot_expected) begin
+          error($sformatf(
+                "core %0d p %0d pf %0d took the %s reach",
+                core,
+                pstates[cluster],
+                targets[cluster],
+                (reach_target < reach_full) ? "slot" : "full"
+                ));
+        end
+        if (targets[cluster] != pstates[cluster] && expect_demand == present_demand) begin
+          error($sformatf(
+                "core %0d does not tell pf %0d from p %0d", core, targets[cluster], pstates[cluster]
+                ));
+        end
+      end
+    end
+    fixed_length = 0;
+    report("firmware_pstate", $sformatf(
+           "cores=%0d demand_rel=%.5f slot_path=%0d full_path=%0d",
+           checked,
+           max_demand_ratio,
+           slot_path_seen,
+           full_path_seen
+           ));
+  endtask
+
   // TEST CASES
   initial begin
     int seed;
@@ -1564,6 +1678,7 @@ module tb_hrt_activity_estimator;
     avail = '0;
     nonbudget = '0;
     pstate = '0;
+    pstate_target = '0;
     rail_voltage = '0;
     hotspot_temp = '0;
     slow_level = '0;
@@ -1680,10 +1795,12 @@ module tb_hrt_activity_estimator;
     report("demand_levels", detail);
 
     // Fill bands at their thresholds, the filled rule and run count across
-    // windows, and the per-slot figure at full and nearly empty counts
+    // windows, the per-slot figure at full and nearly empty counts, and the
+    // demand at the firmware P-state
     run_band_edges();
     run_fill_rule();
     run_slot_figure();
+    run_firmware_pstate();
 
     // Counter at its largest count at a boundary
     begin
@@ -1783,9 +1900,10 @@ module tb_hrt_activity_estimator;
         int cycles;
         win = previous.coeffs;
         for (int core = 0; core < NUM_CORES; core++) begin
-          avail[core]     = previous.slots[core];
-          nonbudget[core] = previous.nonbudget[core];
-          pstate[core]    = previous.pstate[core];
+          avail[core]         = previous.slots[core];
+          nonbudget[core]     = previous.nonbudget[core];
+          pstate[core]        = previous.pstate[core];
+          pstate_target[core] = previous.pstate_target[core];
         end
         core_rate_limit = 4'(previous.rate_limit);
         for (int rail = 0; rail < NUM_RAILS; rail++) begin
