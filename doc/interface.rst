@@ -845,41 +845,73 @@ Levels and power
 
 Every place in the design that turns a level into power or power into a
 level is listed below, together with the places that work on levels in slots
-only, which need no change for the demand rate.
+only, which need no change for the demand rate. Only the demand cap counts
+slots at the firmware P-state. The other conversions work on levels the core
+runs at, so they use the P-state it runs at.
 
-=================================  ==============================  ============================================
-Conversion                         Block                           Demand rate
-=================================  ==============================  ============================================
-Budget level                       ``hrt_actuator_search``         Follows the rule (stage X above), with f and
-                                                                   q chosen by the core's band
-Guard level                        ``hrt_actuator_search``         Follows the rule with the same f and q,
-                                                                   without the m term
-Demand cap by the non-budget       ``hrt_activity_estimator``,     Follows the rule (stage E)
-level                              ``hrt_estimator_post``
-Shared-resource limit g - 1 of     ``hrt_actuator_levels``         Follows through the guard level, so the RTL
-``nonbudget_level_o``                                              is unchanged
-Keep level                         ``keep_level`` in ``hrt_pkg``,  Follows through the guard level, so the RTL
-                                   rail guard, thermal levels      is unchanged
-First-stage raise of the rail      ``hrt_rail_guard``              Takes a core raised to its keep level as
-trip                                                               removing its live excess. With the rule the
-                                                                   candidate power at the keep level is within
-                                                                   one level step of the guaranteed portion
-                                                                   whenever the guard level fits, so the RTL is
-                                                                   unchanged
-Hotspot steps                      ``hrt_thermal_levels``          None needed. The loop output is a level
-                                                                   headroom on temperature, never a power, but
-                                                                   a level in the flat part of a core's
-                                                                   candidate power cools nothing and the loop
-                                                                   integrates through it
-P-state high and relief windows    ``hrt_actuator_pstate``         None needed. Both compare the slots of the
-                                                                   target level at two P-states
-Compensating level, grant floor    ``hrt_actuator_levels``         None needed. Both convert slots between
-                                                                   P-states
-Reclaim, slack, grants and clamp   ``hrt_ramp_limiter``            None needed. Usage, caps and grants are all
-                                                                   in slots
-Throttled-cycle and energy         ``hrt_monitor``                 None needed. Energy is charged from the
-counters                                                           estimate, throttle cycles from the level
-=================================  ==============================  ============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 26 32
+
+   * - Conversion
+     - Block
+     - P-state
+     - Demand rate
+   * - Budget level
+     - ``hrt_actuator_search``
+     - Present, because the budget becomes the level the core runs at
+     - Follows the rule (stage X above), with f and q chosen by the core's
+       band
+   * - Guard level
+     - ``hrt_actuator_search``
+     - Present, so that the keep level holds the guaranteed portion in drawn
+       power
+     - Follows the rule with the same f and q, without the m term
+   * - Demand cap by the non-budget level
+     - ``hrt_activity_estimator``, ``hrt_estimator_post``
+     - Firmware pf, so that a step of the policy moves no share (see Demand
+       rate under stage E)
+     - Follows the rule (stage E)
+   * - Shared-resource limit g - 1 of ``nonbudget_level_o``
+     - ``hrt_actuator_levels``
+     - Present, through the guard level. A step down can only lower g, so it
+       never lowers the demand cap
+     - Follows through the guard level, so the RTL is unchanged
+   * - Keep level
+     - ``keep_level`` in ``hrt_pkg``, rail guard, thermal levels
+     - Present, through the guard level
+     - Follows through the guard level, so the RTL is unchanged
+   * - First-stage raise of the rail trip
+     - ``hrt_rail_guard``
+     - Present, because it forecasts the live draw that the raise removes
+     - Takes a core raised to its keep level as removing its live excess.
+       With the rule the candidate power at the keep level is within one
+       level step of the guaranteed portion whenever the guard level fits, so
+       the RTL is unchanged
+   * - Hotspot steps
+     - ``hrt_thermal_levels``
+     - None, levels only
+     - None needed. The loop output is a level headroom on temperature, never
+       a power, but a level in the flat part of a core's candidate power cools
+       nothing and the loop integrates through it
+   * - P-state high and relief windows
+     - ``hrt_actuator_pstate``
+     - Present and one faster, which define the policy
+     - None needed. Both compare the slots of the target level at two
+       P-states
+   * - Compensating level, grant floor
+     - ``hrt_actuator_levels``
+     - Slot P-state and the P-state stage X read, slots only
+     - None needed. Both convert slots between P-states
+   * - Reclaim, slack, grants and clamp
+     - ``hrt_ramp_limiter``
+     - Present, slots only
+     - None needed. Usage, caps and grants are all in slots
+   * - Throttled-cycle and energy counters
+     - ``hrt_monitor``
+     - None
+     - None needed. Energy is charged from the estimate, throttle cycles from
+       the level
 
 Available slots
 ^^^^^^^^^^^^^^^
@@ -1424,6 +1456,10 @@ Ports
    * - ``pstate_i``
      - in
      - the actuator's ``pstate_current_o``, sampled at start
+   * - ``pstate_target_i``
+     - in
+     - ``cfg.actuator.pstate_target`` (``PSTATE_TARGET``), sampled at start for
+       the demand
    * - ``slow_level_i``
      - in
      - the actuator's ``slow_level_o``, sampled in the boundary cycle
@@ -2147,6 +2183,11 @@ measured against a plant with a known gain and offset.
    * - ``demand_levels``
      - all 256 pairs of non-budget level and cap level, demand within 1%
      - largest relative error 0.32%
+   * - ``firmware_pstate``
+     - a filled and an under core at present P-state 5 with ``PSTATE_TARGET``
+       0 and 3, and at other pairs, demand exact against the rule at pf from
+       the reported figures, and different from the demand at p
+     - 16 cores pass (``make unit-estimator``)
    * - ``counter_limit_boundary``
      - a window of 65,535 cycles at 3 counts a cycle, with 3 more in the t0 cycle
      - issued 196,605
