@@ -68,7 +68,8 @@ Estimator (E)
   ``est_o`` holds, per core: ``estimate`` (raw estimate, dynamic plus leakage),
   ``leak`` and ``dyn_full`` (calibrated with the rail gain and offset from the
   previous calibration), ``demand`` (calibrated demand at the demand rate,
-  capped by ``nonbudget_level_i`` at ``pstate_i``, both sampled at start),
+  capped by ``nonbudget_level_i`` at ``pstate_target_i``, the firmware
+  P-state, both sampled at start),
   ``issued`` (captured issue-event count), ``cap_limited`` and ``rate`` (the
   demand rate, which is also the remembered rate of the next window). ``issue_live_o`` is the running issue count of the
   present window. ``activity_o`` is the per-cycle blame activity, the sum over
