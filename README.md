@@ -53,8 +53,8 @@ of the plan in `doc/design_review.rst`. The C register header is
   filled) over the unstretched available slots, a remembered demand rate that
   an under window rewrites and a filled window steps with the ramp, a
   per-slot dynamic figure from a second divider lane per cluster, and a
-  demand that counts the slots the non-budget levels leave at the present
-  P-state, in 87 cycles.
+  demand that counts the slots the non-budget levels leave at the firmware
+  P-state (`PSTATE_TARGET`), in 87 cycles.
 - Calibration of a gain and an offset per rail against regulator energy, with
   bounded steps, learning the gain from two load levels and skipping the
   windows after a load change (`CAL_SETTLE`).
