@@ -1554,8 +1554,13 @@ allocator       Shares against a real-arithmetic weighted max-min, scaled minimu
 ramp            Decreases, reclaim, round-robin grants, allowance, withheld flag,
                 rotation of pass 2 and the trim, boundary clamp after a short idle,
                 grants in slots at the P-state of the delivery cycle, blame and
-                penalties, a burst of charges across a cut, the drain pause at t0
-monitor         Set-wins W1C, log push and pop, overflow, counter read latching
+                penalties, a burst of charges across a cut, the hold of the charge
+                counts at t0, 256 droops at 16 a cycle, 32 droops a cycle around t0,
+                and every partition cut in one cycle
+monitor         Set-wins W1C, log push and pop, overflow, counter read latching,
+                every drop of one cycle counted (empty and full log), partition
+                stretch counts across the read slot, droop charge counts of several
+                partitions in one cycle up to 96
 sequencer       Every output compared each cycle with a cycle model: boundaries and
                 ``pre_t0`` under changing intervals, stage E ends in either order,
                 stray dones, a timeout in each stage, the 511 saturation, boundary
@@ -2337,6 +2342,8 @@ Not yet covered
   configuration can raise, and ``EV_LIMIT_BINDING``, ``EV_HOTSPOT_LIMIT``
   and ``EV_PSTATE_TIMEOUT`` in the log test.
 - An event dropped because its source fires again while its pending bit is
-  set. The arbiter's order is not given, so the test cannot place it.
+  set, at the top level. The arbiter's order is not given, so a top-level
+  test counts such drops only in total (``dir_mon_log_drops``), and the
+  monitor unit bench places them against a model of the arbiter.
 - A log pop and a log write in one cycle.
 - Emergency and critical readings inside each stage window.
