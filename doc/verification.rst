@@ -330,8 +330,10 @@ it with what it drives and sees at the ports.
 - Interrupts. Status and enable as firmware sees them. A set wins over a W1C
   of the same bit in one cycle, ``LOG_NONEMPTY`` follows the log and ignores
   W1C, and ``irq_o`` is the OR of status and enable.
-- Event log. A 128-entry queue that drops and counts a write to a full log.
-  An event carries the cycle its source fired, and its entry must be
+- Event log. A 128-entry queue. Every event that fires is either written or
+  dropped, and each drop is counted on its own, whether the log was full at
+  the write or the source fired again while its pending bit was set. The
+  count saturates at 0xFFFF. An event carries the cycle its source fired, and its entry must be
   written at least one cycle later and at most 173 cycles after it (the
   171-cycle arbitration wait, the pick and the write).
 - Wait states. The largest number of wait states of every APB access, from
@@ -350,11 +352,14 @@ fails the test at once with the address, the setup cycle and the wait states.
 The monitor tests and ``dir_irq_log`` set it, and the other tests leave it
 clear.
 
-The walk moves each cycle counter at its read slot, boundary + 82 + 2i for
-counter i when no counter read is served during it. The tests bracket the
-boundary with back-to-back reads of ``INTERVAL_COUNT``, so a counter passes
-when it equals the testbench count at some cycle within 6 cycles of its
-slot.
+The walk moves each cycle counter at its read slot, boundary + 90 + 2i for
+counter i when no counter read is served during it, and an event in the slot
+cycle counts toward the next walk. A counter read after the walk must
+therefore equal the testbench count up to the cycle before its slot,
+exactly. The boundary is known to the cycle. With the reset interval it is a
+multiple of 512, and after a commit it is the one multiple of 512 between
+the last poll of ``COMMIT_STATUS`` that showed the commit pending and the
+cycle before the first that showed it applied.
 
 These stay with directed checks in the tests rather than the model:
 
@@ -1352,130 +1357,148 @@ Directed tests
 
 The directed tests share the testbench and drive the ports cycle by cycle.
 
-=====================  ============================================================================
-Test                   What it checks
-=====================  ============================================================================
-dir_reset_values       Fail-safe outputs and a silent port in reset, every register's reset value,
-                       no level below 15 before the first grants, the 255-cycle reset hold
-dir_reg_rw             Every shadow register with ones, zeros, random data and byte strobes
-dir_pslverr            Unmapped, read-only, pending-commit and locked writes, the write-only
-                       ``COMMIT``, lock bits set-only and cleared by reset
-dir_commit             Boundaries and ``INTERVAL_COUNT`` to the cycle, commit check timing, every
-                       rejection code and their order
-dir_stretch_latency    Stretch in t+2 and siblings in t+3, hold and hysteresis, thresholds changed
-                       at a boundary with codes placed cycle by cycle around it
-dir_emergency_windows  An emergency pulse in every stage window and around the boundary, every
-                       core at the emergency level, releases only through grants, issue-rate
-                       invariant, every core back at its target by the release bound
-dir_watchdog           Every watchdog limit at its worst case under a heavy load, no abort
-dir_reset_mid_traffic  Reset during APB traffic and a held droop, once with ``rst_ni`` falling in
-                       the low clock phase and once in the high phase, fail-safe outputs from
-                       1 ps after the fall, an access and a droop in the first cycle after
-                       release, the droop's stretch held for the hold after its last low code
-dir_reset_stages       Reset in the middle of each stage window E to R and in the idle tail,
-                       and in the setup and access phases of a read and a write. Fail-safe
-                       outputs sampled 1 ps and 200 ps after ``rst_ni`` falls and off every clock edge
-                       until the internal reset is released, a read held in reset never
-                       answered, the cut transfer never completed. An access set up in cycle 0
-                       with its data and wait states, and a code below threshold 2 in cycle 0:
-                       own stretch first low in cycle 257, siblings in 258, other cores in 255
-dir_commit_random      200 random shadow sets on a fixed seed (``$urandom``), each committed and
-                       compared with the commit model, with fields on and next to the edge of
-                       every rule and ``CAP_TOL_SHIFT`` drawn with the step. One draw in ten
-                       puts a rail limit on, or one code below, the guaranteed power of its
-                       rail. Fails when any verdict (accept and codes 1 to 11) is never reached
-dir_commit_deferral    A commit written at every offset from 0 to 56 cycles before a boundary,
-                       accepted and rejected. Against the model: ``COMMIT_STATUS`` read at up to
-                       nine cycles around the check's end and the boundary, ``irq_o`` from
-                       ``COMMIT_APPLIED`` in T + 3 or ``COMMIT_REJECT`` in R + 2, a ``DROOP_TH2``
-                       raised by one seen as the stretch of core 5 two cycles after the
-                       applying boundary and not before, and the committed interval in the
-                       boundary timing
-dir_step_bound         ``RAMP_STEP`` committed at the code-8 bound and one under it, for every
-                       ``CAP_TOL_SHIFT`` from 0 to 7 and a spread of headrooms, with the verdict
-                       and ``COMMIT_STATUS`` of each. Commits that write ``CAP_TOL_SHIFT``
-                       alone under steps of 128 and 96, which are legal at some tolerances
-                       and not at others, and the order of code 8 after code 5 and before
-                       code 9
-dir_irq_log            Interrupt enable, W1C status, ``irq_o``, a set and a clear in one cycle
-dir_mon_energy         Eight partitions of four cores over six 2,048-cycle windows of random
-                       workloads, every energy counter against the model after each walk, core 5
-                       moved to another partition and charged to its old one for its last window
-dir_mon_residency      Throttle and stretch cycles of every core against the testbench's counts,
-                       droops and stretched cycles per partition with one partition per rail,
-                       under single and simultaneous droops, an emergency and a shallow droop
-dir_mon_log            Droop, reject, emergency, two-rail droop, applied commit, sensor fault and
-                       clear, dropout and restore logged in order with timestamps, then 160
-                       entries into the 128-entry log, the dropped count and ``LOG_OVERFLOW``
-dir_mon_irq            Every interrupt source the ports can reach set with the enable clear,
-                       enabled, stopped and cleared, ``irq_o`` to the cycle, a set and a W1C in
-                       one cycle for ``COMMIT_REJECT`` and ``RAIL_TRIP``. The quiet check before
-                       each source drains the log after stage L and its ``EV_LIMIT_BINDING``
-                       entry can be written, and ends before the next stage L, because the rail
-                       sum binds from the first stage L at the rail reset values
-dir_mon_read_walk      Counter and log reads through four walks with wait states against the
-                       bound, both halves of every read from one value, a counter read in the
-                       clearing walk
-dir_mon_errors         Unmapped offsets of the monitor range, read and written, and writes to
-                       its read-only registers: ``pslverr`` with exactly two wait states, and
-                       the enable, status, log head, timestamp and a counter unchanged
-dir_leak_voltage       A new sag of 10 to 40 mV on every regulator sample and a 575-cycle
-                       interval that moves each rail's sample phase against the boundary.
-                       ``CORE_ESTIMATE`` of a voltage-only leakage table against the model with
-                       the last sample up to T - 1, within 2 LSB, until every rail has had a
-                       sample in T - 1 and one in T
+======================  ============================================================================
+Test                    What it checks
+======================  ============================================================================
+dir_reset_values        Fail-safe outputs and a silent port in reset, every register's reset value,
+                        no level below 15 before the first grants, the 255-cycle reset hold
+dir_reg_rw              Every shadow register with ones, zeros, random data and byte strobes
+dir_pslverr             Unmapped, read-only, pending-commit and locked writes, the write-only
+                        ``COMMIT``, lock bits set-only and cleared by reset
+dir_commit              Boundaries and ``INTERVAL_COUNT`` to the cycle, commit check timing, every
+                        rejection code and their order
+dir_stretch_latency     Stretch in t+2 and siblings in t+3, hold and hysteresis, thresholds changed
+                        at a boundary with codes placed cycle by cycle around it
+dir_emergency_windows   An emergency pulse in every stage window and around the boundary, every
+                        core at the emergency level, releases only through grants, issue-rate
+                        invariant, every core back at its target by the release bound
+dir_watchdog            Every watchdog limit at its worst case under a heavy load, no abort
+dir_reset_mid_traffic   Reset during APB traffic and a held droop, once with ``rst_ni`` falling in
+                        the low clock phase and once in the high phase, fail-safe outputs from
+                        1 ps after the fall, an access and a droop in the first cycle after
+                        release, the droop's stretch held for the hold after its last low code
+dir_reset_stages        Reset in the middle of each stage window E to R and in the idle tail,
+                        and in the setup and access phases of a read and a write. Fail-safe
+                        outputs sampled 1 ps and 200 ps after ``rst_ni`` falls and off every clock edge
+                        until the internal reset is released, a read held in reset never
+                        answered, the cut transfer never completed. An access set up in cycle 0
+                        with its data and wait states, and a code below threshold 2 in cycle 0:
+                        own stretch first low in cycle 257, siblings in 258, other cores in 255
+dir_commit_random       200 random shadow sets on a fixed seed (``$urandom``), each committed and
+                        compared with the commit model, with fields on and next to the edge of
+                        every rule and ``CAP_TOL_SHIFT`` drawn with the step. One draw in ten
+                        puts a rail limit on, or one code below, the guaranteed power of its
+                        rail. Fails when any verdict (accept and codes 1 to 11) is never reached
+dir_commit_deferral     A commit written at every offset from 0 to 56 cycles before a boundary,
+                        accepted and rejected. Against the model: ``COMMIT_STATUS`` read at up to
+                        nine cycles around the check's end and the boundary, ``irq_o`` from
+                        ``COMMIT_APPLIED`` in T + 3 or ``COMMIT_REJECT`` in R + 2, a ``DROOP_TH2``
+                        raised by one seen as the stretch of core 5 two cycles after the
+                        applying boundary and not before, and the committed interval in the
+                        boundary timing
+dir_step_bound          ``RAMP_STEP`` committed at the code-8 bound and one under it, for every
+                        ``CAP_TOL_SHIFT`` from 0 to 7 and a spread of headrooms, with the verdict
+                        and ``COMMIT_STATUS`` of each. Commits that write ``CAP_TOL_SHIFT``
+                        alone under steps of 128 and 96, which are legal at some tolerances
+                        and not at others, and the order of code 8 after code 5 and before
+                        code 9
+dir_irq_log             Interrupt enable, W1C status, ``irq_o``, a set and a clear in one cycle
+dir_mon_energy          Eight partitions of four cores over six 2,048-cycle windows of random
+                        workloads, every energy counter against the model after each walk, core 5
+                        moved to another partition and charged to its old one for its last window
+dir_mon_residency       Throttle and stretch cycles of every core against the testbench's counts,
+                        droops and stretched cycles per partition with one partition per rail,
+                        under single and simultaneous droops, an emergency and a shallow droop
+dir_mon_log             Droop, reject, emergency, two-rail droop, applied commit, sensor fault and
+                        clear, dropout and restore logged in order with timestamps, then 160
+                        entries into the 128-entry log, the dropped count and ``LOG_OVERFLOW``
+dir_mon_irq             Every interrupt source the ports can reach set with the enable clear,
+                        enabled, stopped and cleared, ``irq_o`` to the cycle, a set and a W1C in
+                        one cycle for ``COMMIT_REJECT`` and ``RAIL_TRIP``. The quiet check before
+                        each source drains the log after stage L and its ``EV_LIMIT_BINDING``
+                        entry can be written, and ends before the next stage L, because the rail
+                        sum binds from the first stage L at the rail reset values
+dir_mon_read_walk       Counter and log reads through four walks with wait states against the
+                        bound, both halves of every read from one value, a counter read in the
+                        clearing walk
+dir_mon_log_drops       Droops of cores 0, 4, 8 and 12 in every other cycle for six rounds from
+                        cycle 300 into the empty log. The entries written and the dropped count
+                        must add up to the events that fired, with the droops counted at the
+                        ports and the one penalty the first round starts. Then droops of 3 and
+                        of 8 cores, six rounds each, into a full log, where the dropped count
+                        must rise by every event. ``LOG_OVERFLOW`` is checked in each part
+dir_mon_stretch_part    Core 0 held at code 40 from cycle 1000, so cores 0 to 3 stretch in
+                        every cycle, all charged to partition 0. Counters 72 to 75 and 112
+                        after three walks, each equal to the stretched cycles at the ports up
+                        to the cycle before its read slot, and counter 112 gaining between
+                        walks exactly what counters 72 to 75 gain together
+dir_droop_charge_burst  Every core alternating between codes 10 and 200 for 8 cycles (128
+                        droop events) from cycle 600 and, two intervals later, for 16 cycles
+                        (256), with ``BLAME_COUNT`` at 15 and a blame window and cut of one
+                        interval. After each burst the ``DROOP_PENALTY`` status bit and the
+                        penalized bit of partition 0 in ``FLAGS``, and after its walk counter
+                        104 against the charges at the ports. Between the bursts, 14 droops
+                        of core 0 start no cut and a 15th starts one
+dir_mon_errors          Unmapped offsets of the monitor range, read and written, and writes to
+                        its read-only registers: ``pslverr`` with exactly two wait states, and
+                        the enable, status, log head, timestamp and a counter unchanged
+dir_leak_voltage        A new sag of 10 to 40 mV on every regulator sample and a 575-cycle
+                        interval that moves each rail's sample phase against the boundary.
+                        ``CORE_ESTIMATE`` of a voltage-only leakage table against the model with
+                        the last sample up to T - 1, within 2 LSB, until every rail has had a
+                        sample in T - 1 and one in T
 
-dir_droop_model        Codes that reach every rule of the droop model on the plant's noisy codes:
-                       each threshold with its hysteresis, the filter, holds ending before and
-                       after the code recovers, propagation from each position, a droop longer
-                       than the hold, a sensor dead from reset, out of range low and high, a
-                       stuck sensor on an idle cluster, fault clearing, new thresholds and hold
-                       committed during a hold with codes around the boundary, and a reset in a
-                       droop. It fails when a rule of the model is never reached, and checks the
-                       ``CORE_LEVEL`` fault bits and the sticky ``SENSOR_FAULT`` bit
-dir_gate_smoke         The test that ``make gate-sim`` runs on the netlist, short enough for it: a
-                       droop released after the reset hold of 255, a commit of a hold of 8, one
-                       boundary with ``INTERVAL_COUNT`` moving and every ``STAGE_CYCLES`` figure
-                       above 0 and within its worst case, every ``CORE_LEVEL`` target at the
-                       stage X model's level 0 for a dynamic figure of 0 with no P-state request,
-                       and a droop released after the committed hold. It reads only ports and
-                       registers
-dir_rail_trip_stages   A rail trip in each stage window E to R and in the idle tail after R. One
-                       rail at a time runs one guard frame of the power-virus mix at a constant
-                       issue rate, and a 517-cycle interval moves the boundary against the
-                       32-cycle frame. Windows come from the sequencer timing and the
-                       ``STAGE_CYCLES`` of the sequence before, and the stage a trip fell in from
-                       those of its own sequence. Checked against the specification: the trip in
-                       phase 0 of the planned frame, the flagged core with the largest budget at
-                       its keep level one cycle later, the ``RAIL_TRIP`` status bit and one
-                       log entry within the arbitration wait, no abort or guard break, stage
-                       figures within their worst cases, and no rail over its limit for more
-                       than 2 consecutive samples. Fails when a window is not reached in 60
-                       intervals
-dir_rail_trip_order    One trip on each rail in each of two rounds, from one guard frame in which
-                       three cores of the rail switch to the virus mix scaled by 3.0, 1.5 and
-                       1.0 at the light issue rate of 0.8, with a lighter core below the
-                       heaviest, against a 32 A limit. No partition has a minimum, so the live
-                       excess is the live current. The testbench forms each core's frame load
-                       from the events at the ports for a port-to-activity latency of 1, 2 and
-                       3 cycles, and an order counts as known only where all three agree.
-                       Checked: the heaviest core ahead of every other at all three latencies,
-                       at least one throttle raised in the cycle after phase 0 of the planned
-                       frame, every raised core at its keep level, no core left down that is
-                       surely ahead of a raised one, one EV_RAIL_TRIP entry within the
-                       arbitration wait and no guard break
-dir_rail_trip_voltage  Core 0 (virus) and core 1 (vector) of rail 0 issue 3 a cycle, both
-                       flagged. Core 0's partition minimum is the difference of their plant
-                       currents times 1.0 V, core 1 has none, and cores 2 to 7 are not flagged
-                       (minimum above demand). The limit is set 5 A over the highest forecast of
-                       the steady load, and three of cores 2 to 7 run one frame of the virus
-                       mix. Up to three trips at ``RAIL_NOMINAL_VOLTAGE`` of 0.55 V, where core
-                       1 leads by live excess, then a commit of 1.9 V and up to three trips
-                       where core 0 leads. A trip counts when both cores were at level 0, a
-                       core rose and the testbench order is known at every latency. Checked:
-                       the leading core raised, one EV_RAIL_TRIP entry, no guard break, and at
-                       each voltage at least one trip that raised the leading core alone
-=====================  ============================================================================
+dir_droop_model         Codes that reach every rule of the droop model on the plant's noisy codes:
+                        each threshold with its hysteresis, the filter, holds ending before and
+                        after the code recovers, propagation from each position, a droop longer
+                        than the hold, a sensor dead from reset, out of range low and high, a
+                        stuck sensor on an idle cluster, fault clearing, new thresholds and hold
+                        committed during a hold with codes around the boundary, and a reset in a
+                        droop. It fails when a rule of the model is never reached, and checks the
+                        ``CORE_LEVEL`` fault bits and the sticky ``SENSOR_FAULT`` bit
+dir_gate_smoke          The test that ``make gate-sim`` runs on the netlist, short enough for it: a
+                        droop released after the reset hold of 255, a commit of a hold of 8, one
+                        boundary with ``INTERVAL_COUNT`` moving and every ``STAGE_CYCLES`` figure
+                        above 0 and within its worst case, every ``CORE_LEVEL`` target at the
+                        stage X model's level 0 for a dynamic figure of 0 with no P-state request,
+                        and a droop released after the committed hold. It reads only ports and
+                        registers
+dir_rail_trip_stages    A rail trip in each stage window E to R and in the idle tail after R. One
+                        rail at a time runs one guard frame of the power-virus mix at a constant
+                        issue rate, and a 517-cycle interval moves the boundary against the
+                        32-cycle frame. Windows come from the sequencer timing and the
+                        ``STAGE_CYCLES`` of the sequence before, and the stage a trip fell in from
+                        those of its own sequence. Checked against the specification: the trip in
+                        phase 0 of the planned frame, the flagged core with the largest budget at
+                        its keep level one cycle later, the ``RAIL_TRIP`` status bit and one
+                        log entry within the arbitration wait, no abort or guard break, stage
+                        figures within their worst cases, and no rail over its limit for more
+                        than 2 consecutive samples. Fails when a window is not reached in 60
+                        intervals
+dir_rail_trip_order     One trip on each rail in each of two rounds, from one guard frame in which
+                        three cores of the rail switch to the virus mix scaled by 3.0, 1.5 and
+                        1.0 at the light issue rate of 0.8, with a lighter core below the
+                        heaviest, against a 32 A limit. No partition has a minimum, so the live
+                        excess is the live current. The testbench forms each core's frame load
+                        from the events at the ports for a port-to-activity latency of 1, 2 and
+                        3 cycles, and an order counts as known only where all three agree.
+                        Checked: the heaviest core ahead of every other at all three latencies,
+                        at least one throttle raised in the cycle after phase 0 of the planned
+                        frame, every raised core at its keep level, no core left down that is
+                        surely ahead of a raised one, one EV_RAIL_TRIP entry within the
+                        arbitration wait and no guard break
+dir_rail_trip_voltage   Core 0 (virus) and core 1 (vector) of rail 0 issue 3 a cycle, both
+                        flagged. Core 0's partition minimum is the difference of their plant
+                        currents times 1.0 V, core 1 has none, and cores 2 to 7 are not flagged
+                        (minimum above demand). The limit is set 5 A over the highest forecast of
+                        the steady load, and three of cores 2 to 7 run one frame of the virus
+                        mix. Up to three trips at ``RAIL_NOMINAL_VOLTAGE`` of 0.55 V, where core
+                        1 leads by live excess, then a commit of 1.9 V and up to three trips
+                        where core 0 leads. A trip counts when both cores were at level 0, a
+                        core rose and the testbench order is known at every latency. Checked:
+                        the leading core raised, one EV_RAIL_TRIP entry, no guard break, and at
+                        each voltage at least one trip that raised the leading core alone
+======================  ============================================================================
 
 ``dir_rail_trip_order`` fails for a guard that ranks its candidates by index
 or by budget instead of live excess, because in the first round core 6 of the

@@ -139,19 +139,37 @@
   endfunction
 
   // Expected log contents. Entries are pushed as the events are written and
-  // popped from the head. A write to a full log is dropped and counted.
+  // popped from the head. Every event that fires is either written or
+  // dropped, and a drop is counted whether the log was full at the write or
+  // the source fired again while its pending bit was set. Drops of one cycle
+  // are counted one by one.
   class ref_mon_log;
     ref_log_entry_t entries[$];
+    int unsigned    fired = 0;
     int unsigned    dropped = 0;
     bit             overflow = 1'b0;
 
     function void write(input ref_log_entry_t entry);
+      fired++;
       if (entries.size() >= LOG_DEPTH) begin
-        if (dropped < 16'hFFFF) dropped++;
-        overflow = 1'b1;
+        count_drops(1);
         return;
       end
       entries.push_back(entry);
+    endfunction
+
+    // Events of sources whose pending bits were still set
+    function void drop_pending(input int unsigned count);
+      fired += count;
+      count_drops(count);
+    endfunction
+
+    function void count_drops(input int unsigned count);
+      longint unsigned total;
+      if (count == 0) return;
+      total = longint'(dropped) + longint'(count);
+      dropped = (total > 16'hFFFF) ? 16'hFFFF : int'(total);
+      overflow = 1'b1;
     endfunction
 
     function bit pop(output ref_log_entry_t entry);

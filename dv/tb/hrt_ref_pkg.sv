@@ -92,6 +92,10 @@ package hrt_ref_pkg;
   localparam logic [15:0] REG_RAMP_HEADROOM = 16'h05A4;
   localparam logic [15:0] REG_CORE_RATE_LIMIT = 16'h05A8;
   localparam logic [15:0] REG_STAGGER = 16'h05AC;
+  localparam logic [15:0] REG_BLAME_COUNT = 16'h05B0;
+  localparam logic [15:0] REG_BLAME_INTERVALS = 16'h05B4;
+  localparam logic [15:0] REG_PENALTY_SHIFT = 16'h05B8;
+  localparam logic [15:0] REG_PENALTY_INTERVALS = 16'h05BC;
   localparam logic [15:0] REG_PSTATE_TARGET = 16'h05C0;
   localparam logic [15:0] REG_PSTATE_LEVEL = 16'h0640;
 

@@ -87,6 +87,9 @@ endfunction
 `include "test_dir_leak_voltage.svh"
 `include "test_dir_mon_errors.svh"
 `include "test_dir_step_bound.svh"
+`include "test_dir_mon_log_drops.svh"
+`include "test_dir_mon_stretch_part.svh"
+`include "test_dir_droop_charge_burst.svh"
 
 // TEST PROCESSES
 // Each test runs in its own process, started by the dispatcher, so Verilator
@@ -245,6 +248,24 @@ initial begin : dir_step_bound_process
   dir_finished = 1'b1;
 end
 
+initial begin : dir_mon_log_drops_process
+  wait (dir_selected == 61);
+  test_dir_mon_log_drops();
+  dir_finished = 1'b1;
+end
+
+initial begin : dir_mon_stretch_part_process
+  wait (dir_selected == 62);
+  test_dir_mon_stretch_part();
+  dir_finished = 1'b1;
+end
+
+initial begin : dir_droop_charge_burst_process
+  wait (dir_selected == 63);
+  test_dir_droop_charge_burst();
+  dir_finished = 1'b1;
+end
+
 task automatic run_directed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -273,6 +294,9 @@ task automatic run_directed_test(input string name, output bit found);
     "dir_mon_errors":        dir_selected = 41;
     "dir_commit_deferral":   dir_selected = 42;
     "dir_step_bound":        dir_selected = 60;
+    "dir_mon_log_drops":     dir_selected = 61;
+    "dir_mon_stretch_part":  dir_selected = 62;
+    "dir_droop_charge_burst": dir_selected = 63;
     default:                 found = 1'b0;
   endcase
   if (found) wait (dir_finished);

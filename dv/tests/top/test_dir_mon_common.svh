@@ -126,3 +126,27 @@ function automatic void mon_all_cores(ref int cores[$]);
   cores.delete();
   for (int c = 0; c < NUM_CORES; c++) cores.push_back(c);
 endfunction
+
+// Codes of a list of cores low in cycles first, first + 2, ... for a number
+// of rounds and high in the cycles between, so each core droops once a round
+task automatic mon_code_rounds(input int cores[$], input int code, input longint first,
+                               input int rounds);
+  mon_until(first - 1);
+  test_check(mon_cycle() == first - 1, $sformatf(
+             "code rounds due in cycle %0d, already at %0d", first, mon_cycle() + 1));
+  for (int step = 0; step < 2 * rounds; step++) begin
+    foreach (cores[index]) code_force[cores[index]] = (step % 2 == 0) ? code : DirCodeHigh;
+    @(negedge clk);
+  end
+endtask
+
+// Boundary at which a bracketed commit was applied. Applied shows from T + 1,
+// so T lies in [low - 1, high - 1], and with the reset interval it is a
+// multiple of INTERVAL_MIN.
+function automatic longint mon_commit_boundary(input longint low, input longint high);
+  longint boundary;
+  boundary = ((high - 1) / longint'(INTERVAL_MIN)) * longint'(INTERVAL_MIN);
+  test_check(boundary >= low - 1, $sformatf(
+             "no boundary between cycles %0d and %0d of the commit polls", low - 1, high - 1));
+  return boundary;
+endfunction

@@ -4,10 +4,8 @@
 // of rail r form partition 4 + r, so a droop goes to its rail's partition
 // whichever core leads the rail. The walk moves a counter into RAM in its
 // read slot, so the counter must equal the hook's count up to the cycle
-// before that slot. The boundary is only bracketed by polls, and a few
-// cycles of slack are allowed around the slot.
+// before that slot.
 localparam int unsigned MonResidencyInterval = 2048;
-localparam int MonSlotSlack = 6;
 localparam int MonRailPart = 4;
 
 function automatic longint mon_hook_count(input int unsigned index, input longint t);
@@ -25,22 +23,14 @@ task automatic mon_check_residency(input longint boundary, input string what);
   for (int unsigned index = CNT_LEVEL; index < NUM_COUNTERS; index++) begin
     longint unsigned value;
     longint slot;
-    bit matched;
-    longint nearest;
+    longint hook;
 
     mon_counter(index, value);
-    slot = boundary + longint'(ref_walk_slot(index)) - 1;
-    matched = 1'b0;
-    nearest = -1;
-    for (longint t = slot - MonSlotSlack; t <= slot + MonSlotSlack && !matched; t++) begin
-      longint hook;
-      hook = mon_hook_count(index, t);
-      if (nearest < 0) nearest = hook;
-      if (longint'(value) == hook) matched = 1'b1;
-    end
-    test_check(matched, $sformatf(
-               "%s: counter %0d reads %0d, testbench count %0d near its slot in cycle %0d",
-               what, index, value, nearest, slot));
+    slot = boundary + longint'(ref_walk_slot(index));
+    hook = mon_hook_count(index, slot - 1);
+    test_check(longint'(value) == hook, $sformatf(
+               "%s: counter %0d reads %0d, testbench count %0d before its slot in cycle %0d",
+               what, index, value, hook, slot));
   end
 endtask
 
@@ -64,7 +54,7 @@ task automatic test_dir_mon_residency();
   end
   dir_write(REG_PART_ENABLE, 32'hF0);
   mon_commit_bracket(low, high);
-  boundary = high - 1;
+  boundary = mon_commit_boundary(low, high);
   for (int c = 0; c < NUM_CORES; c++) mon_charge_part[c] = MonRailPart + c / CORES_PER_RAIL;
 
   // Every core droops once, so each has a blamed partition
