@@ -32,8 +32,9 @@
   localparam int unsigned REF_MON_ERROR_WAITS = 2;
 
   // The walk starts two cycles after stage C starts, and stage C starts one
-  // cycle after stage E ends, 86 cycles after its start in T + 1.
-  localparam int unsigned WALK_START = 1 + 86 + 1 + 2;
+  // cycle after stage E ends. Stage E starts in T + 1 and takes 87 cycles.
+  localparam int unsigned STAGE_E_CYCLES = 87;
+  localparam int unsigned WALK_START = 1 + STAGE_E_CYCLES + 1 + 2;
 
   function automatic logic [15:0] ref_counter_lo(input int unsigned index);
     return REG_COUNTER + 16'(8 * index);
@@ -44,9 +45,10 @@
   endfunction
 
   // Read slot of a counter in a walk with no APB counter read, in cycles
-  // after the boundary
-  function automatic int unsigned ref_walk_slot(input int unsigned index);
-    return WALK_START + 2 * index;
+  // after the boundary, from the STAGE_CYCLES figure of stage E
+  function automatic int unsigned ref_walk_slot(input int unsigned index,
+                                                input int unsigned stage_e = STAGE_E_CYCLES);
+    return 1 + stage_e + 1 + 2 + 2 * index;
   endfunction
 
   // APB WAIT STATES

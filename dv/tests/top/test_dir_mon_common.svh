@@ -150,3 +150,10 @@ function automatic longint mon_commit_boundary(input longint low, input longint 
              "no boundary between cycles %0d and %0d of the commit polls", low - 1, high - 1));
   return boundary;
 endfunction
+
+// Stage E cycles of the last sequence, which place the walk's read slots
+task automatic mon_stage_e(output int unsigned cycles);
+  logic [31:0] data;
+  dir_read(REG_STAGE_CYCLES, data);
+  cycles = data[WD_LIMIT_W-1:0];
+endtask

@@ -20,13 +20,15 @@ endfunction
 // Stretched cycles before a core's first droop go to partition 0, the
 // reset value of the blamed partition, and the hook charges them there.
 task automatic mon_check_residency(input longint boundary, input string what);
+  int unsigned stage_e;
+  mon_stage_e(stage_e);
   for (int unsigned index = CNT_LEVEL; index < NUM_COUNTERS; index++) begin
     longint unsigned value;
     longint slot;
     longint hook;
 
     mon_counter(index, value);
-    slot = boundary + longint'(ref_walk_slot(index));
+    slot = boundary + longint'(ref_walk_slot(index, stage_e));
     hook = mon_hook_count(index, slot - 1);
     test_check(longint'(value) == hook, $sformatf(
                "%s: counter %0d reads %0d, testbench count %0d before its slot in cycle %0d",
