@@ -30,6 +30,7 @@ task automatic mon_charge_burst(input longint boundary, input int cycles, input 
   bit penalized;
   longint unsigned value;
   longint slot;
+  int unsigned stage_e;
 
   mon_until(boundary + 20);
   mon_penalty_state(pulsed, penalized);
@@ -50,8 +51,9 @@ task automatic mon_charge_burst(input longint boundary, input int cycles, input 
              mon_droops.size() - from, MonBurstBlameCount, pulsed, penalized));
 
   mon_until(boundary + WALK_START + WALK_CYCLES + 20);
+  mon_stage_e(stage_e);
   mon_counter(CNT_PART_DROOP, value);
-  slot = boundary + longint'(ref_walk_slot(CNT_PART_DROOP));
+  slot = boundary + longint'(ref_walk_slot(CNT_PART_DROOP, stage_e));
   $display("MON %s: counter %0d reads %0d, charges at the ports %0d", what, CNT_PART_DROOP, value,
            mon_hook_count(CNT_PART_DROOP, slot - 1));
   test_check(longint'(value) == mon_hook_count(CNT_PART_DROOP, slot - 1), $sformatf(

@@ -77,6 +77,7 @@ task automatic test_dir_mon_log_drops();
   int cores[$];
   int unsigned entries;
   int unsigned dropped;
+  int unsigned fill_dropped;
   int unsigned droops_fired;
   int unsigned droops_written;
   int unsigned penalties;
@@ -126,13 +127,14 @@ task automatic test_dir_mon_log_drops();
   measure("rounds_dropped", real'(dropped), "entries");
 
   // FULL LOG
+  mon_log_status(entries, fill_dropped);
   for (int group = 0; entries < LOG_DEPTH; group++) begin
+    test_check(group < 8, "log not filled to 128 entries");
     mon_all_cores(cores);
     while (cores.size() > LOG_DEPTH - entries) void'(cores.pop_back());
     mon_dip(cores, 30, 3);
     wait_cycles(300);
-    mon_log_status(entries, dropped);
-    test_check(group < 8, "log not filled to 128 entries");
+    mon_log_status(entries, fill_dropped);
   end
   mon_full_rounds(3, full[0]);
   mon_full_rounds(8, full[1]);

@@ -13,6 +13,7 @@ task automatic test_dir_mon_stretch_part();
   longint unsigned seen[MonStretchWalks][$];
   longint unsigned expected[MonStretchWalks][$];
   longint boundary;
+  int unsigned stage_e;
 
   set_watchdog(40000);
   mon_apb_check = 1'b1;
@@ -28,11 +29,12 @@ task automatic test_dir_mon_stretch_part();
   boundary = (MonStretchStart / longint'(INTERVAL_MIN) + 1) * longint'(INTERVAL_MIN);
   for (int walk = 0; walk < MonStretchWalks; walk++) begin
     mon_until(boundary + WALK_START + WALK_CYCLES + 20);
+    mon_stage_e(stage_e);
     foreach (indices[position]) begin
       longint unsigned value;
       longint slot;
       mon_counter(indices[position], value);
-      slot = boundary + longint'(ref_walk_slot(indices[position]));
+      slot = boundary + longint'(ref_walk_slot(indices[position], stage_e));
       seen[walk].push_back(value);
       expected[walk].push_back(longint'(mon_hook_count(indices[position], slot - 1)));
       $display("MON walk at %0d: counter %0d reads 0x%0h, stretched cycles before slot %0d 0x%0h",
@@ -65,5 +67,6 @@ task automatic test_dir_mon_stretch_part();
                "walk %0d: counter %0d gained 0x%0h, counters 72 to 75 0x%0h, expected 0x%0h",
                walk, CNT_PART_STRETCH, part_gain, cores_gain, MonStretchCores * INTERVAL_MIN));
   end
+  measure("stage_e_cycles", real'(stage_e), "cycles");
   measure("part_stretch_last", real'(seen[MonStretchWalks-1][MonStretchCores]), "cycles");
 endtask
