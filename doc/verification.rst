@@ -352,9 +352,10 @@ fails the test at once with the address, the setup cycle and the wait states.
 The monitor tests and ``dir_irq_log`` set it, and the other tests leave it
 clear.
 
-The walk moves each cycle counter at its read slot, boundary + 90 + 2i for
-counter i when no counter read is served during it, and an event in the slot
-cycle counts toward the next walk. A counter read after the walk must
+The walk moves each cycle counter at its read slot, T + 1 + (E + 1) + 2 + 2i
+for counter i when no counter read is served during it, with E the
+``STAGE_CYCLES`` figure of stage E (87). An event in the slot cycle counts
+toward the next walk. A counter read after the walk must
 therefore equal the testbench count up to the cycle before its slot,
 exactly. The boundary is known to the cycle. With the reset interval it is a
 multiple of 512, and after a commit it is the one multiple of 512 between
@@ -470,6 +471,12 @@ Stretch hold                           Every stretch lasts at least ``DROOP_HOLD
 Droop agents every cycle               ``stretch`` of all 32 cores equal to the droop model, and
                                        ``throttle`` at or above its droop and fault floors, in every
                                        top-level test
+Every dropped log entry counted        Entries written plus the rise of the ``LOG_STATUS`` dropped
+                                       count against the events fired, with droops counted at the ports
+Cycle counters at the read slot        Counters 40 to 119 after a walk equal to the testbench's count
+                                       up to the cycle before each read slot, exactly
+Every droop charged                    Counter 104 + p after a walk against the droop events at the
+                                       ports, and the cut that ``BLAME_COUNT`` charges start
 =====================================  ==================================================================
 
 Closed-loop tests
@@ -1534,6 +1541,38 @@ live-above cores alone.
 No legal configuration makes the watchdog fire, because every limit is held at
 or above its stage's worst case and the worst cases fit the shortest interval.
 The abort path is exercised by the sequencer and unit benches only.
+
+Monitor drops and droop charges
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dir_mon_log_drops``, ``dir_mon_stretch_part`` and ``dir_droop_charge_burst``
+check rules that the RTL of this revision breaks, and they are meant to fail
+on it. The figures below are from seed 1 of one build without coverage
+(``make top-build COVERAGE=0``, then ``scripts/run_top.sh <test> build 1``),
+taken before the read slots were placed from ``STAGE_CYCLES``. Each test ran
+in 3 to 4 s of wall time.
+
+======================  ===========================================  ==========  ==========
+Test                    Figure                                       Expected    Seen
+======================  ===========================================  ==========  ==========
+dir_mon_log_drops       Empty log: events fired up to the status     25, 14, 11  25, 14, 5
+                        read, entries written, dropped count
+dir_mon_log_drops       Full log: drops counted of 18 (3 cores) and  18, 48      13, 18
+                        of 48 (8 cores)
+dir_droop_charge_burst  Counter 104 after the 8-cycle burst          128         128
+dir_droop_charge_burst  The 16-cycle burst                           no          assertion
+                                                                     assertion
+======================  ===========================================  ==========  ==========
+
+The 16-cycle burst stops the run about 30 cycles in, on the assertion
+``a_pending_no_overflow`` of the blame unit. The 8-cycle burst and the 14
+and 15 charges of core 0 between the bursts pass. We have not yet run
+``dir_mon_stretch_part`` with the read slots taken from ``STAGE_CYCLES``.
+In the run above, with the walk placed at T + 90, counter 112 read 0x251d
+after the first walk and counters 72 to 75 each read one more than the
+testbench count before their slot, which is what a walk starting one cycle
+later gives. Counter 112 then lies four below the stretched cycles of cores
+0 to 3 up to its slot (0x2521).
 
 Unit benches
 ------------
