@@ -32,8 +32,9 @@
   localparam int unsigned REF_MON_ERROR_WAITS = 2;
 
   // The walk starts two cycles after stage C starts, and stage C starts one
-  // cycle after stage E ends, 86 cycles after its start in T + 1.
-  localparam int unsigned WALK_START = 1 + 86 + 1 + 2;
+  // cycle after stage E ends. Stage E starts in T + 1 and takes 87 cycles.
+  localparam int unsigned STAGE_E_CYCLES = 87;
+  localparam int unsigned WALK_START = 1 + STAGE_E_CYCLES + 1 + 2;
 
   function automatic logic [15:0] ref_counter_lo(input int unsigned index);
     return REG_COUNTER + 16'(8 * index);
@@ -44,9 +45,10 @@
   endfunction
 
   // Read slot of a counter in a walk with no APB counter read, in cycles
-  // after the boundary
-  function automatic int unsigned ref_walk_slot(input int unsigned index);
-    return WALK_START + 2 * index;
+  // after the boundary, from the STAGE_CYCLES figure of stage E
+  function automatic int unsigned ref_walk_slot(input int unsigned index,
+                                                input int unsigned stage_e = STAGE_E_CYCLES);
+    return 1 + stage_e + 1 + 2 + 2 * index;
   endfunction
 
   // APB WAIT STATES
@@ -139,19 +141,37 @@
   endfunction
 
   // Expected log contents. Entries are pushed as the events are written and
-  // popped from the head. A write to a full log is dropped and counted.
+  // popped from the head. Every event that fires is either written or
+  // dropped, and a drop is counted whether the log was full at the write or
+  // the source fired again while its pending bit was set. Drops of one cycle
+  // are counted one by one.
   class ref_mon_log;
     ref_log_entry_t entries[$];
+    int unsigned    fired = 0;
     int unsigned    dropped = 0;
     bit             overflow = 1'b0;
 
     function void write(input ref_log_entry_t entry);
+      fired++;
       if (entries.size() >= LOG_DEPTH) begin
-        if (dropped < 16'hFFFF) dropped++;
-        overflow = 1'b1;
+        count_drops(1);
         return;
       end
       entries.push_back(entry);
+    endfunction
+
+    // Events of sources whose pending bits were still set
+    function void drop_pending(input int unsigned count);
+      fired += count;
+      count_drops(count);
+    endfunction
+
+    function void count_drops(input int unsigned count);
+      longint unsigned total;
+      if (count == 0) return;
+      total = longint'(dropped) + longint'(count);
+      dropped = (total > 16'hFFFF) ? 16'hFFFF : int'(total);
+      overflow = 1'b1;
     endfunction
 
     function bit pop(output ref_log_entry_t entry);
