@@ -480,3 +480,66 @@ while the step bound was derived.
        which gives 3 at a shift of 2 and 2 at shifts of 3 and 4.
      - ``make unit-config`` (``step_floor``), the enumeration under Boundary
        clamp in doc/interface.rst
+
+Cases found at the ports after the fourth round
+-----------------------------------------------
+
+The cases below came from directed and closed-loop runs at the ports of
+``hrt_pmc`` against the specification, not from a reading of the plan. Each
+changed the rule or its implementation as shown. No reviewer outside the
+change has read these fixes yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Four droop sources fire together every other cycle into an empty log
+       for six rounds. The log keeps 14 entries and drops 11, but
+       ``LOG_STATUS[31:16]`` counts 5, because every drop of one cycle (the
+       re-fired sources and a write to a full log) added one.
+     - medium
+     - Every drop of a cycle is counted, the re-fired sources in registered
+       groups, saturating at 0xFFFF, one cycle after LOG_OVERFLOW.
+     - ``dir_mon_log_drops``, ``make unit-monitor``
+       (``log_drops_in_one_cycle``)
+   * - Cores 0 to 3 of partition 0 are stretched in every cycle. Counter 112
+       is four short at every update, because the partition stretch counts
+       were taken from registered copies of ``stretch`` and ``blamed_part``
+       one cycle behind the per-core counters while the restart stayed in the
+       read slot.
+     - medium
+     - The per-partition sums are registered from the ports and the
+       accumulators are restarted in the write slot, where they hold exactly
+       the cycles before the read slot.
+     - ``dir_mon_stretch_part``, ``make unit-monitor``
+       (``partition_counts_read_slot``)
+   * - Every core's code alternates between 10 and 200 for 16 cycles, 256
+       droop events at 16 a cycle. The 8-bit pending charge count of
+       partition 0 wraps, because the charges were drained one a cycle, and
+       256 charges are lost from counter 104 and the penalty history.
+     - high
+     - The charges of every partition leave the blame as a count in each
+       cycle (``charge_count_o``), and the history and counters 104 to 111
+       add the counts. Counts that come due at t0 are held for two cycles.
+     - ``dir_droop_charge_burst``, ``make unit-ramp``
+       (``droop_rate_overrun``, ``droop_burst_at_t0``,
+       ``penalty_all_partitions``)
+   * - Cores 0 to 3 of partition 0 (PART_CAP 6 W, 8 W elsewhere) issue 3
+       instructions a cycle with one mix. They step down together to P-state
+       4, the stage X dither leaves core 0 one level higher, and it steps
+       alone to P-state 5, 6 and 7. The demand counted the non-budget slots at
+       the present P-state, so each step cut its part of the share (324
+       against 384, 261 against 323, 195 against 265 in 1/256 W). It ends
+       below its leakage at target level 15 and issues 12 instructions an
+       interval against 288 to 336 for its siblings.
+     - high
+     - The demand counts the non-budget slots at the firmware P-state
+       ``PSTATE_TARGET[c]``, so a step of the policy leaves the core's part of
+       the share in place and stage X converts it at the new P-state. Cap,
+       step and stage X stay at the present P-state.
+     - ``closed_pstate_split``, ``make unit-estimator``
+       (``firmware_pstate``)
