@@ -87,8 +87,8 @@ task automatic write_leakage();
 endtask
 
 task automatic write_partition(input int part, input int first, input int last, input int weight,
-                               input real minimum, input real cap);
-  for (int c = first; c <= last; c++) reg_write(REG_CORE_PART + 16'(4 * c), part);
+                               input real minimum, input real cap, input int stride = 1);
+  for (int c = first; c <= last; c += stride) reg_write(REG_CORE_PART + 16'(4 * c), part);
   reg_write(REG_PART_WEIGHT + 16'(4 * part), weight);
   reg_write(REG_PART_MIN + 16'(4 * part), watts(minimum));
   reg_write(REG_PART_CAP + 16'(4 * part), (cap <= 0.0) ? 32'hFFFFF : watts(cap));

@@ -100,10 +100,12 @@ endtask
 // Settling is the first window from which every later window stays within
 // 2% of the limit. Overshoot is the largest short-window average above the
 // limit, over the whole phase when power approaches from below and from the
-// settling window on when it approaches from above.
+// settling window on when it approaches from above. Windows before
+// overshoot_from are never counted.
 task automatic limit_phase(input string label, input real limit, input bit from_below,
                            input int windows, input bit check_binding, output int settle,
-                           output real overshoot);
+                           output real overshoot, input int overshoot_from = 0);
+  int  first;
   real power[$];
   real peak [$];
 
@@ -112,6 +114,8 @@ task automatic limit_phase(input string label, input real limit, input bit from_
     wait_boundary();
     power.push_back(window_package_power);
     peak.push_back(short_average_max);
+    $display("WINDOW %s %s window %0d power %0.2f W short peak %0.2f W", test_name, label, window,
+             window_package_power, short_average_max);
     if (check_binding) check_pl1_binds(label, window);
   end
 
@@ -125,7 +129,9 @@ task automatic limit_phase(input string label, input real limit, input bit from_
   end
 
   overshoot = -1.0;
-  for (int window = from_below ? 0 : settle; window < windows; window++) begin
+  first = from_below ? 0 : settle;
+  if (first < overshoot_from) first = overshoot_from;
+  for (int window = first; window < windows; window++) begin
     if ((peak[window] - limit) / limit > overshoot) overshoot = (peak[window] - limit) / limit;
   end
   if (settle < windows) begin
