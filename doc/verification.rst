@@ -453,6 +453,11 @@ Core budget                            ``CORE_BUDGET`` against the split, 1% plu
 Shares never over the budget           Integer sum of ``PART_SHARE`` at or below ``PACKAGE_BUDGET``
 Settling within 2% in 20 intervals     Mean package power per window from the regulator samples
 Short-window overshoot at most 5%      Average of package power updated at every sample with alpha 1/4
+                                       (1/32, the ``PL2_SHIFT`` window, in ``closed_mix_step``). After a
+                                       step that raises power at a constant issue rate it counts from the
+                                       third interval after the step, the first being the first interval
+                                       that starts after it. A change of instruction mix raises power
+                                       within a cycle, before any interval loop can act.
 Rail over its limit at most 2 samples  Consecutive samples at the port above ``RAIL_CURRENT_LIMIT``
 Issue rate step                        Window issue rate at most the previous one plus ``RAMP_STEP``,
                                        plus 96 issues (3 per core) for the plant's credit bucket
@@ -493,6 +498,15 @@ closed_load_step               Light cores under a 90 W PL1 turn heavy, then a q
                                Cores 0 to 7 form a partition of their own, weighted a third of the
                                other, so the light cores are not cut in proportion with the heavy
                                ones and no P-state limit acts.
+closed_mix_step                All 32 cores issue 3 instructions a cycle with the standard mix under
+                               PL1 = PL2 = 100 W, core k in partition k mod 8, with the estimator at the
+                               plant's gain. Package power must be within 2% from window 11. Every core
+                               then moves to the vector mix at the same issue rate, which raises the
+                               dynamic power per instruction by a factor of 1.78, as the last binding
+                               check of the standard phase ends (inside window 0 of the vector phase).
+                               Over 30 intervals, the figures and binding checks of
+                               ``closed_limit_step`` with the overshoot counted from window 3, and no
+                               rail over its limit for more than 2 consecutive samples.
 closed_rail_limit              A virus on rail 0 under a 50 A limit. No rail over its limit for more
                                than 2 consecutive samples over 30 intervals.
 closed_virus_neighbor          A virus partition and a neighbour with an 8 W minimum on rail 0 and
