@@ -506,7 +506,9 @@ closed_mix_step                All 32 cores issue 3 instructions a cycle with th
                                check of the standard phase ends (inside window 0 of the vector phase).
                                Over 30 intervals, the figures and binding checks of
                                ``closed_limit_step`` with the overshoot counted from window 3, and no
-                               rail over its limit for more than 2 consecutive samples.
+                               rail over its limit for more than 2 consecutive samples. The test has
+                               not yet run in this form (``make top-build COVERAGE=0``), so it has no
+                               figure.
 closed_rail_limit              A virus on rail 0 under a 50 A limit. No rail over its limit for more
                                than 2 consecutive samples over 30 intervals.
 closed_virus_neighbor          A virus partition and a neighbour with an 8 W minimum on rail 0 and
