@@ -1,7 +1,9 @@
 // Every core issues 3 instructions a cycle under PL1 = PL2 = 100 W, with
 // core k in partition k mod 8. Once the standard mix has settled, every core
 // moves to the vector mix at the same issue rate, which raises package power
-// by about four fifths within a cycle.
+// by about four fifths within a cycle. The estimator is programmed for the
+// nominal die, and the package loops and the P-state policy keep their reset
+// values.
 localparam real MixStepLimit = 100.0;
 localparam real MixStepIssue = 3.0;
 localparam int MixStepBefore = 14;
@@ -24,7 +26,6 @@ task automatic test_closed_mix_step();
   set_workloads(0, NUM_CORES - 1, WorkHeavy);
   for (int c = 0; c < NUM_CORES; c++) core_rate[c] = MixStepIssue;
   write_plant_model(512);
-  write_package_loops();
   write_limits(MixStepLimit, MixStepLimit);
   for (int p = 0; p < NUM_PARTS; p++) begin
     write_partition(p, p, NUM_CORES - 1, 16, 0.0, 0.0, NUM_PARTS);
