@@ -296,8 +296,9 @@ The model in ``hrt_ref_pkg`` evaluates the specification in floating point.
 - Demand. A core of rate r at level L and P-state p is taken to draw
   leak + min(dyn_full x r, dyn_slot x (16 - L)(8 - p)) / 128, with the
   calibrated leakage. For an under core this is dyn_full x min(r, slots). The
-  demand is that draw at the core's non-budget level and its P-state at the
-  start of stage E.
+  demand is that draw at the core's non-budget level and its firmware
+  P-state (``PSTATE_TARGET`` of the set active at the start of stage E), so
+  a step of the P-state policy does not move it.
 - Reclaim level. The usage of a window is issued x ``RATE_SCALE`` x 2^-20
   sixteenths, rounded up and held to 16. The reclaim level of an under core
   is the largest level whose slots S at the slot P-state leave
@@ -811,9 +812,11 @@ inside that range. A figure outside it counts as a violation.
 
 Where a test holds every non-budget level known (``stagex_nonbudget``) and
 the testbench knows M, the model also gives each core's demand, both exact
-and in floating point, at that level and at the P-state the core held over
-the start of stage E. The demand-rate and fill-band tests compare
-``CORE_DEMAND`` and the allocation with it.
+and in floating point, at that level and at the core's firmware P-state.
+Because M still takes its cap and step at the present P-state, a demand is
+modelled only when the present P-state held over the start of stage E. The
+demand-rate and fill-band tests compare ``CORE_DEMAND`` and the allocation
+with it.
 
 The register reads wait for an idle bus and are given up 24 cycles before a
 boundary, so that the boundary read of ``INTERVAL_COUNT`` keeps its cycle. A
@@ -888,7 +891,9 @@ A filled window with an unknown grant marks M unknown, and M stays unknown
 through later filled windows whose outcome depends on it. An under window
 makes M known again, and so does a filled window with a known grant whose
 cap reaches the full rate or a known M, because M then steps from the cap
-alone. A trip level that clips a grant without moving the output level is
+alone. A known M at the full rate stays known through a filled window with
+an unknown grant, because every case of the rule leaves it there, and only
+the run count is then unknown. A trip level that clips a grant without moving the output level is
 not seen. Sequence entries carry ``rate_known`` for each core, and the demand
 is modelled only where it is set.
 

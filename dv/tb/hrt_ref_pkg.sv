@@ -464,12 +464,13 @@ package hrt_ref_pkg;
     return leak_w + ((full_part < slot_part) ? full_part : slot_part);
   endfunction
 
-  // Demand capped by the non-budget level at the present P-state
+  // Demand capped by the slots of the non-budget level at the firmware
+  // P-state, so a step of the P-state policy leaves it where it was
   function automatic real ref_demand(input real leak_w, input real dyn_full_w,
                                      input real dyn_slot_w, input real rate,
-                                     input int nonbudget_level, input int unsigned pstate);
+                                     input int nonbudget_level, input int unsigned firmware_pstate);
     return clamp_real(ref_level_power(leak_w, dyn_full_w, dyn_slot_w, rate, nonbudget_level,
-                                      pstate), 0.0, real'(POWER_MAX) * POWER_LSB);
+                                      firmware_pstate), 0.0, real'(POWER_MAX) * POWER_LSB);
   endfunction
 
   // ALLOCATION

@@ -268,22 +268,25 @@
     return x;
   endfunction
 
-  // Demand of stage E in 1/256 W at the non-budget level and P-state p
+  // Demand of stage E in 1/256 W at the non-budget level and the firmware
+  // P-state pf
   function automatic longint ref_demand_exact(input longint leak_cal, input longint dyn_full,
                                               input longint dyn_slot, input longint rate,
                                               input int nonbudget_level,
-                                              input int unsigned pstate);
+                                              input int unsigned firmware_pstate);
     longint reach_full;
     longint reach_slot;
     reach_full = dyn_full * rate;
-    reach_slot = dyn_slot * 256 * longint'(16 - nonbudget_level) * longint'(PSTATE_STEPS - pstate);
+    reach_slot = dyn_slot * 256 * longint'(16 - nonbudget_level)
+               * longint'(PSTATE_STEPS - firmware_pstate);
     return clamp_long(leak_cal + ref_round_shift((reach_full < reach_slot) ? reach_full : reach_slot,
                                                  19), 0, STAGEX_POWER_MAX);
   endfunction
 
   function automatic longint ref_demand_code(input ref_stagex_core_t x, input int nonbudget_level,
-                                             input int unsigned pstate);
-    return ref_demand_exact(x.leak_lo, x.dyn_lo, x.slot_lo, x.rate, nonbudget_level, pstate);
+                                             input int unsigned firmware_pstate);
+    return ref_demand_exact(x.leak_lo, x.dyn_lo, x.slot_lo, x.rate, nonbudget_level,
+                            firmware_pstate);
   endfunction
 
   function automatic bit ref_stagex_within(input ref_stagex_core_t exact,

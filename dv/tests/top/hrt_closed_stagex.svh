@@ -198,7 +198,11 @@ function automatic void stagex_rate_step(input int core, input bit grant_known,
     end
     BAND_HELD: runs_known = 1'b1;
     default: begin
-      if (!grant_known) begin
+      // M at the full rate stays there in a filled window whatever the grant,
+      // and only the run count needs the grant
+      if (rate_known && stagex_rate[core].rate >= RATE_FULL_CODE) begin
+        runs_known = grant_known && (runs_known || cap >= RATE_FULL_CODE);
+      end else if (!grant_known) begin
         rate_known = 1'b0;
         runs_known = 1'b0;
       end else if (cap >= RATE_FULL_CODE || (rate_known && cap >= stagex_rate[core].rate)) begin
@@ -443,8 +447,10 @@ task automatic stagex_sequence();
                                        avail[c], longint'(win.interval), win.rate_scale, band,
                                        rate, budget[c]);
 
-    // Demand at a known non-budget level and the P-state read at the start
-    // of stage E, exact and in floating point
+    // Demand at a known non-budget level and the firmware P-state of the
+    // active set, exact and in floating point. The present P-state still
+    // sets the cap and step of M, so a P-state that moves at the start
+    // leaves the demand unknown.
     model.demand_known[c] = stagex_nonbudget[c] >= 0 && model.rate_known[c]
                          && stagex_pstate_at(c, base - 2) == stagex_pstate_at(c, base + 4);
     model.demand[c] = 0;
@@ -452,15 +458,16 @@ task automatic stagex_sequence();
     if (model.demand_known[c]) begin
       real gain_real;
       real dyn_full_w;
-      int unsigned pstate;
+      int unsigned firmware_pstate;
       gain_real = real'(gain[c/CORES_PER_RAIL]) / 16384.0;
-      pstate = stagex_pstate_at(c, base + 1);
+      firmware_pstate = act.pstate_target[c];
       dyn_full_w = ref_dyn_full(dynamic, gain_real, issued, win.rate_scale);
-      model.demand[c] = ref_demand_code(model.inputs[c], stagex_nonbudget[c], pstate);
+      model.demand[c] = ref_demand_code(model.inputs[c], stagex_nonbudget[c], firmware_pstate);
       model.demand_w[c] = ref_demand(
           gain_real * leak + real'(offset[c/CORES_PER_RAIL]) / 2048.0, dyn_full_w,
           ref_dyn_slot(dynamic, gain_real, avail[c], win.interval, band, dyn_full_w),
-          ref_demand_rate(issued, win.rate_scale, band, rate), stagex_nonbudget[c], pstate);
+          ref_demand_rate(issued, win.rate_scale, band, rate), stagex_nonbudget[c],
+          firmware_pstate);
     end
 
     // The exact figures must sit inside the accuracy bound of the estimator
