@@ -897,6 +897,14 @@ the run count is then unknown. A trip level that clips a grant without moving th
 not seen. Sequence entries carry ``rate_known`` for each core, and the demand
 is modelled only where it is set.
 
+Where M is unknown the testbench keeps a floor under it. M never falls in a
+held or filled window, a filled window leaves it at or above its cap (taken
+with no grant when the grant is unknown), and any ``FILL_RUNS`` filled
+windows in a row step it at least once, by at least the smallest step of
+those windows. The floor is raised by these rules and set to M whenever M is
+known. Once dyn_full x floor reaches reach_slot the demand no longer depends
+on M, so it is modelled from the floor.
+
 Planted faults against the model
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

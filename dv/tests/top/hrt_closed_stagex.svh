@@ -73,6 +73,14 @@ int               stagex_nonbudget[NUM_CORES];
 ref_rate_state_t  stagex_rate[NUM_CORES];
 bit               stagex_rate_known[NUM_CORES];
 bit               stagex_runs_known[NUM_CORES];
+
+// Lower bound of M where M itself is unknown. M never falls in a held or
+// filled window, a filled window leaves it at or above its cap, and every
+// FILL_RUNS filled windows in a row step it at least once.
+longint           stagex_rate_floor[NUM_CORES];
+int unsigned      stagex_floor_run[NUM_CORES];  // filled windows since the floor last stepped
+int unsigned      stagex_floor_runs[NUM_CORES];  // largest FILL_RUNS over that run
+longint           stagex_floor_step[NUM_CORES];  // smallest step over that run
 int               stagex_rate_for[NUM_CORES];  // boundary index of the last update
 band_e            stagex_band[NUM_CORES];
 longint           stagex_grant[NUM_CORES];  // slots, -1 when not seen
@@ -130,6 +138,10 @@ function automatic void stagex_clear();
     stagex_rate[c] = ref_rate_reset();
     stagex_rate_known[c] = 1'b1;
     stagex_runs_known[c] = 1'b1;
+    stagex_rate_floor[c] = RATE_FULL_CODE;
+    stagex_floor_run[c] = 0;
+    stagex_floor_runs[c] = 1;
+    stagex_floor_step[c] = RATE_FULL_CODE;
     stagex_rate_for[c] = 0;
     stagex_band[c] = BAND_HELD;
     stagex_grant[c] = -1;
@@ -216,6 +228,30 @@ function automatic void stagex_rate_step(input int core, input bit grant_known,
   endcase
   stagex_rate[core] = updated;
   stagex_rate_known[core] = rate_known;
+
+  // FLOOR OF M
+  if (rate_known || pending.band != BAND_FILLED) begin
+    if (rate_known) stagex_rate_floor[core] = updated.rate;
+    stagex_floor_run[core] = 0;
+    stagex_floor_runs[core] = 1;
+    stagex_floor_step[core] = RATE_FULL_CODE;
+  end else begin
+    longint step;
+    longint floor_cap;
+    step = ref_fill_step(pending.core_rate_limit, pstate);
+    floor_cap = grant_known ? cap : ref_fill_cap(pending.slow_level, 0, pstate);
+    if (floor_cap > stagex_rate_floor[core]) stagex_rate_floor[core] = floor_cap;
+    if (step < stagex_floor_step[core]) stagex_floor_step[core] = step;
+    if (pending.fill_runs > stagex_floor_runs[core]) stagex_floor_runs[core] = pending.fill_runs;
+    stagex_floor_run[core]++;
+    if (stagex_floor_run[core] >= stagex_floor_runs[core]) begin
+      stagex_rate_floor[core] += stagex_floor_step[core];
+      stagex_floor_run[core] = 0;
+      stagex_floor_runs[core] = 1;
+      stagex_floor_step[core] = RATE_FULL_CODE;
+    end
+    if (stagex_rate_floor[core] > RATE_FULL_CODE) stagex_rate_floor[core] = RATE_FULL_CODE;
+  end
   stagex_runs_known[core] = runs_known;
   stagex_rate_for[core] = pending.index;
   stagex_grant[core] = grant_known ? grant : -1;
@@ -450,24 +486,35 @@ task automatic stagex_sequence();
     // Demand at a known non-budget level and the firmware P-state of the
     // active set, exact and in floating point. The present P-state still
     // sets the cap and step of M, so a P-state that moves at the start
-    // leaves the demand unknown.
-    model.demand_known[c] = stagex_nonbudget[c] >= 0 && model.rate_known[c]
-                         && stagex_pstate_at(c, base - 2) == stagex_pstate_at(c, base + 4);
-    model.demand[c] = 0;
-    model.demand_w[c] = 0.0;
-    if (model.demand_known[c]) begin
-      real gain_real;
-      real dyn_full_w;
-      int unsigned firmware_pstate;
-      gain_real = real'(gain[c/CORES_PER_RAIL]) / 16384.0;
+    // leaves the demand unknown. An unknown M whose floor already takes
+    // reach_full past reach_slot gives the demand of the floor.
+    begin
+      int unsigned      firmware_pstate;
+      ref_stagex_core_t demand_inputs;
+      bit               floor_binds;
       firmware_pstate = act.pstate_target[c];
-      dyn_full_w = ref_dyn_full(dynamic, gain_real, issued, win.rate_scale);
-      model.demand[c] = ref_demand_code(model.inputs[c], stagex_nonbudget[c], firmware_pstate);
-      model.demand_w[c] = ref_demand(
-          gain_real * leak + real'(offset[c/CORES_PER_RAIL]) / 2048.0, dyn_full_w,
-          ref_dyn_slot(dynamic, gain_real, avail[c], win.interval, band, dyn_full_w),
-          ref_demand_rate(issued, win.rate_scale, band, rate), stagex_nonbudget[c],
-          firmware_pstate);
+      demand_inputs = model.inputs[c];
+      floor_binds = stagex_nonbudget[c] >= 0 && stagex_rate_for[c] == index
+                 && demand_inputs.dyn_lo * stagex_rate_floor[c]
+                    >= demand_inputs.slot_lo * 256 * longint'(16 - stagex_nonbudget[c])
+                     * longint'(PSTATE_STEPS - firmware_pstate);
+      if (!model.rate_known[c] && floor_binds) demand_inputs.rate = stagex_rate_floor[c];
+      model.demand_known[c] = stagex_nonbudget[c] >= 0 && (model.rate_known[c] || floor_binds)
+                           && stagex_pstate_at(c, base - 2) == stagex_pstate_at(c, base + 4);
+      model.demand[c] = 0;
+      model.demand_w[c] = 0.0;
+      if (model.demand_known[c]) begin
+        real gain_real;
+        real dyn_full_w;
+        gain_real = real'(gain[c/CORES_PER_RAIL]) / 16384.0;
+        dyn_full_w = ref_dyn_full(dynamic, gain_real, issued, win.rate_scale);
+        model.demand[c] = ref_demand_code(demand_inputs, stagex_nonbudget[c], firmware_pstate);
+        model.demand_w[c] = ref_demand(
+            gain_real * leak + real'(offset[c/CORES_PER_RAIL]) / 2048.0, dyn_full_w,
+            ref_dyn_slot(dynamic, gain_real, avail[c], win.interval, band, dyn_full_w),
+            ref_demand_rate(issued, win.rate_scale, band, demand_inputs.rate),
+            stagex_nonbudget[c], firmware_pstate);
+      end
     end
 
     // The exact figures must sit inside the accuracy bound of the estimator
