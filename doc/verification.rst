@@ -728,6 +728,24 @@ closed_headroom_zero           Core 0 at 1.0 issues a cycle beside light cores a
                                issued count and the available slots at the ports, must never be
                                filled, and its output level must never fall (no grant), watched to one
                                boundary past the last window.
+closed_pstate_split            Cores 4p to 4p + 3 form partition p, every core issues 3.0 a cycle with the
+                               same mix on a 512-cycle interval, and ``PART_CAP`` is 6 W for partition 0
+                               and 8 W for the others, with the P-state registers at reset and no other
+                               limit. The cores of partition 0 step down from P-state 0, and the test runs
+                               72 intervals. Across every step of a core of partition 0, the mean of its
+                               known model demands in up to three sequences after the step must lie within
+                               5% plus one level step of its per-slot figure at the new P-state of the mean
+                               in up to three sequences before it. The per-slot figure of a cut core moves
+                               by several percent between windows, so means are compared. Every
+                               ``CORE_BUDGET`` of partition 0 must be within 1% plus 2 LSB of
+                               ``PART_SHARE`` split by the model's demands, from interval 8, wherever the
+                               model knows all four demands, and it must know them in at least half of the
+                               sequences. From interval 40 no core of partition 0 may sit at P-state 7
+                               while a sibling runs faster, and the issued count of each core in every
+                               interval must lie within two level steps at the fastest P-state of the
+                               partition, plus 5% for fill and estimate noise, of the median of its
+                               siblings. Two level steps are allowed because the target of each core can
+                               sit anywhere from one level step under its budget to m/32 of a step over it.
 =============================  ============================================================================
 
 ``closed_hotspot_order`` fails for an escalation that follows the budget

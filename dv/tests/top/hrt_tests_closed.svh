@@ -169,6 +169,7 @@ endtask
 `include "test_closed_dip_invariant.svh"
 `include "test_closed_min_step.svh"
 `include "test_closed_headroom_zero.svh"
+`include "test_closed_pstate_split.svh"
 
 // TEST PROCESSES
 // Each test runs in a process of its own. Called from one task, every test
@@ -386,6 +387,12 @@ initial begin : closed_headroom_zero_process
   closed_finished = 1'b1;
 end
 
+initial begin : closed_pstate_split_process
+  wait (closed_selected == 66);
+  test_closed_pstate_split();
+  closed_finished = 1'b1;
+end
+
 task automatic run_closed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -424,6 +431,7 @@ task automatic run_closed_test(input string name, output bit found);
     "closed_dip_invariant":      closed_selected = 63;
     "closed_min_step":           closed_selected = 64;
     "closed_headroom_zero":      closed_selected = 65;
+    "closed_pstate_split":       closed_selected = 66;
     default: found = 1'b0;
   endcase
   if (!found) begin
