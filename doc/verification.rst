@@ -1117,6 +1117,45 @@ seed 1 and fails on seeds 2 and 3 because one stepped frame stays under the
 seeds 1, 2 and 3 (same commands), with 8 trips checked on each seed, 13, 10
 and 12 cores raised and 80, 66 and 76 pairs of cores decided by the order.
 
+Figures of the demand at the firmware P-state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference model with the demand at the firmware P-state ran against the
+design that still counts it at the present P-state, from one build without
+coverage of commit 6572bb0 (``scripts/run_top.sh`` on seed 1 after
+``make top-build COVERAGE=0``). The demand tests can disagree with that design
+only where a core's P-state differs from its firmware target.
+
+==========================  ==========================================  ==============
+Test                        Figure                                      Seed 1
+==========================  ==========================================  ==============
+closed_pstate_split         result, run time                            fail, 38 s
+closed_pstate_split         largest P-state of cores 0 to 3             4, 4, 6, 3
+closed_pstate_split         mean issued count from interval 40 of       216, 234, 137,
+                            cores 0 to 3                                329
+closed_pstate_split         largest issue gap to the siblings' median   182
+closed_pstate_split         sequences with every demand of partition 0  61 of 72
+                            modelled
+closed_pstate_split         largest core budget error against the       39.2%
+                            model split
+closed_pstate_split         largest demand change across a step         23.9%
+closed_main_path            result                                      pass
+closed_pstate               result                                      pass
+closed_rate_thermal         demand error against the model, result      0.0978%, fail
+closed_rate_rail_cut        largest allocation error, result            0.202%, fail
+==========================  ==========================================  ==============
+
+``closed_pstate_split`` fails on this design as it should. Core 2 steps alone
+to P-state 5 in interval 24 and to 6 in interval 60, its budget falls to
+1.16 W against a model split of 1.89 W, and from interval 60 it issues 93
+to 116 instructions an interval while cores 0 and 1 issue about 228 at
+P-state 4. The test stops at its first failing check, the issue gap, so the
+budget and demand figures above are printed but not asserted in that run.
+``closed_rate_thermal`` passes its demand checks to the LSB and fails on its
+premise, with core 0 filled in 5 of 10 windows. ``closed_rate_rail_cut``
+fails on one alternation of its allocations, as listed in the known
+failures. Both run at P-state 0, where the two rules agree.
+
 Tests restored under the demand rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
