@@ -296,8 +296,9 @@ The model in ``hrt_ref_pkg`` evaluates the specification in floating point.
 - Demand. A core of rate r at level L and P-state p is taken to draw
   leak + min(dyn_full x r, dyn_slot x (16 - L)(8 - p)) / 128, with the
   calibrated leakage. For an under core this is dyn_full x min(r, slots). The
-  demand is that draw at the core's non-budget level and its P-state at the
-  start of stage E.
+  demand is that draw at the core's non-budget level and its firmware
+  P-state (``PSTATE_TARGET`` of the set active at the start of stage E), so
+  a step of the P-state policy does not move it.
 - Reclaim level. The usage of a window is issued x ``RATE_SCALE`` x 2^-20
   sixteenths, rounded up and held to 16. The reclaim level of an under core
   is the largest level whose slots S at the slot P-state leave
@@ -755,6 +756,24 @@ closed_headroom_zero           Core 0 at 1.0 issues a cycle beside light cores a
                                issued count and the available slots at the ports, must never be
                                filled, and its output level must never fall (no grant), watched to one
                                boundary past the last window.
+closed_pstate_split            Cores 4p to 4p + 3 form partition p, every core issues 3.0 a cycle with the
+                               same mix on a 512-cycle interval, and ``PART_CAP`` is 6 W for partition 0
+                               and 8 W for the others, with the P-state registers at reset and no other
+                               limit. The cores of partition 0 step down from P-state 0, and the test runs
+                               72 intervals. Across every step of a core of partition 0, the mean of its
+                               known model demands in up to three sequences after the step must lie within
+                               5% plus one level step of its per-slot figure at the new P-state of the mean
+                               in up to three sequences before it. The per-slot figure of a cut core moves
+                               by several percent between windows, so means are compared. Every
+                               ``CORE_BUDGET`` of partition 0 must be within 1% plus 2 LSB of
+                               ``PART_SHARE`` split by the model's demands, from interval 8, wherever the
+                               model knows all four demands, and it must know them in at least half of the
+                               sequences. From interval 40 no core of partition 0 may sit at P-state 7
+                               while a sibling runs faster, and the issued count of each core in every
+                               interval must lie within two level steps at the fastest P-state of the
+                               partition, plus 5% for fill and estimate noise, of the median of its
+                               siblings. Two level steps are allowed because the target of each core can
+                               sit anywhere from one level step under its budget to m/32 of a step over it.
 =============================  ============================================================================
 
 ``closed_hotspot_order`` fails for an escalation that follows the budget
@@ -839,9 +858,11 @@ inside that range. A figure outside it counts as a violation.
 
 Where a test holds every non-budget level known (``stagex_nonbudget``) and
 the testbench knows M, the model also gives each core's demand, both exact
-and in floating point, at that level and at the P-state the core held over
-the start of stage E. The demand-rate and fill-band tests compare
-``CORE_DEMAND`` and the allocation with it.
+and in floating point, at that level and at the core's firmware P-state.
+Because M still takes its cap and step at the present P-state, a demand is
+modelled only when the present P-state held over the start of stage E. The
+demand-rate and fill-band tests compare ``CORE_DEMAND`` and the allocation
+with it.
 
 The register reads wait for an idle bus and are given up 24 cycles before a
 boundary, so that the boundary read of ``INTERVAL_COUNT`` keeps its cycle. A
@@ -916,9 +937,19 @@ A filled window with an unknown grant marks M unknown, and M stays unknown
 through later filled windows whose outcome depends on it. An under window
 makes M known again, and so does a filled window with a known grant whose
 cap reaches the full rate or a known M, because M then steps from the cap
-alone. A trip level that clips a grant without moving the output level is
+alone. A known M at the full rate stays known through a filled window with
+an unknown grant, because every case of the rule leaves it there, and only
+the run count is then unknown. A trip level that clips a grant without moving the output level is
 not seen. Sequence entries carry ``rate_known`` for each core, and the demand
 is modelled only where it is set.
+
+Where M is unknown the testbench keeps a floor under it. M never falls in a
+held or filled window, a filled window leaves it at or above its cap (taken
+with no grant when the grant is unknown), and any ``FILL_RUNS`` filled
+windows in a row step it at least once, by at least the smallest step of
+those windows. The floor is raised by these rules and set to M whenever M is
+known. Once dyn_full x floor reaches reach_slot the demand no longer depends
+on M, so it is modelled from the floor.
 
 Planted faults against the model
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1113,6 +1144,45 @@ seed 1 and fails on seeds 2 and 3 because one stepped frame stays under the
 ``make top-build``). With the 32 A limit of commit a3aeac5 the test passes on
 seeds 1, 2 and 3 (same commands), with 8 trips checked on each seed, 13, 10
 and 12 cores raised and 80, 66 and 76 pairs of cores decided by the order.
+
+Figures of the demand at the firmware P-state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference model with the demand at the firmware P-state ran against the
+design that still counts it at the present P-state, from one build without
+coverage of commit 6572bb0 (``scripts/run_top.sh`` on seed 1 after
+``make top-build COVERAGE=0``). The demand tests can disagree with that design
+only where a core's P-state differs from its firmware target.
+
+==========================  ==========================================  ==============
+Test                        Figure                                      Seed 1
+==========================  ==========================================  ==============
+closed_pstate_split         result, run time                            fail, 38 s
+closed_pstate_split         largest P-state of cores 0 to 3             4, 4, 6, 3
+closed_pstate_split         mean issued count from interval 40 of       216, 234, 137,
+                            cores 0 to 3                                329
+closed_pstate_split         largest issue gap to the siblings' median   182
+closed_pstate_split         sequences with every demand of partition 0  61 of 72
+                            modelled
+closed_pstate_split         largest core budget error against the       39.2%
+                            model split
+closed_pstate_split         largest demand change across a step         23.9%
+closed_main_path            result                                      pass
+closed_pstate               result                                      pass
+closed_rate_thermal         demand error against the model, result      0.0978%, fail
+closed_rate_rail_cut        largest allocation error, result            0.202%, fail
+==========================  ==========================================  ==============
+
+``closed_pstate_split`` fails on this design as it should. Core 2 steps alone
+to P-state 5 in interval 24 and to 6 in interval 60, its budget falls to
+1.16 W against a model split of 1.89 W, and from interval 60 it issues 93
+to 116 instructions an interval while cores 0 and 1 issue about 228 at
+P-state 4. The test stops at its first failing check, the issue gap, so the
+budget and demand figures above are printed but not asserted in that run.
+``closed_rate_thermal`` passes its demand checks to the LSB and fails on its
+premise, with core 0 filled in 5 of 10 windows. ``closed_rate_rail_cut``
+fails on one alternation of its allocations, as listed in the known
+failures. Both run at P-state 0, where the two rules agree.
 
 Tests restored under the demand rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
