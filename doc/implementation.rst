@@ -1669,6 +1669,81 @@ serves two partitions, the multiplier lanes carry the partition jobs and the
 demand combine has four rail inputs. None of these blocks was laid out on the
 change.
 
+Runs on the repair revision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The repairs of the drop count, the partition stretch counters and the droop
+charge counts change the monitor and the droop blame, and the blame had never
+been laid out. The commit check and the grant block were not touched and had
+no routed result. Each row is one ``make pnr UNIT=<block> HRT_FLOW_CORES=2``
+under ``/usr/bin/time -v`` from a clone of the commit named, with up to two
+other layouts, the full synthesis and test builds on the machine, and each was
+checked by ``scripts/pnr_report.sh``. Every one passed on its first run with
+the 20 ps hold margin and the 40 percent buffer limit of the hold repair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells after synthesis
+     - Cells
+     - Area (um2)
+     - Setup WNS, WC and BC
+     - Hold WNS, WC and BC
+     - DRC
+     - Unrouted nets
+     - Wall time
+     - Peak memory
+     - Result
+   * - ``hrt_config_check`` (779a00e)
+     - 6,875
+     - 9,282
+     - 1,060.9
+     - +243.7, +736.4
+     - +85.0, +18.2
+     - 0
+     - 0
+     - 1,379 s of stages (23:44)
+     - 2,796 MB
+     - pass
+   * - ``hrt_ramp_grant`` (779a00e)
+     - 13,507
+     - 16,990
+     - 1,849.6
+     - +294.7, +706.3
+     - +72.5, +14.1
+     - 0
+     - 0
+     - 2,948 s of stages (49:59)
+     - 4,905 MB
+     - pass
+   * - ``hrt_monitor`` (cd61335), seventh attempt
+     - 23,340
+     - 32,580
+     - 4,420.4
+     - +105.9, +723.6
+     - +70.3, +11.3
+     - 0
+     - 0
+     - 3,827 s of stages (1:04:48)
+     - 8,342 MB
+     - pass
+   * - ``hrt_ramp_blame`` (a51b656)
+     - 23,812
+     - 31,396
+     - 3,876.4
+     - +319.6, +687.9
+     - +73.7, +11.6
+     - 0
+     - 0
+     - 2,438 s of stages (41:26)
+     - 7,968 MB
+     - pass
+
+The RTL of the monitor and of the blame in these runs is the RTL of this
+revision. The monitor's smallest slack is now BC hold at +11.3 ps, against
++4.1 ps before the partition stretch sums were registered from the ports.
+
 The units and slices of layout are these:
 
 .. list-table::
@@ -1693,7 +1768,7 @@ The units and slices of layout are these:
    * - ``hrt_monitor``
      - 1
      - whole
-     - passes on the sixth attempt (3abb00b), WC setup +44.4 ps, BC hold +4.1 ps
+     - passes on the repair revision (cd61335), WC setup +105.9 ps, BC hold +11.3 ps
    * - ``hrt_limit_controller``
      - 1
      - ``hrt_rail_model``, ``hrt_rail_rank`` and ``hrt_rail_loop`` (the rail guard, one of four), ``hrt_limit_sample`` (one of four), ``hrt_limit_package`` (package averages and stage L)
@@ -1717,11 +1792,11 @@ The units and slices of layout are these:
    * - ``hrt_config``
      - 1
      - ``hrt_config_port``, ``hrt_config_shadow_slice``, ``hrt_config_active_slice``, ``hrt_config_check``
-     - synthesized only, every block below 40,000 cells (port 35,191), the unit itself holds only the connections. Alone, the port and the check (bcc9049) and the shadow and active slices (5d6d8e8) meet WC setup at synthesis, none has been laid out
+     - the check passes (779a00e). Every other block is below 40,000 cells (port 35,191) and synthesized only, the unit itself holds only the connections. Alone, the port (bcc9049) and the shadow and active slices (5d6d8e8) meet WC setup at synthesis and have not been laid out
    * - ``hrt_ramp_limiter``
      - 1
      - ``hrt_ramp_reclaim``, ``hrt_ramp_grant``, ``hrt_ramp_clamp``, ``hrt_ramp_blame``
-     - synthesized only, every block under 40,000 cells and meeting WC setup alone on the fill-band RTL (reclaim 35,015 cells, clamp 38,199), none laid out yet
+     - the grant block (779a00e) and the blame (a51b656) pass. The reclaim (35,015 cells) and clamp (38,199) blocks are under 40,000 cells and meet WC setup alone on the fill-band RTL, and have not been laid out
 
 The slice wrappers in ``syn/slices/`` instantiate the unit's own submodules
 unchanged, with the unit's parameters and constant ties.
