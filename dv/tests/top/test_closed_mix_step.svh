@@ -6,8 +6,10 @@
 // values.
 localparam real MixStepLimit = 100.0;
 localparam real MixStepIssue = 3.0;
-localparam int MixStepBefore = 14;
-localparam int MixStepSettledFrom = 11;  // window of the standard mix phase
+// With the estimator at the nominal die the standard mix comes within 2% of
+// the limit only from about window 18, later than with a programmed estimator.
+localparam int MixStepBefore = 24;
+localparam int MixStepSettledFrom = 20;  // window of the standard mix phase
 localparam int MixStepAfter = 30;
 
 // The mix changes as the standard phase returns, inside window 0 of the
