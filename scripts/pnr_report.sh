@@ -30,6 +30,9 @@ while read -r line; do
   if [[ $line =~ ^(WC|BC)\ (setup|hold)\ wns\ (-?[0-9.]+)\ tns\ (-?[0-9.]+)\ endpoints\ [0-9]+$ ]]; then
     seen[${BASH_REMATCH[1]}_${BASH_REMATCH[2]}]=1
     awk -v s="${BASH_REMATCH[3]}" 'BEGIN { exit !(s < 0) }' && fail "negative ${BASH_REMATCH[2]} slack in ${BASH_REMATCH[1]}: $line"
+  elif [[ $line =~ ^(WC|BC)\ output_hold\ wns\ (-?[0-9.]+)\ endpoints\ [0-9]+$ ]]; then
+    seen[${BASH_REMATCH[1]}_output_hold]=1
+    awk -v s="${BASH_REMATCH[2]}" 'BEGIN { exit !(s < 0) }' && fail "negative output hold slack in ${BASH_REMATCH[1]}: $line"
   elif [[ $line =~ ^unrouted\ nets\ ([0-9]+)$ ]]; then
     seen[unrouted]=1
     [[ ${BASH_REMATCH[1]} -eq 0 ]] || fail "${BASH_REMATCH[1]} unrouted nets"
@@ -39,7 +42,7 @@ while read -r line; do
     fail "unparsed line in timing report: $line"
   fi
 done < "$work/pnr_timing.txt"
-for key in WC_setup WC_hold BC_setup BC_hold unrouted cells; do
+for key in WC_setup WC_hold BC_setup BC_hold WC_output_hold BC_output_hold unrouted cells; do
   [[ -n ${seen[$key]:-} ]] || fail "no $key figure in $work/pnr_timing.txt"
 done
 

@@ -42,6 +42,26 @@ foreach scene {WC BC} {
     puts $out [format "%s %s wns %.1f tns %.1f endpoints %d" $scene $check $worst $tns [llength $ends]]
   }
 }
+
+# OUTPUT HOLD
+# The chip outputs carry their own minimum output delay, so their hold is
+# reported apart from the internal endpoints.
+foreach scene {WC BC} {
+  set ends [find_timing_paths -path_delay min -to [all_outputs] -scenes $scene \
+    -group_path_count 10000000 -endpoint_path_count 1 -slack_max 1e9]
+  if { [llength $ends] == 0 } {
+    puts "sta_report: no output hold paths in scene $scene"
+    exit 1
+  }
+  set worst ""
+  foreach path_end $ends {
+    set slack [get_property $path_end slack]
+    if { $worst eq "" || $slack < $worst } {
+      set worst $slack
+    }
+  }
+  puts $out [format "%s output_hold wns %.1f endpoints %d" $scene $worst [llength $ends]]
+}
 close $out
 close $paths_out
 

@@ -122,7 +122,7 @@ PYTHON
 
 status=0
 for scene in WC BC; do
-  for check in setup hold; do
+  for check in setup hold output_hold; do
     grep -q "^$scene $check wns " "$work/synth_timing.txt" \
       || { echo "synth: no $scene $check slack in report"; status=1; }
   done
