@@ -2,8 +2,8 @@
 // core k in partition k mod 8. Once the standard mix has settled, every core
 // moves to the vector mix at the same issue rate, which raises package power
 // by about four fifths within a cycle. The estimator is programmed for the
-// nominal die, and the package loops and the P-state policy keep their reset
-// values.
+// nominal die, the package loops keep their reset values and the P-state
+// policy is off, so the package limits are the only limits.
 localparam real MixStepLimit = 100.0;
 localparam real MixStepIssue = 3.0;
 // With the estimator at the nominal die the standard mix comes within 2% of
@@ -28,6 +28,8 @@ task automatic test_closed_mix_step();
   set_workloads(0, NUM_CORES - 1, WorkHeavy);
   for (int c = 0; c < NUM_CORES; c++) core_rate[c] = MixStepIssue;
   write_plant_model(512);
+  reg_write(REG_PSTATE_LEVEL, 15);
+  reg_write(REG_PSTATE_LEVEL + 16'h4, 15);
   write_limits(MixStepLimit, MixStepLimit);
   for (int p = 0; p < NUM_PARTS; p++) begin
     write_partition(p, p, NUM_CORES - 1, 16, 0.0, 0.0, NUM_PARTS);
