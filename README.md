@@ -161,10 +161,15 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Calibration gain of every rail | within 0.0625 of the plant's gain | worst gain error 0.0214, worst offset error 0.24 W (seed 1, build without coverage, with windows of no estimated load skipped) | `make top-build COVERAGE=0`, `scripts/run_top.sh` (`closed_calibration`) |
 | Every core back at its target after an emergency | the specification's release bound (15 intervals) | 8 to 10 intervals for a pulse in every stage window | `make test` (`dir_emergency_windows`) |
 | P-state step up adds no issue slots | compensating level from the first cycle of the request, none at level 15, a grant in the acknowledge cycle applied | 28 of 28 step ups exact in each test, 23 of 28 acknowledge-cycle grants applied with one rule failure at core 28 (fails, see known issues), 15 of 15 levels exact and no request at level 15 | `make test` (`closed_pstate_ack_grant`, `closed_pstate_grant_after_up`, `closed_pstate_up_levels`) |
+| A core that steps down alone in a capped partition, cores 0 to 3 at 6 W | identical cores end with comparable service, a step leaves the core's share where it was | all four end at P-state 4 issuing 215 to 233 instructions an interval, budgets within 0.50% of the model's split, no core left at P-state 7; one demand pair of 11 moved 23.9% across a step (fails, see known issues) | `make top TEST=closed_pstate_split COVERAGE=0` (`closed_pstate_split`) |
+| Package power after a change of instruction mix at 3 a cycle | within 2% in 20 intervals, short-window overshoot at most 5% from the third interval | settled after 26 intervals (fails, see known issues) | `make top TEST=closed_mix_step COVERAGE=0` (`closed_mix_step`) |
 | P-state policy against the stage X model | every request predicted | 7 steps down and 7 up per core, 37 boundaries predicted per core, timeout interrupt after 302 cycles | `make test` (`closed_pstate`) |
 | Commit applied at the first boundary after its check | the specification's 54-cycle check | 3 applied, 54 deferred and 57 rejected over every offset from 0 to 56 cycles | `make test` (`dir_commit_deferral`) |
 | Commit check size | a tenth of the parallel check (50,158 cells) | 6,634 cells, 840.4 um2 (13.2%) | `make synth UNIT=hrt_config_check` |
 | Event counters at their largest count at a boundary | count for count | 196,605 counts in two 65,535-cycle windows | `make test` (`closed_counter_wrap`) |
+| Log entries dropped in one cycle | every drop counted | 11 of 11 with four droop sources firing together for six rounds, 18 of 18 and 48 of 48 with a full log | `make test` (`dir_mon_log_drops`) |
+| Partition stretch counters | every stretched cycle of the core's blamed partition, up to the read slot | exact at each of three updates, equal to the stretched cycles at the ports | `make test` (`dir_mon_stretch_part`) |
+| Droop charges at 16 a cycle | every charge in counter 104 + p and the penalty history | 256 of 256 in a 16-cycle burst and 128 of 128 in an 8-cycle burst, a cut started at `BLAME_COUNT` and not one charge below it | `make test` (`dir_droop_charge_burst`) |
 | Monitor read latency | the specification's bound | `COUNTER_LO` 3 to 4 wait states, `LOG_DATA_LO` 3, errors 2 | `make test` (`dir_mon_read_walk`, `dir_mon_errors`), `make formal` |
 | Critical reading to the emergency level | 3 cycles | 3 cycles | `make test` (`closed_thermal`) |
 | Line and branch coverage of the RTL | 90% each | 98.2% of lines and 98.4% of branches, without the coverage of the seven failing tests, which write none | `make coverage` |
@@ -191,6 +196,10 @@ Control loops and guarantees:
 - `closed_rate_budget_step` fails: core 0 reads filled in 2 of 4 baseline windows, so the case is not set up (`make test`); without coverage it settles only at interval 24 against 20, between levels 11 and 12.
 - `closed_headroom_zero` fails: a core at 1.0 issue a cycle and `RAMP_HEADROOM` 0 reads filled in 7 of 20 windows (`make test`), because its held windows keep a remembered rate below its issue rate, so its budget cuts it into the filled band.
 - `closed_pstate_ack_grant` fails: in cycle 13853 core 28 gets its acknowledge and a grant in one cycle and its level stays 12 above the floor 9 (`make test`), first seen with the fill bands; whether the grant or the testbench's floor is off was not isolated.
+- `closed_mix_step` fails: after every core moves from the standard to the vector mix at 3 a cycle under 100 W, package power settles only after 26 intervals (`make top TEST=closed_mix_step COVERAGE=0`), because the trim integrates the step and the ring of the network; two holds of the trim were tried and not kept (the trim held while the short-window power moves by more than T/8, then also for three stage L after such a move): at the nominal die they settled only after 27 intervals against 23, and with a programmed estimator they settled in 12 and 9 intervals against 17 but let the network's rebound reach 7.3% and 13.8% against 2.5% (top-level runs of the case with each rule, not kept in the tree).
+- `closed_pstate_split` fails on one check: one demand pair of 11 moved 23.9% across a P-state step (core 1, P-state 0 to 1, early in the ramp from reset) while all four cores end at P-state 4 with comparable service (`make top TEST=closed_pstate_split COVERAGE=0`); the cause was not isolated, and a per-slot figure that scales the estimator bias with the available slots is one candidate.
+- `closed_blame_mix` fails without coverage: core 0 issues 771 instructions in the last integer window and 729 in the first vector window, 5.4% against the test's 5% premise (`make top TEST=closed_blame_mix COVERAGE=0`), while the blame checks pass (one charge to the switching partition, none to the steady one); it passes in the coverage build of `make test`, and the earlier RTL was not run this way.
+- The package trim keeps its value through a change of instruction mix, so where the plant gain differs by mix the trim has to learn the new gain while the calibration drifts, which is one cause of the `closed_mix_step` miss (worked out from the runs above).
 - `closed_rate_rail_cut` fails: partition 2's allocation alternates twice, largest swing 1.89%, with allocations within 0.25% of the model (`make test`), so the swing is in the demands.
 - `dir_rail_trip_stages` fails: the boundary clamp raises core 6 of the aimed rail in cycle 5665 before the trip planned at 5760 (`make test`), so `cover_rail_trip_in_limits` keeps its waiver.
 - A stretched core issues at half clock while its stretched cycles add no available slots, so a long stretch can read filled and step the rate (worked out from the rule, not measured).
