@@ -162,7 +162,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Every core back at its target after an emergency | the specification's release bound (15 intervals) | 8 to 10 intervals for a pulse in every stage window | `make test` (`dir_emergency_windows`) |
 | P-state step up adds no issue slots | compensating level from the first cycle of the request, none at level 15, a grant in the acknowledge cycle applied | 28 of 28 step ups exact in each test, 23 of 28 acknowledge-cycle grants applied with one rule failure at core 28 (fails, see known issues), 15 of 15 levels exact and no request at level 15 | `make test` (`closed_pstate_ack_grant`, `closed_pstate_grant_after_up`, `closed_pstate_up_levels`) |
 | A core that steps down alone in a capped partition, cores 0 to 3 at 6 W | identical cores end with comparable service, a step leaves the core's share where it was | all four end at P-state 4 issuing 215 to 233 instructions an interval, budgets within 0.50% of the model's split, no core left at P-state 7; one demand pair of 11 moved 23.9% across a step (fails, see known issues) | `make top TEST=closed_pstate_split COVERAGE=0` (`closed_pstate_split`) |
-| Package power after a change of instruction mix at 3 a cycle | within 2% in 20 intervals, short-window overshoot at most 5% from the third interval | settled after 26 intervals (fails, see known issues) | `make top TEST=closed_mix_step COVERAGE=0` (`closed_mix_step`) |
+| Package power after a change of instruction mix at 3 a cycle | within 2% in 20 intervals, short-window overshoot at most 5% from the third interval | settled after 26 intervals, short-window peak 53.7% over the limit from the third interval on, in the ring of the network, no rail sample over its limit (fails, see known issues) | `make top TEST=closed_mix_step COVERAGE=0` (`closed_mix_step`) |
 | P-state policy against the stage X model | every request predicted | 7 steps down and 7 up per core, 37 boundaries predicted per core, timeout interrupt after 302 cycles | `make test` (`closed_pstate`) |
 | Commit applied at the first boundary after its check | the specification's 54-cycle check | 3 applied, 54 deferred and 57 rejected over every offset from 0 to 56 cycles | `make test` (`dir_commit_deferral`) |
 | Commit check size | a tenth of the parallel check (50,158 cells) | 6,634 cells, 840.4 um2 (13.2%) | `make synth UNIT=hrt_config_check` |
@@ -196,7 +196,7 @@ Control loops and guarantees:
 - `closed_rate_budget_step` fails: core 0 reads filled in 2 of 4 baseline windows, so the case is not set up (`make test`); without coverage it settles only at interval 24 against 20, between levels 11 and 12.
 - `closed_headroom_zero` fails: a core at 1.0 issue a cycle and `RAMP_HEADROOM` 0 reads filled in 7 of 20 windows (`make test`), because its held windows keep a remembered rate below its issue rate, so its budget cuts it into the filled band.
 - `closed_pstate_ack_grant` fails: in cycle 13853 core 28 gets its acknowledge and a grant in one cycle and its level stays 12 above the floor 9 (`make test`), first seen with the fill bands; whether the grant or the testbench's floor is off was not isolated.
-- `closed_mix_step` fails: after every core moves from the standard to the vector mix at 3 a cycle under 100 W, package power settles only after 26 intervals (`make top TEST=closed_mix_step COVERAGE=0`), because the trim integrates the step and the ring of the network; two holds of the trim were tried and not kept (the trim held while the short-window power moves by more than T/8, then also for three stage L after such a move): at the nominal die they settled only after 27 intervals against 23, and with a programmed estimator they settled in 12 and 9 intervals against 17 but let the network's rebound reach 7.3% and 13.8% against 2.5% (top-level runs of the case with each rule, not kept in the tree).
+- `closed_mix_step` fails: after every core moves from the standard to the vector mix at 3 a cycle under 100 W, package power settles only after 26 intervals and its short-window average is still 53.7% over the limit in the third interval, on the ring of the network (`make top TEST=closed_mix_step COVERAGE=0`), because the trim integrates the step and the ring; two holds of the trim were tried and not kept (the trim held while the short-window power moves by more than T/8, then also for three stage L after such a move): at the nominal die they settled only after 27 intervals against 23, and with a programmed estimator they settled in 12 and 9 intervals against 17 but let the network's rebound reach 7.3% and 13.8% against 2.5% (top-level runs of the case with each rule, not kept in the tree).
 - `closed_pstate_split` fails on one check: one demand pair of 11 moved 23.9% across a P-state step (core 1, P-state 0 to 1, early in the ramp from reset) while all four cores end at P-state 4 with comparable service (`make top TEST=closed_pstate_split COVERAGE=0`); the cause was not isolated, and a per-slot figure that scales the estimator bias with the available slots is one candidate.
 - `closed_blame_mix` fails without coverage: core 0 issues 771 instructions in the last integer window and 729 in the first vector window, 5.4% against the test's 5% premise (`make top TEST=closed_blame_mix COVERAGE=0`), while the blame checks pass (one charge to the switching partition, none to the steady one); it passes in the coverage build of `make test`, and the earlier RTL was not run this way.
 - The package trim keeps its value through a change of instruction mix, so where the plant gain differs by mix the trim has to learn the new gain while the calibration drifts, which is one cause of the `closed_mix_step` miss (worked out from the runs above).
