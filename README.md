@@ -178,8 +178,9 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Mutants | every row killed, proved or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent (m12, m15, m24), 2 waived (m25, m26), in 817 s | `make mutants` |
 | Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt`; no configuration input of the 137 in 29 modules under an unused-signal waiver, and `hrt_cfg_t` taken whole only inside the configuration unit | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none, and no warning | none, and no warning | `make elab` |
-| Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +37.2 ps, BC +1,026.6 ps, 1,092,131 cells and 138,406.7 um2 on commit 2df73a0, before the fill bands; the fill-band RTL has no full synthesis figure (see known issues; hold is repaired only in layout) | `make synth` |
-| Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 39eb107 | `make gate-reset GATE_MEMORY_GB=11` |
+| Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +143.1 ps, BC +1,007.5 ps, 1,158,376 cells and 146,982.1 um2 on commit 8799348, whose RTL is the RTL of this revision (hold is repaired only in layout) | `make synth` |
+| Hold of the chip outputs against a minimum output delay of -20 ps, synthesis | no negative slack at WC and BC | WC +21.9 ps, BC -25.8 ps over 323 output endpoints with ideal clocks, before any hold repair (misses, see known issues) | `make synth` (`scripts/synth_report.sh`) |
+| Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 8799348 (100,138 reset flops) | `make gate-reset GATE_MEMORY_GB=11` |
 | `.ci/run` wall time | about half an hour | 23 min 33 s from a clean clone of d3b6812 with an empty HOME, which passed: lint 243 s, elab 167 s, coverage 1,413 s (234 passed, 7 failed, all listed), formal 869 s, mutants 817 s, with one layout beside it; later commits change only documents | `.ci/run` |
 
 ## Known issues
@@ -253,10 +254,11 @@ Verification:
 
 Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 
-- The full design on the fill-band RTL has no synthesis figure: `make synth` of bb48231 was stopped by the kernel for lack of memory after 1 h 29 min at 5,255 MB; the last full figure is 2df73a0 (WC setup +37.2 ps).
-- `make gate-sim` and `make gate-reset` have no result on a netlist of this RTL, because no full netlist of it exists; `make gate-sim` has never finished on a full netlist (about 14.6 GB needed).
-- `make pnr` passes for the monitor (WC setup +44.4 ps, BC hold +4.1 ps), limit package, calibration rail, rail model, rail rank and rail loop on RTL the fill bands do not touch; table in `doc/implementation.rst`.
-- Not laid out: thermal levels and hotspot slice, allocator bank and reduced slice, actuator levels, search, slots and P-state slice, every configuration block, every ramp block and the estimator post on the fill-band RTL, because each run took 15 to 120 minutes and 3 to 8 GB beside the test builds.
+- The release of the synchronized reset to the 100,138 reset flops is timed by no run (`make synth` runs without recovery and removal checks, the full design does not enter `make pnr`, and a unit's `rst_ni` is a false path), so the integrator must build and time the reset tree within the budget in `doc/implementation.rst` (between about 107 ps and 2,126 ps after the launching edge at WC, from the ASAP7 library's removal and recovery times).
+- The chip outputs miss hold at BC by 25.8 ps at synthesis against their -20 ps minimum output delay (`make synth`), because synthesis times ideal clocks with the 50 ps uncertainty and repairs no hold, and the full design does not enter `make pnr`; every laid-out unit meets the same 20 ps output budget at its ports.
+- `make gate-sim` has never finished on a full netlist (about 14.6 GB needed), and was not run on the netlist of this revision.
+- `make pnr` passes for the monitor (WC setup +105.9 ps, BC hold +11.3 ps) and the droop blame on the RTL of this revision, for the commit check, the grant block and the P-state slice on RTL this revision does not touch, and for the limit package, calibration rail, rail model, rail rank and rail loop on earlier commits of unchanged RTL; table in `doc/implementation.rst`.
+- Not laid out: thermal levels and hotspot slice, allocator bank and reduced slice, actuator levels, search and slots, the configuration port, shadow and active slices, the ramp reclaim and clamp blocks and the estimator post on the fill-band RTL, because each run takes 20 to 120 minutes and 3 to 8 GB beside the test builds.
 - The estimator cluster slice is 41,308 cells on the fill-band RTL (`make synth UNIT=hrt_estimator_cluster_slice`), above the 40,000-cell layout limit, so it has to be laid out as the counters and a MAC and scale slice.
 - The allocator is laid out only at 8 cores, 4 partitions and 2 rails (`hrt_allocator_reduced_slice`, 38,241 cells, WC +480.2 ps at `make synth`), the only smaller size its lanes accept; the full size is timed by the full synthesis only.
 - `make pnr UNIT=hrt_droop_agent` passes only with a 20 ps hold margin (BC hold +8.8 ps on 721b043), because global-route parasitics overstate short nets by up to 11 ps.
