@@ -115,9 +115,47 @@ lists both modules and their tree.
 Full design
 -----------
 
-``make synth`` on commit 2df73a0, whose RTL is the RTL of this revision, ran
-for 1 h 34 min at four cores, 5,339 MB at its peak, beside four layouts
-(work folder outside the repository). It meets setup at both corners.
+``make synth HRT_FLOW_CORES=4`` on commit 8799348, whose RTL is the RTL of
+this revision, ran for 50 min under ``/usr/bin/time -v``, 5,645 MB at its
+peak, beside up to two layouts and the test builds (work folder outside the
+repository). It meets setup at both corners.
+
+=================  ==============================================================
+Figure             Value
+=================  ==============================================================
+Cells              1,158,376
+Area               146,982.1 um2
+WC setup           +143.1 ps, TNS 0
+WC hold            -48.9 ps, TNS -29,830.8 ps, before clock tree and hold repair
+BC setup           +1,007.5 ps, TNS 0
+BC hold            -43.5 ps, TNS -215,582.5 ps, before clock tree and hold repair
+Output hold        WC +21.9 ps, BC -25.8 ps over 323 output endpoints, against
+                   the minimum output delay of -20 ps
+Endpoints          101,767
+=================  ==============================================================
+
+The output hold line comes from ``scripts/synth_report.sh``, which reports the
+hold slack of paths that end at output ports apart from the internal
+endpoints. With ideal clocks and the 50 ps uncertainty the outputs need 70 ps
+from the clock edge, which the fast corner does not give before any hold
+repair. Hold is repaired only in layout, and the full design does not enter
+``make pnr``, so the chip outputs are not shown to meet hold. Every unit laid
+out since the change meets the same 20 ps output budget at its own ports
+(``hrt_config_check``, for example, BC output hold +25.1 ps).
+
+``make gate-reset HRT_FLOW_FULL=<work> GATE_MEMORY_GB=11`` on this netlist
+passes: every control output is known in each of the 64 cycles after the
+reset release. The rewrite kept 101,362 flops (100,138 of ``DFFASRHQNx1`` and
+1,224 of ``DFFHQx4``) and wrote 1,057,012 cells as assigns in 14 s, the Icarus
+build took 78 s at 10,653 MB and the simulation 112 s at 3,593 MB, 3 min 25 s
+in all. ``make gate-sim`` was not run on this netlist.
+
+Run on 2df73a0
+~~~~~~~~~~~~~~
+
+``make synth`` on commit 2df73a0, before the fill bands, ran for 1 h 34 min
+at four cores, 5,339 MB at its peak, beside four layouts. It met setup at both
+corners.
 
 =================  ==============================================================
 Figure             Value
@@ -137,8 +175,7 @@ A ``make synth`` of bb48231, the fill-band RTL before the boundary clamp took
 the band reclaim level, ran at three cores beside the layouts and the test
 builds of that change. The kernel stopped Yosys for lack of memory after
 1 h 29 min at 5,255 MB, in the technology mapping of the last modules, when
-``.ci/run`` started. It has no figure, so the full design on the fill-band
-RTL is timed only block by block (Layout, below).
+``.ci/run`` started. It has no figure.
 
 A ``make synth`` of 18add6b, the first commit with the member configuration,
 started with two cores beside the layouts and test builds of that revision.
@@ -1676,7 +1713,7 @@ Runs on the repair revision
 The repairs of the drop count, the partition stretch counters and the droop
 charge counts change the monitor and the droop blame, and the blame had never
 been laid out. The commit check and the grant block were not touched and had
-no routed result. Each row is one ``make pnr UNIT=<block> HRT_FLOW_CORES=2``
+no routed result, and neither had the P-state slice. Each row is one ``make pnr UNIT=<block> HRT_FLOW_CORES=2``
 under ``/usr/bin/time -v`` from a clone of the commit named, with up to two
 other layouts, the full synthesis and test builds on the machine, and each was
 checked by ``scripts/pnr_report.sh``. Every one passed on its first run with
@@ -1729,6 +1766,17 @@ the 20 ps hold margin and the 40 percent buffer limit of the hold repair.
      - 3,827 s of stages (1:04:48)
      - 8,342 MB
      - pass
+   * - ``hrt_actuator_pstate_slice`` (0d5a038)
+     - 17,812
+     - 21,071
+     - 2,294.1
+     - +344.6, +611.9
+     - +67.1, +14.9
+     - 0
+     - 0
+     - 1,866 s of stages (31:54)
+     - 5,411 MB
+     - pass
    * - ``hrt_ramp_blame`` (a51b656)
      - 23,812
      - 31,396
@@ -1777,7 +1825,7 @@ The units and slices of layout are these:
    * - ``hrt_actuator``
      - 1
      - ``hrt_actuator_levels``, ``hrt_actuator_slots``, ``hrt_actuator_search``, ``hrt_actuator_pstate_slice`` (the 32 P-state blocks)
-     - the slots block passes (376657f), every block is synthesized and meets WC setup by 172.0 ps or more at synthesis, the search (now with the demand-rate stage, +687.8 ps at synthesis) has no routed result, the levels block and the P-state slice have not been laid out
+     - the P-state slice passes (0d5a038), the slots block passed on 376657f before the fill bands, every block is synthesized and meets WC setup by 172.0 ps or more at synthesis, the search (now with the demand-rate stage, +687.8 ps at synthesis) has no routed result, and the levels block has not been laid out
    * - ``hrt_thermal_limiter``
      - 1
      - ``hrt_thermal_levels``, ``hrt_thermal_hotspot_slice`` (the 8 hotspot loops)
