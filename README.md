@@ -198,7 +198,7 @@ Control loops and guarantees:
 - `closed_headroom_zero` fails: a core at 1.0 issue a cycle and `RAMP_HEADROOM` 0 reads filled in 7 of 20 windows (`make test`), because its held windows keep a remembered rate below its issue rate, so its budget cuts it into the filled band.
 - `closed_pstate_ack_grant` fails: in cycle 13853 core 28 gets its acknowledge and a grant in one cycle and its level stays 12 above the floor 9 (`make test`), first seen with the fill bands; whether the grant or the testbench's floor is off was not isolated.
 - `closed_mix_step` fails: after every core moves from the standard to the vector mix at 3 a cycle under 100 W, package power settles only after 26 intervals and its short-window average is still 53.7% over the limit in the third interval, on the ring of the network (`make top TEST=closed_mix_step COVERAGE=0`), because the trim integrates the step and the ring; two holds of the trim were tried and not kept (the trim held while the short-window power moves by more than T/8, then also for three stage L after such a move): at the nominal die they settled only after 27 intervals against 23, and with a programmed estimator they settled in 12 and 9 intervals against 17 but let the network's rebound reach 7.3% and 13.8% against 2.5% (top-level runs of the case with each rule, not kept in the tree).
-- `closed_pstate_split` fails on one check: one demand pair of 11 moved 23.9% across a P-state step (core 1, P-state 0 to 1, early in the ramp from reset) while all four cores end at P-state 4 with comparable service (`make top TEST=closed_pstate_split COVERAGE=0`); the cause was not isolated, and a per-slot figure that scales the estimator bias with the available slots is one candidate.
+- `closed_pstate_split` fails on one check: one demand pair of 11 moved 23.9% across a P-state step (core 1, P-state 0 to 1, early in the ramp from reset) while all four cores end at P-state 4 with comparable service (`make top TEST=closed_pstate_split COVERAGE=0`); that step comes in window 6, while the ramp from reset still moves core 1's modelled demand between 3.3 and 5.8 W from window to window, and whether the check or the rule is off there was not isolated (a per-slot figure that scales the estimator bias with the available slots is one candidate).
 - `closed_blame_mix` fails without coverage: core 0 issues 771 instructions in the last integer window and 729 in the first vector window, 5.4% against the test's 5% premise (`make top TEST=closed_blame_mix COVERAGE=0`), while the blame checks pass (one charge to the switching partition, none to the steady one); it passes in the coverage build of `make test`, and the earlier RTL was not run this way.
 - The package trim keeps its value through a change of instruction mix, so where the plant gain differs by mix the trim has to learn the new gain while the calibration drifts, which is one cause of the `closed_mix_step` miss (worked out from the runs above).
 - `closed_rate_rail_cut` fails: partition 2's allocation alternates twice, largest swing 1.89%, with allocations within 0.25% of the model (`make test`), so the swing is in the demands.
