@@ -2339,8 +2339,8 @@ With state A held at 16 fraction bits and k = PL1_SHIFT (or PL2_SHIFT):
 ``pl1_power_o`` and ``pl2_power_o`` are floor(A / 2^16), saturated at
 ``POWER_MAX``. With k = 0 the average equals the latest P. Both states reset
 to zero. For a sample at the port in cycle t, the rail powers are summed in
-t + 3 with the dropout flags of that cycle, and the averages are updated in t + 4 with the PL1_SHIFT and PL2_SHIFT
-active then.
+t + 3 with the dropout flags of that cycle, and the averages are updated in
+t + 4 with the PL1_SHIFT and PL2_SHIFT active then.
 
 Rail loop
 ^^^^^^^^^
@@ -2535,14 +2535,16 @@ I' with its correction, b', the innovation y x 2^8 - I, and in the look-ahead
 W(k+1), I(k+1) and u - I(k+1), which is formed as sat((u - I(k)) - W(k+1)).
 m() is saturated after its shift, and W0 = sat(W' x 2^RAIL_AHEAD_SHIFT).
 
-RAIL_BIAS_SHIFT must be at or above RAIL_CORRECT_SHIFT. With the bias two or
-more steps faster than the correction the model oscillates at the reset
-coefficients, and the rail then trips and escalates every other evaluation.
-The commit check accepts every pair. RAIL_LOAD_GAIN is the rail current per unit of activity per cycle and
+RAIL_LOAD_GAIN is the rail current per unit of activity per cycle and
 RAIL_LOAD_OFFSET the current at zero activity. For a rail that rings with a
 period of T cycles and a damping ratio z, the coefficients of a step of h
 cycles are A = (2 pi h / T)^2 and B = 4 pi z h / T, with h = 32 for the model
 step.
+
+RAIL_BIAS_SHIFT must be at or above RAIL_CORRECT_SHIFT. With the bias two or
+more steps faster than the correction the model oscillates at the reset
+coefficients, and the rail then trips and escalates every other evaluation.
+The commit check accepts every pair.
 
 The model reads RAIL_LOAD_GAIN, RAIL_LOAD_OFFSET, the four coefficients,
 RAIL_CORRECT_SHIFT and RAIL_BIAS_SHIFT from registered copies, and the rail
