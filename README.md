@@ -172,16 +172,16 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Droop charges at 16 a cycle | every charge in counter 104 + p and the penalty history | 256 of 256 in a 16-cycle burst and 128 of 128 in an 8-cycle burst, a cut started at `BLAME_COUNT` and not one charge below it | `make test` (`dir_droop_charge_burst`) |
 | Monitor read latency | the specification's bound | `COUNTER_LO` 3 to 4 wait states, `LOG_DATA_LO` 3, errors 2 | `make test` (`dir_mon_read_walk`, `dir_mon_errors`), `make formal` |
 | Critical reading to the emergency level | 3 cycles | 3 cycles | `make test` (`closed_thermal`) |
-| Line and branch coverage of the RTL | 90% each | 98.2% of lines and 98.4% of branches, without the coverage of the seven failing tests, which write none | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 98.2% of lines and 98.3% of branches, without the coverage of the nine failing tests, which write none | `make coverage` |
 | Cover points | every one hit | 18 of 19; `cover_rail_trip_in_limits` is waived in `dv/coverage/exclusions.txt`, because its only test, `dir_rail_trip_stages`, fails before its limits window (see known issues) | `make coverage` |
-| Formal proofs | every proof decided | 8 of 8 proved by k-induction in 869 s of `.ci/run` (allocator budget sum at depth 4 at 8 cores, 4 partitions, 2 rails and a 4-bit power, commit at depth 2, divider 8, hold 24, monitor 4, P-state 4, ramp 1, sequencer 6) | `make formal` |
-| Mutants | every row killed, proved or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent (m12, m15, m24), 2 waived (m25, m26), in 817 s | `make mutants` |
-| Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt`; no configuration input of the 137 in 29 modules under an unused-signal waiver, and `hrt_cfg_t` taken whole only inside the configuration unit | `make lint` |
+| Formal proofs | every proof decided | 8 of 8 proved by k-induction in 805 s of `.ci/run` (allocator budget sum at depth 4 at 8 cores, 4 partitions, 2 rails and a 4-bit power, commit at depth 2, divider 8, hold 24, monitor 4, P-state 4, ramp 1, sequencer 6) | `make formal` |
+| Mutants | every row killed, proved or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent (m12, m15, m24), 2 waived (m25, m26), in 805 s | `make mutants` |
+| Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt`; no configuration input of the 157 in 33 modules under an unused-signal waiver, and `hrt_cfg_t` taken whole only inside the configuration unit | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none, and no warning | none, and no warning | `make elab` |
 | Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +143.1 ps, BC +1,007.5 ps, 1,158,376 cells and 146,982.1 um2 on commit 8799348, whose RTL is the RTL of this revision (hold is repaired only in layout) | `make synth` |
 | Hold of the chip outputs against a minimum output delay of -20 ps, synthesis | no negative slack at WC and BC | WC +21.9 ps, BC -25.8 ps over 323 output endpoints with ideal clocks, before any hold repair (misses, see known issues) | `make synth` (`scripts/synth_report.sh`) |
 | Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 8799348 (100,138 reset flops) | `make gate-reset GATE_MEMORY_GB=11` |
-| `.ci/run` wall time | about half an hour | 23 min 33 s from a clean clone of d3b6812 with an empty HOME, which passed: lint 243 s, elab 167 s, coverage 1,413 s (234 passed, 7 failed, all listed), formal 869 s, mutants 817 s, with one layout beside it; later commits change only documents | `.ci/run` |
+| `.ci/run` wall time | about half an hour | 22 min 13 s from a clean clone of c4973a5 with an empty HOME, which passed: lint 223 s, elab 144 s, coverage 1,334 s (243 passed, 9 failed, all listed), formal 805 s, mutants 805 s; later commits change only documents and the reasons in `dv/known_failures.txt` | `.ci/run` |
 
 ## Known issues
 
