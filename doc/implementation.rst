@@ -1789,6 +1789,14 @@ the 20 ps hold margin and the 40 percent buffer limit of the hold repair.
      - 7,968 MB
      - pass
 
+``make pnr UNIT=hrt_config_active_slice HRT_FLOW_CORES=2`` on e17ac14, its
+first attempt, failed in the clock tree step after 10:58 at 926 MB. The hold
+repair with the 20 ps margin found 10,213 endpoints with hold violations,
+inserted 15,549 buffers (25.4 percent) and stopped at the repair's buffer
+limit (``RSZ-0060``) with the worst endpoint, ``active_o[2872]``, still
+11.6 ps short of the margin. The slice drives the whole active set, more than
+3,000 output bits, each of which needs the 20 ps output hold.
+
 The RTL of the monitor and of the blame in these runs is the RTL of this
 revision. The monitor's smallest slack is now BC hold at +11.3 ps, against
 +4.1 ps before the partition stretch sums were registered from the ports.
@@ -1841,7 +1849,7 @@ The units and slices of layout are these:
    * - ``hrt_config``
      - 1
      - ``hrt_config_port``, ``hrt_config_shadow_slice``, ``hrt_config_active_slice``, ``hrt_config_check``
-     - the check passes (779a00e). Every other block is below 40,000 cells (port 35,191) and synthesized only, the unit itself holds only the connections. Alone, the port (bcc9049) and the shadow and active slices (5d6d8e8) meet WC setup at synthesis and have not been laid out
+     - the check passes (779a00e). The active slice failed its first layout in the hold repair (e17ac14, buffer limit reached 11.6 ps short of the margin). Every other block is below 40,000 cells (port 35,191) and synthesized only, the unit itself holds only the connections. Alone, the port (bcc9049) and the shadow and active slices (5d6d8e8) meet WC setup at synthesis and have not been laid out
    * - ``hrt_ramp_limiter``
      - 1
      - ``hrt_ramp_reclaim``, ``hrt_ramp_grant``, ``hrt_ramp_clamp``, ``hrt_ramp_blame``
