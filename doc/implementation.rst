@@ -148,7 +148,15 @@ passes: every control output is known in each of the 64 cycles after the
 reset release. The rewrite kept 101,362 flops (100,138 of ``DFFASRHQNx1`` and
 1,224 of ``DFFHQx4``) and wrote 1,057,012 cells as assigns in 14 s, the Icarus
 build took 78 s at 10,653 MB and the simulation 112 s at 3,593 MB, 3 min 25 s
-in all. ``make gate-sim`` was not run on this netlist.
+in all.
+
+``make gate-sim HRT_FLOW_FULL=<work> GATE_MEMORY_GB=16 JOBS=2`` on this netlist
+passes ``dir_gate_smoke``, the first full netlist to finish the gate-level
+build. With the flops as always blocks the Verilator front end took 1,168 s at
+9,900 MB and wrote 679 C++ files, the compile at ``-O0`` with two jobs of
+8,192 MB each took 692 s with its largest process at 5,630 MB, and the test
+ran in 32 s, 31 min 52 s in all and 10.1 GB at the peak, with one layout
+beside it.
 
 Run on 2df73a0
 ~~~~~~~~~~~~~~
