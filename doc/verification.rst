@@ -1183,6 +1183,450 @@ after the step is 23.9% above the mean before it. Every later step stays
 within its bound, and the lock is gone. The test stops at that check, so the
 figures after it are printed and not asserted in this run.
 
+Tests restored under the demand rate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests below failed on their setup once the demand rate and the rail
+reset values came in, and pass with the setup changes described in the test
+tables. They ran from one ``make top-build`` with coverage of this revision
+and ``scripts/run_top.sh`` for each seed.
+
+==========================  ==========================================  ==============  ==============  ==============
+Test                        Figure                                      Seed 1          Seed 2          Seed 3
+==========================  ==========================================  ==============  ==============  ==============
+dir_mon_irq                 result                                      pass            pass            pass
+closed_load_step            settled up and down (intervals),            8, 9,           8, 9,           5, 9,
+                            overshoot up and down                       1.42%, 1.42%    1.41%, 1.94%    1.56%, 2.01%
+==========================  ==========================================  ==============  ==============  ==============
+
+Rail loop gains
+~~~~~~~~~~~~~~~
+
+The rail loop gains were set for a plant that draws its budget one window
+later (``RAIL_KP`` 0x0100 and ``RAIL_KI`` 0x0080, see Loop gains in the
+interface). We worked out the gains on a small discrete-time model of the
+loop outside the repository, with the network of the testbench, the
+allocation reading the budget early in the interval and the cut applied late
+in it. There the reset gains of 0x0400 and 0x0200 swing with a period of five
+windows, and the new gains settle in under 10 windows for a plant gain from
+0.85 to 1.15. The runs below are from one ``make top-build COVERAGE=0`` of
+commit 8bc7909 as it stood before the configuration reset set moved into
+``hrt_config_pkg``, each test with ``scripts/run_top.sh`` (as ``make top``),
+and ``make unit-rail_guard``.
+
+============================  ==========================================  ==============  ==============  ==============
+Test                          Figure                                      Seed 1          Seed 2          Seed 3
+============================  ==========================================  ==============  ==============  ==============
+closed_rail_setpoint          package settle (intervals, target 20),      29, 5.99%       30, 6.15%       29, 7.06%
+                              short-window overshoot (target 5%)          (fails)         (fails)         (fails)
+closed_rail_setpoint          window power, rail budget after the first   72.7-79.8 W,    72.3-80.0 W,    72.5-79.9 W,
+                              sample over the setpoint                    36.7-40.6 W     37.0-40.4 W     36.6-39.7 W
+dir_rail_trip_stages          result                                      pass, see       fails, core 5   fails, core 6
+                                                                          below           rises in 5665   rises in 5665
+closed_rail_wrong_model       longest run over 40 A, measured peak        5, 42.3 A       not run         not run
+closed_virus_neighbor         neighbour's lowest power against 8 W,       8.16 W, 30      not run         not run
+                              windows with rail and hotspot binding
+============================  ==========================================  ==============  ==============  ==============
+
+On seed 1 ``closed_rail_limit``, ``closed_rail_min_commit``,
+``closed_rail_mix``, ``closed_rail_mix_neighbor``, ``closed_rail_repeat``,
+``closed_rail_reset_mix``, ``closed_rail_reset_neighbor``,
+``closed_rail_reset_values``, ``closed_rail_step``, ``closed_rail_sync_step``,
+``closed_rail_wrong_model``, ``closed_virus_neighbor``,
+``dir_rail_trip_order``, ``dir_rail_trip_voltage``, ``dir_reg_rw`` and
+``dir_reset_values`` passed, as did the 12 checks of ``make unit-rail_guard``
+and the 21 of ``make unit-config``. ``closed_rail_wrong_model`` stayed over
+its limit for 5 consecutive samples, where the old gains gave 10.
+In the coverage build, ``closed_rail_setpoint`` on seed 1 did not settle in
+its 30 windows either (window power 73.1 to 79.6 W, rail budget 37.3 to
+39.9 W), with a short-window overshoot of 4.21%.
+``dir_rail_trip_stages`` passes on seed 1 of this build, but fails on seed 1
+of a coverage build of the same tree (``make top TEST=dir_rail_trip_stages``,
+core 4 raised in cycle 5665) and on seeds 2 and 3 above, in the way the
+README describes, so it stays a known failure and its cover point stays
+waived.
+
+Before the change, a build of commit ed1e50d with the old reset gains, its
+test run for 40 windows, gave a window power of 69.7 to 80.4 W over the first
+30 windows of seed 1, with the rail budget between 31.8 and 45.0 W after the
+first sample over the setpoint. With the new gains the budget stays between
+36.6 and 40.6 W on seeds 1 to 3, but package power still swings between
+about 72 and 80 W.
+
+The swing comes from the plant that the budget drives. A diagnostic copy of
+the test that read the calibration and every core of rail 0 after each
+allocation (seed 1, every second window) showed two states of the rail:
+
+- In a window with no core cut, the rail's demand reads about 36 W, under the
+  budget, because the calibrated estimate reads about 13% under the 41.5 W the
+  cores draw. The next allocation does not cut the rail.
+- Cores held at output level 4 (2.25 slots, of which they issue 1.93 to 2.03)
+  fall inside the 1/8 tolerance of the cap-limited flag, which the fill bands
+  have since replaced, in some windows and read the full rate, about 6.9 W
+  against the 5.1 W they draw. The rail's demand then reads 42 to 50 W, the
+  rail is cut, and the budget given to those cores is not used.
+
+The rail draws about 41.5 W in the first state and 36 to 38 W in the second,
+so no budget holds it at its setpoint of about 40 W (47.2 A). The calibration
+sees a load that moves by an eighth or more between windows, has no level to
+learn from, and its offset drifted from -0.4 W to +2.9 W over 78 windows. The
+test stays a known failure.
+
+Demand-rate runs
+~~~~~~~~~~~~~~~~
+
+These runs used the earlier rule, in which a single cap-limited flag (a fill
+of at least 1 - t) took the place of the fill bands. They came before the
+estimator scaled a cap-limited core's full-rate figure from its issued slots
+rather than from its cap (commit acaa535), which the first failure below led
+to. The figures after that change are those of the table in "Figures of the
+demand-rate rule and the nominal rail" above. With the change, the core of ``closed_rate_budget_step`` draws
+3.46 to 3.60 W under its 3.67 W budget from the first window on seed 1, and
+the test now fails on one turn of its level after settling.
+
+The model and the tests of the demand rate were run against the RTL that
+brings in the rule (estimator at commit d0c18bf and stage X at commit
+74810d2, merged with this testbench at commit f25b242), from one
+``make top-build COVERAGE=0`` and ``scripts/run_top.sh`` for each test and
+seed. The table gives what that build measured. The later test commits only
+read the target level from ``CORE_LEVEL``, print each window, relax the
+premise of ``closed_rate_thermal`` to a majority of uncapped windows and turn
+the budget check of ``closed_rate_budget_step`` into a figure. A second build
+of commit 31c708b with the estimator of commit 1a0c8d9 and stage X of commit
+2513a4f ran ``closed_rate_budget_step`` on seeds 1 to 3 (each fails on the
+settling check, settle 28 of 28), ``closed_rate_thermal`` on seed 3 (pass),
+and ``closed_rate_rail_cut`` and ``closed_rail_setpoint`` on seed 1, with the
+same figures as the first build. Nothing else ran on that build.
+
+==============================  ==========================================  ==============  ==============  ==============
+Test                            Figure                                      Seed 1          Seed 2          Seed 3
+==============================  ==========================================  ==============  ==============  ==============
+closed_rate_budget_step         settled at 90% of the unthrottled power     28 of 28        28 of 28        28 of 28
+                                (intervals, target 20), windows at level    (fails), 13     (fails), 20     (fails), 9
+                                7 in the band before it left
+closed_rate_thermal             demand error against the model,             0.100%, 0,      0.117%, 0,      premise, see
+                                against the exact model (LSB), gap of the   15.8%           15.8%           below
+                                slots-only cut
+closed_rate_rail_cut            share and allocation error, largest         0.137%,         0.119%,         0.131%,
+                                change between windows, rail 0 cut ratio    0.204%,         0.191%,         0.182%,
+                                                                            0.968%, 0.770   0.908%, 0.769   0.978%, 0.771
+closed_rail_setpoint            package settle (intervals, target 20)       30 (fails)      30 (fails)      30 (fails)
+closed_limit_step               settled initial, down and up (intervals),   8, 6, 7,        not run         not run
+                                overshoot down and up                       1.79%, 2.16%
+closed_load_step                settled up (intervals), overshoot up,       8, 1.70%, 17    8, 1.34%, 16    not run
+                                window of the P-state step (fails)
+closed_main_path                estimate and share error                    0.044%,         not run         not run
+                                                                            0.021%
+closed_share_clamps             share error, floor, lambda and cap shares   0.000%, 24.00,  not run         not run
+                                                                            54.50, 15.00 W
+==============================  ==========================================  ==============  ==============  ==============
+
+In every run listed the stage X model found no violation and every exact
+stage E figure lay inside the accuracy bound. ``closed_pstate``, the three
+step-up tests, ``closed_hotspot_order``, ``closed_thermal``,
+``closed_virus_neighbor``, ``closed_wake_all`` and ``dir_gate_smoke`` passed
+on seed 1 in the same build. In ``closed_rate_thermal`` the
+demand read from ``CORE_DEMAND`` equals the exact model to the bit.
+
+The failures:
+
+- ``closed_rate_budget_step``. Core 0 issues 81.6 to 82.8 of its 128 slots.
+  Under the 90% budget it holds level 7 inside the band (3.46 to 3.60 W
+  against a band of 3.32 to 3.68 W on seed 1) for 13 intervals on seed 1, 20
+  on seed 2 and 9 on seed 3. The test of the later commit, run on seeds 1
+  to 3 against the estimator of commit 1a0c8d9 and stage X of commit
+  2513a4f, prints every window and shows how it leaves. No cycle was
+  stretched. Stage X moves the target to 6 (80 slots), where the core issues
+  only 92% of its slots (73.9, 73.5 and 73.7 of 80.0 on seeds 1 to 3) and
+  still counts as cap-limited within the 1/8 tolerance. Its cap of 80 is
+  below the remembered rate (82.75, 81.04 and 82.00), so the rate is kept,
+  but the full-rate figure is scaled from the 80 slots it had, not the 74 it
+  used, and reads about 8% low. The demand then falls under the cap
+  (``CORE_BUDGET`` 3.645 W against 3.670 W on seed 1), the budget equals the
+  demand, and the budget level is 0. In the next window the core runs
+  unthrottled at its whole 4.17 to 4.20 W. Later a window that is
+  cap-limited at 85.8 slots, above the remembered rate, gives it the full
+  rate 128.0, and it settles at level 6 drawing 3.69 to 3.85 W, above the
+  band, although stage X found the candidate power of level 6 within the
+  budget and its spread term. At the full rate that candidate is the core's
+  calibrated estimate at level 6, so the estimate reads 1% to 4% under the
+  plant power there.
+  On seed 2 the target also moved 6, 5, 6 in the last three windows.
+- ``closed_rate_thermal`` on seed 3. The premise of that build required core
+  0 to be uncapped in every window, and window 2 counted as cap-limited at
+  level 3 (rate 128.0). The rule gives the same demand in that case, and the
+  test of the later commit requires a majority of uncapped windows. It passes
+  seed 3 against the later RTL (0.145% demand error, 0 LSB against the exact
+  model, 1 cap-limited window of 10).
+- ``closed_rail_setpoint``. Package power swings between 70.4 W and 80.1 W
+  with a period of 6 to 7 intervals on seed 1 (final mean 75.6 W, 74.98 W on
+  seed 2, 76.5 W on seed 3). Rail 0's budget moves between 32.7 W and 51.6 W
+  while its cores' demand reads 34.8 W to 43.2 W at a constant workload, and
+  the rail binds in 16 of 30 windows. No sample went over the limit.
+- ``closed_load_step``. After the load falls back on cores 0 to 7, core 0
+  is at P-state 1 in window 17 (16 on seed 2), against the check that no
+  P-state limit acts (``PSTATE_LEVEL`` 15 and ``PSTATE_DOWN_INTERVALS`` 15),
+  so its target level was 15 for 15 windows. A light core issues about 25.6
+  of its 128 slots, so by the rule only levels 13 to 15 cut its power, and a
+  budget under about three quarters of its demand gives it level 15. Package
+  power itself was within 2% of the 90 W limit from window 9 of that phase.
+
+Budget steps and the rail calibration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran ``closed_rate_budget_step`` on seeds 1 to 3 on commit f83c50d, from
+one ``make top-build COVERAGE=0`` and the binary called as
+``scripts/run_top.sh`` calls it. Each seed ran once as the test stands and
+once with ``+cal_freeze``, which holds the gain and offset of every rail at
+their values at the commit. Every window prints core 0's stage X inputs, the
+candidate powers of its target level and the level below, and rail 0's gain
+and offset (``RATEX`` lines). The test stops at the first phase that fails.
+
+=====================  =====================================  ====================  ====================  ====================
+Run                    Figure                                 Seed 1                Seed 2                Seed 3
+=====================  =====================================  ====================  ====================  ====================
+as it stands           phase that fails                       90%, level 7, 6, 7    70%, 2.89 to 2.97 W   90%, level 6 at 3.72
+                                                                                    at level 9 against    to 3.78 W against
+                                                                                    2.49 to 2.85 W        3.72 W from window 25
+as it stands           rail 0 gain at the first budget step   0.949, 0.844          0.949, 0.731          0.949, 0.844
+                       and at the end of the run
+as it stands           estimate at the issued slots against   -2.0% to -7.1%        -2.0% to -10.6%       -2.0% to -7.4%
+                       plant power, from window 2
+``+cal_freeze``        phase that fails                       90%, 3.27 W at        90%, 3.27 W at        90%, 3.33 W at
+                                                              level 8 against       level 8 against       level 8 against
+                                                              3.32 to 3.68 W        3.30 to 3.66 W        3.37 to 3.73 W
+``+cal_freeze``        estimate at the issued slots against   +2.3% to +2.6%        +2.3% to +2.5%        +2.3% to +2.5%
+                       plant power, from window 2
+=====================  =====================================  ====================  ====================  ====================
+
+The stage X model reported no violation in any of these runs, and the
+candidate powers printed in each window agree with the target level taken.
+The level choice follows the rule, and the failures come from the estimate
+that stage X is given:
+
+- With the calibration learning, rail 0's gain has fallen to 0.949 when the
+  first phase begins and then falls by its step limit (1/256) in every
+  window, while the offset rises to make up for it at the rail's load
+  (0.59 W to 3.51 W on seed 2). Core 0 carries more of the rail's dynamic
+  power than its share of the offset, so its estimate drifts from 2% to
+  10.6% under its plant power. On seed 1 the candidate power of level 6
+  crosses the budget in window 26 (3.6678 W against a ``CORE_BUDGET`` of
+  3.6680 W) and the level turns back in the next window. On seed 3 it
+  crosses in window 23 and stays, and on seed 2 level 9 settles 0.05 to
+  0.14 W over the 70% budget. The budget steps change rail 0's load by less
+  than an eighth, so they start no new calibration level, and every window
+  is paired against the reference the rail kept at the start of the test, a
+  load of 0 W (raw estimates not yet formed) at 4.68 W of measured power. The
+  gain therefore walks toward the chord from that point to the present level
+  (about 0.65 on seed 2), not toward the plant's gain. This was read from a
+  local print of the calibration's level and reference on seed 2, which is
+  not part of the test.
+- With the calibration held at gain 1.0, core 0's estimate reads 2.3% to
+  2.6% over its plant power, and at level 7 the core issues only 69 to 70
+  of its 72 slots (seen in the runs with the calibration learning). The
+  candidate power of level 7 then lies 0.06 W over the 90% budget, level 8
+  is taken, and the core draws 0.04 to 0.06 W under the band.
+
+The band is exactly one level step (about 0.35 W), so an error of 0.1 W
+between the candidate power and the plant puts a settled core outside it
+whenever the budget lies within 0.1 W of the edge between two levels.
+Hysteresis in stage X would only delay the crossing that the drift causes
+and widen the band under the budget, so the rule was not changed.
+
+The calibration now skips a window with no estimated load (see Load steps in
+the interface), so no level is formed before the raw estimates exist and
+rail 0 keeps its reset gain of 1.0 through the test, as the per-window print
+shows (seed 1, one ``make top-build COVERAGE=0`` of this revision). The test
+still fails in its 90% phase, now on the model of a cut core. At level 7 the
+core issues 68 to 70 of its 72 slots, while the candidate power of level 7
+counts all 72 (3.62 to 3.72 W against a budget of 3.668 W). With the dither,
+the level alternates between 7 (3.47 to 3.58 W measured) and 8 (3.22 to
+3.34 W, partly under the band floor of 3.323 W) in every window but 11 to 16,
+so the core's power leaves the band in some windows after interval 20.
+
+Directed tests
+--------------
+
+The directed tests share the testbench and drive the ports cycle by cycle.
+
+======================  ============================================================================
+Test                    What it checks
+======================  ============================================================================
+dir_reset_values        Fail-safe outputs and a silent port in reset, every register's reset value,
+                        no level below 15 before the first grants, the 255-cycle reset hold
+dir_reg_rw              Every shadow register with ones, zeros, random data and byte strobes
+dir_pslverr             Unmapped, read-only, pending-commit and locked writes, the write-only
+                        ``COMMIT``, lock bits set-only and cleared by reset
+dir_commit              Boundaries and ``INTERVAL_COUNT`` to the cycle, commit check timing, every
+                        rejection code and their order
+dir_stretch_latency     Stretch in t+2 and siblings in t+3, hold and hysteresis, thresholds changed
+                        at a boundary with codes placed cycle by cycle around it
+dir_emergency_windows   An emergency pulse in every stage window and around the boundary, every
+                        core at the emergency level, releases only through grants, issue-rate
+                        invariant, every core back at its target by the release bound
+dir_watchdog            Every watchdog limit at its worst case under a heavy load, no abort
+dir_reset_mid_traffic   Reset during APB traffic and a held droop, once with ``rst_ni`` falling in
+                        the low clock phase and once in the high phase, fail-safe outputs from
+                        1 ps after the fall, an access and a droop in the first cycle after
+                        release, the droop's stretch held for the hold after its last low code
+dir_reset_stages        Reset in the middle of each stage window E to R and in the idle tail,
+                        and in the setup and access phases of a read and a write. Fail-safe
+                        outputs sampled 1 ps and 200 ps after ``rst_ni`` falls and off every clock edge
+                        until the internal reset is released, a read held in reset never
+                        answered, the cut transfer never completed. An access set up in cycle 0
+                        with its data and wait states, and a code below threshold 2 in cycle 0:
+                        own stretch first low in cycle 257, siblings in 258, other cores in 255
+dir_commit_random       200 random shadow sets on a fixed seed (``$urandom``), each committed and
+                        compared with the commit model, with fields on and next to the edge of
+                        every rule and ``CAP_TOL_SHIFT`` drawn with the step. One draw in ten
+                        puts a rail limit on, or one code below, the guaranteed power of its
+                        rail. Fails when any verdict (accept and codes 1 to 11) is never reached
+dir_commit_deferral     A commit written at every offset from 0 to 56 cycles before a boundary,
+                        accepted and rejected. Against the model: ``COMMIT_STATUS`` read at up to
+                        nine cycles around the check's end and the boundary, ``irq_o`` from
+                        ``COMMIT_APPLIED`` in T + 3 or ``COMMIT_REJECT`` in R + 2, a ``DROOP_TH2``
+                        raised by one seen as the stretch of core 5 two cycles after the
+                        applying boundary and not before, and the committed interval in the
+                        boundary timing
+dir_step_bound          ``RAMP_STEP`` committed at the code-8 bound and one under it, for every
+                        ``CAP_TOL_SHIFT`` from 0 to 7 and a spread of headrooms, with the verdict
+                        and ``COMMIT_STATUS`` of each. Commits that write ``CAP_TOL_SHIFT``
+                        alone under steps of 128 and 96, which are legal at some tolerances
+                        and not at others, and the order of code 8 after code 5 and before
+                        code 9
+dir_irq_log             Interrupt enable, W1C status, ``irq_o``, a set and a clear in one cycle
+dir_mon_energy          Eight partitions of four cores over six 2,048-cycle windows of random
+                        workloads, every energy counter against the model after each walk, core 5
+                        moved to another partition and charged to its old one for its last window
+dir_mon_residency       Throttle and stretch cycles of every core against the testbench's counts,
+                        droops and stretched cycles per partition with one partition per rail,
+                        under single and simultaneous droops, an emergency and a shallow droop
+dir_mon_log             Droop, reject, emergency, two-rail droop, applied commit, sensor fault and
+                        clear, dropout and restore logged in order with timestamps, then 160
+                        entries into the 128-entry log, the dropped count and ``LOG_OVERFLOW``
+dir_mon_irq             Every interrupt source the ports can reach set with the enable clear,
+                        enabled, stopped and cleared, ``irq_o`` to the cycle, a set and a W1C in
+                        one cycle for ``COMMIT_REJECT`` and ``RAIL_TRIP``. The quiet check before
+                        each source drains the log after stage L and its ``EV_LIMIT_BINDING``
+                        entry can be written, and ends before the next stage L, because the rail
+                        sum binds from the first stage L at the rail reset values
+dir_mon_read_walk       Counter and log reads through four walks with wait states against the
+                        bound, both halves of every read from one value, a counter read in the
+                        clearing walk
+dir_mon_log_drops       Droops of cores 0, 4, 8 and 12 in every other cycle for six rounds from
+                        cycle 300 into the empty log. The entries written and the dropped count
+                        must add up to the events that fired, with the droops counted at the
+                        ports and the one penalty the first round starts. Then droops of 3 and
+                        of 8 cores, six rounds each, into a full log, where the dropped count
+                        must rise by every event. ``LOG_OVERFLOW`` is checked in each part
+dir_mon_stretch_part    Core 0 held at code 40 from cycle 1000, so cores 0 to 3 stretch in
+                        every cycle, all charged to partition 0. Counters 72 to 75 and 112
+                        after three walks, each equal to the stretched cycles at the ports up
+                        to the cycle before its read slot, and counter 112 gaining between
+                        walks exactly what counters 72 to 75 gain together
+dir_droop_charge_burst  Every core alternating between codes 10 and 200 for 8 cycles (128
+                        droop events) from cycle 600 and, two intervals later, for 16 cycles
+                        (256), with ``BLAME_COUNT`` at 15 and a blame window and cut of one
+                        interval. After each burst the ``DROOP_PENALTY`` status bit and the
+                        penalized bit of partition 0 in ``FLAGS``, and after its walk counter
+                        104 against the charges at the ports. Between the bursts, 14 droops
+                        of core 0 start no cut and a 15th starts one
+dir_mon_errors          Unmapped offsets of the monitor range, read and written, and writes to
+                        its read-only registers: ``pslverr`` with exactly two wait states, and
+                        the enable, status, log head, timestamp and a counter unchanged
+dir_leak_voltage        A new sag of 10 to 40 mV on every regulator sample and a 575-cycle
+                        interval that moves each rail's sample phase against the boundary.
+                        ``CORE_ESTIMATE`` of a voltage-only leakage table against the model with
+                        the last sample up to T - 1, within 2 LSB, until every rail has had a
+                        sample in T - 1 and one in T
+
+dir_droop_model         Codes that reach every rule of the droop model on the plant's noisy codes:
+                        each threshold with its hysteresis, the filter, holds ending before and
+                        after the code recovers, propagation from each position, a droop longer
+                        than the hold, a sensor dead from reset, out of range low and high, a
+                        stuck sensor on an idle cluster, fault clearing, new thresholds and hold
+                        committed during a hold with codes around the boundary, and a reset in a
+                        droop. It fails when a rule of the model is never reached, and checks the
+                        ``CORE_LEVEL`` fault bits and the sticky ``SENSOR_FAULT`` bit
+dir_gate_smoke          The test that ``make gate-sim`` runs on the netlist, short enough for it: a
+                        droop released after the reset hold of 255, a commit of a hold of 8, one
+                        boundary with ``INTERVAL_COUNT`` moving and every ``STAGE_CYCLES`` figure
+                        above 0 and within its worst case, every ``CORE_LEVEL`` target at the
+                        stage X model's level 0 for a dynamic figure of 0 with no P-state request,
+                        and a droop released after the committed hold. It reads only ports and
+                        registers
+dir_rail_trip_stages    A rail trip in each stage window E to R and in the idle tail after R. One
+                        rail at a time runs one guard frame of the power-virus mix at a constant
+                        issue rate, and a 517-cycle interval moves the boundary against the
+                        32-cycle frame. Windows come from the sequencer timing and the
+                        ``STAGE_CYCLES`` of the sequence before, and the stage a trip fell in from
+                        those of its own sequence. Checked against the specification: the trip in
+                        phase 0 of the planned frame, the flagged core with the largest budget at
+                        its keep level one cycle later, the ``RAIL_TRIP`` status bit and one
+                        log entry within the arbitration wait, no abort or guard break, stage
+                        figures within their worst cases, and no rail over its limit for more
+                        than 2 consecutive samples. Fails when a window is not reached in 60
+                        intervals
+dir_rail_trip_order     One trip on each rail in each of two rounds, from one guard frame in which
+                        three cores of the rail switch to the virus mix scaled by 3.0, 1.5 and
+                        1.0 at the light issue rate of 0.8, with a lighter core below the
+                        heaviest, against a 32 A limit. No partition has a minimum, so the live
+                        excess is the live current. The testbench forms each core's frame load
+                        from the events at the ports for a port-to-activity latency of 1, 2 and
+                        3 cycles, and an order counts as known only where all three agree.
+                        Checked: the heaviest core ahead of every other at all three latencies,
+                        at least one throttle raised in the cycle after phase 0 of the planned
+                        frame, every raised core at its keep level, no core left down that is
+                        surely ahead of a raised one, one EV_RAIL_TRIP entry within the
+                        arbitration wait and no guard break
+dir_rail_trip_voltage   Core 0 (virus) and core 1 (vector) of rail 0 issue 3 a cycle, both
+                        flagged. Core 0's partition minimum is the difference of their plant
+                        currents times 1.0 V, core 1 has none, and cores 2 to 7 are not flagged
+                        (minimum above demand). The limit is set 5 A over the highest forecast of
+                        the steady load, and three of cores 2 to 7 run one frame of the virus
+                        mix. Up to three trips at ``RAIL_NOMINAL_VOLTAGE`` of 0.55 V, where core
+                        1 leads by live excess, then a commit of 1.9 V and up to three trips
+                        where core 0 leads. A trip counts when both cores were at level 0, a
+                        core rose and the testbench order is known at every latency. Checked:
+                        the leading core raised, one EV_RAIL_TRIP entry, no guard break, and at
+                        each voltage at least one trip that raised the leading core alone
+======================  ============================================================================
+
+``dir_rail_trip_order`` fails for a guard that ranks its candidates by index
+or by budget instead of live excess, because in the first round core 6 of the
+rail and in the second round core 1 leads the live order at every latency
+while a lower-indexed core does not. A guard that raises a core past the
+first candidate whose threshold covers the excess is not caught, because the
+predicted peak is not known to the testbench to the code.
+
+The first version of the test stepped the issue rate (2.4, 1.2 and 0.8) and
+failed on seed 1 because no core rose in phase 1 of the planned frame. That
+cycle is the one the specification gives: ``trip_level_o`` changes in phase 0,
+and the actuator registers ``trip_level_i`` into the throttle one cycle later
+(rule 4 of the output and slow level), which ``dir_rail_trip_stages`` also
+checks and passes. The guard was not wrong either. Light work holds every core
+at level 11, a cap of about 0.94 issues a cycle, so the stepped cores issued
+nearly alike, and the testbench model put the frame at 32.0 A against the
+38 A limit (seed 1, a copy of commit bbae4f2 with the model peak reported,
+``make top-build``). No EV_RAIL_TRIP entry was logged and no core of the rail
+rose within 160 cycles, as the trip rule requires for a peak under the limit.
+
+The step now changes the mix at the light issue rate, and the limit is 32 A,
+because at 38 A the model put some stepped frames at 37.1 A and 37.5 A (seeds 3
+and 2, commit 17dd606, ``scripts/run_top.sh`` after ``make top-build``). The test reports the model's peak for the evaluation that should trip
+and, when no core rises in phase 1, the first rise it saw.
+
+The specification does not say that the actuator's ``trip_level_i`` is the
+limit controller's ``trip_level_o`` of the same cycle. Both tests read it so.
+
+``closed_hotspot_order`` passes on seeds 1 to 3 with 33, 34 and 31 of its 40
+sequences checked, 7 of them on each seed with hotspot levels on the
+live-above cores alone.
+
+No legal configuration makes the watchdog fire, because every limit is held at
+or above its stage's worst case and the worst cases fit the shortest interval.
+The abort path is exercised by the sequencer and unit benches only.
+
 Monitor drops and droop charges
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
