@@ -537,11 +537,12 @@ second reading yet.
        interval against 288 to 336 for its siblings.
      - high
      - The demand counts the non-budget slots at the firmware P-state
-       ``PSTATE_TARGET[c]``, so a step of the policy leaves the core's part of
-       the share in place and stage X converts it at the new P-state. Cap,
-       step and stage X stay at the present P-state. Open: the per-slot
-       figure still scales the model's zero-count figure by 128N/A, so a step
-       down raises a filled core's demand by 3% to 7% in this case (see the
+       ``PSTATE_TARGET[c]``, so a step of the policy leaves the slots of the
+       demand in place and stage X converts the core's part of the share at
+       the new P-state. Cap, step and stage X stay at the present P-state.
+       Open: for a held or filled core the per-slot figure scales the dynamic
+       figure at zero counts by 128N/A, so a step down from p raises the
+       demand by 1/(7 - p) of that figure, 3% to 7% in this case (see the
        README's known issues).
      - ``closed_pstate_split``, ``make unit-estimator``
        (``firmware_pstate``)

@@ -876,8 +876,8 @@ runs at, so they use the P-state it runs at.
      - Follows the rule with the same f and q, without the m term
    * - Demand cap by the non-budget level
      - ``hrt_activity_estimator``, ``hrt_estimator_post``
-     - Firmware pf, so that a step of the policy moves no share (see Demand
-       rate under stage E)
+     - Firmware pf, so that a step of the policy leaves the slots of the
+       demand in place (see Demand rate under stage E)
      - Follows the rule (stage E)
    * - Shared-resource limit g - 1 of ``nonbudget_level_o``
      - ``hrt_actuator_levels``
@@ -989,7 +989,7 @@ Without the rule, a step up from P-state p raises the issue rate of a core by
 1/(8 - p) at once, with no grant and unseen by the rail guard's prediction.
 
 Because stage X converts budgets at the present P-state, a step leaves the
-core's power where it was once the next stage X has run, and a core under a
+core's power at its budget once the next stage X has run, and a core under a
 cap goes on finding relief windows once the cap is lifted. The margin of three
 levels covers the rounding of stage X, so a step up cannot by itself bring the
 target back to ``PSTATE_LEVEL`` and the policy does not cycle between two
@@ -1661,12 +1661,14 @@ cap of stage E (below), and the budget level and the guard level of stage X.
 
 The demand counts the slots at the firmware P-state pf, the fastest P-state
 the policy may step the core up to, and not at its present P-state. A step of
-the P-state policy therefore leaves the demand, and with it the core's part of
-its partition's share, where it was, and stage X converts that part at the new
-P-state. Counted at the present P-state, every step down of a core under a
-binding share would lower its part, which raises its target level and gives it
-more high windows, so a core left one level above identical siblings steps
-down alone to P-state 7 and stays there.
+the P-state policy therefore leaves the slots of the demand where they were,
+and stage X converts the core's part of its partition's share at the new
+P-state. For a held or filled core the per-slot figure follows the available
+slots, so the dynamic figure at zero counts still raises the demand by
+1/(7 - p) of itself on a step down from p. Counted at the present P-state,
+every step down of a core under a binding share would lower its part, which
+raises its target level and gives it more high windows, so a core left one
+level above identical siblings steps down alone to P-state 7 and stays there.
 
 Outputs
 ^^^^^^^

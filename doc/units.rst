@@ -66,14 +66,15 @@ Interval path
 
 Estimator (E)
   ``est_o`` holds, per core: ``estimate`` (raw estimate, dynamic plus leakage),
-  ``leak`` and ``dyn_full`` (calibrated with the rail gain and offset from the
-  previous calibration), ``demand`` (calibrated demand at the demand rate,
-  capped by ``nonbudget_level_i`` at ``pstate_target_i``, the firmware
-  P-state, both sampled at start),
-  ``issued`` (captured issue-event count), ``cap_limited`` and ``rate`` (the
-  demand rate, which is also the remembered rate of the next window). ``issue_live_o`` is the running issue count of the
-  present window. ``activity_o`` is the per-cycle blame activity, the sum over
-  events of count times ``cfg.estimator.blame_weight``, registered once.
+  ``leak``, ``dyn_full`` and ``dyn_slot`` (calibrated with the rail gain and
+  offset from the previous calibration), ``demand`` (calibrated demand at the
+  demand rate, capped by ``nonbudget_level_i`` at ``pstate_target_i``, the
+  firmware P-state, both sampled at start), ``issued`` (captured issue-event
+  count), ``band`` (the fill band of the window) and ``rate`` (the demand
+  rate, which is also the remembered rate of the next window).
+  ``issue_live_o`` is the running issue count of the present window.
+  ``activity_o`` is the per-cycle blame activity, the sum over events of count
+  times ``cfg.estimator.blame_weight``, registered once.
 
 Calibration (C)
   Per rail, compares the captured rail energy with the sum of the rail's raw

@@ -298,7 +298,10 @@ The model in ``hrt_ref_pkg`` evaluates the specification in floating point.
   calibrated leakage. For an under core this is dyn_full x min(r, slots). The
   demand is that draw at the core's non-budget level and its firmware
   P-state (``PSTATE_TARGET`` of the set active at the start of stage E), so
-  a step of the P-state policy does not move it.
+  a step of the P-state policy leaves the slots of the demand where they
+  were. For a held or filled core dyn_slot follows the available slots, so
+  the dynamic figure at zero counts still raises the demand by 1/(7 - p) of
+  itself on a step down from p.
 - Reclaim level. The usage of a window is issued x ``RATE_SCALE`` x 2^-20
   sixteenths, rounded up and held to 16. The reclaim level of an under core
   is the largest level whose slots S at the slot P-state leave
@@ -1151,7 +1154,7 @@ dir_mon_irq                   result                                     pass   
 dir_gate_smoke                result                                     pass          pass          pass
 ============================  =========================================  ============  ============  ============
 
-Thirteen tests failed on at least one seed. Ten of them are listed in
+Thirteen tests failed on at least one seed. Nine of them are listed in
 ``dv/known_failures.txt``.
 
 ============================  ==========  ==========  ==========
@@ -1267,10 +1270,9 @@ nominal die. Before, with the issue event alone in the live load, rail 0
 stayed over its reset limit for 7 consecutive samples (peaks 144.4 A,
 147.3 A and 147.5 A on seeds 1 to 3, commits d09c2e5 and bbae4f2).
 ``closed_rail_setpoint``, ``closed_rate_budget_step`` and
-``closed_load_step`` fail and are listed as known failures, with their causes
-in the README. ``closed_load_step`` failed on its premise, a light core moving
-to P-state 1 in window 17 after the load fell back, after the step up had
-settled in 8 intervals with 1.73% overshoot.
+``closed_load_step`` failed in that build. ``closed_load_step`` failed on its
+premise, a light core moving to P-state 1 in window 17 after the load fell
+back, after the step up had settled in 8 intervals with 1.73% overshoot.
 
 The four rail tests at reset values and ``dir_rail_trip_voltage`` also ran on
 seeds 1 to 3 against the rail guard of 721b043, with the earlier reset values,
@@ -1454,7 +1456,7 @@ The rail draws about 41.5 W in the first state and 36 to 38 W in the second,
 so no budget holds it at its setpoint of about 40 W (47.2 A). The calibration
 sees a load that moves by an eighth or more between windows, has no level to
 learn from, and its offset drifted from -0.4 W to +2.9 W over 78 windows. The
-test stays a known failure.
+test was listed as a known failure at that commit.
 
 Demand-rate runs
 ~~~~~~~~~~~~~~~~

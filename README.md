@@ -142,10 +142,10 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Allocator cycles | under 200 | 172 | `make unit-allocator` |
 | Issue-rate invariant, all 32 cores waking | rise at most the step | held in every window, largest rise 82.9 sixteenths against 128 | `make test` (`closed_wake_all`) |
 | Package power after a PL1 step down and up | within 2% in 20 intervals, overshoot at most 5% | settled in 6 and 7 intervals, overshoot 0.85% and 1.65% (110 W to 77 W and back) | `make test` (`closed_limit_step`) |
-| Package power after a load step up and down | within 2% in 20 intervals, overshoot at most 5% | step up settled in 10 intervals with 2.57% overshoot, step down in 9 with 1.77% in the coverage build; without coverage the step down does not settle in 25 intervals on seeds 1 to 3 (fails, see known issues) | `make test`, `make top TEST=closed_load_step COVERAGE=0` (`closed_load_step`) |
+| Package power after a load step up and down | within 2% in 20 intervals, overshoot at most 5% | step up settled in 10 intervals with 2.57% overshoot, step down in 9 with 1.77% in the coverage build, and the step down settled in 11, 9 and 10 intervals on seeds 1 to 3 without coverage (passes, still listed, see known issues) | `make test`, `make test-seeds SEEDS="2 3" COVERAGE=0` (`closed_load_step`) |
 | Package power while a rail loop binds after a load step | within 2% in 20 intervals, short-window overshoot at most 5% | settled in 14 intervals at 80.25 W, short-window overshoot 4.58% of the final power, no sample over the limit | `make test` (`closed_rail_setpoint`) |
 | Core at 82 of its 128 slots, budget stepped to 90% of its power | within one level step under the budget within 20 intervals, no oscillation | not set up in the coverage build (core 0 filled in 2 of 4 baseline windows); without coverage it settles only at interval 24, between levels 11 and 12 (fails, see known issues) | `make test`, `make top TEST=closed_rate_budget_step COVERAGE=0` |
-| Demand of a core below its slots under a thermal level, as the allocation sees it | within 1% of the reference model | 0.1016%, bit-exact to the rule (the old rule differs by 16.6%) | `make test` (`closed_rate_thermal`) |
+| Demand of a core below its slots under a thermal level, as the allocation sees it | within 1% of the reference model | 0.1016%, bit-exact to the rule (a cut by the level's slots alone differs by 16.6%) | `make test` (`closed_rate_thermal`) |
 | Allocation with a rail cut over a core at 2.07 of 3 slots, demand held 10 intervals | within 1% of the reference model in each interval, no alternation | 0.247% largest error, but two alternations of partition 2 (largest swing 1.89%) in the coverage build, one without coverage (fails, see known issues) | `make test` (`closed_rate_rail_cut`) |
 | Core at 2.07 of 3 slots held by its cap, 10 intervals of constant demand | allocation within 1% of the model, package within 2%, at tolerances of 1/16, 1/8 and 1/4 | allocation within 0.145% and package within 0.30% at 1/16, but core 0 stays held at level 9 under a budget for level 4 (fails, see known issues) | `make test` (`closed_held_core`) |
 | All 32 cores wake after two and six idle intervals, PL2 binding | within 2% in 20 intervals, overshoot at most 5% | settled in 10 and 12 intervals, overshoot 5.04% and 4.75% (fails after two idle intervals, see known issues) | `make test` (`closed_wake_idle`) |
@@ -155,7 +155,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Core at 1.0 issue a cycle at `RAMP_HEADROOM` 0, 20 intervals | never filled | filled in 7 of 20 windows (fails, see known issues) | `make test` (`closed_headroom_zero`) |
 | Step bound of the commit check with the fill band | code 8 at one below the bound, accepted at it, also for a change of the tolerance alone | 34 commits, 16 accepted and 18 rejected as the specification gives | `make test` (`dir_step_bound`, `unit-config`) |
 | Rail over its current limit, programmed rail model | at most 2 consecutive samples | 0 samples over on every rail with a virus, a load step, an integer-to-vector mix step, repeated trips, all eight cores stepping in one cycle (measured peak 58.5 A against 60 A) and a flagged virus doubling its energy per instruction (39.0 A against 40 A); the trip in every stage window fails its timing check (see known issues) | `make test` (`closed_rail_limit`, `_step`, `_mix`, `_repeat`, `_sync_step`, `_mix_neighbor`, `dir_rail_trip_stages`) |
-| Rail over its current limit, every rail register at reset | at most 2 consecutive samples | 0 samples over 125 A with eight virus cores (measured peak 120.5 A), 0 after eight cores step from the integer to the vector mix at a constant issue rate (peak 118.5 A), 0 with a virus beside a neighbour (peak 122.6 A); 7 consecutive samples over, peak 144.4 A, before the rail registers reset to the nominal die (d09c2e5) | `make test` (`closed_rail_reset_values`, `closed_rail_reset_mix`, `closed_rail_reset_neighbor`) |
+| Rail over its current limit, every rail register at reset | at most 2 consecutive samples | 0 samples over 125 A with eight virus cores (measured peak 120.5 A), 0 after eight cores step from the integer to the vector mix at a constant issue rate (peak 118.5 A), 0 with a virus beside a neighbour (peak 122.6 A) | `make test` (`closed_rail_reset_values`, `closed_rail_reset_mix`, `closed_rail_reset_neighbor`) |
 | Rail model programmed with a third of the plant's load gain, virus step | reported; neighbour at or above its minimum, trip levels held while a sample is over, no escalation without a forecast over the limit | 5 consecutive samples over 40 A, measured peak 42.3 A, neighbour at 8.43 W against 8 W, no escalation without a forecast over the limit | `make top TEST=closed_rail_wrong_model COVERAGE=0` |
 | Trip order after a commit of a new nominal voltage | raises in the new order of live excess | 3 of 3 trips raise the core that leads at each voltage (0.55 V and 1.9 V) | `make test` (`dir_rail_trip_voltage`) |
 | A virus never pushes another partition below its minimum, on a shared rail and hotspot | delivered power at or above the minimum | 8.16 W against 8 W with rail and hotspot binding together in 30 of 30 windows, 8.60 W at reset values of every rail register, and 8.53 W against 8 W after the virus doubled its energy per instruction | `make top COVERAGE=0` (`closed_virus_neighbor`, `closed_rail_reset_neighbor`, `closed_rail_mix_neighbor`) |
@@ -183,7 +183,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Hold of the chip outputs against a minimum output delay of -20 ps, synthesis | no negative slack at WC and BC | WC +90.7 ps, BC +11.4 ps over 323 output endpoints with ideal clocks, after 497 hold buffers on the netlist of b0bbd2f | `make output-hold`, the last step of `make synth` |
 | One top-level test on the full netlist | pass | `dir_gate_smoke` passes on the netlist of 8799348, whose RTL is this revision's without the two leakage selects of the estimator post block (31 min 52 s, 10.1 GB at its peak); not run on the netlist of b0bbd2f | `make gate-sim GATE_MEMORY_GB=16 JOBS=2` |
 | Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of b0bbd2f with its output hold buffers (100,178 reset flops), build 96 s at 10,659 MB and run 126 s | `make gate-reset GATE_MEMORY_GB=11` |
-| `.ci/run` wall time | about half an hour | 22 min 13 s from a clean clone of c4973a5 with an empty HOME, which passed: lint 223 s, elab 144 s, coverage 1,334 s (243 passed, 9 failed, all listed), formal 805 s, mutants 805 s; later commits change only documents and the reasons in `dv/known_failures.txt` | `.ci/run` |
+| `.ci/run` wall time | about half an hour | 22 min 13 s from a clean clone of c4973a5 with an empty HOME, which passed: lint 223 s, elab 144 s, coverage 1,334 s (243 passed, 9 failed, all listed), formal 805 s, mutants 805 s. Later commits change the leakage selects of the estimator post block, the reference model, the P-state split and step-up tests, the Makefile, the CI and mutant scripts and the synthesis flow, and `.ci/run` has not been run on them | `.ci/run` |
 
 ## Known issues
 
@@ -193,13 +193,13 @@ they run and are reported but do not fail `make test`.
 
 Control loops and guarantees:
 
-- `closed_load_step` is listed because after the load step down power swung 84 to 96 W around 90 W for 25 intervals without coverage on earlier revisions, when a light core clamped into the held band kept a remembered rate below its issue rate, was cut into the filled band and then stepped; on this revision it passes on seeds 1 to 3 without coverage, settling down in 11, 9 and 10 intervals (`make test-seeds SEEDS="2 3" COVERAGE=0`), and the cause is not mended.
-- `closed_wake_idle` fails: overshoot 5.04% after two idle intervals (`make test`; 5.09% and 13.75% for a light partition stepping to full without coverage), from the held-band swing of light cores and a PL2 trim that integrates while the per-core rate limit, which does not set `withheld_o`, holds the rise back.
+- `closed_load_step` passes on seeds 1 to 3 without coverage, settling after the load step down in 11, 9 and 10 intervals (`make test-seeds SEEDS="2 3" COVERAGE=0`), and stays listed because its cause is not mended. A light core clamped into the held band keeps a remembered rate below its issue rate, is cut into the filled band by stage X and then steps its rate, so its demand can swing between windows.
+- `closed_wake_idle` fails: overshoot 5.04% after two idle intervals (`make test`), and 5.09% and 13.75% for a light partition stepping to full without coverage (`make top TEST=closed_wake_idle COVERAGE=0`), from the held-band swing of light cores and a PL2 trim that integrates while the per-core rate limit, which does not set `withheld_o`, holds the rise back.
 - `closed_held_core` fails at a tolerance of 1/16: core 0 stays held at level 9 under a budget for level 4 (`make top TEST=closed_held_core COVERAGE=0`), because a cut core at 95% fill is below the filled threshold 1 - 1/32 and held cores get no grant.
-- `closed_rate_budget_step` fails: core 0 reads filled in 2 of 4 baseline windows, so the case is not set up (`make test`); without coverage it settles only at interval 24 against 20, between levels 11 and 12.
+- `closed_rate_budget_step` fails: core 0 reads filled in 2 of 4 baseline windows, so the case is not set up (`make test`). Without coverage it settles only at interval 24 against 20, between levels 11 and 12 (`make top TEST=closed_rate_budget_step COVERAGE=0`).
 - `closed_headroom_zero` fails: a core at 1.0 issue a cycle and `RAMP_HEADROOM` 0 reads filled in 7 of 20 windows (`make test`), because its held windows keep a remembered rate below its issue rate, so its budget cuts it into the filled band.
 - `closed_mix_step` fails: after every core moves from the standard to the vector mix at 3 a cycle under 100 W, package power settles only after 26 intervals and its short-window average peaks 53.7% over the limit from the third interval on, on the ring of the network (`make top TEST=closed_mix_step COVERAGE=0`), because the package trim integrates the step and the ring.
-- `closed_pstate_split` fails its step check: scored against the siblings that hold their P-state, 8 windows after 9 scored steps move a core's part of its partition's share by more than the bound, largest 27.6%, first core 0 from P-state 1 to 2 in window 12 (`make top TEST=closed_pstate_split COVERAGE=0`), because the per-slot figure scales the part of the model's dynamic figure that does not follow the issued slots (0.25 W at zero counts with the testbench's coefficients) by 128N/A, so a step down at a fixed level raises a filled core's demand by 1/(7 - p) of that part, 3% to 7% here. A rule that carries the model's zero-count figure unscaled (a ninth MAC lane on zero counts, the flat part taken off stage X's room) was built twice and not kept: the second build took the failing windows to 1 of 12 scored steps (largest 8.6%, left by the stall event, whose count rises as the slots fall), but `dir_rail_trip_voltage` then failed in the coverage build of `make test` (an EV_RAIL_TRIP entry in cycle 30562 outside its trip's bound), and that cause was not isolated.
+- `closed_pstate_split` fails its step check: scored against the siblings that hold their P-state, 8 windows after 9 scored steps move a core's part of its partition's share by more than the bound, largest 27.6%, first core 0 from P-state 1 to 2 in window 12 (`make top TEST=closed_pstate_split COVERAGE=0`), because the per-slot figure of a held or filled core scales the part of the model's dynamic figure that does not follow the issued slots (0.25 W at zero counts with the testbench's coefficients) by 128N/A, so a step down from p at a fixed level raises the core's demand by 1/(7 - p) of that part, 3% to 7% here.
 - `closed_blame_mix` fails without coverage: core 0 issues 771 instructions in the last integer window and 729 in the first vector window, 5.4% against the test's 5% premise (`make top TEST=closed_blame_mix COVERAGE=0`), while the blame checks pass (one charge to the switching partition, none to the steady one). It passes in the coverage build of `make test`.
 - `closed_rail_setpoint` fails on seed 3: short-window overshoot 5.87% of the final 80.27 W against 5%, settled in 19 intervals (`make test-seeds SEEDS="2 3" COVERAGE=0`), because rail 0 draws 44.1 to 45.2 W in windows 33 to 39 while its budget falls from 40.1 to 36.7 W; seeds 1 and 2 give 4.41% and 4.37%.
 - `dir_rail_trip_order` fails on seed 2: in its first trip the virus core 6 is not surely ahead of core 3 at every latency (5137 to 5694 against 4850 to 5391) (`make test-seeds SEEDS="2 3" COVERAGE=0`), a premise of the test's stimulus, while the trip's own checks pass; seeds 1 and 3 pass.
@@ -210,13 +210,13 @@ Control loops and guarantees:
 - A stretched core issues at half clock while its stretched cycles add no available slots, so a long stretch can read filled and step the rate (worked out from the rule, not measured).
 - At a tolerance shift of 0 no window is under, and at 1 only an idle core with an odd available count is, so stage R reclaims almost nothing there (worked out from the band rule, `make unit-ramp`).
 - A core that never has an under window after reset keeps the remembered rate of 128.0, so its demand is its per-slot figure at the slots of its non-budget level (by the rule, seen in `closed_rate_rail_cut`).
-- A held window keeps the remembered rate even when the core issued more than it, which causes the `closed_load_step`, `closed_wake_idle` and `closed_headroom_zero` failures; raising the rate to the issue rate in a held window is not built, because it changes the rule of the specification.
-- A core that issues few of its slots is cut only by levels 13 to 15 while it is under, so a proportional cut can give it target level 15 and then a P-state step down (by the rule, and seen in `closed_load_step` before that test kept its light cores in their own partition).
+- A held window keeps the remembered rate even when the core issued more than it, which causes the `closed_wake_idle` and `closed_headroom_zero` failures and keeps `closed_load_step` listed; raising the rate to the issue rate in a held window is not built, because it changes the rule of the specification.
+- A core that issues few of its slots is cut only by levels 13 to 15 while it is under, so a proportional cut can give it target level 15 and then a P-state step down (by the rule).
 - `RATE_SCALE` rounded down by one LSB reads every issue rate up to 1.2% low near 65,535 cycles (worked out from the register format, `make unit-estimator` checks the rule with the programmed scale).
 - A first-stage rail trip counts a raised core's whole live excess as removed, up to one level's power too much for a core below its slots (by design, in the specification).
 - The hotspot loop works in levels, so the first raises of a core below its slots cool nothing and the loop integrates through them (by design).
 - After a change of the rail current limit late in its frame, one rail guard evaluation raises only the first candidate (`make unit-rail_guard`), because the limit is read in phases 24 and 25.
-- With a small `RAIL_RISE` (8 W) the rail budgets can hold each other down through the package sum (seen in earlier rail tests, which now use 24 W).
+- With a small `RAIL_RISE` (8 W) the rail budgets can hold each other down through the package sum. The rail tests use 24 W, so no test of this revision measures it.
 - `closed_rail_wrong_model` passes but a third of the plant's load gain leaves 5 consecutive samples over 40 A, peak 42.3 A (`make top TEST=closed_rail_wrong_model COVERAGE=0`), because only the sample trip answers a model that misses the load.
 - A neighbour's share follows the lower of its minimum and its demand, so it fell to 7.88 W against 8 W in 1 of 30 windows of `closed_virus_neighbor` while its delivered power stayed at 8.26 W or above (`make top-build COVERAGE=0`, then `scripts/run_top.sh`).
 - The calibration gain from two load levels is a chord of a load-dependent plant gain, worst gain error 0.0214 against 0.0625 (`closed_calibration`, `scripts/run_top.sh`).
@@ -239,8 +239,8 @@ Testbench and simulator:
 - The band of a core reaches no port or register, so the top-level tests work it out from issued counts and available slots seen at the ports, and the grant from the fall of the output level.
 - The testbench marks a core's remembered rate unknown when a floor, an emergency or a P-state request could hide its grant, which skips the demand checks of about 14% of core-windows in `closed_main_path`.
 - The issued-count check takes a window's step from the set active when the window closes, so a commit that lowers `RAMP_STEP` mid-ramp is checked one window early.
-- The issued-count check allows 96 issues (3 a core) for the plant's credit bucket, which now holds 4 a core, so its tolerance was not brought in line with the plant.
-- `dir_commit_deferral` has not been run against the earlier five-cycle commit check, so its power to fail there is argued, not shown.
+- The issued-count check allows 96 issues (3 a core) for the plant's credit bucket, which holds 4 a core, so the check's tolerance is one issue a core short of the plant's bucket.
+- `dir_commit_deferral` has not been run against a five-cycle commit check, so its power to fail on one is argued, not shown.
 - Verilator 5.052 can miss a fall of `rst_ni` made by a blocking assignment in a process that a falling edge resumed, so the reset tests drop `rst_ni` away from the edges.
 - The first rising clock edge of a top-level run is not checked by any assertion, because the simulator applies an asynchronous reset only on an edge.
 - On a rail that the rail budget cuts, the allocation check bounds each core budget only from above; the rail cut is not modelled.
@@ -259,11 +259,11 @@ Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 
 - The release of the synchronized reset to the 100,178 reset flops is timed by no run (`make synth` runs without recovery and removal checks, the full design does not enter `make pnr`, and a unit's `rst_ni` is a false path), so the integrator must build and time the reset tree within the budget in `doc/implementation.rst` (between about 107 ps and 2,126 ps after the launching edge at WC, from the ASAP7 library's removal and recovery times).
 - `make pnr` passes for the monitor (WC setup +105.9 ps, BC hold +11.3 ps) and the droop blame on the RTL of this revision, for the commit check, the grant block and the P-state slice on RTL this revision does not touch, for the actuator slots block and search on 3a3cef7, the allocator bank on 6ef4c22, the estimator's counter slice and MAC and scale slice on a306c82, the estimator post block (WC setup +284.9 ps, BC hold +15.0 ps) and thermal hotspot slice (+500.2 ps, +12.6 ps) on aec044a and the thermal levels block (+288.9 ps, +8.8 ps) on 9d67d63, all of the RTL of this revision, and for the limit package, calibration rail, rail model, rail rank and rail loop on earlier commits of unchanged RTL; table in `doc/implementation.rst`.
-- `make pnr UNIT=hrt_config_active_slice` has no routed result: its first attempt failed in the hold repair at the buffer limit with `active_o[2872]` at -11.6 ps, because one repair pass of BUFx2 gave each of its 5,121 outputs only about 31 ps of the up to 65 ps it needed; the second, whose hold repair may use the ASAP7 hold buffers, met the 20 ps margin at global route but was stopped in detailed routing at 16,071 MB to free the machine's memory, and needs about 17 GB free to run again.
+- `make pnr UNIT=hrt_config_active_slice` has no routed result. One repair pass of BUFx2 gives each of its 5,121 outputs only about 31 ps of the up to 65 ps of hold delay they need, and with the ASAP7 hold buffers the hold repair meets the 20 ps margin at global route, but detailed routing needs about 17 GB free and has not been run to its end (runs in `doc/implementation.rst`).
 - Not laid out: the allocator's reduced slice, the actuator levels block, the configuration port and shadow slice and the ramp reclaim and clamp blocks, because each run takes 30 to 120 minutes and 5 to 17 GB beside the test builds.
 - The estimator cluster slice is 41,308 cells on the fill-band RTL (`make synth UNIT=hrt_estimator_cluster_slice`), above the 40,000-cell layout limit, so it is laid out as `hrt_estimator_counter_slice` and `hrt_estimator_mac_slice`.
 - The output hold of the chip is met by buffer chains that `make output-hold` adds between the last driver and each output port (497 `BUFx2` on 168 of the 323 output bits of the netlist of b0bbd2f), so a layout of the full design must keep those chains out of its buffer removal and resizing; nothing in the flow marks them yet.
-- A unit's outputs are held against the clock pin of the first flop of its netlist, the reference pin of `syn/constraint.sdc`, so where the clock tree reaches that flop late every output of the unit needs more hold delay (38.5 ps more at BC in the first attempt of `make pnr UNIT=hrt_config_active_slice`).
+- A unit's outputs are held against the clock pin of the first flop of its netlist, the reference pin of `syn/constraint.sdc`, so where the clock tree reaches that flop late every output of the unit needs more hold delay (38.5 ps more at BC in `make pnr UNIT=hrt_config_active_slice`).
 - The allocator is laid out only at 8 cores, 4 partitions and 2 rails (`hrt_allocator_reduced_slice`, 38,241 cells, WC +480.2 ps at `make synth`), the only smaller size its lanes accept; the full size is timed by the full synthesis only.
 - `make pnr UNIT=hrt_droop_agent` passes only with a 20 ps hold margin (BC hold +8.8 ps on 721b043), because global-route parasitics overstate short nets by up to 11 ps.
 
