@@ -186,15 +186,22 @@ module hrt_ramp_blame
   // the n - 1 before. The older intervals of every partition are summed a
   // cycle ahead, with the window length registered. They change only at t0,
   // when no count follows for two cycles, and at a cut, which cut_q marks.
+  // A t0 cycle belongs to the new interval, so its count is judged against
+  // depths 0 to n - 2 of the history before the shift, which has its own
+  // registered sum of depths 1 to n - 2.
   logic [ NUM_PARTS-1:0][HistoryDepth-1:0][HistoryW-1:0] history;
   logic [ NUM_PARTS-1:0][             7:0]               penalty_left;
   logic [ NUM_PARTS-1:0][  WindowSumW-1:0]               older_sum;
   logic [ NUM_PARTS-1:0][  WindowSumW-1:0]               older_sum_q;
+  logic [ NUM_PARTS-1:0][  WindowSumW-1:0]               shifted_sum;
+  logic [ NUM_PARTS-1:0][  WindowSumW-1:0]               shifted_sum_q;  // window after t0, less depth 0
+  logic                                                  keep_present;  // depth 0 stays in at t0
   logic [ NUM_PARTS-1:0]                                 cut_q;  // history cleared last cycle
   logic [$bits(blame_intervals_i)-1:0]                   intervals_q;
   logic [ NUM_PARTS-1:0][  WindowSumW-1:0]               window_sum;
   logic [ NUM_PARTS-1:0][  WindowSumW-1:0]               reach;  // with this cycle's count
   logic [ NUM_PARTS-1:0]                                 threshold_hit;
+  logic [ NUM_PARTS-1:0]                                 penalized_now;  // in the interval of this cycle
   logic [ NUM_PARTS-1:0]                                 cut_starts;
   logic [ NUM_PARTS-1:0][    HistoryW-1:0]               fresh;  // count alone, saturated
   logic [ NUM_PARTS-1:0][    HistoryW-1:0]               present;
@@ -202,26 +209,38 @@ module hrt_ramp_blame
 
   always_comb begin
     for (int part = 0; part < NUM_PARTS; part++) begin
-      older_sum[part] = '0;
+      older_sum[part]   = '0;
+      shifted_sum[part] = '0;
       for (int depth = 1; depth < HistoryDepth; depth++) begin
         if (depth < int'(intervals_q)) begin
           older_sum[part] += WindowSumW'(history[part][depth]);
+        end
+        if (depth + 1 < int'(intervals_q)) begin
+          shifted_sum[part] += WindowSumW'(history[part][depth]);
         end
       end
     end
   end
 
+  assign keep_present = intervals_q > 4'd1;
+
   always_comb begin
     for (int part = 0; part < NUM_PARTS; part++) begin
-      window_sum[part] = WindowSumW'(history[part][0]);
+      window_sum[part] = '0;
+      if (!seq_i.t0 || keep_present) begin
+        window_sum[part] = WindowSumW'(history[part][0]);
+      end
       if (!cut_q[part]) begin
-        window_sum[part] += older_sum_q[part];
+        window_sum[part] += seq_i.t0 ? shifted_sum_q[part] : older_sum_q[part];
       end
       reach[part] = window_sum[part] + WindowSumW'(charge_count_o[part]);
       threshold_hit[part] = charge_count_o[part] != '0
                          && reach[part] >= WindowSumW'(blame_count_i)
                          && penalty_intervals_i != '0;
-      cut_starts[part] = threshold_hit[part] && !penalized_o[part];
+
+      // A cut whose last interval ends at t0 is over in the t0 cycle
+      penalized_now[part] = seq_i.t0 ? penalty_left[part] > 8'd1 : penalized_o[part];
+      cut_starts[part] = threshold_hit[part] && !penalized_now[part];
 
       present_sum[part] = WindowSumW'(history[part][0]) + WindowSumW'(charge_count_o[part]);
       present[part] = present_sum[part] > WindowSumW'(HistoryMax)
@@ -233,13 +252,15 @@ module hrt_ramp_blame
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      older_sum_q <= '0;
-      cut_q       <= '0;
-      intervals_q <= '0;
+      older_sum_q   <= '0;
+      shifted_sum_q <= '0;
+      cut_q         <= '0;
+      intervals_q   <= '0;
     end else begin
-      intervals_q <= blame_intervals_i;
-      older_sum_q <= older_sum;
-      cut_q       <= threshold_hit;
+      intervals_q   <= blame_intervals_i;
+      older_sum_q   <= older_sum;
+      shifted_sum_q <= shifted_sum;
+      cut_q         <= threshold_hit;
     end
   end
 
@@ -289,13 +310,15 @@ module hrt_ramp_blame
       present[part] >= history[part][0]
       && (present[part] == HistoryMax || WindowSumW'(present[part]) == present_sum[part]));
 
-    // The registered window count agrees with a sum over the history
+    // The registered window count agrees with a sum over the history, which
+    // in a t0 cycle is the window of the new interval before the shift
     logic [WindowSumW-1:0] window_direct;
 
     always_comb begin
       window_direct = '0;
       for (int depth = 0; depth < HistoryDepth; depth++) begin
-        if (depth == 0 || depth < int'(blame_intervals_i)) begin
+        if (seq_i.t0 ? depth + 1 < int'(blame_intervals_i)
+                     : depth == 0 || depth < int'(blame_intervals_i)) begin
           window_direct += WindowSumW'(history[part][depth]);
         end
       end

@@ -1773,6 +1773,121 @@ module tb_hrt_ramp_limiter;
     end_case(7);
   endtask
 
+  // BOUNDARY CHARGES
+  // Runs droops of the listed cores in the listed cycles with t0 in the
+  // listed cycles, and keeps the cycles in which partition 3 shows a charge
+  // count or a penalty pulse. Cycle 0 is the first cycle after the call.
+  int boundary_charge_at[$];
+  int boundary_pulse_at[$];
+
+  task automatic run_boundary(int droop_core[$], int droop_at[$], int t0_at[$], int cycles);
+    boundary_charge_at = {};
+    boundary_pulse_at  = {};
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      droop  = '0;
+      seq.t0 = 1'b0;
+      foreach (droop_at[n]) if (droop_at[n] == cycle) droop[droop_core[n]].droop_event = 1'b1;
+      foreach (t0_at[n]) if (t0_at[n] == cycle) seq.t0 = 1'b1;
+      blame_tick();
+
+      // Outputs seen now belong to cycle + 1
+      for (int n = 0; n < int'(charge_count[3]); n++) boundary_charge_at.push_back(cycle + 1);
+      if (penalty[3]) boundary_pulse_at.push_back(cycle + 1);
+      if (penalty & ~8'b0000_1000) fail("penalty on another partition");
+    end
+    droop  = '0;
+    seq.t0 = 1'b0;
+  endtask
+
+  task automatic check_cycles(string what, int got[$], int want[$]);
+    check_int({what, " count"}, got.size(), want.size());
+    for (int n = 0; n < got.size() && n < want.size(); n++) begin
+      check_int($sformatf("%s %0d cycle", what, n), got[n], want[n]);
+    end
+  endtask
+
+  // A count in a t0 cycle T belongs to the new interval. It is judged against
+  // the new window, which holds it and the BLAME_INTERVALS - 1 intervals
+  // before it, and it stays in the new interval's history. Every core is in
+  // partition 3 and T is cycle 40.
+  task automatic case_boundary_charge();
+    localparam int T = 40;
+    hrt_cfg_t c;
+    int pulses[$];
+    start_case("charge_at_boundary");
+    c = default_cfg();
+    c.ramp.blame_count       = 4'd2;
+    c.ramp.blame_intervals   = 4'd1;
+    c.ramp.penalty_intervals = 8'd1;
+    for (int core = 0; core < NUM_CORES; core++) c.partition.core_part[core] = 3'd3;
+
+    // Window of one interval. The first charge is counted in T - 27, the
+    // second in T - 1, T or T + 3, and a third in T + 23.
+    for (int offset = 4; offset >= 2; offset--) begin
+      blame_reset(c);
+      repeat (4) blame_tick();
+      run_boundary('{5, 9, 12}, '{T - 30, T - offset, T + 20}, '{T}, T + 40);
+      check_cycles($sformatf("droop in T - %0d: charges", offset), boundary_charge_at,
+                   '{T - 27, (offset == 2) ? T + 3 : T + 3 - offset, T + 23});
+      if (offset == 4) pulses = '{T};
+      else pulses = '{T + 24};
+      check_cycles($sformatf("droop in T - %0d: pulses", offset), boundary_pulse_at, pulses);
+    end
+
+    // BLAME_INTERVALS of 0 acts as 1
+    c.ramp.blame_intervals = 4'd0;
+    blame_reset(c);
+    repeat (4) blame_tick();
+    run_boundary('{5, 9, 12}, '{T - 30, T - 3, T + 20}, '{T}, T + 40);
+    check_cycles("window of 0: pulses", boundary_pulse_at, '{T + 24});
+
+    // Window of two intervals with boundaries in T and T + 40. One charge in
+    // each interval before T + 40 and one counted in it leave the new window
+    // at two, and a further charge cuts.
+    c.ramp.blame_count     = 4'd3;
+    c.ramp.blame_intervals = 4'd2;
+    blame_reset(c);
+    repeat (4) blame_tick();
+    run_boundary('{5, 6, 9, 12}, '{T - 30, T + 10, T + 37, T + 60}, '{T, T + 40}, T + 80);
+    check_cycles("window of 2: charges", boundary_charge_at, '{T - 27, T + 13, T + 40, T + 63});
+    check_cycles("window of 2: pulses", boundary_pulse_at, '{T + 64});
+
+    // The interval ending at T + 40 is in the new window
+    c.ramp.blame_count = 4'd2;
+    blame_reset(c);
+    repeat (4) blame_tick();
+    run_boundary('{6, 9}, '{T + 10, T + 37}, '{T, T + 40}, T + 60);
+    check_cycles("window of 2 with two charges: pulses", boundary_pulse_at, '{T + 41});
+
+    // A cut judged in T is a new cut when the last interval of the cut
+    // before it ended at T. With one interval the cut of T - 27 is over in
+    // T and the count of T starts another with a pulse. With two it is
+    // restarted without one.
+    c.ramp.blame_count     = 4'd1;
+    c.ramp.blame_intervals = 4'd1;
+    for (int length = 1; length <= 2; length++) begin
+      c.ramp.penalty_intervals = 8'(length);
+      blame_reset(c);
+      repeat (4) blame_tick();
+      run_boundary('{5, 9}, '{T - 30, T - 3}, '{T}, T + 20);
+      if (length == 1) pulses = '{T - 26, T + 1};
+      else pulses = '{T - 26};
+      check_cycles($sformatf("%0d penalty intervals, cut in T: pulses", length),
+                   boundary_pulse_at, pulses);
+      check_int($sformatf("%0d penalty intervals, penalized after T", length),
+                int'(penalized[3]), 1);
+    end
+
+    // A restart in T - 1 ends with the interval
+    c.ramp.penalty_intervals = 8'd1;
+    blame_reset(c);
+    repeat (4) blame_tick();
+    run_boundary('{5, 9}, '{T - 30, T - 4}, '{T}, T + 20);
+    check_cycles("cut in T - 1: pulses", boundary_pulse_at, '{T - 26});
+    check_int("cut in T - 1: penalized after T", int'(penalized[3]), 0);
+    end_case(39);
+  endtask
+
   initial begin
     rst_n        = 1'b0;
     cfg          = default_cfg();
@@ -1803,6 +1918,7 @@ module tb_hrt_ramp_limiter;
     case_penalty_burst();
     case_penalty_grants();
     case_penalty_together();
+    case_boundary_charge();
     case_droop_burst();
     case_droop_rate();
 
