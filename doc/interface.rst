@@ -3709,12 +3709,21 @@ cycle brings the window count to at least ``BLAME_COUNT``:
 - the partition's charge history is cleared, so a further cut needs
   ``BLAME_COUNT`` new charges.
 
+A t0 cycle T belongs to the interval it starts, so a count in T is judged
+against the window of that new interval. The window holds the count of T and
+the ``BLAME_INTERVALS`` - 1 intervals before it, the interval that ends at T
+being the first of them, and the oldest interval of the window that ends at T
+is left out. ``BLAME_INTERVALS`` is the value active in T, because a commit
+applied at T changes it only from T + 1. A cut whose last interval ends at T
+is over in T, so a count in T that reaches ``BLAME_COUNT`` starts a new cut
+with a pulse.
+
 The whole count of the cycle that reaches ``BLAME_COUNT`` is dropped with the
 history, including charges beyond those needed to reach it, so the new history
 starts with the charges of the next cycle. ``PENALTY_INTERVALS`` of 0 disables
-cuts. ``penalized_o[p]`` is high while the cut lasts. Every partition is
-checked in the same cycle, so several partitions can be cut together, each as
-if it were alone.
+cuts. ``penalized_o[p]`` is high from the cycle after the cut starts to the
+t0 cycle of the boundary that ends it. Every partition is checked in the same
+cycle, so several partitions can be cut together, each as if it were alone.
 
 Ports
 ~~~~~
