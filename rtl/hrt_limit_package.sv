@@ -116,6 +116,7 @@ module hrt_limit_package
   localparam int unsigned RiseShift = 2;  // permitted rise, a quarter of the target
   localparam int unsigned SlewShift = 3;  // budget step, an eighth of the target
   localparam int unsigned ReleaseShift = 4;  // PL1 target released a sixteenth below
+  localparam int unsigned SteadyShift = 4;  // trim learns while P moves a sixteenth at most
 
   lim_state_e                   state_q;
   package_t                     rail_sum_q;
@@ -134,6 +135,9 @@ module hrt_limit_package
   logic        [           1:0] pl2_forced_q;
   power_t                       power_q;  // short-window average at the start
   logic                         dropout_q;  // a rail was dropped out at the start
+  logic                         pl1_steady_q;  // P moved little since the last stage L
+  logic                         pl2_steady_q;
+  power_t                       power_moved;
   logic                         pl1_up_en_q;
   logic                         pl2_up_en_q;
   logic                         pl1_settled;  // error belongs to the present budget
@@ -204,9 +208,14 @@ module hrt_limit_package
   // it for two stage L, and the trim skips them, which a zero integral gain
   // does. It also holds while a rail is dropped out, because the frozen
   // estimate that stands in for the rail would otherwise steer the real power
-  // by its own error.
-  assign pl1_settled = (pl1_forced_q == '0) && !pl1_change_q && !dropout_q;
-  assign pl2_settled = (pl2_forced_q == '0) && !pl2_change_q && !dropout_q;
+  // by its own error. Nor does it integrate when P moved by more than a
+  // sixteenth of the target since the last stage L, because until P comes to
+  // rest after a load step its error is the ring of the network and the lag
+  // of the estimate, not the gain. The last target stands in for the new one,
+  // since a new target holds the trim anyway.
+  assign power_moved = (pl2_power_o > power_q) ? pl2_power_o - power_q : power_q - pl2_power_o;
+  assign pl1_settled = (pl1_forced_q == '0) && !pl1_change_q && pl1_steady_q && !dropout_q;
+  assign pl2_settled = (pl2_forced_q == '0) && !pl2_change_q && pl2_steady_q && !dropout_q;
   assign pl1_ki      = pl1_settled ? pl1_ki_i : '0;
   assign pl2_ki      = pl2_settled ? pl2_ki_i : '0;
 
@@ -297,6 +306,8 @@ module hrt_limit_package
       pl2_forced_q     <= '1;
       power_q          <= '0;
       dropout_q        <= 1'b0;
+      pl1_steady_q     <= 1'b0;
+      pl2_steady_q     <= 1'b0;
       pl1_up_en_q      <= 1'b0;
       pl2_up_en_q      <= 1'b0;
       pl2_min_q        <= 1'b1;
@@ -316,6 +327,8 @@ module hrt_limit_package
             pl1_change_q  <= pl1_target != pl1_target_q;
             pl2_change_q  <= pl2_limit_i != pl2_target_q;
             power_q       <= pl2_power_o;
+            pl1_steady_q  <= power_moved <= (pl1_target_q >> SteadyShift);
+            pl2_steady_q  <= power_moved <= (pl2_target_q >> SteadyShift);
             dropout_q     <= |dropout_i;
             pl1_up_en_q   <= pl1_up_en;
             pl2_up_en_q   <= pl2_up_en;

@@ -197,6 +197,7 @@ module tb_hrt_limit_controller;
   bit     [1:0] m_pl1_forced;  // last two budgets set by a new target or the ceiling
   bit     [1:0] m_pl2_forced;
   bit     m_pl1_reached;  // PL1 target held
+  longint m_power_last;  // short-window average at the last stage L
   bit     m_pl2_min;
   longint m_energy_acc   [NUM_RAILS];
   longint m_count_acc    [NUM_RAILS];
@@ -271,6 +272,7 @@ module tb_hrt_limit_controller;
     m_pl1_forced   = 2'b11;
     m_pl2_forced   = 2'b11;
     m_pl1_reached  = 1'b0;
+    m_power_last   = 0;
     m_pl2_min      = 1'b1;
     e_pl1_power    = 0;
     e_pl2_power    = 0;
@@ -493,6 +495,9 @@ module tb_hrt_limit_controller;
     longint ceil2;
     bit     change1;
     bit     change2;
+    longint moved;
+    bit     steady1;
+    bit     steady2;
 
     @(posedge clk);
     #1;
@@ -506,11 +511,16 @@ module tb_hrt_limit_controller;
     pl1_int = m_pl1_integral;
     pl2_int = m_pl2_integral;
     // The trim skips a new target, the two stage L after a budget set by a new
-    // target or the ceiling, and every stage L while a rail is dropped out
+    // target or the ceiling, a short-window average that moved by more than a
+    // sixteenth of the target, and every stage L while a rail is dropped out
     change1 = target1 != m_pl1_target;
     change2 = longint'(cfg.limit.pl2_limit) != m_pl2_target;
-    ki1 = (m_pl1_forced == 0 && !change1 && dropout == '0) ? longint'(cfg.limit.pl1_ki) : 0;
-    ki2 = (m_pl2_forced == 0 && !change2 && dropout == '0) ? longint'(cfg.limit.pl2_ki) : 0;
+    moved   = (e_pl2_power > m_power_last) ? e_pl2_power - m_power_last : m_power_last - e_pl2_power;
+    steady1 = moved <= (target1 >>> 4);
+    steady2 = moved <= (longint'(cfg.limit.pl2_limit) >>> 4);
+    m_power_last = e_pl2_power;
+    ki1 = (m_pl1_forced == 0 && !change1 && steady1 && dropout == '0) ? longint'(cfg.limit.pl1_ki) : 0;
+    ki2 = (m_pl2_forced == 0 && !change2 && steady2 && dropout == '0) ? longint'(cfg.limit.pl2_ki) : 0;
     m_pl1_target = target1;
     m_pl2_target = longint'(cfg.limit.pl2_limit);
     trim_step(pl1_int, out1, target1, e_pl2_power, e_pl1_budget, cfg.limit.pl1_kp, ki1, up1, ceil1);
@@ -843,6 +853,59 @@ module tb_hrt_limit_controller;
     report("package_anti_windup");
   endtask
 
+  // At 1 V a current code c gives 4c power LSBs a rail, so a step of 100
+  // codes on all four rails moves P by exactly a sixteenth of a 100 W target.
+  task automatic package_steady_run(int unsigned current, int unsigned stages);
+    int unsigned cycles;
+    repeat (stages) begin
+      send(4'hF, current, 2048);
+      idle(10);
+      run_stage(cycles);
+    end
+  endtask
+
+  // One sample on every rail at the current code, then stage L
+  task automatic check_trims(string what, int unsigned current, bit moved);
+    longint trim1 = longint'(u_dut.u_package.u_pl1_loop.integral_q);
+    longint trim2 = longint'(u_dut.u_package.u_pl2_loop.integral_q);
+    int unsigned cycles;
+    send(4'hF, current, 2048);
+    idle(10);
+    run_stage(cycles);
+    check((longint'(u_dut.u_package.u_pl1_loop.integral_q) != trim1) == moved
+          && (longint'(u_dut.u_package.u_pl2_loop.integral_q) != trim2) == moved,
+          $sformatf("%s: trims %0s", what, moved ? "held" : "moved"));
+  endtask
+
+  // A load step leaves the trims where they were, and a steady average that
+  // is off the target still moves them
+  task automatic case_package_load_step();
+    cfg.limit.pl1_kp    = '0;
+    cfg.limit.pl1_ki    = gain_t'(16'h0400);
+    cfg.limit.pl2_kp    = '0;
+    cfg.limit.pl2_ki    = gain_t'(16'h0400);
+    cfg.limit.pl1_limit = power_t'(100 << POWER_FRAC);
+    cfg.limit.pl2_limit = power_t'(100 << POWER_FRAC);
+    cfg.limit.pl1_shift = 4'd0;
+    cfg.limit.pl2_shift = 4'd0;
+    withheld            = 1'b0;
+    do_reset();
+    package_steady_run(1664, 4);
+
+    // steady at 104 W, then a step to 160 W and back down to 50 W
+    check_trims("steady 104 W", 1664, 1'b1);
+    check_trims("step to 160 W", 2560, 1'b0);
+    check_trims("steady 160 W", 2560, 1'b1);
+    check_trims("step to 50 W", 800, 1'b0);
+
+    // a move of exactly a sixteenth of the target still integrates
+    package_steady_run(1664, 4);
+    check_trims("move of T/16", 1764, 1'b1);
+    check_trims("move over T/16", 1865, 1'b0);
+    cfg_default();
+    report("package_load_step");
+  endtask
+
   task automatic case_abort();
     int unsigned cycles;
     power_t      prior;
@@ -881,6 +944,7 @@ module tb_hrt_limit_controller;
     case_dropout();
     case_package();
     case_package_windup();
+    case_package_load_step();
     case_abort();
     case_pl1_hold();
 
