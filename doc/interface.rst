@@ -2871,10 +2871,12 @@ average P (``pl2_power_o``). The long-window average only picks the PL1 target.
   plus one permitted rise.
 - The budget is clamp(round(T + S + kp x e), 0, C).
 - A package loop integrates only when its target is the one of the last stage
-  L, neither of its last two budgets was set by a new target or by the ceiling
+  L, P differs from the P of the last stage L by at most floor(T / 16),
+  neither of its last two budgets was set by a new target or by the ceiling
   (a budget at or above its ceiling C counts as set by it), and no rail is
   dropped out (``dropout_o`` all low). Otherwise its integral gain is taken as
-  0 for this update. After reset the records count as changed.
+  0 for this update. After reset the records count as changed, and the P of
+  the last stage L is zero.
 - It may integrate upward only when its budget was a minimum at the last stage
   L (ties count for both loops) and either ``withheld_i`` is low or its budget
   is below P. Otherwise it may integrate downward only.
@@ -2941,6 +2943,15 @@ updates. It also holds while a rail is dropped out, because the calibrated
 estimate that stands in for the rail's measurement has a frozen calibration,
 and an integrating trim would move the real power by the error of that
 estimate.
+
+A load step leaves the target and the budget where they are, but for the next
+few intervals P carries the ring of the network and the lag of the estimate,
+and its error says nothing about the gain. The trim therefore also skips every
+update in which P has moved by more than T / 16 since the last stage L, and
+holds until P has come to rest. A gain error between 0.8 and 1.25 leaves an
+error of at most T / 4, so with ki = 1/4 the trim moves the budget by at most
+T / 16 in one update. P follows that move over about two intervals, so most
+of the learning of a gain error in that range passes the rule.
 
 The steady trim is T (1/G - 1), and the steady budget sits that far above P.
 It must fit under the trim bound T / 4 and under P + R, so R = T / 4 supports
