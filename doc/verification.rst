@@ -460,11 +460,12 @@ Core budget                            ``CORE_BUDGET`` against the split, 1% plu
 Shares never over the budget           Integer sum of ``PART_SHARE`` at or below ``PACKAGE_BUDGET``
 Settling within 2% in 20 intervals     Mean package power per window from the regulator samples
 Short-window overshoot at most 5%      Average of package power updated at every sample with alpha 1/4
-                                       (1/32, the ``PL2_SHIFT`` window, in ``closed_mix_step``). After a
-                                       step that raises power at a constant issue rate it counts from the
-                                       third interval after the step, the first being the first interval
-                                       that starts after it. A change of instruction mix raises power
-                                       within a cycle, before any interval loop can act.
+                                       (1/32, the ``PL2_SHIFT`` window, in ``closed_mix_step`` and
+                                       ``closed_mix_step_down``). After a step that raises power at a
+                                       constant issue rate it counts from the third interval after the
+                                       step, the first being the first interval that starts after it. A
+                                       change of instruction mix raises power within a cycle, before any
+                                       interval loop can act.
 Rail over its limit at most 2 samples  Consecutive samples at the port above ``RAIL_CURRENT_LIMIT``
 Issue rate step                        Window issue rate at most the previous one plus ``RAMP_STEP``,
                                        plus 96 issues (3 per core) for the plant's credit bucket
@@ -526,6 +527,25 @@ closed_mix_step                All 32 cores issue 3 instructions a cycle with th
                                the step power settles after 26 intervals with a short-window peak
                                53.7% over the limit from window 3, on the ring of the network
                                (fails, ``make top TEST=closed_mix_step COVERAGE=0``).
+closed_mix_step_down           The setup of ``closed_mix_step`` with every core on the vector mix at 3
+                               instructions a cycle from reset. Package power must be within 2% from window
+                               24 of 30. Every core then moves to the standard mix at the same issue rate
+                               as the last binding check ends, which lowers package power by about two
+                               fifths within a cycle. The standard mix at full issue draws well above the
+                               limit, so power must settle back at it. That premise is checked on the plant
+                               in the last window, from each core's power less its leakage by the plant's
+                               law, scaled from its issue rate to 3 x fill, with the rails sagging by the
+                               extra current through the network resistance. Over 30 intervals, the figures
+                               and binding checks of ``closed_limit_step`` with the overshoot counted from
+                               the step on, because the step lowers power, ``PL1_BUDGET`` rising by at most
+                               an eighth of the limit from one interval to the next (the second term of the
+                               stage L ceiling), and no rail over its limit for more than 2 consecutive
+                               samples. On seed 1 without coverage the vector mix settles from window 18.
+                               After the step power falls to 43.1 W in window 2, rises to 111.7 W in window
+                               8 and settles after 21 intervals, with a short-window peak 9.06% over the
+                               limit, a largest budget rise of 12.50 W and 184.5 W for the standard mix at
+                               full issue (fails, ``scripts/run_top.sh`` after
+                               ``make top-build COVERAGE=0``).
 closed_rail_limit              A virus on rail 0 under a 50 A limit. No rail over its limit for more
                                than 2 consecutive samples over 30 intervals.
 closed_virus_neighbor          A virus partition and a neighbour with an 8 W minimum on rail 0 and

@@ -170,6 +170,7 @@ endtask
 `include "test_closed_min_step.svh"
 `include "test_closed_headroom_zero.svh"
 `include "test_closed_mix_step.svh"
+`include "test_closed_mix_step_down.svh"
 `include "test_closed_pstate_split.svh"
 
 // TEST PROCESSES
@@ -400,6 +401,12 @@ initial begin : closed_pstate_split_process
   closed_finished = 1'b1;
 end
 
+initial begin : closed_mix_step_down_process
+  wait (closed_selected == 68);
+  test_closed_mix_step_down();
+  closed_finished = 1'b1;
+end
+
 task automatic run_closed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -440,6 +447,7 @@ task automatic run_closed_test(input string name, output bit found);
     "closed_headroom_zero":      closed_selected = 65;
     "closed_mix_step":           closed_selected = 66;
     "closed_pstate_split":       closed_selected = 67;
+    "closed_mix_step_down":      closed_selected = 68;
     default: found = 1'b0;
   endcase
   if (!found) begin

@@ -17,6 +17,11 @@ localparam real PkgFeaturePerRate = 0.1875;
 
 int pkg_withheld_windows = 0;
 
+// Figures of every window of the last limit_phase
+real    pkg_phase_power[$];
+real    pkg_phase_peak[$];  // largest short-window average
+longint pkg_phase_budget[$];  // PL1_BUDGET code, read with the binding check only
+
 // The other limits are set where they cannot bind: rails and the thermal
 // limit at their reset values, and the P-state only lowered after 15
 // windows at a target level of 15.
@@ -59,6 +64,7 @@ task automatic check_pl1_binds(input string label, input int window);
     reg_read(REG_RAIL_BUDGET + 16'(4 * r), value);
     rail_sum += longint'(value[POWER_W-1:0]);
   end
+  pkg_phase_budget.push_back(pl1_budget);
   reg_read(REG_PL2_POWER, value);
   reg_read(REG_FLAGS, flags);
   $display("LOOP %s %s window %0d power %0.2f W short %0.2f W PL1 %0.2f W PL2 %0.2f W rail sum %0.2f W withheld %0d",
@@ -109,6 +115,7 @@ task automatic limit_phase(input string label, input real limit, input bit from_
   real power[$];
   real peak [$];
 
+  pkg_phase_budget.delete();
   for (int window = 0; window < windows; window++) begin
     short_average_max = 0.0;
     wait_boundary();
@@ -142,6 +149,8 @@ task automatic limit_phase(input string label, input real limit, input bit from_
   end
   measure({label, "_overshoot"}, 100.0 * overshoot, "% of limit");
   measure({label, "_final_power"}, power[windows-1], "W");
+  pkg_phase_power = power;
+  pkg_phase_peak  = peak;
 endtask
 
 task automatic check_phase(input string what, input int settle, input real overshoot);
