@@ -546,3 +546,46 @@ second reading yet.
        README's known issues).
      - ``closed_pstate_split``, ``make unit-estimator``
        (``firmware_pstate``)
+
+Boundary charges and the package trim
+-------------------------------------
+
+Two faults were found by running cases at the ports of ``hrt_pmc`` against the
+requirements and the specification. Both fixes change a rule, so they were read
+against the requirements in the same way as the rounds above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - BLAME_INTERVALS 1, BLAME_COUNT 2, every core in partition 3. One
+       charge is counted in T - 295 and one in the t0 cycle T. The count of T
+       was added to the window of the interval that was ending and then
+       shifted into the new history, so partition 3 was cut in T although
+       the window of the new interval holds one charge. A cut reached in T
+       whose earlier cut ended at T was taken as a restart, with no pulse.
+     - medium
+     - The count of a t0 cycle is judged against the window of the new
+       interval, the count and the BLAME_INTERVALS - 1 intervals before it,
+       from a second window sum registered a cycle ahead. In a t0 cycle a
+       partition counts as penalized only when more than one interval of its
+       cut is left.
+     - ``dir_blame_boundary``, ``make unit-ramp``
+       (``charge_at_boundary``)
+   * - PL1 = PL2 = 100 W, every core at 3 instructions a cycle moves from the
+       standard to the vector mix. The short-window average read 50 to 80%
+       over the limit in the first stage L after the step, the trim ran to
+       its bound of -T/4 and power fell to 50 W, and the trim then swung the
+       budget between 97.5 and 103.7 W, so power came within 2% only after
+       26 intervals.
+     - high
+     - A package loop skips its integral update when the short-window average
+       moved by more than floor(T/16) since the last stage L. A gain error of
+       0.8 to 1.25 moves it by less than that under ki = 1/4, so the trim
+       still learns the gain and leaves the transient of a load step alone.
+     - ``closed_mix_step``, ``closed_mix_step_down``,
+       ``make unit-limits`` (``package_load_step``)
