@@ -90,6 +90,7 @@ endfunction
 `include "test_dir_mon_log_drops.svh"
 `include "test_dir_mon_stretch_part.svh"
 `include "test_dir_droop_charge_burst.svh"
+`include "test_dir_blame_boundary.svh"
 
 // TEST PROCESSES
 // Each test runs in its own process, started by the dispatcher, so Verilator
@@ -266,6 +267,12 @@ initial begin : dir_droop_charge_burst_process
   dir_finished = 1'b1;
 end
 
+initial begin : dir_blame_boundary_process
+  wait (dir_selected == 64);
+  test_dir_blame_boundary();
+  dir_finished = 1'b1;
+end
+
 task automatic run_directed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -297,6 +304,7 @@ task automatic run_directed_test(input string name, output bit found);
     "dir_mon_log_drops":     dir_selected = 61;
     "dir_mon_stretch_part":  dir_selected = 62;
     "dir_droop_charge_burst": dir_selected = 63;
+    "dir_blame_boundary":    dir_selected = 64;
     default:                 found = 1'b0;
   endcase
   if (found) wait (dir_finished);
