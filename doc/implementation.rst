@@ -2292,6 +2292,85 @@ over its 94 output endpoints, and that of the hotspot slice +119.7 ps and
 cell after synthesis, so its earlier stop at 6,750 MB came from the machine's
 other runs, not from the slice.
 
+Runs on 4c3f7d8
+~~~~~~~~~~~~~~~
+
+The droop blame now judges the count of a t0 cycle against the window of the
+new interval, from a second window sum registered beside the first, and the
+package loops skip their integral update when the short-window average has
+moved by more than a sixteenth of the target since the last stage L. Both
+blocks were laid out again from 4c3f7d8, the first commit with both changes.
+The ramp reclaim block, which neither change touches, was laid out from
+d546185, whose reclaim RTL is that of 4c3f7d8. Each row is one ``make pnr
+UNIT=<block> HRT_FLOW_CORES=2`` under ``/usr/bin/time -v``, beside the other
+layouts, the full synthesis and the test builds of the change, and each
+routed design was checked by ``scripts/pnr_report.sh`` with no failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells after synthesis
+     - Cells
+     - Area (um2)
+     - Setup WNS, WC and BC
+     - Hold WNS, WC and BC
+     - DRC
+     - Unrouted nets
+     - Wall time
+     - Peak memory
+     - Result
+   * - ``hrt_limit_package`` (4c3f7d8)
+     - 17,374
+     - 20,503
+     - 2,442.9
+     - +14.3, +630.3
+     - +77.3, +13.0
+     - 0
+     - 0
+     - 4,114 s of stages (1:09:39)
+     - 5,780 MB
+     - pass
+   * - ``hrt_ramp_reclaim`` (d546185)
+     - 35,015
+     - 39,179
+     - 4,433.9
+     - +97.8, +721.8
+     - +69.9, +10.0
+     - 0
+     - 0
+     - 9,048 s of stages
+     - 9,906 MB
+     - pass
+   * - ``hrt_ramp_blame`` (4c3f7d8)
+     - 24,804
+     - 32,444
+     - 4,017.4
+     - +57.6, +670.9
+     - +79.8, +6.9
+     - 0
+     - 0
+     - 5,114 s of stages (1:26:23)
+     - 8,398 MB
+     - pass
+
+The reclaim run's own ``make`` was stopped by the kernel for lack of memory
+while its router ran (the router itself, at 9.9 GB, went on and wrote its
+result after 2:01:39). A second ``make pnr`` with the same arguments found
+every earlier step up to date and ran the fill and report steps, so its
+figures come from one routed database. Its detailed router needed 0.28 MB per
+cell after synthesis.
+
+The chip-output hold of the package block is +116.8 ps at WC and +15.8 ps at
+BC over its 103 output endpoints, that of the blame +108.4 ps and +12.9 ps over
+168, and that of the reclaim block +103.7 ps and +13.8 ps over 138. The
+blame's worst path at synthesis now runs from ``seq_i.t0`` through the select
+of the two window sums into ``penalty_o`` and the history (+250.1 ps at
+``make synth UNIT=hrt_ramp_blame``, against +566.0 ps from ``activity_i``
+before the change). The package block's WC setup margin fell from +27.0 ps
+(99e76e2) to +14.3 ps. Its worst path at synthesis runs from a shift input
+into a package average, and the two new flags have about 890 ps of slack there.
+
 Gate-level checks
 -----------------
 
