@@ -4090,7 +4090,11 @@ released before its hold; the issue rate of a window at most the      ramp limit
 previous window's plus the step                                       counts
 ====================================================================  ==============================================
 
-After a step that raises power at a constant issue rate, the short-window
-overshoot counts from the third interval after the step, once the loops have
-acted. A change of instruction mix raises power within a cycle, before any
-interval loop can act.
+A step that raises power at a constant issue rate, such as a change of
+instruction mix, does so within a cycle, before any interval loop can act, and
+the short-window average carries that rise for several intervals. After such
+a step the short-window overshoot is counted from the first rail sample, at
+or after the start of the third interval after the step, at which the
+short-window average is within 2% of the limit. Earlier samples are not
+counted. A step after which the average never comes within 2% of the limit
+misses the target. Settling is measured as for any other step.

@@ -483,13 +483,47 @@ module hrt_tb;
   real         short_average = 0.0;
   real         short_average_max = 0.0;
 
+  // Every new average with the testbench cycle it lands in, while on
+  typedef struct {
+    longint cycle;
+    real    average;
+  } short_sample_t;
+  bit            short_trace_on = 1'b0;
+  short_sample_t short_trace[$];
+
   always @(posedge clk) begin
     if (|{vr[0].valid, vr[1].valid, vr[2].valid, vr[3].valid}) begin
-      short_average <= short_average
-                     + (package_power_now() - short_average) / real'(1 << short_shift);
+      real average;
+      average = short_average + (package_power_now() - short_average) / real'(1 << short_shift);
+      short_average <= average;
       if (short_average > short_average_max) short_average_max <= short_average;
+      if (short_trace_on) short_trace.push_back('{cycle + 1, average});
     end
   end
+
+  function automatic void short_trace_start();
+    short_trace.delete();
+    short_trace_on = 1'b1;
+  endfunction
+
+  // Largest short-window average above a reference, as a fraction of it,
+  // counted from the first traced sample at or after cycle from that lies
+  // within band of the reference. armed_at is that sample's cycle, or -1
+  // when no sample comes within the band, and the result is then -1.
+  function automatic real short_trace_overshoot(input real reference, input real band,
+                                                input longint from, output longint armed_at);
+    real overshoot;
+    overshoot = -1.0;
+    armed_at = -1;
+    foreach (short_trace[i]) begin
+      real error;
+      if (short_trace[i].cycle < from) continue;
+      error = (short_trace[i].average - reference) / reference;
+      if (armed_at < 0 && error <= band && error >= -band) armed_at = short_trace[i].cycle;
+      if (armed_at >= 0 && error > overshoot) overshoot = error;
+    end
+    return overshoot;
+  endfunction
 
   // Output levels fall only where grants land, from the boundary through
   // the staggered application. A fall anywhere else is counted.

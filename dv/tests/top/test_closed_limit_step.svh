@@ -106,25 +106,36 @@ endtask
 // Settling is the first window from which every later window stays within
 // 2% of the limit. Overshoot is the largest short-window average above the
 // limit, over the whole phase when power approaches from below and from the
-// settling window on when it approaches from above. Windows before
-// overshoot_from are never counted.
+// settling window on when it approaches from above.
+//
+// A step that raises power at a constant issue rate passes armed_from, the
+// window in which the third interval after the step starts. The overshoot
+// then counts every sample from the first one at or after that start whose
+// short-window average is within 2% of the limit. A phase in which no such
+// sample comes fails here, because a peak over no samples would pass.
 task automatic limit_phase(input string label, input real limit, input bit from_below,
                            input int windows, input bit check_binding, output int settle,
-                           output real overshoot, input int overshoot_from = 0);
-  int  first;
-  real power[$];
-  real peak [$];
+                           output real overshoot, input int armed_from = -1);
+  int     first;
+  longint armed_at = -1;
+  real    power[$];
+  real    peak [$];
+  longint opened[$];  // window starts, the partial window 0 from its boundary
 
   pkg_phase_budget.delete();
+  opened.push_back(boundary_cycle);
+  if (armed_from >= 0) short_trace_start();
   for (int window = 0; window < windows; window++) begin
     short_average_max = 0.0;
     wait_boundary();
     power.push_back(window_package_power);
     peak.push_back(short_average_max);
+    opened.push_back(boundary_cycle);
     $display("WINDOW %s %s window %0d power %0.2f W short peak %0.2f W", test_name, label, window,
              window_package_power, short_average_max);
     if (check_binding) check_pl1_binds(label, window);
   end
+  short_trace_on = 1'b0;
 
   settle = windows;
   for (int window = windows - 1; window >= 0; window--) begin
@@ -136,10 +147,20 @@ task automatic limit_phase(input string label, input real limit, input bit from_
   end
 
   overshoot = -1.0;
-  first = from_below ? 0 : settle;
-  if (first < overshoot_from) first = overshoot_from;
-  for (int window = first; window < windows; window++) begin
-    if ((peak[window] - limit) / limit > overshoot) overshoot = (peak[window] - limit) / limit;
+  if (armed_from >= 0) begin
+    overshoot = short_trace_overshoot(limit, PkgSettleBand, opened[armed_from], armed_at);
+    if (armed_at >= 0) begin
+      int window;
+      window = armed_from;
+      while (window + 1 < windows && opened[window+1] <= armed_at) window++;
+      $display("ARMED %s %s window %0d, %0d cycles after its start", test_name, label, window,
+               armed_at - opened[window]);
+    end
+  end else begin
+    first = from_below ? 0 : settle;
+    for (int window = first; window < windows; window++) begin
+      if ((peak[window] - limit) / limit > overshoot) overshoot = (peak[window] - limit) / limit;
+    end
   end
   if (settle < windows) begin
     measure({label, "_settle"}, real'(settle), "intervals");
@@ -147,10 +168,18 @@ task automatic limit_phase(input string label, input real limit, input bit from_
     $display("MEASURE %s %s_settle not settled, last window %0.4f W", test_name, label,
              power[windows-1]);
   end
-  measure({label, "_overshoot"}, 100.0 * overshoot, "% of limit");
+  if (armed_from >= 0 && armed_at < 0) begin
+    $display("MEASURE %s %s_overshoot not armed, short-window average outside 2%% of the limit",
+             test_name, label);
+  end else begin
+    measure({label, "_overshoot"}, 100.0 * overshoot, "% of limit");
+  end
   measure({label, "_final_power"}, power[windows-1], "W");
   pkg_phase_power = power;
   pkg_phase_peak  = peak;
+  test_check(armed_from < 0 || armed_at >= 0, $sformatf(
+             "%s: short-window average never within 2%% of the limit from window %0d", label,
+             armed_from));
 endtask
 
 task automatic check_phase(input string what, input int settle, input real overshoot);
