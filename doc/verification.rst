@@ -460,12 +460,12 @@ Core budget                            ``CORE_BUDGET`` against the split, 1% plu
 Shares never over the budget           Integer sum of ``PART_SHARE`` at or below ``PACKAGE_BUDGET``
 Settling within 2% in 20 intervals     Mean package power per window from the regulator samples
 Short-window overshoot at most 5%      Average of package power updated at every sample with alpha 1/4
-                                       (1/32, the ``PL2_SHIFT`` window, in ``closed_mix_step`` and
-                                       ``closed_mix_step_down``). After a step that raises power at a
-                                       constant issue rate it counts from the third interval after the
-                                       step, the first being the first interval that starts after it. A
-                                       change of instruction mix raises power within a cycle, before any
-                                       interval loop can act.
+                                       (1/32, the ``PL2_SHIFT`` window, in ``closed_mix_step``,
+                                       ``closed_mix_step_down`` and ``closed_part_step``). After a step
+                                       that raises power at a constant issue rate it counts from the
+                                       third interval after the step, the first being the first interval
+                                       that starts after it. A change of instruction mix raises power
+                                       within a cycle, before any interval loop can act.
 Rail over its limit at most 2 samples  Consecutive samples at the port above ``RAIL_CURRENT_LIMIT``
 Issue rate step                        Window issue rate at most the previous one plus ``RAMP_STEP``,
                                        plus 96 issues (3 per core) for the plant's credit bucket
@@ -546,6 +546,21 @@ closed_mix_step_down           The setup of ``closed_mix_step`` with every core 
                                limit, a largest budget rise of 12.50 W and 184.5 W for the standard mix at
                                full issue (fails, ``scripts/run_top.sh`` after
                                ``make top-build COVERAGE=0``).
+closed_part_step               The setup of ``closed_mix_step`` under PL1 = PL2 = 90 W. The cores of
+                               partitions 4 to 7 issue 3 instructions a cycle with the standard mix and
+                               those of partitions 0 to 3 idle, about 104 W unthrottled, and package power
+                               must be within 2% from window 20 of 24. At the next boundary the idle cores
+                               move to the vector mix at 3 a cycle. They reach it through the ramp limiter,
+                               so the overshoot counts from the step on. The premise that the load at full
+                               issue is at least 30% over the limit is checked on the plant in the last
+                               window, as in ``closed_mix_step_down``. Over 30 intervals, the same figures
+                               and checks as ``closed_mix_step_down``. On seed 1 without coverage the
+                               package settles from window 20 before the step. After it the interval means
+                               are 92.9, 103.2, 87.2, 68.7 and 74.3 W in windows 0 to 4, power stays at
+                               85.6 to 87.5 W in windows 13 to 22 and settles after 23 intervals, with a
+                               short-window peak 10.42% over the limit (7.28% from window 3), a largest
+                               budget rise of 3.70 W and 285.0 W at full issue (fails,
+                               ``scripts/run_top.sh`` after ``make top-build COVERAGE=0``).
 closed_rail_limit              A virus on rail 0 under a 50 A limit. No rail over its limit for more
                                than 2 consecutive samples over 30 intervals.
 closed_virus_neighbor          A virus partition and a neighbour with an 8 W minimum on rail 0 and

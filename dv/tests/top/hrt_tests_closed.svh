@@ -171,6 +171,7 @@ endtask
 `include "test_closed_headroom_zero.svh"
 `include "test_closed_mix_step.svh"
 `include "test_closed_mix_step_down.svh"
+`include "test_closed_part_step.svh"
 `include "test_closed_pstate_split.svh"
 
 // TEST PROCESSES
@@ -407,6 +408,12 @@ initial begin : closed_mix_step_down_process
   closed_finished = 1'b1;
 end
 
+initial begin : closed_part_step_process
+  wait (closed_selected == 69);
+  test_closed_part_step();
+  closed_finished = 1'b1;
+end
+
 task automatic run_closed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -448,6 +455,7 @@ task automatic run_closed_test(input string name, output bit found);
     "closed_mix_step":           closed_selected = 66;
     "closed_pstate_split":       closed_selected = 67;
     "closed_mix_step_down":      closed_selected = 68;
+    "closed_part_step":          closed_selected = 69;
     default: found = 1'b0;
   endcase
   if (!found) begin
