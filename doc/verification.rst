@@ -464,9 +464,9 @@ Shares never over the budget           Integer sum of ``PART_SHARE`` at or below
 Settling within 2% in 20 intervals     Mean package power per window from the regulator samples
 Short-window overshoot at most 5%      Average of package power updated at every sample with alpha 1/4
                                        (1/32, the ``PL2_SHIFT`` window, in ``closed_mix_step``,
-                                       ``closed_mix_step_down`` and ``closed_part_step``). After a step that raises power at a
-                                       constant issue rate (``closed_mix_step``, ``closed_rail_setpoint``)
-                                       it counts from the first sample, at or after the start of the third
+                                       ``closed_mix_step_down`` and ``closed_part_step``). After a step
+                                       that raises power at a constant issue rate (``closed_mix_step``,
+                                       ``closed_rail_setpoint``) it counts from the first sample, at or after the start of the third
                                        interval after the step, at which the average is within 2% of the
                                        limit. The first interval is the first one that starts after the
                                        step. Earlier samples are not counted, and the check fails when no
