@@ -1715,19 +1715,21 @@ dir_droop_charge_burst  Every core alternating between codes 10 and 200 for 8 cy
                         penalized bit of partition 0 in ``FLAGS``, and after its walk counter
                         104 against the charges at the ports. Between the bursts, 14 droops
                         of core 0 start no cut and a 15th starts one
-dir_blame_boundary      Droop charges counted on either side of a boundary T, each case from its
-                        own reset with every core in partition 3, a hold of 8 and a cut of one
-                        interval. With a window of one interval and ``BLAME_COUNT`` 2, a charge
-                        counted in T - 295 is followed by one counted in T - 1 (cut), in T (no
-                        cut) or held from T + 1 to T + 3 (no cut), and a charge counted in T is
-                        followed by one in T + 105 (cut). With a window of two intervals, a
-                        charge in each of the two intervals before T and one counted in T start
-                        no cut at ``BLAME_COUNT`` 3, and at 2 one charge before T with one in T
-                        cuts in T, as does one in T with one an interval later. Against a blame
-                        model fed with the droop events at the ports: ``irq_o`` to the cycle from
-                        ``DROOP_PENALTY`` alone, the status bit, the penalized bit of partition 3
-                        in ``FLAGS`` in the middle of each interval and the ``EV_DROOP_PENALTY``
-                        entry. Every case runs, and the test fails with the list of failed cases
+dir_blame_boundary      Droop charges counted on either side of a boundary T, each case from its own
+                        reset with every core in partition 3, a hold of 8 and a cut of one interval.
+                        With a window of one interval and ``BLAME_COUNT`` 2, a charge counted in
+                        T - 295 is followed by one counted in T - 1 (cut), in T (no cut) or held
+                        from T + 1 to T + 3 (no cut), and a charge counted in T is followed by one
+                        in T + 105 (cut). A cut reached in T - 195 is over in T, so two charges
+                        counted in T start a new cut with its own pulse and log entry. With a window
+                        of two intervals, a charge in each of the two intervals before T and one
+                        counted in T start no cut at ``BLAME_COUNT`` 3, and at 2 one charge before T
+                        with one in T cuts in T, as does one in T with one an interval later.
+                        Against a blame model fed with the droop events at the ports: ``irq_o`` to
+                        the cycle from ``DROOP_PENALTY`` alone, the status bit, the penalized bit of
+                        partition 3 in ``FLAGS`` in the middle of each interval and the
+                        ``EV_DROOP_PENALTY`` entries. Every case runs, and the test fails with the
+                        list of failed cases
 dir_mon_errors          Unmapped offsets of the monitor range, read and written, and writes to
                         its read-only registers: ``pslverr`` with exactly two wait states, and
                         the enable, status, log head, timestamp and a counter unchanged

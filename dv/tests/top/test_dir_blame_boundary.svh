@@ -108,8 +108,19 @@ function automatic bit boundary_blame_same(input longint first[$], input longint
 endfunction
 
 function automatic string boundary_blame_offset(input longint at, input longint boundary);
-  if (at >= boundary) return $sformatf("T + %0d", at - boundary);
+  if (at == boundary) return "T";
+  if (at > boundary) return $sformatf("T + %0d", at - boundary);
   return $sformatf("T - %0d", boundary - at);
+endfunction
+
+function automatic string boundary_blame_offsets(input longint cycles[$], input longint boundary);
+  string text;
+  text = "";
+  foreach (cycles[index]) begin
+    if (index > 0) text = {text, " and "};
+    text = {text, boundary_blame_offset(cycles[index], boundary)};
+  end
+  return text;
 endfunction
 
 function automatic string boundary_blame_cycles(input longint cycles[$], input longint boundary);
@@ -123,6 +134,20 @@ function automatic string boundary_blame_cycles(input longint cycles[$], input l
   end
   return text;
 endfunction
+
+// One low code on every core listed for the cycle of entry next, which
+// moves past them
+task automatic boundary_blame_codes(input int cores[$], input longint offsets[$],
+                                    input longint boundary, inout int next);
+  int group[$];
+  longint at;
+  at = offsets[next];
+  while (next < cores.size() && offsets[next] == at) begin
+    group.push_back(cores[next]);
+    next++;
+  end
+  mon_code_rounds(group, BoundaryBlameCode, boundary + at, 1);
+endtask
 
 // CASE
 // Codes are given as cycles from T. The FLAGS reads sit mid-interval, away
@@ -158,7 +183,8 @@ task automatic boundary_blame_case(input string name, input int intervals, input
   // SETUP
   boundary_blame_cases++;
   foreach (offsets[index]) begin
-    test_check(index == 0 || offsets[index] > offsets[index-1] + 20, $sformatf(
+    test_check(index == 0 || offsets[index] == offsets[index-1] ||
+               offsets[index] > offsets[index-1] + 20, $sformatf(
                "%s: codes must be given in cycle order, 20 cycles apart", name));
   end
   dir_force_codes(DirCodeHigh);
@@ -212,21 +238,13 @@ task automatic boundary_blame_case(input string name, input int intervals, input
   foreach (probes[index]) probe_seen.push_back(1'b0);
   foreach (probes[index]) begin
     while (next_code < cores.size() && boundary + offsets[next_code] < probes[index]) begin
-      int one_core[$];
-      one_core = '{cores[next_code]};
-      mon_code_rounds(one_core, BoundaryBlameCode, boundary + offsets[next_code], 1);
-      next_code++;
+      boundary_blame_codes(cores, offsets, boundary, next_code);
     end
     mon_until(probes[index]);
     dir_read(REG_FLAGS, status);
     probe_seen[index] = status[BoundaryBlameFlagsBit];
   end
-  while (next_code < cores.size()) begin
-    int one_core[$];
-    one_core = '{cores[next_code]};
-    mon_code_rounds(one_core, BoundaryBlameCode, boundary + offsets[next_code], 1);
-    next_code++;
-  end
+  while (next_code < cores.size()) boundary_blame_codes(cores, offsets, boundary, next_code);
   mon_until(last);
 
   // DROOP EVENTS AT THE PORTS
@@ -242,8 +260,8 @@ task automatic boundary_blame_case(input string name, input int intervals, input
   boundary_blame_model(fired, intervals, count, cuts, pulses, ends);
   if (pulses.size() == 0) expected = "no cut";
   else expected = $sformatf("cut in %s, penalty pulse in %s, irq_o from %s",
-                            boundary_blame_offset(cuts[0], boundary),
-                            boundary_blame_offset(pulses[0], boundary),
+                            boundary_blame_offsets(cuts, boundary),
+                            boundary_blame_offsets(pulses, boundary),
                             boundary_blame_offset(pulses[0] + BoundaryBlameIrqDelay, boundary));
 
   // IRQ_O CYCLE BY CYCLE
@@ -304,7 +322,8 @@ task automatic boundary_blame_case(input string name, input int intervals, input
     mon_log_status(entries, dropped);
   end
   if (penalty_entries < pulses.size()) begin
-    problems.push_back($sformatf("%0d EV_DROOP_PENALTY entries", penalty_entries));
+    problems.push_back($sformatf("%0d EV_DROOP_PENALTY entries, expected %0d", penalty_entries,
+                                 pulses.size()));
   end
 
   // VERDICT
@@ -335,6 +354,10 @@ task automatic test_dir_blame_boundary();
   boundary_blame_case("count_before_t0", 1, 2, '{5, 9}, '{-300, -6});
   boundary_blame_case("count_held", 1, 2, '{5, 9}, '{-300, -4});
   boundary_blame_case("count_at_t0_kept", 1, 2, '{9, 5}, '{-5, 100});
+
+  // A cut reached in T - 195 ends at T, so two charges counted in T start a
+  // new cut with its own pulse and log entry.
+  boundary_blame_case("cut_over_at_t0", 1, 2, '{5, 6, 9, 10}, '{-300, -200, -5, -5});
 
   // TWO-INTERVAL WINDOW
   boundary_blame_case("window_drops_oldest", 2, 3, '{5, 6, 9},
