@@ -3580,11 +3580,6 @@ B) (code 8) so that the charges of 32 reclaimed or clamped cores never take
 the whole step. The charge of one such core is at most 16 x (H + 1 + B) in
 1/16 of a sixteenth, with H the headroom:
 
- the first two items of the list that follows "The commit check
-   keeps RAMP_STEP at or above 32 x (RAMP_HEADROOM + 1 + B)" under "Boundary
-   clamp". The clamp now shares the bound of stage R, so the two items become
-   one.
-
 - A core at its band reclaim level L below 15, whether reclaimed by stage R or
   clamped at the boundary, fails the rule at L + 1, so
   S(L + 1) - (S(L + 1) >> (k + 1)) <= v <= 8 x (usage + H). The usage of a
