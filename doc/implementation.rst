@@ -2057,7 +2057,7 @@ The units and slices of layout are these:
    * - ``hrt_limit_controller``
      - 1
      - ``hrt_rail_model``, ``hrt_rail_rank`` and ``hrt_rail_loop`` (the rail guard, one of four), ``hrt_limit_sample`` (one of four), ``hrt_limit_package`` (package averages and stage L)
-     - the sample path, ``hrt_limit_package`` (99e76e2), ``hrt_rail_model`` (bb48231) and ``hrt_rail_loop`` (c9941b1) and ``hrt_rail_rank`` (195a7a8) pass
+     - the sample path, ``hrt_limit_package`` (4c3f7d8), ``hrt_rail_model`` (bb48231) and ``hrt_rail_loop`` (c9941b1) and ``hrt_rail_rank`` (195a7a8) pass
    * - ``hrt_actuator``
      - 1
      - ``hrt_actuator_levels``, ``hrt_actuator_slots``, ``hrt_actuator_search``, ``hrt_actuator_pstate_slice`` (the 32 P-state blocks)
@@ -2081,7 +2081,7 @@ The units and slices of layout are these:
    * - ``hrt_ramp_limiter``
      - 1
      - ``hrt_ramp_reclaim``, ``hrt_ramp_grant``, ``hrt_ramp_clamp``, ``hrt_ramp_blame``
-     - the grant block (779a00e) and the blame (a51b656) pass. The reclaim (35,015 cells) and clamp (38,199) blocks are under 40,000 cells and meet WC setup alone on the fill-band RTL, and have not been laid out
+     - the grant block (779a00e), the blame (4c3f7d8) and the reclaim block (d546185) pass. The clamp block (38,199 cells) is under 40,000 cells and meets WC setup alone on the fill-band RTL, and has not been laid out
 
 The slice wrappers in ``syn/slices/`` instantiate the unit's own submodules
 unchanged, with the unit's parameters and constant ties.

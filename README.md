@@ -258,9 +258,9 @@ Verification:
 Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 
 - The release of the synchronized reset to the 100,178 reset flops is timed by no run (`make synth` runs without recovery and removal checks, the full design does not enter `make pnr`, and a unit's `rst_ni` is a false path), so the integrator must build and time the reset tree within the budget in `doc/implementation.rst` (between about 107 ps and 2,126 ps after the launching edge at WC, from the ASAP7 library's removal and recovery times).
-- `make pnr` passes for the monitor (WC setup +105.9 ps, BC hold +11.3 ps) and the droop blame on the RTL of this revision, for the commit check, the grant block and the P-state slice on RTL this revision does not touch, for the actuator slots block and search on 3a3cef7, the allocator bank on 6ef4c22, the estimator's counter slice and MAC and scale slice on a306c82, the estimator post block (WC setup +284.9 ps, BC hold +15.0 ps) and thermal hotspot slice (+500.2 ps, +12.6 ps) on aec044a and the thermal levels block (+288.9 ps, +8.8 ps) on 9d67d63, all of the RTL of this revision, and for the limit package, calibration rail, rail model, rail rank and rail loop on earlier commits of unchanged RTL; table in `doc/implementation.rst`.
+- `make pnr` passes for the droop blame (WC setup +57.6 ps, BC hold +6.9 ps) and the package block (+14.3 ps, +13.0 ps) on 4c3f7d8 and the ramp reclaim block (+97.8 ps, +10.0 ps) on d546185, all of the RTL of this revision, for the monitor (WC setup +105.9 ps, BC hold +11.3 ps) on the RTL of this revision, for the commit check, the grant block and the P-state slice on RTL this revision does not touch, for the actuator slots block and search on 3a3cef7, the allocator bank on 6ef4c22, the estimator's counter slice and MAC and scale slice on a306c82, the estimator post block (WC setup +284.9 ps, BC hold +15.0 ps) and thermal hotspot slice (+500.2 ps, +12.6 ps) on aec044a and the thermal levels block (+288.9 ps, +8.8 ps) on 9d67d63, all of the RTL of this revision, and for the calibration rail, rail model, rail rank and rail loop on earlier commits of unchanged RTL; table in `doc/implementation.rst`.
 - `make pnr UNIT=hrt_config_active_slice` has no routed result. One repair pass of BUFx2 gives each of its 5,121 outputs only about 31 ps of the up to 65 ps of hold delay they need, and with the ASAP7 hold buffers the hold repair meets the 20 ps margin at global route, but detailed routing needs about 17 GB free and has not been run to its end (runs in `doc/implementation.rst`).
-- Not laid out: the allocator's reduced slice, the actuator levels block, the configuration port and shadow slice and the ramp reclaim and clamp blocks, because each run takes 30 to 120 minutes and 5 to 17 GB beside the test builds.
+- Not laid out: the allocator's reduced slice, the actuator levels block, the configuration port and shadow slice and the ramp clamp block, because each run takes 30 to 150 minutes and 5 to 17 GB beside the test builds.
 - The estimator cluster slice is 41,308 cells on the fill-band RTL (`make synth UNIT=hrt_estimator_cluster_slice`), above the 40,000-cell layout limit, so it is laid out as `hrt_estimator_counter_slice` and `hrt_estimator_mac_slice`.
 - The output hold of the chip is met by buffer chains that `make output-hold` adds between the last driver and each output port (497 `BUFx2` on 168 of the 323 output bits of the netlist of b0bbd2f), so a layout of the full design must keep those chains out of its buffer removal and resizing; nothing in the flow marks them yet.
 - A unit's outputs are held against the clock pin of the first flop of its netlist, the reference pin of `syn/constraint.sdc`, so where the clock tree reaches that flop late every output of the unit needs more hold delay (38.5 ps more at BC in `make pnr UNIT=hrt_config_active_slice`).
