@@ -527,10 +527,12 @@ closed_mix_step                All 32 cores issue 3 instructions a cycle with th
                                of ``closed_limit_step`` with the overshoot counted from window 3 once
                                the average is within 2% of the limit, and no rail over its limit for
                                more than 2 consecutive samples. On seed 1 without coverage the
-                               standard mix settles from window 19, and after
-                               the step power settles after 26 intervals with a short-window peak
-                               53.7% over the limit from window 3, on the ring of the network
-                               (fails, ``make top TEST=closed_mix_step COVERAGE=0``).
+                               standard mix settles from window 19. After the step the average first
+                               comes within 2% of the limit in window 4, power settles after 10
+                               intervals and the short-window overshoot is 4.84%, which passes. On
+                               seeds 2 and 3 the average also comes within 2% in window 4, and power
+                               settles after 26 and 21 intervals with 4.56% and 5.18%, which fails
+                               (``make top TEST=closed_mix_step COVERAGE=0 SEED=2``).
 closed_mix_step_down           The setup of ``closed_mix_step`` with every core on the vector mix at 3
                                instructions a cycle from reset. Package power must be within 2% from window
                                24 of 30. Every core then moves to the standard mix at the same issue rate
@@ -544,10 +546,10 @@ closed_mix_step_down           The setup of ``closed_mix_step`` with every core 
                                the step on, because the step lowers power, ``PL1_BUDGET`` rising by at most
                                an eighth of the limit from one interval to the next (the second term of the
                                stage L ceiling), and no rail over its limit for more than 2 consecutive
-                               samples. On seed 1 without coverage the vector mix settles from window 18.
-                               After the step power falls to 43.1 W in window 2, rises to 111.7 W in window
-                               8 and settles after 21 intervals, with a short-window peak 9.06% over the
-                               limit, a largest budget rise of 12.50 W and 184.5 W for the standard mix at
+                               samples. On seed 1 without coverage the vector mix settles from window 21.
+                               After the step power falls to 43.3 W in window 2, rises to 106.7 W in window
+                               9 and settles after 21 intervals, with a short-window peak 5.81% over the
+                               limit, a largest budget rise of 10.73 W and 184.6 W for the standard mix at
                                full issue (fails, ``scripts/run_top.sh`` after
                                ``make top-build COVERAGE=0``).
 closed_rail_limit              A virus on rail 0 under a 50 A limit. No rail over its limit for more
