@@ -2642,8 +2642,8 @@ are printed at the end:
   has and then checks the coverage targets. ``make test`` builds the top
   level first, alone, and then runs the unit benches beside the top-level
   tests.
-- ``mutants``, at nice 10, with no copy started before the top-level build
-  of ``make test`` has ended.
+- ``mutants``, at nice 10, with no copy started before ``make coverage``
+  has ended.
 
 The top-level build with coverage is the largest group of processes in the
 run. At six jobs it peaked at 11,259 MB of summed resident memory when
@@ -2653,20 +2653,22 @@ first and compiles after Verilator has exited, which peaked at 8,946 MB
 (``make top-build JOBS=6``, 11 min 24 s beside two layouts). A
 ``.ci/run`` whose unit benches and mutant copies were built beside the
 top-level build was stopped by the kernel for lack of memory on a 24 GB
-machine, with Verilator killed by signal 9. ``make test`` therefore writes
-``build/top/build.status`` when its top-level build ends, and
-``scripts/ci.sh`` keeps a share of 0 in ``build/ci/mutants.share`` until that
-file exists, which holds every copy.
+machine, with Verilator killed by signal 9. ``make test`` therefore runs
+its top-level build alone before the unit benches and the top-level tests.
+The unit benches build six at a time beside the top-level tests, and a
+rehearsal of ``.ci/run`` in which four mutant copies also built their ramp
+limiter benches then (each bench near 4.4 GB at its peak) left the machine
+without free memory for more than half an hour. ``scripts/ci.sh`` therefore
+keeps a share of 0 in ``build/ci/mutants.share`` until ``make coverage``
+ends, which holds every copy, and the core count after it.
 
 The mutant copies run at nice 10, so they take the cores that the tests and
 proofs leave idle, and they yield to the allocator proof. In an earlier run
 at the same priority beside the tests that proof went past 1,800 s, against
-969 s in the ``.ci/run`` of e324165, where the copies followed the tests. To
-bound the memory of the builds, ``scripts/ci.sh`` then writes half the core
-count to ``build/ci/mutants.share`` until ``make coverage`` ends, and the
-core count after it. The runner reads that file before it starts each copy.
-Because a copy at nice 10 can wait through the busiest part of the tests, a step of the
-mutant runner may take 3,600 s before it counts as timed out.
+969 s in the ``.ci/run`` of e324165, where the copies followed the tests.
+The runner reads the share file before it starts each copy. Because a copy
+at nice 10 can wait behind the proofs, a step of the mutant runner may take
+3,600 s before it counts as timed out.
 
 Three changes cut the processor time of the builds without changing what
 they check:

@@ -13,10 +13,10 @@ rm -f "$logs"/*.log "$logs"/*.status "$logs"/*.share
 # allocator proof is the longest single job. The mutant copies run at nice
 # 10, so that they take only the cores the tests and proofs leave idle. Run
 # at the same priority, they starved the allocator proof past its time-out.
-# No copy starts before the top-level build of the tests has ended, because
-# that build and the copies' builds together ran a 24 GB machine out of
-# memory. Half the cores' worth of copies then run until the tests end, and
-# then one per core.
+# No copy starts before the tests have ended, because the unit bench builds
+# of the tests and those of four copies together took more than the 24 GB of
+# the machine (the ramp limiter bench alone peaks near 4.4 GB). The copies
+# then run one per core.
 test_jobs=$(( jobs > 3 ? jobs - 2 : 1 ))
 formal_jobs=2
 share=$logs/mutants.share
@@ -37,18 +37,10 @@ target formal env FORMAL_JOBS="$formal_jobs" JOBS=1 SEED="$seed" \
 rm -f "$build/top/build.status"
 target coverage make --no-print-directory coverage BUILD="$build" JOBS="$test_jobs" SEED="$seed" &
 coverage_pid=$!
-(
-  while [[ ! -f $build/top/build.status ]] && kill -0 "$coverage_pid" 2> /dev/null; do
-    sleep 5
-  done
-  echo $(( jobs > 1 ? jobs / 2 : 1 )) > "$share"
-) &
-release_pid=$!
 target mutants nice -n 10 make --no-print-directory mutants BUILD="$build" JOBS="$jobs" SEED="$seed" \
   MUTANT_SHARE="$share" &
 
 wait "$coverage_pid"
-wait "$release_pid"
 echo "$jobs" > "$share"
 wait
 

@@ -100,7 +100,7 @@ when it is installed, and `.ci/run` installs it. Everything is built under
 
 | Command | What it does |
 |---|---|
-| `make ci` | `lint`, `elab`, `coverage` (which runs `test`), `formal` and `mutants` (at nice 10, from the end of the top-level build) side by side, then each log and each target's time |
+| `make ci` | `lint`, `elab`, `coverage` (which runs `test`), `formal` and `mutants` (at nice 10, from the end of the tests) side by side, then each log and each target's time |
 | `make lint` | Verilator `-Wall` and slang on `rtl/hrt_pmc.f`, with and without `HRT_ASAP7_MACROS`, and the configuration port check of `scripts/config_ports.py` |
 | `make elab` | Yosys reads the design and fails on any latch, logic loop, undriven or multiply driven net |
 | `make test` | the top-level build alone, then every unit bench under `dv/unit/` and every top-level test, ending with `N passed, N failed` |
