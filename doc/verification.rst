@@ -524,9 +524,10 @@ closed_mix_step                All 32 cores issue 3 instructions a cycle with th
                                of ``closed_limit_step`` with the overshoot counted from window 3, and
                                no rail over its limit for more than 2 consecutive samples. On seed 1
                                without coverage the standard mix settles from window 19, and after
-                               the step power settles after 26 intervals with a short-window peak
-                               53.7% over the limit from window 3, on the ring of the network
-                               (fails, ``make top TEST=closed_mix_step COVERAGE=0``).
+                               the step power settles after 10 intervals. The short-window peak from
+                               window 3 is 56.4% over the limit, at the start of window 3, where the
+                               average still carries the 193.4 W of window 2 (fails,
+                               ``scripts/run_top.sh`` after ``make top-build COVERAGE=0``).
 closed_mix_step_down           The setup of ``closed_mix_step`` with every core on the vector mix at 3
                                instructions a cycle from reset. Package power must be within 2% from window
                                24 of 30. Every core then moves to the standard mix at the same issue rate
@@ -540,11 +541,12 @@ closed_mix_step_down           The setup of ``closed_mix_step`` with every core 
                                the step on, because the step lowers power, ``PL1_BUDGET`` rising by at most
                                an eighth of the limit from one interval to the next (the second term of the
                                stage L ceiling), and no rail over its limit for more than 2 consecutive
-                               samples. On seed 1 without coverage the vector mix settles from window 18.
-                               After the step power falls to 43.1 W in window 2, rises to 111.7 W in window
-                               8 and settles after 21 intervals, with a short-window peak 9.06% over the
-                               limit, a largest budget rise of 12.50 W and 184.5 W for the standard mix at
-                               full issue (fails, ``scripts/run_top.sh`` after
+                               samples. On seed 1 without coverage the vector mix settles from window 21.
+                               After the step power falls to 43.3 W in window 2 and rises to 106.7 W in
+                               window 9 under a ``PL1_BUDGET`` of 92.7 W. Windows 16 to 20 lie at 97.4 to
+                               97.9 W, so power settles after 21 intervals, with a short-window peak 5.81%
+                               over the limit, a largest budget rise of 10.73 W and 184.6 W for the
+                               standard mix at full issue (fails, ``scripts/run_top.sh`` after
                                ``make top-build COVERAGE=0``).
 closed_part_step               The setup of ``closed_mix_step`` under PL1 = PL2 = 90 W. The cores of
                                partitions 4 to 7 issue 3 instructions a cycle with the standard mix and
@@ -555,11 +557,11 @@ closed_part_step               The setup of ``closed_mix_step`` under PL1 = PL2 
                                issue is at least 30% over the limit is checked on the plant in the last
                                window, as in ``closed_mix_step_down``. Over 30 intervals, the same figures
                                and checks as ``closed_mix_step_down``. On seed 1 without coverage the
-                               package settles from window 20 before the step. After it the interval means
-                               are 92.9, 103.2, 87.2, 68.7 and 74.3 W in windows 0 to 4, power stays at
-                               85.6 to 87.5 W in windows 13 to 22 and settles after 23 intervals, with a
-                               short-window peak 10.42% over the limit (7.28% from window 3), a largest
-                               budget rise of 3.70 W and 285.0 W at full issue (fails,
+                               package settles from window 20 before the step. After it ``PL1_BUDGET``
+                               holds at 79.55 W through windows 0 to 3 while the interval means are 93.1,
+                               103.2, 87.3 and 70.5 W. Power settles after 11 intervals, with a
+                               short-window peak 10.43% over the limit in window 1 (0.46% from window 3), a
+                               largest budget rise of 2.57 W and 285.1 W at full issue (fails,
                                ``scripts/run_top.sh`` after ``make top-build COVERAGE=0``).
 closed_rail_limit              A virus on rail 0 under a 50 A limit. No rail over its limit for more
                                than 2 consecutive samples over 30 intervals.
