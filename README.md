@@ -164,6 +164,8 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | P-state step up adds no issue slots | compensating level from the first cycle of the request, none at level 15, a grant in the acknowledge cycle applied | 28 of 28 step ups exact in each test, 28 of 28 acknowledge-cycle levels exact against the grant of the band, level and target stage R read (20 grants applied), 15 of 15 levels exact and no request at level 15 | `make test` (`closed_pstate_ack_grant`, `closed_pstate_grant_after_up`, `closed_pstate_up_levels`) |
 | A core that steps down alone in a capped partition, cores 0 to 3 at 6 W | identical cores end with comparable service, a step leaves the core's share where it was | all four end at P-state 4 issuing 215 to 233 instructions an interval, budgets within 0.50% of the model's split, no core left at P-state 7; 8 windows after 9 scored steps move the core's part of the share by more than the bound against its siblings, largest 27.6% (fails, see known issues) | `make top TEST=closed_pstate_split COVERAGE=0` (`closed_pstate_split`) |
 | Package power after a change of instruction mix at 3 a cycle | within 2% in 20 intervals, short-window overshoot at most 5% from the third interval, once within 2% of the limit | settled after 10, 26 and 21 intervals on seeds 1 to 3, short-window overshoot 4.84%, 4.56% and 5.18% from window 4, no rail sample over its limit (build without coverage; fails on seeds 2 and 3, see known issues) | `make top TEST=closed_mix_step COVERAGE=0` (`closed_mix_step`) |
+| Package power after the reverse change, vector to standard mix at 3 a cycle | within 2% in 20 intervals, short-window overshoot at most 5% | settled after 21 intervals, short-window overshoot 5.81% counted from the step, largest PL1_BUDGET rise 10.73 W against 12.5 W, no rail sample over its limit (seed 1, build without coverage; fails, see known issues) | `make top TEST=closed_mix_step_down COVERAGE=0` (`closed_mix_step_down`) |
+| Package power after the idle cores of four partitions step to the vector mix at 3 a cycle, 90 W | within 2% in 20 intervals, short-window overshoot at most 5% | settled after 11 intervals, short-window overshoot 10.43% counted from the step (0.46% from window 3), largest PL1_BUDGET rise 2.57 W, no rail sample over its limit (seed 1, build without coverage; fails, see known issues) | `make top TEST=closed_part_step COVERAGE=0` (`closed_part_step`) |
 | P-state policy against the stage X model | every request predicted | 7 steps down and 7 up per core, 37 boundaries predicted per core, timeout interrupt after 302 cycles | `make test` (`closed_pstate`) |
 | Commit applied at the first boundary after its check | the specification's 54-cycle check | 3 applied, 54 deferred and 57 rejected over every offset from 0 to 56 cycles | `make test` (`dir_commit_deferral`) |
 | Commit check size | a tenth of the parallel check (50,158 cells) | 6,634 cells, 840.4 um2 (13.2%) | `make synth UNIT=hrt_config_check` |
@@ -171,6 +173,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Log entries dropped in one cycle | every drop counted | 11 of 11 with four droop sources firing together for six rounds, 18 of 18 and 48 of 48 with a full log | `make test` (`dir_mon_log_drops`) |
 | Partition stretch counters | every stretched cycle of the core's blamed partition, up to the read slot | exact at each of three updates, equal to the stretched cycles at the ports | `make test` (`dir_mon_stretch_part`) |
 | Droop charges at 16 a cycle | every charge in counter 104 + p and the penalty history | 256 of 256 in a 16-cycle burst and 128 of 128 in an 8-cycle burst, a cut started at `BLAME_COUNT` and not one charge below it | `make test` (`dir_droop_charge_burst`) |
+| Droop charges counted on either side of a boundary | a count in a t0 cycle judged against the window of the new interval | 8 of 8 cases as the Penalties rule gives them (cuts, `irq_o` cycle, IRQ_STATUS, the penalized bit and EV_DROOP_PENALTY entries), counts in T - 1, T and T + 3 with windows of one and two intervals | `make test` (`dir_blame_boundary`), `make unit-ramp` (`charge_at_boundary`) |
 | Monitor read latency | the specification's bound | `COUNTER_LO` 3 to 4 wait states, `LOG_DATA_LO` 3, errors 2 | `make test` (`dir_mon_read_walk`, `dir_mon_errors`), `make formal` |
 | Critical reading to the emergency level | 3 cycles | 3 cycles | `make test` (`closed_thermal`) |
 | Line and branch coverage of the RTL | 90% each | 98.2% of lines and 98.3% of branches, without the coverage of the nine failing tests, which write none | `make coverage` |
@@ -204,7 +207,12 @@ Control loops and guarantees:
 - `closed_rail_setpoint` fails on seed 3: short-window overshoot 5.89% of the final 80.27 W against 5%, counted from 3 cycles into window 3, where the average first comes within 2% of it, settled in 19 intervals (`make top TEST=closed_rail_setpoint COVERAGE=0 SEED=3`), because rail 0 draws 44.1 to 45.2 W in windows 33 to 39 while its budget falls from 40.1 to 36.7 W. Seed 1 gives 4.64%.
 - `dir_rail_trip_order` fails on seed 2: in its first trip the virus core 6 is not surely ahead of core 3 at every latency (5137 to 5694 against 4850 to 5391) (`make test-seeds SEEDS="2 3" COVERAGE=0`), a premise of the test's stimulus, while the trip's own checks pass; seeds 1 and 3 pass.
 - `closed_rate_thermal` fails its premise on seed 1 without coverage: core 0 reads filled in 5 of 10 windows (`make top TEST=closed_rate_thermal COVERAGE=0`), while its demand is within 0.098% of the model; it passes in the coverage build of `make test` and on seeds 2 and 3.
-- The package trim keeps its value through a change of instruction mix, so where the plant gain differs by mix the trim has to learn the new gain while the calibration drifts, which is one cause of the `closed_mix_step` miss (worked out from runs of `closed_mix_step`).
+- The package trim keeps its value through a change of instruction mix, so where the plant gain differs by mix the trim has to learn the new gain while the calibration drifts (worked out from runs of `closed_mix_step`).
+- `closed_mix_step_down` fails: after every core moves from the vector to the standard mix at 3 a cycle under 100 W, package power falls to about 43 W, settles within 2% only after 21 intervals and its short-window average peaks 5.81% over the limit, counted from the step (seed 1, `make top TEST=closed_mix_step_down COVERAGE=0`). The cores come back through the ramp limiter while the trim holds, and the cause of the overshoot is not worked out.
+- `closed_part_step` fails: after the idle cores of partitions 0 to 3 move to the vector mix at 3 a cycle beside partitions 4 to 7 under 90 W, package power reaches 103.2 W in the first window after the step while PL1_BUDGET holds at 79.55 W, so the short-window average peaks 10.43% over the limit before any interval loop has acted (seed 1, `make top TEST=closed_part_step COVERAGE=0`). The excess comes at a constant budget, not from the trim, and its cause is not worked out.
+- The package trims skip every update in which the short-window average moved by more than a sixteenth of the target, so a load that moves that much in every interval holds them, and at the turning point of a ring of the network the average can move less than that while its error is still large, which lets one update through (by the rule, not measured).
+- The short-window overshoot of a step at a constant issue rate counts from the first sample within 2% of the limit, which can come as the average falls through the band, so the rebound after it is counted, and a fall of more than the band in one sample would start the count at a later crossing (by the rule of the Targets of the specification).
+- `penalized_o` stays high in the t0 cycle that ends a cut, while a cut reached in that cycle already pulses `penalty_o` (by design, in the specification).
 - `closed_rate_rail_cut` fails: partition 2's allocation alternates twice, largest swing 1.89%, with allocations within 0.25% of the model (`make test`), so the swing is in the demands.
 - `dir_rail_trip_stages` fails: the boundary clamp raises core 6 of the aimed rail in cycle 5665 before the trip planned at 5760 (`make test`), so `cover_rail_trip_in_limits` keeps its waiver.
 - A stretched core issues at half clock while its stretched cycles add no available slots, so a long stretch can read filled and step the rate (worked out from the rule, not measured).
@@ -244,6 +252,7 @@ Testbench and simulator:
 - Verilator 5.052 can miss a fall of `rst_ni` made by a blocking assignment in a process that a falling edge resumed, so the reset tests drop `rst_ni` away from the edges.
 - The first rising clock edge of a top-level run is not checked by any assertion, because the simulator applies an asynchronous reset only on an edge.
 - On a rail that the rail budget cuts, the allocation check bounds each core budget only from above; the rail cut is not modelled.
+- `dir_blame_boundary` expects the `penalty_o` pulse in the cycle after the count that cuts and `irq_o` two cycles after the pulse, as `dir_irq_log` sees them, because the specification states neither cycle for this source. It does not cover a `BLAME_INTERVALS` changed by a commit at the boundary, `PENALTY_INTERVALS` above 1 or a history saturated at 15 (the unit case `charge_at_boundary` covers the second).
 - The unit benches were written by the designers of their units, so they are not independent of the RTL as the top-level tests are.
 - The unit benches are built without `-Wall`, so an unconnected pin goes unreported in them.
 
