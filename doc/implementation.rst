@@ -119,14 +119,20 @@ lists both modules and their tree.
 Full design
 -----------
 
-``make synth HRT_FLOW_CORES=2`` on b0bbd2f, whose RTL is the RTL of this
-revision, ran for 1 h 20 min under ``/usr/bin/time -v``, 6,421 MB at its
-peak, beside two layouts and test builds, and ended with ``make
-output-hold``. It met setup at WC (+143.1 ps) and BC (+1,007.5 ps) with
-1,159,061 cells and 147,080.7 um2. Its output hold step put 497 buffers on
-168 of the 323 output bits and left output hold at +90.7 ps (WC) and
-+11.4 ps (BC). The figures below are of the earlier run on 8799348, whose
-RTL differs only by the two leakage selects of the estimator post block.
+``make synth HRT_FLOW_CORES=4`` on 4c3f7d8, whose RTL is the RTL of this
+revision, ran its synthesis for 1 h 59 min under ``/usr/bin/time -v``,
+6,418 MB at its peak, beside three layouts, test builds and a ``.ci/run``.
+Its output hold step was stopped by the kernel for lack of memory, and
+``make output-hold`` on the same work folder then ran alone with the
+``.ci/run`` for 17 min 17 s at 6,429 MB. The netlist meets setup at WC
+(+40.5 ps) and BC (+1,007.5 ps) with 1,159,841 cells and 147,138.8 um2. The
+output hold step put 497 buffers on 169 of the 323 output bits and left
+output hold at +87.6 ps (WC) and +10.4 ps (BC). The worst WC paths now run
+from the sequencer's ``seq_o`` (t0) through the window select of the droop
+blame into ``penalty_o`` (+40.5 ps, 8 endpoints) and its history (+54.5 ps,
+448 endpoints), with the unit's 29 cells; on b0bbd2f, before the blame took
+the window of the new interval in a t0 cycle, the worst path had +143.1 ps.
+The figures below are of the earlier run on 8799348.
 
 ``make synth HRT_FLOW_CORES=4`` on commit 8799348 ran for 50 min under ``/usr/bin/time -v``, 5,645 MB at its
 peak, beside up to two layouts and the test builds (work folder outside the

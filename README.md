@@ -182,10 +182,10 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Mutants | every row killed, proved or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent (m12, m15, m24), 2 waived (m25, m26), in 805 s | `make mutants` |
 | Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt`; no configuration input of the 157 in 33 modules under an unused-signal waiver, and `hrt_cfg_t` taken whole only inside the configuration unit | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none, and no warning | none, and no warning | `make elab` |
-| Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +143.1 ps, BC +1,007.5 ps, 1,159,061 cells and 147,080.7 um2 on commit b0bbd2f, whose RTL is the RTL of this revision (register-to-register hold is repaired only in layout) | `make synth` |
-| Hold of the chip outputs against a minimum output delay of -20 ps, synthesis | no negative slack at WC and BC | WC +90.7 ps, BC +11.4 ps over 323 output endpoints with ideal clocks, after 497 hold buffers on the netlist of b0bbd2f | `make output-hold`, the last step of `make synth` |
-| One top-level test on the full netlist | pass | `dir_gate_smoke` passes on the netlist of 8799348, whose RTL is this revision's without the two leakage selects of the estimator post block (31 min 52 s, 10.1 GB at its peak); not run on the netlist of b0bbd2f | `make gate-sim GATE_MEMORY_GB=16 JOBS=2` |
-| Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of b0bbd2f with its output hold buffers (100,178 reset flops), build 96 s at 10,659 MB and run 126 s | `make gate-reset GATE_MEMORY_GB=11` |
+| Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +40.5 ps, BC +1,007.5 ps, 1,159,841 cells and 147,138.8 um2 on commit 4c3f7d8, whose RTL is the RTL of this revision (register-to-register hold is repaired only in layout) | `make synth` |
+| Hold of the chip outputs against a minimum output delay of -20 ps, synthesis | no negative slack at WC and BC | WC +87.6 ps, BC +10.4 ps over 323 output endpoints with ideal clocks, after 497 hold buffers on the netlist of 4c3f7d8 | `make output-hold`, the last step of `make synth` |
+| One top-level test on the full netlist | pass | `dir_gate_smoke` passes on the netlist of 8799348, whose RTL differs from this revision's in the leakage selects of the estimator post block, the droop blame and the package loops (31 min 52 s, 10.1 GB at its peak); not run on the netlists of b0bbd2f and 4c3f7d8 | `make gate-sim GATE_MEMORY_GB=16 JOBS=2` |
+| Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of b0bbd2f with its output hold buffers (100,178 reset flops), whose RTL differs from this revision's in the droop blame and the package loops, build 96 s at 10,659 MB and run 126 s; not run on the netlist of 4c3f7d8 | `make gate-reset GATE_MEMORY_GB=11` |
 | `.ci/run` wall time | about half an hour | 22 min 13 s from a clean clone of c4973a5 with an empty HOME, which passed: lint 223 s, elab 144 s, coverage 1,334 s (243 passed, 9 failed, all listed), formal 805 s, mutants 805 s. Later commits change the leakage selects of the estimator post block, the reference model, the P-state split and step-up tests, the Makefile, the CI and mutant scripts and the synthesis flow, and `.ci/run` has not been run on them | `.ci/run` |
 
 ## Known issues
@@ -271,7 +271,7 @@ Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 - `make pnr UNIT=hrt_config_active_slice` has no routed result. One repair pass of BUFx2 gives each of its 5,121 outputs only about 31 ps of the up to 65 ps of hold delay they need, and with the ASAP7 hold buffers the hold repair meets the 20 ps margin at global route, but detailed routing needs about 17 GB free and has not been run to its end (runs in `doc/implementation.rst`).
 - Not laid out: the allocator's reduced slice, the actuator levels block, the configuration port and shadow slice and the ramp clamp block, because each run takes 30 to 150 minutes and 5 to 17 GB beside the test builds.
 - The estimator cluster slice is 41,308 cells on the fill-band RTL (`make synth UNIT=hrt_estimator_cluster_slice`), above the 40,000-cell layout limit, so it is laid out as `hrt_estimator_counter_slice` and `hrt_estimator_mac_slice`.
-- The output hold of the chip is met by buffer chains that `make output-hold` adds between the last driver and each output port (497 `BUFx2` on 168 of the 323 output bits of the netlist of b0bbd2f), so a layout of the full design must keep those chains out of its buffer removal and resizing; nothing in the flow marks them yet.
+- The output hold of the chip is met by buffer chains that `make output-hold` adds between the last driver and each output port (497 `BUFx2` on 169 of the 323 output bits of the netlist of 4c3f7d8), so a layout of the full design must keep those chains out of its buffer removal and resizing; nothing in the flow marks them yet.
 - A unit's outputs are held against the clock pin of the first flop of its netlist, the reference pin of `syn/constraint.sdc`, so where the clock tree reaches that flop late every output of the unit needs more hold delay (38.5 ps more at BC in `make pnr UNIT=hrt_config_active_slice`).
 - The allocator is laid out only at 8 cores, 4 partitions and 2 rails (`hrt_allocator_reduced_slice`, 38,241 cells, WC +480.2 ps at `make synth`), the only smaller size its lanes accept; the full size is timed by the full synthesis only.
 - `make pnr UNIT=hrt_droop_agent` passes only with a 20 ps hold margin (BC hold +8.8 ps on 721b043), because global-route parasitics overstate short nets by up to 11 ps.
