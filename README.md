@@ -143,7 +143,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Issue-rate invariant, all 32 cores waking | rise at most the step | held in every window, largest rise 82.9 sixteenths against 128 | `make test` (`closed_wake_all`) |
 | Package power after a PL1 step down and up | within 2% in 20 intervals, overshoot at most 5% | settled in 6 and 7 intervals, overshoot 0.85% and 1.65% (110 W to 77 W and back) | `make test` (`closed_limit_step`) |
 | Package power after a load step up and down | within 2% in 20 intervals, overshoot at most 5% | step up settled in 10 intervals with 2.57% overshoot, step down in 9 with 1.77% in the coverage build, and the step down settled in 11, 9 and 10 intervals on seeds 1 to 3 without coverage (passes, still listed, see known issues) | `make test`, `make test-seeds SEEDS="2 3" COVERAGE=0` (`closed_load_step`) |
-| Package power while a rail loop binds after a load step | within 2% in 20 intervals, short-window overshoot at most 5% | settled in 14 intervals at 80.25 W, short-window overshoot 4.58% of the final power, no sample over the limit | `make test` (`closed_rail_setpoint`) |
+| Package power while a rail loop binds after a load step | within 2% in 20 intervals, short-window overshoot at most 5% | settled in 14 intervals at 80.25 W, short-window overshoot 4.89% of the final power counted from where it first comes within 2% of it at or after window 3, no sample over the limit | `make test` (`closed_rail_setpoint`) |
 | Core at 82 of its 128 slots, budget stepped to 90% of its power | within one level step under the budget within 20 intervals, no oscillation | not set up in the coverage build (core 0 filled in 2 of 4 baseline windows); without coverage it settles only at interval 24, between levels 11 and 12 (fails, see known issues) | `make test`, `make top TEST=closed_rate_budget_step COVERAGE=0` |
 | Demand of a core below its slots under a thermal level, as the allocation sees it | within 1% of the reference model | 0.1016%, bit-exact to the rule (a cut by the level's slots alone differs by 16.6%) | `make test` (`closed_rate_thermal`) |
 | Allocation with a rail cut over a core at 2.07 of 3 slots, demand held 10 intervals | within 1% of the reference model in each interval, no alternation | 0.247% largest error, but two alternations of partition 2 (largest swing 1.89%) in the coverage build, one without coverage (fails, see known issues) | `make test` (`closed_rate_rail_cut`) |
@@ -163,9 +163,9 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Every core back at its target after an emergency | the specification's release bound (15 intervals) | 8 to 10 intervals for a pulse in every stage window | `make test` (`dir_emergency_windows`) |
 | P-state step up adds no issue slots | compensating level from the first cycle of the request, none at level 15, a grant in the acknowledge cycle applied | 28 of 28 step ups exact in each test, 28 of 28 acknowledge-cycle levels exact against the grant of the band, level and target stage R read (20 grants applied), 15 of 15 levels exact and no request at level 15 | `make test` (`closed_pstate_ack_grant`, `closed_pstate_grant_after_up`, `closed_pstate_up_levels`) |
 | A core that steps down alone in a capped partition, cores 0 to 3 at 6 W | identical cores end with comparable service, a step leaves the core's share where it was | all four end at P-state 4 issuing 215 to 233 instructions an interval, budgets within 0.50% of the model's split, no core left at P-state 7; 8 windows after 9 scored steps move the core's part of the share by more than the bound against its siblings, largest 27.6% (fails, see known issues) | `make top TEST=closed_pstate_split COVERAGE=0` (`closed_pstate_split`) |
-| Package power after a change of instruction mix at 3 a cycle | within 2% in 20 intervals, short-window overshoot at most 5% from the third interval, once within 2% of the limit | settled after 10, 26 and 21 intervals on seeds 1 to 3, short-window overshoot 4.84%, 4.56% and 5.18% from window 4, no rail sample over its limit (build without coverage; fails on seeds 2 and 3, see known issues) | `make top TEST=closed_mix_step COVERAGE=0` (`closed_mix_step`) |
-| Package power after the reverse change, vector to standard mix at 3 a cycle | within 2% in 20 intervals, short-window overshoot at most 5% | settled after 21 intervals, short-window overshoot 5.81% counted from the step, largest PL1_BUDGET rise 10.73 W against 12.5 W, no rail sample over its limit (seed 1, build without coverage; fails, see known issues) | `make top TEST=closed_mix_step_down COVERAGE=0` (`closed_mix_step_down`) |
-| Package power after the idle cores of four partitions step to the vector mix at 3 a cycle, 90 W | within 2% in 20 intervals, short-window overshoot at most 5% | settled after 11 intervals, short-window overshoot 10.43% counted from the step (0.46% from window 3), largest PL1_BUDGET rise 2.57 W, no rail sample over its limit (seed 1, build without coverage; fails, see known issues) | `make top TEST=closed_part_step COVERAGE=0` (`closed_part_step`) |
+| Package power after a change of instruction mix at 3 a cycle | within 2% in 20 intervals, short-window overshoot at most 5% from the third interval, once within 2% of the limit | not settled in 30 intervals (last window 97.19 W), short-window overshoot 5.48% in the coverage build; settled after 10, 26 and 21 intervals on seeds 1 to 3 with 4.84%, 4.56% and 5.18% without coverage; no rail sample over its limit (fails except on seed 1 without coverage, see known issues) | `make test`, `make top TEST=closed_mix_step COVERAGE=0` (`closed_mix_step`) |
+| Package power after the reverse change, vector to standard mix at 3 a cycle | within 2% in 20 intervals, short-window overshoot at most 5% | settled after 21 intervals, short-window overshoot 5.81% counted from the step, largest PL1_BUDGET rise 10.73 W against 12.5 W, no rail sample over its limit (seed 1, build without coverage; 21 intervals and 5.53% in `make test`; fails, see known issues) | `make top TEST=closed_mix_step_down COVERAGE=0` (`closed_mix_step_down`) |
+| Package power after the idle cores of four partitions step to the vector mix at 3 a cycle, 90 W | within 2% in 20 intervals, short-window overshoot at most 5% | settled after 11 intervals, short-window overshoot 10.43% counted from the step (0.46% from window 3), largest PL1_BUDGET rise 2.57 W, no rail sample over its limit (seed 1, build without coverage; 25 intervals and 10.49% in `make test`; fails, see known issues) | `make top TEST=closed_part_step COVERAGE=0` (`closed_part_step`) |
 | P-state policy against the stage X model | every request predicted | 7 steps down and 7 up per core, 37 boundaries predicted per core, timeout interrupt after 302 cycles | `make test` (`closed_pstate`) |
 | Commit applied at the first boundary after its check | the specification's 54-cycle check | 3 applied, 54 deferred and 57 rejected over every offset from 0 to 56 cycles | `make test` (`dir_commit_deferral`) |
 | Commit check size | a tenth of the parallel check (50,158 cells) | 6,634 cells, 840.4 um2 (13.2%) | `make synth UNIT=hrt_config_check` |
@@ -203,7 +203,7 @@ Control loops and guarantees:
 - `closed_headroom_zero` fails: a core at 1.0 issue a cycle and `RAMP_HEADROOM` 0 reads filled in 7 of 20 windows (`make test`), because its held windows keep a remembered rate below its issue rate, so its budget cuts it into the filled band.
 - `closed_pstate_split` fails its step check: scored against the siblings that hold their P-state, 8 windows after 9 scored steps move a core's part of its partition's share by more than the bound, largest 27.6%, first core 0 from P-state 1 to 2 in window 12 (`make top TEST=closed_pstate_split COVERAGE=0`), because the per-slot figure of a held or filled core scales the part of the model's dynamic figure that does not follow the issued slots (0.25 W at zero counts with the testbench's coefficients) by 128N/A, so a step down from p at a fixed level raises the core's demand by 1/(7 - p) of that part, 3% to 7% here.
 - `closed_blame_mix` fails without coverage: core 0 issues 771 instructions in the last integer window and 729 in the first vector window, 5.4% against the test's 5% premise (`make top TEST=closed_blame_mix COVERAGE=0`), while the blame checks pass (one charge to the switching partition, none to the steady one). It passes in the coverage build of `make test`.
-- `closed_mix_step` fails on seeds 2 and 3: after every core moves from the standard to the vector mix at 3 a cycle under 100 W, package power settles only after 26 and 21 intervals, and on seed 3 the short-window average, counted from window 4 where it first comes within 2% of the limit, peaks 5.18% over it (`make top TEST=closed_mix_step COVERAGE=0 SEED=3`). Seed 1 passes with 10 intervals and 4.84%. The cause is not worked out.
+- `closed_mix_step` fails: after every core moves from the standard to the vector mix at 3 a cycle under 100 W, package power does not settle within 2% in 30 intervals (last window 97.19 W) and its short-window average, counted from where it first comes within 2% of the limit at or after window 3, peaks 5.48% over it (seed 1, `make test`). Without coverage it settles after 10, 26 and 21 intervals on seeds 1 to 3 with 4.84%, 4.56% and 5.18% (`make top TEST=closed_mix_step COVERAGE=0 SEED=<n>`), so only seed 1 without coverage passes. The package trims no longer wind on the step, and the cause of the remaining miss is not worked out.
 - `closed_rail_setpoint` fails on seed 3: short-window overshoot 5.89% of the final 80.27 W against 5%, counted from 3 cycles into window 3, where the average first comes within 2% of it, settled in 19 intervals (`make top TEST=closed_rail_setpoint COVERAGE=0 SEED=3`), because rail 0 draws 44.1 to 45.2 W in windows 33 to 39 while its budget falls from 40.1 to 36.7 W. Seed 1 gives 4.64%.
 - `dir_rail_trip_order` fails on seed 2: in its first trip the virus core 6 is not surely ahead of core 3 at every latency (5137 to 5694 against 4850 to 5391) (`make test-seeds SEEDS="2 3" COVERAGE=0`), a premise of the test's stimulus, while the trip's own checks pass; seeds 1 and 3 pass.
 - `closed_rate_thermal` fails its premise on seed 1 without coverage: core 0 reads filled in 5 of 10 windows (`make top TEST=closed_rate_thermal COVERAGE=0`), while its demand is within 0.098% of the model; it passes in the coverage build of `make test` and on seeds 2 and 3.
