@@ -176,7 +176,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Droop charges counted on either side of a boundary | a count in a t0 cycle judged against the window of the new interval | 8 of 8 cases as the Penalties rule gives them (cuts, `irq_o` cycle, IRQ_STATUS, the penalized bit and EV_DROOP_PENALTY entries), counts in T - 1, T and T + 3 with windows of one and two intervals | `make test` (`dir_blame_boundary`), `make unit-ramp` (`charge_at_boundary`) |
 | Monitor read latency | the specification's bound | `COUNTER_LO` 3 to 4 wait states, `LOG_DATA_LO` 3, errors 2 | `make test` (`dir_mon_read_walk`, `dir_mon_errors`), `make formal` |
 | Critical reading to the emergency level | 3 cycles | 3 cycles | `make test` (`closed_thermal`) |
-| Line and branch coverage of the RTL | 90% each | 98.2% of lines and 98.3% of branches, without the coverage of the nine failing tests, which write none | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 98.2% of lines and 98.3% of branches, without the coverage of the ten failing tests, which write none | `make coverage` |
 | Cover points | every one hit | 18 of 19; `cover_rail_trip_in_limits` is waived in `dv/coverage/exclusions.txt`, because its only test, `dir_rail_trip_stages`, fails before its limits window (see known issues) | `make coverage` |
 | Formal proofs | every proof decided | 8 of 8 proved by k-induction in 805 s of `.ci/run` (allocator budget sum at depth 4 at 8 cores, 4 partitions, 2 rails and a 4-bit power, commit at depth 2, divider 8, hold 24, monitor 4, P-state 4, ramp 1, sequencer 6) | `make formal` |
 | Mutants | every row killed, proved or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent (m12, m15, m24), 2 waived (m25, m26), in 805 s | `make mutants` |
