@@ -41,7 +41,7 @@ The release of the synchronized reset is timed by no run of this flow.
 tree is not built there, the full design does not enter ``make pnr``, and in a
 unit run ``rst_ni`` is the synchronizer output on a false path. The integrator
 builds the tree from the second flop of ``hrt_reset_sync`` to the reset pins of
-every flop (100,178 reset flops in the netlist of ``make synth`` on this
+every flop (100,252 reset flops in the netlist of ``make synth`` on this
 revision) and must time it. Its budget, from the launching
 edge of that flop, is to arrive at each reset pin after the removal time and
 before one period less the clock uncertainty and the recovery time, both
@@ -2388,6 +2388,12 @@ each of the 64 cycles after the release: every throttle, stretch and P-state
 request, PREADY, PSLVERR and the interrupt. Both read ``GATE_NETLIST``, run
 outside CI and run every step under a virtual memory cap
 (``GATE_MEMORY_GB``, 9 GB by default).
+
+``make gate-reset GATE_MEMORY_GB=11`` on the output-hold netlist of 4c3f7d8
+passed: all control outputs were known in each of the 64 cycles after the
+release. It rewrote 1,058,860 cells and kept 101,476 flops (100,252 reset
+flops), built in 164 s at 10,667 MB and ran in 260 s at 3,597 MB, beside the
+mutant runs of a ``.ci/run``. ``make gate-sim`` was not run on that netlist.
 
 Cell models
 ~~~~~~~~~~~

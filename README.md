@@ -185,7 +185,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +40.5 ps, BC +1,007.5 ps, 1,159,841 cells and 147,138.8 um2 on commit 4c3f7d8, whose RTL is the RTL of this revision (register-to-register hold is repaired only in layout) | `make synth` |
 | Hold of the chip outputs against a minimum output delay of -20 ps, synthesis | no negative slack at WC and BC | WC +87.6 ps, BC +10.4 ps over 323 output endpoints with ideal clocks, after 497 hold buffers on the netlist of 4c3f7d8 | `make output-hold`, the last step of `make synth` |
 | One top-level test on the full netlist | pass | `dir_gate_smoke` passes on the netlist of 8799348, whose RTL differs from this revision's in the leakage selects of the estimator post block, the droop blame and the package loops (31 min 52 s, 10.1 GB at its peak); not run on the netlists of b0bbd2f and 4c3f7d8 | `make gate-sim GATE_MEMORY_GB=16 JOBS=2` |
-| Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of b0bbd2f with its output hold buffers (100,178 reset flops), whose RTL differs from this revision's in the droop blame and the package loops, build 96 s at 10,659 MB and run 126 s; not run on the netlist of 4c3f7d8 | `make gate-reset GATE_MEMORY_GB=11` |
+| Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 4c3f7d8 with its output hold buffers (100,252 reset flops), build 164 s at 10,667 MB and run 260 s beside the mutant runs of a `.ci/run` | `make gate-reset GATE_MEMORY_GB=11` |
 | `.ci/run` wall time | about half an hour | 22 min 13 s from a clean clone of c4973a5 with an empty HOME, which passed: lint 223 s, elab 144 s, coverage 1,334 s (243 passed, 9 failed, all listed), formal 805 s, mutants 805 s. Later commits change the leakage selects of the estimator post block, the reference model, the P-state split and step-up tests, the Makefile, the CI and mutant scripts and the synthesis flow, and `.ci/run` has not been run on them | `.ci/run` |
 
 ## Known issues
@@ -266,7 +266,7 @@ Verification:
 
 Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 
-- The release of the synchronized reset to the 100,178 reset flops is timed by no run (`make synth` runs without recovery and removal checks, the full design does not enter `make pnr`, and a unit's `rst_ni` is a false path), so the integrator must build and time the reset tree within the budget in `doc/implementation.rst` (between about 107 ps and 2,126 ps after the launching edge at WC, from the ASAP7 library's removal and recovery times).
+- The release of the synchronized reset to the 100,252 reset flops is timed by no run (`make synth` runs without recovery and removal checks, the full design does not enter `make pnr`, and a unit's `rst_ni` is a false path), so the integrator must build and time the reset tree within the budget in `doc/implementation.rst` (between about 107 ps and 2,126 ps after the launching edge at WC, from the ASAP7 library's removal and recovery times).
 - `make pnr` passes for the droop blame (WC setup +57.6 ps, BC hold +6.9 ps) and the package block (+14.3 ps, +13.0 ps) on 4c3f7d8 and the ramp reclaim block (+97.8 ps, +10.0 ps) on d546185, all of the RTL of this revision, for the monitor (WC setup +105.9 ps, BC hold +11.3 ps) on the RTL of this revision, for the commit check, the grant block and the P-state slice on RTL this revision does not touch, for the actuator slots block and search on 3a3cef7, the allocator bank on 6ef4c22, the estimator's counter slice and MAC and scale slice on a306c82, the estimator post block (WC setup +284.9 ps, BC hold +15.0 ps) and thermal hotspot slice (+500.2 ps, +12.6 ps) on aec044a and the thermal levels block (+288.9 ps, +8.8 ps) on 9d67d63, all of the RTL of this revision, and for the calibration rail, rail model, rail rank and rail loop on earlier commits of unchanged RTL; table in `doc/implementation.rst`.
 - `make pnr UNIT=hrt_config_active_slice` has no routed result. One repair pass of BUFx2 gives each of its 5,121 outputs only about 31 ps of the up to 65 ps of hold delay they need, and with the ASAP7 hold buffers the hold repair meets the 20 ps margin at global route, but detailed routing needs about 17 GB free and has not been run to its end (runs in `doc/implementation.rst`).
 - Not laid out: the allocator's reduced slice, the actuator levels block, the configuration port and shadow slice and the ramp clamp block, because each run takes 30 to 150 minutes and 5 to 17 GB beside the test builds.
