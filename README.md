@@ -178,15 +178,15 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Critical reading to the emergency level | 3 cycles | 3 cycles | `make test` (`closed_thermal`) |
 | Line and branch coverage of the RTL | 90% each | 98.2% of lines and 98.3% of branches, without the coverage of the ten failing tests, which write none | `make coverage` |
 | Cover points | every one hit | 18 of 19; `cover_rail_trip_in_limits` is waived in `dv/coverage/exclusions.txt`, because its only test, `dir_rail_trip_stages`, fails before its limits window (see known issues) | `make coverage` |
-| Formal proofs | every proof decided | 8 of 8 proved by k-induction in 805 s of `.ci/run` (allocator budget sum at depth 4 at 8 cores, 4 partitions, 2 rails and a 4-bit power, commit at depth 2, divider 8, hold 24, monitor 4, P-state 4, ramp 1, sequencer 6) | `make formal` |
-| Mutants | every row killed, proved or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent (m12, m15, m24), 2 waived (m25, m26), in 805 s | `make mutants` |
+| Formal proofs | every proof decided | 8 of 8 proved by k-induction in 1,022 s of `.ci/run` (allocator budget sum at depth 4 at 8 cores, 4 partitions, 2 rails and a 4-bit power, commit at depth 2, divider 8, hold 24, monitor 4, P-state 4, ramp 1, sequencer 6) | `make formal` |
+| Mutants | every row killed, proved or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent (m12, m15, m24), 2 waived (m25, m26), in 1,112 s after the tests of `.ci/run` | `make mutants` |
 | Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt`; no configuration input of the 157 in 33 modules under an unused-signal waiver, and `hrt_cfg_t` taken whole only inside the configuration unit | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none, and no warning | none, and no warning | `make elab` |
 | Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +40.5 ps, BC +1,007.5 ps, 1,159,841 cells and 147,138.8 um2 on commit 4c3f7d8, whose RTL is the RTL of this revision (register-to-register hold is repaired only in layout) | `make synth` |
 | Hold of the chip outputs against a minimum output delay of -20 ps, synthesis | no negative slack at WC and BC | WC +87.6 ps, BC +10.4 ps over 323 output endpoints with ideal clocks, after 497 hold buffers on the netlist of 4c3f7d8 | `make output-hold`, the last step of `make synth` |
 | One top-level test on the full netlist | pass | `dir_gate_smoke` passes on the netlist of 8799348, whose RTL differs from this revision's in the leakage selects of the estimator post block, the droop blame and the package loops (31 min 52 s, 10.1 GB at its peak); not run on the netlists of b0bbd2f and 4c3f7d8 | `make gate-sim GATE_MEMORY_GB=16 JOBS=2` |
 | Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 4c3f7d8 with its output hold buffers (100,252 reset flops), build 164 s at 10,667 MB and run 260 s beside the mutant runs of a `.ci/run` | `make gate-reset GATE_MEMORY_GB=11` |
-| `.ci/run` wall time | about half an hour | 22 min 13 s from a clean clone of c4973a5 with an empty HOME, which passed: lint 223 s, elab 144 s, coverage 1,334 s (243 passed, 9 failed, all listed), formal 805 s, mutants 805 s. Later commits change the leakage selects of the estimator post block, the reference model, the P-state split and step-up tests, the Makefile, the CI and mutant scripts and the synthesis flow, and `.ci/run` has not been run on them | `.ci/run` |
+| `.ci/run` wall time | about half an hour | 52 min 5 s from a clean clone of 00311c1 with an empty HOME, beside `make output-hold` and `make gate-reset` for its first 25 minutes, which passed: lint 78 s, elab 59 s, coverage 2,012 s (247 passed, 10 failed, all listed), formal 1,022 s, mutants 3,124 s from the start, of which 1,112 s after the tests, since no mutant copy starts before the tests end. Later commits add an eighth case to `dir_blame_boundary` and change documents and the known-failures list, and `.ci/run` has not been run on them | `.ci/run` |
 
 ## Known issues
 
