@@ -186,7 +186,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Hold of the chip outputs against a minimum output delay of -20 ps, synthesis | no negative slack at WC and BC | WC +87.6 ps, BC +10.4 ps over 323 output endpoints with ideal clocks, after 497 hold buffers on the netlist of 4c3f7d8 | `make output-hold`, the last step of `make synth` |
 | One top-level test on the full netlist | pass | `dir_gate_smoke` passes on the netlist of 8799348, whose RTL differs from this revision's in the leakage selects of the estimator post block, the droop blame and the package loops (31 min 52 s, 10.1 GB at its peak); not run on the netlists of b0bbd2f and 4c3f7d8 | `make gate-sim GATE_MEMORY_GB=16 JOBS=2` |
 | Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 4c3f7d8 with its output hold buffers (100,252 reset flops), build 164 s at 10,667 MB and run 260 s beside the mutant runs of a `.ci/run` | `make gate-reset GATE_MEMORY_GB=11` |
-| `.ci/run` wall time | about half an hour | 52 min 5 s from a clean clone of 00311c1 with an empty HOME, beside `make output-hold` and `make gate-reset` for its first 25 minutes, which passed: lint 78 s, elab 59 s, coverage 2,012 s (247 passed, 10 failed, all listed), formal 1,022 s, mutants 3,124 s from the start, of which 1,112 s after the tests, since no mutant copy starts before the tests end. Later commits change only documents and the known-failures list | `.ci/run` |
+| `.ci/run` wall time | about half an hour | 52 min 5 s from a clean clone of 728e177 with an empty HOME, beside `make output-hold` and `make gate-reset` for its first 25 minutes, which passed: lint 78 s, elab 59 s, coverage 2,012 s (247 passed, 10 failed, all listed), formal 1,022 s, mutants 3,124 s from the start, of which 1,112 s after the tests, since no mutant copy starts before the tests end. Later commits change only documents and the known-failures list | `.ci/run` |
 
 ## Known issues
 
