@@ -173,6 +173,8 @@ endtask
 `include "test_closed_mix_step_down.svh"
 `include "test_closed_part_step.svh"
 `include "test_closed_pstate_split.svh"
+`include "test_closed_mix_start.svh"
+`include "test_closed_mix_step_pstate.svh"
 
 // TEST PROCESSES
 // Each test runs in a process of its own. Called from one task, every test
@@ -414,6 +416,18 @@ initial begin : closed_part_step_process
   closed_finished = 1'b1;
 end
 
+initial begin : closed_mix_start_process
+  wait (closed_selected == 70);
+  test_closed_mix_start();
+  closed_finished = 1'b1;
+end
+
+initial begin : closed_mix_step_pstate_process
+  wait (closed_selected == 71);
+  test_closed_mix_step_pstate();
+  closed_finished = 1'b1;
+end
+
 task automatic run_closed_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -456,6 +470,8 @@ task automatic run_closed_test(input string name, output bit found);
     "closed_pstate_split":       closed_selected = 67;
     "closed_mix_step_down":      closed_selected = 68;
     "closed_part_step":          closed_selected = 69;
+    "closed_mix_start":          closed_selected = 70;
+    "closed_mix_step_pstate":    closed_selected = 71;
     default: found = 1'b0;
   endcase
   if (!found) begin

@@ -21,6 +21,7 @@ int pkg_withheld_windows = 0;
 real    pkg_phase_power[$];
 real    pkg_phase_peak[$];  // largest short-window average
 longint pkg_phase_budget[$];  // PL1_BUDGET code, read with the binding check only
+real    pkg_phase_pstate[$];  // mean P-state of the cores, read with the binding check only
 
 // The other limits are set where they cannot bind: rails and the thermal
 // limit at their reset values, and the P-state only lowered after 15
@@ -42,7 +43,10 @@ endtask
 
 // Reads the stage L results and the other limits of the running window and
 // checks that the term in force is PL1, or a PL2 term at the same limit.
-task automatic check_pl1_binds(input string label, input int window);
+// With pstate_zero low the P-state policy is left running, so the cores'
+// P-states are printed as a mean instead of being held at 0.
+task automatic check_pl1_binds(input string label, input int window,
+                               input bit pstate_zero = 1'b1);
   logic [31:0] value;
   logic [31:0] flags;
   longint      pl1_budget;
@@ -51,6 +55,7 @@ task automatic check_pl1_binds(input string label, input int window);
   longint      package_budget;
   bit          pl1_term;
   bit          pl2_term;
+  int          pstate_sum;
 
   wait_until_cycle(boundary_cycle + PkgBindReadDelay);
   reg_read(REG_PL1_BUDGET, value);
@@ -94,10 +99,17 @@ task automatic check_pl1_binds(input string label, input int window);
                real'(value[TEMP_W-1:0]) / 16.0
                ));
   end
+  pstate_sum = 0;
   for (int c = 0; c < NUM_CORES; c++) begin
     reg_read(REG_CORE_LEVEL + 16'(4 * c), value);
-    test_check(value[14:12] == 3'd0, $sformatf(
+    pstate_sum += int'(value[14:12]);
+    test_check(!pstate_zero || value[14:12] == 3'd0, $sformatf(
                "%s window %0d: core %0d at P-state %0d", label, window, c, value[14:12]));
+  end
+  pkg_phase_pstate.push_back(real'(pstate_sum) / real'(NUM_CORES));
+  if (!pstate_zero) begin
+    $display("PSTATE %s %s window %0d mean %0.3f", test_name, label, window,
+             real'(pstate_sum) / real'(NUM_CORES));
   end
   if (flags[20]) pkg_withheld_windows++;
 endtask
@@ -113,9 +125,13 @@ endtask
 // then counts every sample from the first one at or after that start whose
 // short-window average is within 2% of the limit. A phase in which no such
 // sample comes fails here, because a peak over no samples would pass.
+//
+// pstate_zero goes to the binding check, and is low where the P-state
+// policy runs.
 task automatic limit_phase(input string label, input real limit, input bit from_below,
                            input int windows, input bit check_binding, output int settle,
-                           output real overshoot, input int armed_from = -1);
+                           output real overshoot, input int armed_from = -1,
+                           input bit pstate_zero = 1'b1);
   int     first;
   longint armed_at = -1;
   real    power[$];
@@ -123,6 +139,7 @@ task automatic limit_phase(input string label, input real limit, input bit from_
   longint opened[$];  // window starts, the partial window 0 from its boundary
 
   pkg_phase_budget.delete();
+  pkg_phase_pstate.delete();
   opened.push_back(boundary_cycle);
   if (armed_from >= 0) short_trace_start();
   for (int window = 0; window < windows; window++) begin
@@ -133,7 +150,7 @@ task automatic limit_phase(input string label, input real limit, input bit from_
     opened.push_back(boundary_cycle);
     $display("WINDOW %s %s window %0d power %0.2f W short peak %0.2f W", test_name, label, window,
              window_package_power, short_average_max);
-    if (check_binding) check_pl1_binds(label, window);
+    if (check_binding) check_pl1_binds(label, window, pstate_zero);
   end
   short_trace_on = 1'b0;
 
@@ -181,6 +198,22 @@ task automatic limit_phase(input string label, input real limit, input bit from_
              "%s: short-window average never within 2%% of the limit from window %0d", label,
              armed_from));
 endtask
+
+// PL1_BUDGET and the mean P-state of every window of the last phase
+function automatic void report_phase_loop(input string label);
+  string budgets;
+  string pstates;
+  budgets = "";
+  pstates = "";
+  foreach (pkg_phase_budget[window]) begin
+    budgets = {budgets, $sformatf(" %0.2f", real'(pkg_phase_budget[window]) * POWER_LSB)};
+  end
+  foreach (pkg_phase_pstate[window]) begin
+    pstates = {pstates, $sformatf(" %0.2f", pkg_phase_pstate[window])};
+  end
+  $display("BUDGETS %s %s%s W", test_name, label, budgets);
+  $display("PSTATES %s %s%s", test_name, label, pstates);
+endfunction
 
 task automatic check_phase(input string what, input int settle, input real overshoot);
   test_check(settle <= PkgSettleMax, $sformatf("%s: settled after %0d intervals", what, settle));
