@@ -65,6 +65,8 @@ module hrt_limit_package
   ema_t     pl1_state_q;
   ema_t     pl2_state_q;
   package_t package_sum;
+  logic [3:0] pl1_shift_q;  // shifts of the cycle that registers the sum
+  logic [3:0] pl2_shift_q;
 
   always_comb begin
     package_sum = '0;
@@ -74,7 +76,9 @@ module hrt_limit_package
   end
 
   // One update per cycle that registers any rail sample. The average keeps
-  // EmaFrac fraction bits and moves by state - state/2^k + power/2^k.
+  // EmaFrac fraction bits and moves by state - state/2^k + power/2^k. The
+  // shifts are registered with the sum, because the path from the shift
+  // inputs through the shifter and the adder was the slowest of the block.
   function automatic ema_t ema_step(ema_t state, package_t power, logic [3:0] shift);
     ema_t scaled_power;
     scaled_power = ema_t'(power) << (EmaFrac - 32'(shift));
@@ -92,16 +96,20 @@ module hrt_limit_package
     if (!rst_ni) begin
       package_valid_q <= 1'b0;
       package_power_q <= '0;
+      pl1_shift_q     <= '0;
+      pl2_shift_q     <= '0;
       pl1_state_q     <= '0;
       pl2_state_q     <= '0;
     end else begin
       package_valid_q <= |rail_power_valid_i;
       if (|rail_power_valid_i) begin
         package_power_q <= package_sum;
+        pl1_shift_q     <= pl1_shift_i;
+        pl2_shift_q     <= pl2_shift_i;
       end
       if (package_valid_q) begin
-        pl1_state_q <= ema_step(pl1_state_q, package_power_q, pl1_shift_i);
-        pl2_state_q <= ema_step(pl2_state_q, package_power_q, pl2_shift_i);
+        pl1_state_q <= ema_step(pl1_state_q, package_power_q, pl1_shift_q);
+        pl2_state_q <= ema_step(pl2_state_q, package_power_q, pl2_shift_q);
       end
     end
   end
