@@ -21,6 +21,7 @@ module hrt_calibration
     input  logic     [NUM_RAILS-1:0]                     rail_dropped_i,
     output gain_t    [NUM_RAILS-1:0]                     gain_o,
     output spower_t  [NUM_RAILS-1:0]                     offset_o,
+    output spower_t  [NUM_RAILS-1:0]                     step_o,
     output power_t   [NUM_RAILS-1:0]                     rail_estimate_o,
     output logic                                         done_o
 );
@@ -75,6 +76,7 @@ module hrt_calibration
         .dropped_i        (rail_dropped_i[rail]),
         .gain_o           (gain_o[rail]),
         .offset_o         (offset_o[rail]),
+        .step_o           (step_o[rail]),
         .estimate_o       (rail_estimate_o[rail])
     );
   end

@@ -24,6 +24,7 @@ module hrt_calibration_rail
     input  logic                                dropped_i,
     output gain_t                               gain_o,
     output spower_t                             offset_o,
+    output spower_t                             step_o,     // prediction moved at the level
     output power_t                              estimate_o
 );
 
@@ -38,6 +39,7 @@ module hrt_calibration_rail
   localparam int unsigned GapW = PredW + 1;  // signed, mean power less prediction
   localparam int unsigned DiffW = GapW + 1;
   localparam int unsigned ShiftW = 6;
+  localparam spower_t SPowerMax = spower_t'((1 << POWER_W) - 1);
   localparam int unsigned LiftedW = DiffW + CAL_GAIN_FRAC;
   localparam int unsigned DivisorW = RAIL_ENERGY_W - POWER_W;
   localparam gain_t GainOne = gain_t'(1 << CAL_GAIN_FRAC);
@@ -423,6 +425,8 @@ module hrt_calibration_rail
   logic                      update;
   gain_t                     gain_next;
   spower_t                   offset_next;
+  logic signed [POWER_W+3:0] step_moved;
+  spower_t                   step_next;
   power_t                    estimate_next;
 
   assign gain_moved = gain_down ? {2'b0, gain_o} - {2'b0, gain_delta}
@@ -461,6 +465,17 @@ module hrt_calibration_rail
       offset_next = spower_t'(offset_moved);
     end
 
+    // The compensation of a gain step leaves the prediction at the level
+    // where it was, so the prediction moves by what remains of the offset move
+    step_moved = (POWER_W + 4)'(offset_next) - (POWER_W + 4)'(offset_o) - (POWER_W + 4)'(offset_shift);
+    if (step_moved > (POWER_W + 4)'(SPowerMax)) begin
+      step_next = SPowerMax;
+    end else if (step_moved < -(POWER_W + 4)'(SPowerMax)) begin
+      step_next = -SPowerMax;
+    end else begin
+      step_next = spower_t'(step_moved);
+    end
+
     if (predicted < 0) begin
       estimate_next = '0;
     end else if (predicted > $signed(PredW'(POWER_MAX))) begin
@@ -475,12 +490,14 @@ module hrt_calibration_rail
     if (!rst_ni) begin
       gain_o     <= GainOne;
       offset_o   <= '0;
+      step_o     <= '0;
       estimate_o <= '0;
     end else if (commit_i) begin
       if (update) begin
         gain_o   <= gain_next;
         offset_o <= offset_next;
       end
+      step_o     <= update ? step_next : '0;
       estimate_o <= estimate_next;
     end
   end

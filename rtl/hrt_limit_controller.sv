@@ -26,6 +26,7 @@ module hrt_limit_controller
     /* verilator lint_on UNUSEDSIGNAL */
     input  vr_sample_t      [NUM_RAILS-1:0]                     vr_i,
     input  power_t          [NUM_RAILS-1:0]                     rail_estimate_i,
+    input  spower_t         [NUM_RAILS-1:0]                     cal_step_i,
     input  logic                                                withheld_i,
     input  logic            [NUM_RAILS-1:0]                     rail_limited_i,
     input  hrt_core_alloc_t [NUM_CORES-1:0]                     core_alloc_i,
@@ -127,6 +128,7 @@ module hrt_limit_controller
       .rail_power_i      (rail_power_o),
       .dropout_i         (dropout_o),
       .rail_estimate_i   (rail_estimate_i),
+      .cal_step_i        (cal_step_i),
       .rail_budget_i     (rail_budget_o),
       .withheld_i        (withheld_i),
       .package_budget_o  (package_budget_o),

@@ -22,6 +22,7 @@ module hrt_limit_package
     input  power_t         [NUM_RAILS-1:0] rail_power_i,
     input  logic           [NUM_RAILS-1:0] dropout_i,
     input  power_t         [NUM_RAILS-1:0] rail_estimate_i,
+    input  spower_t        [NUM_RAILS-1:0] cal_step_i,
     input  power_t         [NUM_RAILS-1:0] rail_budget_i,
     input  logic                            withheld_i,
     output power_t                          package_budget_o,
@@ -143,6 +144,8 @@ module hrt_limit_package
   logic        [           1:0] pl2_forced_q;
   power_t                       power_q;  // short-window average at the start
   logic                         dropout_q;  // a rail was dropped out at the start
+  logic signed [   POWER_W+2:0] cal_shift_q;  // prediction moved by the last calibration
+  logic signed [   POWER_W+2:0] cal_shift;
   logic                         pl1_steady_q;  // P moved little since the last stage L
   logic                         pl2_steady_q;
   power_t                       power_moved;
@@ -227,6 +230,20 @@ module hrt_limit_package
   assign pl1_ki      = pl1_settled ? pl1_ki_i : '0;
   assign pl2_ki      = pl2_settled ? pl2_ki_i : '0;
 
+  // Stage X spends a budget by the calibrated estimate, so when stage C moves
+  // the prediction at the present load the drawn power moves the other way by
+  // about as much. Both trims take the sum of that move over the rails as it
+  // comes, in any stage L. Otherwise the trim would learn the error that the
+  // calibration is still removing, and give it back at the calibration's
+  // step rate (a sixteenth of a watt a rail per interval at reset) while
+  // lagging behind it.
+  always_comb begin
+    cal_shift = '0;
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      cal_shift += (POWER_W + 3)'(cal_step_i[r]);
+    end
+  end
+
   always_comb begin
     rail_sum = '0;
     for (int r = 0; r < NUM_RAILS; r++) begin
@@ -252,6 +269,7 @@ module hrt_limit_package
       .base_i    (pl1_target_q),
       .trim_max_i(pl1_target_q >> TrimShift),
       .ceiling_i (pl1_ceiling_q),
+      .shift_i   (cal_shift_q),
       .out_o     (pl1_loop_out),
       .busy_o    (pl1_busy)
   );
@@ -274,6 +292,7 @@ module hrt_limit_package
       .base_i    (pl2_target_q),
       .trim_max_i(pl2_target_q >> TrimShift),
       .ceiling_i (pl2_ceiling_q),
+      .shift_i   (cal_shift_q),
       .out_o     (pl2_loop_out),
       .busy_o    (pl2_busy)
   );
@@ -314,6 +333,7 @@ module hrt_limit_package
       pl2_forced_q     <= '1;
       power_q          <= '0;
       dropout_q        <= 1'b0;
+      cal_shift_q      <= '0;
       pl1_steady_q     <= 1'b0;
       pl2_steady_q     <= 1'b0;
       pl1_up_en_q      <= 1'b0;
@@ -338,6 +358,7 @@ module hrt_limit_package
             pl1_steady_q  <= power_moved <= (pl1_target_q >> SteadyShift);
             pl2_steady_q  <= power_moved <= (pl2_target_q >> SteadyShift);
             dropout_q     <= |dropout_i;
+            cal_shift_q   <= cal_shift;
             pl1_up_en_q   <= pl1_up_en;
             pl2_up_en_q   <= pl2_up_en;
             state_q       <= LimCeiling;

@@ -23,6 +23,7 @@ module hrt_pi_loop
     input  logic        [  OutWidth-1:0] base_i      = '0,
     input  logic        [  OutWidth-1:0] trim_max_i  = '0,
     input  logic        [  OutWidth-1:0] ceiling_i   = '1,
+    input  logic signed [  OutWidth+2:0] shift_i     = '0,  // added to a trim, with Feedforward
     output logic        [  OutWidth-1:0] out_o,
     output logic                         busy_o
 );
@@ -55,6 +56,7 @@ module hrt_pi_loop
   sum_t                         base_q;
   sum_t                         trim_max_q;
   sum_t                         rise_q;  // ceiling less base
+  sum_t                         shift_q;
   sum_t                         integral_min_q;
   sum_t                         integral_max_q;
   sum_t                         offset_q;  // base plus proportional term
@@ -108,6 +110,7 @@ module hrt_pi_loop
       base_q          <= '0;
       trim_max_q      <= '0;
       rise_q          <= '0;
+      shift_q         <= '0;
       integral_min_q  <= '0;
       integral_max_q  <= '0;
       offset_q        <= '0;
@@ -127,6 +130,7 @@ module hrt_pi_loop
             out_max_q  <= out_cap(out_max_i, ceiling_i);
             base_q     <= Feedforward ? sum_t'({base_i, {PI_GAIN_FRAC{1'b0}}}) : '0;
             trim_max_q <= Feedforward ? sum_t'({trim_max_i, {PI_GAIN_FRAC{1'b0}}}) : '0;
+            shift_q    <= Feedforward ? sum_t'(shift_i) <<< PI_GAIN_FRAC : '0;
             rise_q     <= Feedforward ? sum_t'({ceiling_i, {PI_GAIN_FRAC{1'b0}}})
                                         - sum_t'({base_i, {PI_GAIN_FRAC{1'b0}}}) : '0;
             state_q    <= PiMulIntegral;
@@ -147,7 +151,7 @@ module hrt_pi_loop
 
         PiMulProportional: begin
           product_q      <= product;
-          integral_sum_q <= hold_integral ? integral_q : integral_q + product_ext;
+          integral_sum_q <= (hold_integral ? integral_q : integral_q + product_ext) + shift_q;
           state_q        <= PiClampIntegral;
         end
 

@@ -105,6 +105,7 @@ module hrt_pmc
   logic   [NUM_HOTSPOTS-1:0]                   hotspot_guard;
   gain_t  [NUM_RAILS-1:0]                      cal_gain;
   spower_t [NUM_RAILS-1:0]                     cal_offset;
+  spower_t [NUM_RAILS-1:0]                     cal_step;
   power_t                                      package_budget;
   power_t                                      pl1_budget;
   power_t                                      pl2_budget;
@@ -254,6 +255,7 @@ module hrt_pmc
     .rail_dropped_i (rail_dropped),
     .gain_o         (cal_gain),
     .offset_o       (cal_offset),
+    .step_o         (cal_step),
     .rail_estimate_o(rail_estimate),
     .done_o         (stage_done[STAGE_CALIBRATE])
   );
@@ -281,6 +283,7 @@ module hrt_pmc
     .seq_i                 (seq),
     .vr_i                  (vr_i),
     .rail_estimate_i       (rail_estimate),
+    .cal_step_i            (cal_step),
     .withheld_i            (withheld),
     .rail_limited_i        (rail_limited),
     .core_alloc_i          (core_alloc),
