@@ -1518,6 +1518,10 @@ Ports
    * - ``rail_estimate_o``
      - out
      - updated with ``gain_o`` and ``offset_o``
+   * - ``step_o``
+     - out
+     - move of the prediction at the rail's level made by the last update,
+       updated with ``gain_o`` and ``offset_o``, reset to 0
    * - ``done_o``
      - out
      - one-cycle pulse, 13 cycles after start
@@ -2010,6 +2014,13 @@ offset to [-``cal_offset_max``, ``cal_offset_max``]. A rail with
 ``rail_dropped_i`` set or with n = 0 keeps its gain and offset, but its load
 history advances.
 
+``step_o`` is the offset move less the compensation term, o' - o - c with c
+the signed term of the second bullet, saturated to plus or minus
+(2^20 - 1). Because the compensation holds the prediction at the level, this
+is how far the update moved the prediction at the level. A window that
+leaves gain and offset unchanged gives 0. The package trims take the sum over
+the rails (see Stage L).
+
 Convergence
 ^^^^^^^^^^^
 
@@ -2342,7 +2353,7 @@ With state A held at 16 fraction bits and k = PL1_SHIFT (or PL2_SHIFT):
 ``POWER_MAX``. With k = 0 the average equals the latest P. Both states reset
 to zero. For a sample at the port in cycle t, the rail powers are summed in
 t + 3 with the dropout flags of that cycle, and the averages are updated in
-t + 4 with the PL1_SHIFT and PL2_SHIFT active then.
+t + 4 with the PL1_SHIFT and PL2_SHIFT active in t + 3.
 
 Rail loop
 ^^^^^^^^^
@@ -2882,6 +2893,8 @@ average P (``pl2_power_o``). The long-window average only picks the PL1 target.
 - It may integrate upward only when its budget was a minimum at the last stage
   L (ties count for both loops) and either ``withheld_i`` is low or its budget
   is below P. Otherwise it may integrate downward only.
+- Both trims take the calibration's move of the prediction (F below) in every
+  stage L, whether they integrate or not, within the bounds of the trim.
 - ``binding_o`` is the index of the smallest of PL1 budget, PL2 budget and rail
   sum, with ties going to the lower index.
 - ``package_budget_o`` is that minimum less RESERVE, saturated at zero.
@@ -2893,9 +2906,12 @@ package may run towards PL2 again only after the average has fallen a
 sixteenth below PL1, for example after a quieter period.
 
 In the PI block of the package loops the integrator I is the trim. With
-B = T x 2^12, Tm = floor(T / 4) x 2^12 and U = min(Tm, max(I, C x 2^12 - B)):
+B = T x 2^12, Tm = floor(T / 4) x 2^12, U = min(Tm, max(I, C x 2^12 - B))
+and F the sum over the four rails of the calibration's ``step_o``, sampled at
+the start of stage L:
 
-#. S = I + ki x e, or S = I when up integration is disabled and e >= 0.
+#. S = I + ki x e + F x 2^12, or S = I + F x 2^12 when up integration is
+   disabled and e >= 0.
 #. I' = max(min(S, U), -Tm).
 #. out = clamp(floor((B + I' + kp x e + 2^11) / 2^12), 0, C).
 
@@ -2954,6 +2970,17 @@ holds until P has come to rest. A gain error between 0.8 and 1.25 leaves an
 error of at most T / 4, so with ki = 1/4 the trim moves the budget by at most
 T / 16 in one update. P follows that move over about two intervals, so most
 of the learning of a gain error in that range passes the rule.
+
+Much of the gain error that the trim learns is also removed by the
+calibration, but only by ``cal_offset_step`` per rail and window (1/16 W at
+reset), so a calibration that starts a few watts per rail off keeps walking
+for tens of intervals. Stage X spends a budget by the calibrated estimate, so
+a step that raises the prediction at the present load by F lowers the drawn
+power by about F. A trim that only integrated would learn the error first and
+then give it back at the calibration's step rate, behind it by about that
+rate over ki (1 W with four rails at 1/16 W and ki = 1/4), which is half the
+settling band at 100 W. The trims therefore take F as it comes, so the
+calibration and the trim never pull against each other.
 
 The steady trim is T (1/G - 1), and the steady budget sits that far above P.
 It must fit under the trim bound T / 4 and under P + R, so R = T / 4 supports

@@ -70,6 +70,7 @@ module tb_hrt_activity_estimator;
   logic          [NUM_RAILS-1:0]                     rail_dropped;
   gain_t         [NUM_RAILS-1:0]                     cal_gain;
   spower_t       [NUM_RAILS-1:0]                     cal_offset;
+  spower_t       [NUM_RAILS-1:0]                     cal_step;
   power_t        [NUM_RAILS-1:0]                     rail_estimate;
   logic                                              cal_done;
 
@@ -86,6 +87,7 @@ module tb_hrt_activity_estimator;
       .rail_dropped_i (rail_dropped),
       .gain_o         (cal_gain),
       .offset_o       (cal_offset),
+      .step_o         (cal_step),
       .rail_estimate_o(rail_estimate),
       .done_o         (cal_done)
   );
@@ -934,6 +936,7 @@ module tb_hrt_activity_estimator;
     longint gain;
     longint offset;
     longint estimate;
+    longint step;  // prediction moved at the level
   } cal_result_t;
 
   // Load history of each rail, advanced at every completed stage C
@@ -1034,6 +1037,7 @@ module tb_hrt_activity_estimator;
     result.estimate = (predicted < 0) ? 0 : (predicted > longint'(POWER_MAX)) ? longint'(POWER_MAX) : predicted;
     result.gain = gain;
     result.offset = offset;
+    result.step = 0;
     if (dropped || samples == 0 || !window_quiet(rail, sum)) return result;
 
     // Level against reference
@@ -1062,6 +1066,8 @@ module tb_hrt_activity_estimator;
                     + (gain_down ? compensation : -compensation);
     if (result.offset > offset_max) result.offset = offset_max;
     if (result.offset < -offset_max) result.offset = -offset_max;
+    // The compensation keeps the prediction at the level, so the step is the rest
+    result.step = result.offset - offset - (gain_down ? compensation : -compensation);
     return result;
   endfunction
 
@@ -1127,16 +1133,19 @@ module tb_hrt_activity_estimator;
       longint offset_move;
       if (longint'(cal_gain[rail]) != expect_result[rail].gain
           || longint'(cal_offset[rail]) != expect_result[rail].offset
-          || longint'(rail_estimate[rail]) != expect_result[rail].estimate) begin
+          || longint'(rail_estimate[rail]) != expect_result[rail].estimate
+          || longint'(cal_step[rail]) != expect_result[rail].step) begin
         error($sformatf(
-              "rail %0d gain %0d offset %0d estimate %0d, model %0d %0d %0d",
+              "rail %0d gain %0d offset %0d estimate %0d step %0d, model %0d %0d %0d %0d",
               rail,
               cal_gain[rail],
               cal_offset[rail],
               rail_estimate[rail],
+              cal_step[rail],
               expect_result[rail].gain,
               expect_result[rail].offset,
-              expect_result[rail].estimate
+              expect_result[rail].estimate,
+              expect_result[rail].step
               ));
       end
       gain_move   = longint'(cal_gain[rail]) - longint'(gain_before[rail]);

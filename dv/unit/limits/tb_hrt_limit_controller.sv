@@ -43,6 +43,7 @@ module tb_hrt_limit_controller;
   logic            [NUM_RAILS-1:0]                     rail_trip;
   logic            [NUM_RAILS-1:0]                     rail_guard;
   logic            [          1:0]                     binding;
+  spower_t         [NUM_RAILS-1:0]                     cal_step;
   logic                                                done;
 
   hrt_limit_controller u_dut (
@@ -64,6 +65,7 @@ module tb_hrt_limit_controller;
       .seq_i                 (seq),
       .vr_i                  (vr),
       .rail_estimate_i       (rail_estimate),
+      .cal_step_i            (cal_step),
       .withheld_i            (withheld),
       .rail_limited_i        (rail_limited),
       .core_alloc_i          (core_alloc),
@@ -151,7 +153,8 @@ module tb_hrt_limit_controller;
   // or the last budget plus an eighth of it.
   function automatic void trim_step(inout longint trim, output longint out, input longint target,
                                     input longint power, input longint last, input longint kp,
-                                    input longint ki, input bit up_en, output longint ceiling);
+                                    input longint ki, input bit up_en, input longint shift,
+                                    output longint ceiling);
     longint error;
     longint bound;
     longint upper;
@@ -165,6 +168,7 @@ module tb_hrt_limit_controller;
     if (upper > bound) upper = bound;
     sum = trim;
     if (up_en || error < 0) sum = trim + error * ki;
+    sum = sum + (shift <<< GainFrac);
     if (sum > upper) sum = upper;
     if (sum < -bound) sum = -bound;
     trim = sum;
@@ -498,6 +502,7 @@ module tb_hrt_limit_controller;
     longint moved;
     bit     steady1;
     bit     steady2;
+    longint shift;
 
     @(posedge clk);
     #1;
@@ -523,9 +528,13 @@ module tb_hrt_limit_controller;
     ki2 = (m_pl2_forced == 0 && !change2 && steady2 && dropout == '0) ? longint'(cfg.limit.pl2_ki) : 0;
     m_pl1_target = target1;
     m_pl2_target = longint'(cfg.limit.pl2_limit);
-    trim_step(pl1_int, out1, target1, e_pl2_power, e_pl1_budget, cfg.limit.pl1_kp, ki1, up1, ceil1);
+    // Both trims take the calibration's move of the prediction, whatever the gain
+    shift = 0;
+    for (int r = 0; r < NUM_RAILS; r++) shift += longint'(cal_step[r]);
+    trim_step(pl1_int, out1, target1, e_pl2_power, e_pl1_budget, cfg.limit.pl1_kp, ki1, up1, shift,
+              ceil1);
     trim_step(pl2_int, out2, longint'(cfg.limit.pl2_limit), e_pl2_power, e_pl2_budget, cfg.limit.pl2_kp, ki2,
-              up2, ceil2);
+              up2, shift, ceil2);
     rail_sum = 0;
     // The rail budgets come from the rail guards, which have a bench of their own
     for (int r = 0; r < NUM_RAILS; r++) rail_sum += longint'(rail_budget[r]);
@@ -906,6 +915,57 @@ module tb_hrt_limit_controller;
     report("package_load_step");
   endtask
 
+  // The trims take the sum of the rail steps of the calibration at every
+  // stage L, also when they do not integrate, up to their bound
+  task automatic case_calibration_shift();
+    longint trim1;
+    longint trim2;
+    int unsigned cycles;
+    cfg.limit.pl1_kp    = '0;
+    cfg.limit.pl1_ki    = '0;
+    cfg.limit.pl2_kp    = '0;
+    cfg.limit.pl2_ki    = '0;
+    cfg.limit.pl1_limit = power_t'(100 << POWER_FRAC);
+    cfg.limit.pl2_limit = power_t'(100 << POWER_FRAC);
+    cfg.limit.pl1_shift = 4'd0;
+    cfg.limit.pl2_shift = 4'd0;
+    withheld            = 1'b0;
+    do_reset();
+    package_steady_run(1600, 4);
+
+    // +16 +16 -8 +0 LSBs
+    cal_step = {spower_t'(0), -spower_t'(8), spower_t'(16), spower_t'(16)};
+    trim1 = longint'(u_dut.u_package.u_pl1_loop.integral_q);
+    trim2 = longint'(u_dut.u_package.u_pl2_loop.integral_q);
+    send(4'hF, 1600, 2048);
+    idle(10);
+    run_stage(cycles);
+    check(longint'(u_dut.u_package.u_pl1_loop.integral_q) - trim1 == (longint'(24) <<< GainFrac)
+          && longint'(u_dut.u_package.u_pl2_loop.integral_q) - trim2 == (longint'(24) <<< GainFrac),
+          "trims did not take a calibration step of 24 LSBs");
+
+    // a large step down stops at the trim bound, a quarter of the target
+    cal_step = {4{-spower_t'(12 << POWER_FRAC)}};
+    send(4'hF, 1600, 2048);
+    idle(10);
+    run_stage(cycles);
+    check(longint'(u_dut.u_package.u_pl1_loop.integral_q) == -(longint'(25 << POWER_FRAC) <<< GainFrac),
+          "PL1 trim not at its lower bound after a calibration step of -48 W");
+
+    // random steps with the integral gain back
+    cfg.limit.pl1_ki = gain_t'(16'h0400);
+    cfg.limit.pl2_ki = gain_t'(16'h0400);
+    for (int k = 0; k < 24; k++) begin
+      for (int r = 0; r < NUM_RAILS; r++) cal_step[r] = spower_t'($urandom_range(0, 512)) - spower_t'(256);
+      send(4'hF, 1500 + $urandom_range(0, 200), 2048);
+      idle(10);
+      run_stage(cycles);
+    end
+    cal_step = '0;
+    cfg_default();
+    report("package_calibration_shift");
+  endtask
+
   task automatic case_abort();
     int unsigned cycles;
     power_t      prior;
@@ -929,6 +989,7 @@ module tb_hrt_limit_controller;
     withheld      = 1'b0;
     rail_limited  = '0;
     rail_estimate = '0;
+    cal_step      = '0;
     core_alloc    = '0;
     guard_level   = '0;
     slow_level    = '0;
@@ -945,6 +1006,7 @@ module tb_hrt_limit_controller;
     case_package();
     case_package_windup();
     case_package_load_step();
+    case_calibration_shift();
     case_abort();
     case_pl1_hold();
 
