@@ -97,6 +97,10 @@ module hrt_calibration
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o);
 
+  // Stage L reads the steps from the cycle after the done
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(done_o) |-> $stable(step_o))
+  else $error("hrt_calibration: step_o moved away from the cycle after done_o");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_i.start[STAGE_CALIBRATE] |-> stage == '0);
 `endif

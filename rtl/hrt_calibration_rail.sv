@@ -426,7 +426,9 @@ module hrt_calibration_rail
   gain_t                     gain_next;
   spower_t                   offset_next;
   logic signed [POWER_W+3:0] step_moved;
-  spower_t                   step_next;
+  logic                      step_due_q;  // the last commit updated
+  spower_t                   step_base_q;  // offset before it
+  logic signed [POWER_W+2:0] step_shift_q;  // compensation term it applied
   power_t                    estimate_next;
 
   assign gain_moved = gain_down ? {2'b0, gain_o} - {2'b0, gain_delta}
@@ -465,17 +467,6 @@ module hrt_calibration_rail
       offset_next = spower_t'(offset_moved);
     end
 
-    // The compensation of a gain step leaves the prediction at the level
-    // where it was, so the prediction moves by what remains of the offset move
-    step_moved = (POWER_W + 4)'(offset_next) - (POWER_W + 4)'(offset_o) - (POWER_W + 4)'(offset_shift);
-    if (step_moved > (POWER_W + 4)'(SPowerMax)) begin
-      step_next = SPowerMax;
-    end else if (step_moved < -(POWER_W + 4)'(SPowerMax)) begin
-      step_next = -SPowerMax;
-    end else begin
-      step_next = spower_t'(step_moved);
-    end
-
     if (predicted < 0) begin
       estimate_next = '0;
     end else if (predicted > $signed(PredW'(POWER_MAX))) begin
@@ -490,15 +481,45 @@ module hrt_calibration_rail
     if (!rst_ni) begin
       gain_o     <= GainOne;
       offset_o   <= '0;
-      step_o     <= '0;
       estimate_o <= '0;
     end else if (commit_i) begin
       if (update) begin
         gain_o   <= gain_next;
         offset_o <= offset_next;
       end
-      step_o     <= update ? step_next : '0;
       estimate_o <= estimate_next;
+    end
+  end
+
+  // PREDICTION STEP
+  // The compensation of a gain step leaves the prediction at the level where
+  // it was, so the prediction moved by what remains of the offset move. It is
+  // formed in the cycle after the commit, because the clamp of the offset
+  // already fills the commit cycle. Stage L starts one cycle later still.
+  assign step_moved = (POWER_W + 4)'(offset_o) - (POWER_W + 4)'(step_base_q)
+                    - (POWER_W + 4)'(step_shift_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_due_q   <= 1'b0;
+      step_base_q  <= '0;
+      step_shift_q <= '0;
+      step_o       <= '0;
+    end else begin
+      step_due_q <= commit_i;
+      if (commit_i) begin
+        step_base_q  <= offset_o;
+        step_shift_q <= update ? offset_shift : '0;
+      end
+      if (step_due_q) begin
+        if (step_moved > (POWER_W + 4)'(SPowerMax)) begin
+          step_o <= SPowerMax;
+        end else if (step_moved < -(POWER_W + 4)'(SPowerMax)) begin
+          step_o <= -SPowerMax;
+        end else begin
+          step_o <= spower_t'(step_moved);
+        end
+      end
     end
   end
 

@@ -1127,6 +1127,9 @@ module tb_hrt_activity_estimator;
     end
     if (!cal_done) error("no calibration done");
     if (cycles > max_cal_cycles) max_cal_cycles = cycles;
+    // The prediction step follows one cycle after the done
+    @(posedge clk);
+    #5;
 
     for (int rail = 0; rail < NUM_RAILS; rail++) begin
       longint gain_move;
