@@ -589,3 +589,60 @@ against the requirements in the same way as the rounds above.
        still learns the gain and leaves the transient of a load step alone.
      - ``closed_mix_step``, ``closed_mix_step_down``,
        ``make unit-limits`` (``package_load_step``)
+
+The package trim against the calibration
+----------------------------------------
+
+Settling after a change of instruction mix was still late on two seeds of
+three, and new cases with the P-state policy at reset and with a load that
+starts from idle failed as well. We first took the cause to be the trim
+learning the transient of the step. A rule that held the trim until P had
+been at rest for three stage L, tried on a scratch copy of the RTL, did not
+shorten the settling and raised the short-window peak, because the trim then
+no longer acted against the ring at all. The runs pointed to the calibration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``closed_mix_step`` on seeds 2 and 3. After the step the budget held
+       steady and power sat at the limit, and some intervals later power
+       drifted below it while the trim raised the budget. The calibration
+       offsets were walking at ``cal_offset_step``, 1/16 W a rail and window,
+       towards an error of several watts a rail that the trim had already
+       learnt. Each step raised the prediction, so stage X spent the same
+       budget on fewer slots, and the trim, an integrator with ki = 1/4,
+       followed the walk outside the 2% band.
+     - high
+     - ``hrt_calibration_rail`` gives ``step_o``, the move of its prediction
+       at the load level in the last update (the offset move less the
+       compensation of a gain step), and both package trims add the sum over
+       the rails in every stage L. Settling after the step fell to 9 and 10
+       intervals on all three seeds.
+     - ``closed_mix_step``, ``make unit-limits``
+       (``package_calibration_shift``), ``make unit-estimator``
+   * - The shifts of the package averages reached the average update straight
+       from the port, the slowest path of the package block at layout.
+     - low
+     - The shifts are registered with the package sum, so an update uses the
+       shifts of the cycle before it.
+     - ``make unit-limits``, ``make pnr UNIT=hrt_limit_package``
+
+These remain, and are listed as known issues with their figures:
+
+- After a change of mix at a constant issue rate the draw nearly doubles for
+  two intervals, and stage X then cuts it to the budget at one boundary. The
+  network's ring after that cut puts the short-window average 5.2% to 6.2%
+  over the limit two intervals later, whatever the trim does, because no
+  interval loop sees the lobe before it comes.
+- The testbench's estimator of the nominal die reads 0.73 of the plant plus
+  11.6 W, so the plant gain is about 1.13 at 100 W and 1.2 at 120 W. A load
+  that starts from idle reaches the limit on the budget's slew before the
+  trim has learnt the gain (``closed_mix_start``), and each P-state step of
+  the policy moves the load to a point with another gain
+  (``closed_mix_step_pstate``). The trim learns each gain at ki = 1/4, which
+  takes longer than the target allows.

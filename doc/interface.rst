@@ -1521,7 +1521,8 @@ Ports
    * - ``step_o``
      - out
      - move of the prediction at the rail's level made by the last update,
-       updated with ``gain_o`` and ``offset_o``, reset to 0
+       new from the cycle after ``done_o``, the cycle in which stage L
+       starts, reset to 0
    * - ``done_o``
      - out
      - one-cycle pulse, 13 cycles after start

@@ -80,7 +80,9 @@ Calibration (C)
   Per rail, compares the captured rail energy with the sum of the rail's raw
   core estimates times the sample count. ``gain_o`` and ``offset_o`` move by
   bounded steps. ``rail_estimate_o`` is the calibrated estimate of rail power,
-  which replaces the measurement of a dropped-out rail.
+  which replaces the measurement of a dropped-out rail. ``step_o`` is how far
+  the last update moved the prediction at the rail's load level, and the
+  package trims of the limit controller take its sum over the rails.
 
 Limit controller (L)
   Per regulator sample it updates rail power and the package averages. Once per

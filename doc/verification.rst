@@ -463,10 +463,10 @@ Core budget                            ``CORE_BUDGET`` against the split, 1% plu
 Shares never over the budget           Integer sum of ``PART_SHARE`` at or below ``PACKAGE_BUDGET``
 Settling within 2% in 20 intervals     Mean package power per window from the regulator samples
 Short-window overshoot at most 5%      Average of package power updated at every sample with alpha 1/4
-                                       (1/32, the ``PL2_SHIFT`` window, in ``closed_mix_step``,
-                                       ``closed_mix_step_down`` and ``closed_part_step``). After a step
-                                       that raises power at a constant issue rate (``closed_mix_step``,
-                                       ``closed_rail_setpoint``) it counts from the first sample, at or after the start of the third
+                                       (1/32, the ``PL2_SHIFT`` window, in the ``closed_mix_*`` tests
+                                       and ``closed_part_step``). After a step that raises power at a
+                                       constant issue rate (``closed_mix_step``,
+                                       ``closed_mix_step_pstate``, ``closed_rail_setpoint``) it counts from the first sample, at or after the start of the third
                                        interval after the step, at which the average is within 2% of the
                                        limit. The first interval is the first one that starts after the
                                        step. Earlier samples are not counted, and the check fails when no
@@ -529,13 +529,32 @@ closed_mix_step                All 32 cores issue 3 instructions a cycle with th
                                the vector phase). Over 30 intervals, the figures and binding checks
                                of ``closed_limit_step`` with the overshoot counted from window 3 once
                                the average is within 2% of the limit, and no rail over its limit for
-                               more than 2 consecutive samples. On seed 1 without coverage the
-                               standard mix settles from window 19. After the step the average first
-                               comes within 2% of the limit in window 4, power settles after 10
-                               intervals and the short-window overshoot is 4.84%, which passes. On
-                               seeds 2 and 3 the average also comes within 2% in window 4, and power
-                               settles after 26 and 21 intervals with 4.56% and 5.18%, which fails
-                               (``make top TEST=closed_mix_step COVERAGE=0 SEED=2``).
+                               more than 2 consecutive samples. Without coverage the standard mix
+                               settles from window 18 on seeds 1 to 3. After the step the average
+                               first comes within 2% of the limit in window 4, and power settles
+                               after 10, 9 and 9 intervals, but the short-window average peaks
+                               5.21%, 6.21% and 6.02% over the limit in window 6, which fails
+                               (``make top TEST=closed_mix_step COVERAGE=0 SEED=<n>``).
+closed_mix_step_pstate         ``closed_mix_step`` with the P-state policy at its reset values, so the
+                               P-state check of the binding reads is replaced by a print of the mean
+                               P-state. Same figures and checks. Without coverage every core steps
+                               down to P-state 1 in window 6 and to 2 in window 10 after the step,
+                               power swings between 84.5 and 107.4 W, and it settles after 27, 20
+                               and 27 intervals on seeds 1 to 3 with overshoots of 5.30%, 6.20% and
+                               6.01%, which fails
+                               (``make top TEST=closed_mix_step_pstate COVERAGE=0 SEED=<n>``).
+closed_mix_start               The setup of ``closed_mix_step`` with the P-state policy at reset and
+                               every core idle until the configuration applies, from which boundary
+                               every core issues 3 instructions a cycle with the vector mix. The test
+                               checks that the load starts at the boundary that applies the commit.
+                               The issue rate rises from idle, so this is no step at a constant issue
+                               rate and the overshoot counts over the whole phase. Over 30 intervals,
+                               the figures and checks of ``closed_mix_step``. Without coverage the
+                               budget reaches 100 W in window 6, the plant draws 117.5 to 122.7 W in
+                               windows 8 to 12, and power settles after 30 or more, 29 and 29
+                               intervals on seeds 1 to 3 with overshoots of 17.94%, 17.95% and
+                               18.88%, which fails (``make top TEST=closed_mix_start COVERAGE=0
+                               SEED=<n>``).
 closed_mix_step_down           The setup of ``closed_mix_step`` with every core on the vector mix at 3
                                instructions a cycle from reset. Package power must be within 2% from window
                                24 of 30. Every core then moves to the standard mix at the same issue rate
@@ -549,13 +568,13 @@ closed_mix_step_down           The setup of ``closed_mix_step`` with every core 
                                the step on, because the step lowers power, ``PL1_BUDGET`` rising by at most
                                an eighth of the limit from one interval to the next (the second term of the
                                stage L ceiling), and no rail over its limit for more than 2 consecutive
-                               samples. On seed 1 without coverage the vector mix settles from window 21.
-                               After the step power falls to 43.3 W in window 2 and rises to 106.7 W in
-                               window 9 under a ``PL1_BUDGET`` of 92.7 W. Windows 16 to 20 lie at 97.4 to
-                               97.9 W, so power settles after 21 intervals, with a short-window peak 5.81%
-                               over the limit, a largest budget rise of 10.73 W and 184.6 W for the
-                               standard mix at full issue (fails, ``scripts/run_top.sh`` after
-                               ``make top-build COVERAGE=0``).
+                               samples. On seed 1 without coverage the vector mix settles from window 17.
+                               After the step power falls to 43.4 W in window 2 and rises to 107.3 W in
+                               window 9 under a ``PL1_BUDGET`` of 92.9 W, so power settles after 13
+                               intervals, with a short-window peak 6.46% over the limit, a largest
+                               budget rise of 11.45 W and 184.8 W for the standard mix at full issue.
+                               Seeds 2 and 3 settle after 15 and 12 intervals with peaks of 5.56% and
+                               5.70% (fails, ``make top TEST=closed_mix_step_down COVERAGE=0 SEED=<n>``).
 closed_part_step               The setup of ``closed_mix_step`` under PL1 = PL2 = 90 W. The cores of
                                partitions 4 to 7 issue 3 instructions a cycle with the standard mix and
                                those of partitions 0 to 3 idle, about 104 W unthrottled, and package power
@@ -565,12 +584,12 @@ closed_part_step               The setup of ``closed_mix_step`` under PL1 = PL2 
                                issue is at least 30% over the limit is checked on the plant in the last
                                window, as in ``closed_mix_step_down``. Over 30 intervals, the same figures
                                and checks as ``closed_mix_step_down``. On seed 1 without coverage the
-                               package settles from window 20 before the step. After it ``PL1_BUDGET``
-                               holds at 79.55 W through windows 0 to 3 while the interval means are 93.1,
-                               103.2, 87.3 and 70.5 W. Power settles after 11 intervals, with a
-                               short-window peak 10.43% over the limit in window 1 (0.46% from window 3), a
-                               largest budget rise of 2.57 W and 285.1 W at full issue (fails,
-                               ``scripts/run_top.sh`` after ``make top-build COVERAGE=0``).
+                               package settles before the step. After it ``PL1_BUDGET`` lies between
+                               77.9 and 80.1 W through windows 0 to 3 while the interval means are 93.8,
+                               102.8, 87.6 and 69.9 W, with a short-window peak 10.49% over the limit in
+                               window 1. Power then rises to 93.6 W in window 13 at a budget of 85.5 W
+                               and settles after 26 intervals (fails,
+                               ``make top TEST=closed_part_step COVERAGE=0``).
 closed_rail_limit              A virus on rail 0 under a 50 A limit. No rail over its limit for more
                                than 2 consecutive samples over 30 intervals.
 closed_virus_neighbor          A virus partition and a neighbour with an 8 W minimum on rail 0 and
@@ -1918,9 +1937,11 @@ estimator       Estimates against a floating-point model over the full coefficie
                 range, demand rate and remembered rate across windows (exact),
                 full-rate figure and demand at every non-budget level and
                 P-state, almost idle cores, counter at its limit, calibration
-                convergence
-limits          Rail power, averages, trip sequence, dropout, package budget and
-                anti-windup
+                convergence and the prediction step of every update (``step_o``)
+limits          Rail power, averages, trip sequence, dropout, package budget,
+                anti-windup, and the calibration step taken by both trims exactly,
+                up to the trim bound and with random steps beside the integral
+                (``package_calibration_shift``)
 rail_guard      The rail model against an integer model, every trip evaluation against
                 a reference of the trip rule, a step of all eight cores answered in
                 one evaluation, ranking by live excess where the budget excess ranks

@@ -163,9 +163,11 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Every core back at its target after an emergency | the specification's release bound (15 intervals) | 8 to 10 intervals for a pulse in every stage window | `make test` (`dir_emergency_windows`) |
 | P-state step up adds no issue slots | compensating level from the first cycle of the request, none at level 15, a grant in the acknowledge cycle applied | 28 of 28 step ups exact in each test, 28 of 28 acknowledge-cycle levels exact against the grant of the band, level and target stage R read (20 grants applied), 15 of 15 levels exact and no request at level 15 | `make test` (`closed_pstate_ack_grant`, `closed_pstate_grant_after_up`, `closed_pstate_up_levels`) |
 | A core that steps down alone in a capped partition, cores 0 to 3 at 6 W | identical cores end with comparable service, a step leaves the core's share where it was | all four end at P-state 4 issuing 215 to 233 instructions an interval, budgets within 0.50% of the model's split, no core left at P-state 7; 8 windows after 9 scored steps move the core's part of the share by more than the bound against its siblings, largest 27.6% (fails, see known issues) | `make top TEST=closed_pstate_split COVERAGE=0` (`closed_pstate_split`) |
-| Package power after a change of instruction mix at 3 a cycle | within 2% in 20 intervals, short-window overshoot at most 5% from the third interval, once within 2% of the limit | not settled in 30 intervals (last window 97.19 W), short-window overshoot 5.48% in the coverage build; settled after 10, 26 and 21 intervals on seeds 1 to 3 with 4.84%, 4.56% and 5.18% without coverage; no rail sample over its limit (fails except on seed 1 without coverage, see known issues) | `make test`, `make top TEST=closed_mix_step COVERAGE=0` (`closed_mix_step`) |
-| Package power after the reverse change, vector to standard mix at 3 a cycle | within 2% in 20 intervals, short-window overshoot at most 5% | settled after 21 intervals, short-window overshoot 5.81% counted from the step, largest PL1_BUDGET rise 10.73 W against 12.5 W, no rail sample over its limit (seed 1, build without coverage; 21 intervals and 5.53% in `make test`; fails, see known issues) | `make top TEST=closed_mix_step_down COVERAGE=0` (`closed_mix_step_down`) |
-| Package power after the idle cores of four partitions step to the vector mix at 3 a cycle, 90 W | within 2% in 20 intervals, short-window overshoot at most 5% | settled after 11 intervals, short-window overshoot 10.43% counted from the step (0.46% from window 3), largest PL1_BUDGET rise 2.57 W, no rail sample over its limit (seed 1, build without coverage; 25 intervals and 10.49% in `make test`; fails, see known issues) | `make top TEST=closed_part_step COVERAGE=0` (`closed_part_step`) |
+| Package power after a change of instruction mix at 3 a cycle | within 2% in 20 intervals, short-window overshoot at most 5% from the third interval, once within 2% of the limit | settled after 10, 9 and 9 intervals on seeds 1 to 3, short-window overshoot 5.21%, 6.21% and 6.02%, no rail sample over its limit (fails on overshoot, see known issues) | `make top TEST=closed_mix_step COVERAGE=0 SEED=<n>` (`closed_mix_step`) |
+| The same change with the P-state policy at reset | as above | settled after 27, 20 and 27 intervals on seeds 1 to 3, short-window overshoot 5.30%, 6.20% and 6.01% (fails, see known issues) | `make top TEST=closed_mix_step_pstate COVERAGE=0 SEED=<n>` (`closed_mix_step_pstate`) |
+| Every core starting from idle on the vector mix at 3 a cycle, P-state policy at reset | within 2% in 20 intervals, short-window overshoot at most 5% | settled after 30 or more, 29 and 29 intervals on seeds 1 to 3, short-window overshoot 17.94%, 17.95% and 18.88% (fails, see known issues) | `make top TEST=closed_mix_start COVERAGE=0 SEED=<n>` (`closed_mix_start`) |
+| Package power after the reverse change, vector to standard mix at 3 a cycle | within 2% in 20 intervals, short-window overshoot at most 5% | settled after 13, 15 and 12 intervals on seeds 1 to 3, short-window overshoot 6.46%, 5.56% and 5.70% counted from the step, largest PL1_BUDGET rise 11.45 W against 12.5 W on seed 1, no rail sample over its limit (fails on overshoot, see known issues) | `make top TEST=closed_mix_step_down COVERAGE=0 SEED=<n>` (`closed_mix_step_down`) |
+| Package power after the idle cores of four partitions step to the vector mix at 3 a cycle, 90 W | within 2% in 20 intervals, short-window overshoot at most 5% | settled after 26 intervals, short-window overshoot 10.49% counted from the step, largest PL1_BUDGET rise 3.02 W, no rail sample over its limit (seed 1, build without coverage; fails, see known issues) | `make top TEST=closed_part_step COVERAGE=0` (`closed_part_step`) |
 | P-state policy against the stage X model | every request predicted | 7 steps down and 7 up per core, 37 boundaries predicted per core, timeout interrupt after 302 cycles | `make test` (`closed_pstate`) |
 | Commit applied at the first boundary after its check | the specification's 54-cycle check | 3 applied, 54 deferred and 57 rejected over every offset from 0 to 56 cycles | `make test` (`dir_commit_deferral`) |
 | Commit check size | a tenth of the parallel check (50,158 cells) | 6,634 cells, 840.4 um2 (13.2%) | `make synth UNIT=hrt_config_check` |
@@ -199,17 +201,20 @@ Control loops and guarantees:
 - `closed_load_step` passes on seeds 1 to 3 without coverage, settling after the load step down in 11, 9 and 10 intervals (`make test-seeds SEEDS="2 3" COVERAGE=0`), and stays listed because its cause is not mended. A light core clamped into the held band keeps a remembered rate below its issue rate, is cut into the filled band by stage X and then steps its rate, so its demand can swing between windows.
 - `closed_wake_idle` fails: overshoot 5.04% after two idle intervals (`make test`), and 5.09% and 13.75% for a light partition stepping to full without coverage (`make top TEST=closed_wake_idle COVERAGE=0`), from the held-band swing of light cores and a PL2 trim that integrates while the per-core rate limit, which does not set `withheld_o`, holds the rise back.
 - `closed_held_core` fails at a tolerance of 1/16: core 0 stays held at level 9 under a budget for level 4 (`make top TEST=closed_held_core COVERAGE=0`), because a cut core at 95% fill is below the filled threshold 1 - 1/32 and held cores get no grant.
-- `closed_rate_budget_step` fails: core 0 reads filled in 2 of 4 baseline windows, so the case is not set up (`make test`). Without coverage it settles only at interval 24 against 20, between levels 11 and 12 (`make top TEST=closed_rate_budget_step COVERAGE=0`).
+- `closed_rate_budget_step` fails: without coverage core 0's level turns back 13 times after settling in phase 2, between levels one step apart (`make top TEST=closed_rate_budget_step COVERAGE=0`), where the case asks for no oscillation.
 - `closed_headroom_zero` fails: a core at 1.0 issue a cycle and `RAMP_HEADROOM` 0 reads filled in 7 of 20 windows (`make test`), because its held windows keep a remembered rate below its issue rate, so its budget cuts it into the filled band.
 - `closed_pstate_split` fails its step check: scored against the siblings that hold their P-state, 8 windows after 9 scored steps move a core's part of its partition's share by more than the bound, largest 27.6%, first core 0 from P-state 1 to 2 in window 12 (`make top TEST=closed_pstate_split COVERAGE=0`), because the per-slot figure of a held or filled core scales the part of the model's dynamic figure that does not follow the issued slots (0.25 W at zero counts with the testbench's coefficients) by 128N/A, so a step down from p at a fixed level raises the core's demand by 1/(7 - p) of that part, 3% to 7% here.
 - `closed_blame_mix` fails without coverage: core 0 issues 771 instructions in the last integer window and 729 in the first vector window, 5.4% against the test's 5% premise (`make top TEST=closed_blame_mix COVERAGE=0`), while the blame checks pass (one charge to the switching partition, none to the steady one). It passes in the coverage build of `make test`.
-- `closed_mix_step` fails: after every core moves from the standard to the vector mix at 3 a cycle under 100 W, package power does not settle within 2% in 30 intervals (last window 97.19 W) and its short-window average, counted from where it first comes within 2% of the limit at or after window 3, peaks 5.48% over it (seed 1, `make test`). Without coverage it settles after 10, 26 and 21 intervals on seeds 1 to 3 with 4.84%, 4.56% and 5.18% (`make top TEST=closed_mix_step COVERAGE=0 SEED=<n>`), so only seed 1 without coverage passes. The package trims no longer wind on the step, and the cause of the remaining miss is not worked out.
+- `closed_mix_step` fails its overshoot check: after every core moves from the standard to the vector mix at 3 a cycle under 100 W, package power settles after 10, 9 and 9 intervals on seeds 1 to 3, but the short-window average, counted from where it first comes within 2% of the limit in window 4, peaks 5.21%, 6.21% and 6.02% over it in window 6 (`make top TEST=closed_mix_step COVERAGE=0 SEED=<n>`), the second lobe of the network's ring after stage X cuts a draw of about 195 W to the budget at one boundary.
 - `closed_rail_setpoint` fails on seed 3: short-window overshoot 5.89% of the final 80.27 W against 5%, counted from 3 cycles into window 3, where the average first comes within 2% of it, settled in 19 intervals (`make top TEST=closed_rail_setpoint COVERAGE=0 SEED=3`), because rail 0 draws 44.1 to 45.2 W in windows 33 to 39 while its budget falls from 40.1 to 36.7 W. Seed 1 gives 4.64%.
 - `dir_rail_trip_order` fails on seed 2: in its first trip the virus core 6 is not surely ahead of core 3 at every latency (5137 to 5694 against 4850 to 5391) (`make test-seeds SEEDS="2 3" COVERAGE=0`), a premise of the test's stimulus, while the trip's own checks pass; seeds 1 and 3 pass.
 - `closed_rate_thermal` fails its premise on seed 1 without coverage: core 0 reads filled in 5 of 10 windows (`make top TEST=closed_rate_thermal COVERAGE=0`), while its demand is within 0.098% of the model; it passes in the coverage build of `make test` and on seeds 2 and 3.
-- The package trim keeps its value through a change of instruction mix, so where the plant gain differs by mix the trim has to learn the new gain while the calibration drifts (worked out from runs of `closed_mix_step`).
-- `closed_mix_step_down` fails: after every core moves from the vector to the standard mix at 3 a cycle under 100 W, package power falls to about 43 W, settles within 2% only after 21 intervals and its short-window average peaks 5.81% over the limit, counted from the step (seed 1, `make top TEST=closed_mix_step_down COVERAGE=0`). The cores come back through the ramp limiter while the trim holds, and the cause of the overshoot is not worked out.
-- `closed_part_step` fails: after the idle cores of partitions 0 to 3 move to the vector mix at 3 a cycle beside partitions 4 to 7 under 90 W, package power reaches 103.2 W in the first window after the step while PL1_BUDGET holds at 79.55 W, so the short-window average peaks 10.43% over the limit before any interval loop has acted (seed 1, `make top TEST=closed_part_step COVERAGE=0`). The excess comes at a constant budget, not from the trim, and its cause is not worked out.
+- The package trim keeps its value through a change of instruction mix, so where the plant gain differs by mix the trim has to learn the new gain at ki = 1/4 (worked out from runs of `closed_mix_step`).
+- `closed_mix_step_down` fails its overshoot check: after every core moves from the vector to the standard mix at 3 a cycle under 100 W, package power falls to 43.4 W and settles after 13, 15 and 12 intervals on seeds 1 to 3, but comes back to 107.3 W in window 9 while PL1_BUDGET falls from 95.7 to 92.9 W, a short-window peak of 6.46%, 5.56% and 5.70% counted from the step (`make top TEST=closed_mix_step_down COVERAGE=0 SEED=<n>`). The cores come back through the ramp limiter, and the cause of the excess over the budget is not worked out.
+- `closed_part_step` fails: after the idle cores of partitions 0 to 3 move to the vector mix at 3 a cycle beside partitions 4 to 7 under 90 W, package power reaches 102.8 W in the first window after the step while PL1_BUDGET lies between 77.9 and 80.1 W, a short-window peak 10.49% over the limit before any interval loop has acted, and then rises to 93.6 W at a budget of 85.5 W and settles only after 26 intervals (`make top TEST=closed_part_step COVERAGE=0`), because the woken cores keep raising their draw for several intervals after the budget stops rising.
+- `closed_mix_start` fails: every core starts on the vector mix at 3 a cycle at the boundary that applies PL1 = PL2 = 100 W with the P-state policy at reset, the budget reaches 100 W in window 6 on the slew of the ceiling, and the plant then draws 117.5 to 122.7 W, a short-window overshoot of 17.94%, 17.95% and 18.88%, settling after 30 or more, 29 and 29 intervals on seeds 1 to 3 (`make top TEST=closed_mix_start COVERAGE=0 SEED=<n>`), because the testbench's estimator of the nominal die reads 0.73 of the plant plus 11.6 W, a gain of about 1.2 at that load, which the trim learns only at ki = 1/4 once the budget stops rising.
+- `closed_mix_step_pstate` fails: the mix step of `closed_mix_step` with the P-state policy at reset settles after 27, 20 and 27 intervals on seeds 1 to 3 with overshoots of 5.30%, 6.20% and 6.01% (`make top TEST=closed_mix_step_pstate COVERAGE=0 SEED=<n>`), because each step of the policy (every core to P-state 1 in window 6 and to 2 in window 10) moves the load to a point where the estimator's error differs, so power swings between 84.5 and 107.4 W while the trim relearns the gain.
+- The trims take the calibration's move of the prediction at each rail's load level, so a gain step whose compensation holds the rail's total still moves the split between its cores, and the step of a sequence aborted between stages C and L is lost (by the rule, not measured).
 - The package trims skip every update in which the short-window average moved by more than a sixteenth of the target, so a load that moves that much in every interval holds them, and at the turning point of a ring of the network the average can move less than that while its error is still large, which lets one update through (by the rule, not measured).
 - The short-window overshoot of a step at a constant issue rate counts from the first sample within 2% of the limit, which can come as the average falls through the band, so the rebound after it is counted, and a fall of more than the band in one sample would start the count at a later crossing (by the rule of the Targets of the specification).
 - `penalized_o` stays high in the t0 cycle that ends a cut, while a cut reached in that cycle already pulses `penalty_o` (by design, in the specification).
