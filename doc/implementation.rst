@@ -119,20 +119,16 @@ lists both modules and their tree.
 Full design
 -----------
 
-``make synth HRT_FLOW_CORES=4`` on 4c3f7d8, whose RTL is the RTL of this
-revision, ran its synthesis for 1 h 59 min under ``/usr/bin/time -v``,
-6,418 MB at its peak, beside three layouts, test builds and a ``.ci/run``.
-Its output hold step was stopped by the kernel for lack of memory, and
-``make output-hold`` on the same work folder then ran alone with the
-``.ci/run`` for 17 min 17 s at 6,429 MB. The netlist meets setup at WC
-(+40.5 ps) and BC (+1,007.5 ps) with 1,159,841 cells and 147,138.8 um2. The
-output hold step put 497 buffers on 169 of the 323 output bits and left
-output hold at +87.6 ps (WC) and +10.4 ps (BC). The worst WC paths now run
-from the sequencer's ``seq_o`` (t0) through the window select of the droop
-blame into ``penalty_o`` (+40.5 ps, 8 endpoints) and its history (+54.5 ps,
-448 endpoints), with the unit's 29 cells; on b0bbd2f, before the blame took
-the window of the new interval in a t0 cycle, the worst path had +143.1 ps.
-The figures below are of the earlier run on 8799348.
+``make synth HRT_FLOW_CORES=4`` on 2cbad58, whose RTL is the RTL of this
+revision, ran for 50 min 56 s under ``/usr/bin/time -v``, output hold step
+included, 6,449 MB at its peak, beside one layout and test runs. The netlist
+meets setup at WC (+40.5 ps) and BC (+1,007.5 ps) with 1,164,069 cells and
+147,665.6 um2 over 102,222 endpoints. The output hold step put 497 buffers on
+169 of the 323 output bits and left output hold at +87.6 ps (WC) and +10.4 ps
+(BC). The worst WC paths run from the sequencer's ``seq_o`` (t0) through the
+window select of the droop blame into ``penalty_o`` (+40.5 ps, 8 endpoints),
+as on 4c3f7d8, before the calibration step and the registered shifts of the
+package averages. The figures below are of the earlier run on 8799348.
 
 ``make synth HRT_FLOW_CORES=4`` on commit 8799348 ran for 50 min under ``/usr/bin/time -v``, 5,645 MB at its
 peak, beside up to two layouts and the test builds (work folder outside the
@@ -2063,7 +2059,7 @@ The units and slices of layout are these:
    * - ``hrt_limit_controller``
      - 1
      - ``hrt_rail_model``, ``hrt_rail_rank`` and ``hrt_rail_loop`` (the rail guard, one of four), ``hrt_limit_sample`` (one of four), ``hrt_limit_package`` (package averages and stage L)
-     - the sample path, ``hrt_limit_package`` (4c3f7d8), ``hrt_rail_model`` (bb48231) and ``hrt_rail_loop`` (c9941b1) and ``hrt_rail_rank`` (195a7a8) pass
+     - the sample path, ``hrt_limit_package`` (3a74a01), ``hrt_rail_model`` (bb48231) and ``hrt_rail_loop`` (c9941b1) and ``hrt_rail_rank`` (195a7a8) pass
    * - ``hrt_actuator``
      - 1
      - ``hrt_actuator_levels``, ``hrt_actuator_slots``, ``hrt_actuator_search``, ``hrt_actuator_pstate_slice`` (the 32 P-state blocks)
@@ -2079,7 +2075,7 @@ The units and slices of layout are these:
    * - ``hrt_calibration``
      - 1
      - ``hrt_calibration_rail`` (one of four)
-     - the rail block passes (c9941b1), the stage chain and ``done_o`` stay in the unit
+     - the rail block passes (2cbad58), the stage chain and ``done_o`` stay in the unit
    * - ``hrt_config``
      - 1
      - ``hrt_config_port``, ``hrt_config_shadow_slice``, ``hrt_config_active_slice``, ``hrt_config_check``
@@ -2376,6 +2372,68 @@ of the two window sums into ``penalty_o`` and the history (+250.1 ps at
 before the change). The package block's WC setup margin fell from +27.0 ps
 (99e76e2) to +14.3 ps. Its worst path at synthesis runs from a shift input
 into a package average, and the two new flags have about 890 ps of slack there.
+
+Runs on 2cbad58
+~~~~~~~~~~~~~~~
+
+The calibration rail now gives the move of its prediction (``step_o``), the
+package trims take its sum, and the package averages register their shifts.
+The package block was laid out from 3a74a01, whose package RTL (the block,
+its two ``hrt_pi_loop`` instances and the limit controller) is that of
+2cbad58; 2cbad58 moves only the forming of the step in the calibration rail
+one cycle later. The calibration rail was laid out from 2cbad58. Each row is
+one ``make pnr UNIT=<block> HRT_FLOW_CORES=2`` under ``/usr/bin/time -v``,
+beside the other layout, the full synthesis and test runs, and each routed
+design was checked by ``scripts/pnr_report.sh`` with no failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells after synthesis
+     - Cells
+     - Area (um2)
+     - Setup WNS, WC and BC
+     - Hold WNS, WC and BC
+     - DRC
+     - Unrouted nets
+     - Wall time
+     - Peak memory
+     - Result
+   * - ``hrt_limit_package`` (3a74a01)
+     - 18,470
+     - 21,470
+     - 2,565.1
+     - +48.9, +605.8
+     - +76.0, +13.9
+     - 0
+     - 0
+     - 1,513 s of stages (25:57)
+     - 5,991 MB
+     - pass
+   * - ``hrt_calibration_rail`` (2cbad58)
+     - 20,617
+     - 24,050
+     - 2,852.8
+     - +27.2, +669.1
+     - +79.6, +13.7
+     - 0
+     - 0
+     - 1,543 s of stages (26:22)
+     - 6,479 MB
+     - pass
+
+The chip-output hold of the package block is +116.6 ps at WC and +17.1 ps at
+BC over its 103 output endpoints, and that of the calibration rail +103.3 ps
+and +13.7 ps over 78.
+
+A first layout of the calibration rail on 3a74a01 failed WC setup by
+-414.4 ps, from ``cal_offset_max_i`` through the offset clamp and the
+subtraction of the step into ``step_o``. The step is now formed in the cycle
+after the commit from registered offsets. A layout of the package block on an
+earlier candidate RTL, before the shifts were registered, failed WC setup by
+-48.5 ps from ``pl2_shift_i`` into ``pl2_state_q``, the path that had +14.3 ps
+on 4c3f7d8. No ECO scripts were used.
 
 Gate-level checks
 -----------------
