@@ -2435,6 +2435,13 @@ earlier candidate RTL, before the shifts were registered, failed WC setup by
 -48.5 ps from ``pl2_shift_i`` into ``pl2_state_q``, the path that had +14.3 ps
 on 4c3f7d8. No ECO scripts were used.
 
+The other users of ``hrt_pi_loop`` (the rail loop and the hotspot loops)
+instantiate it without the feedforward, where the new shift input is tied to
+zero. ``make synth UNIT=hrt_rail_loop`` gives 6,965 cells and 900.9 um2 on
+2cbad58 and on fd11e54 alike. ``make synth UNIT=hrt_thermal_hotspot_slice``
+gives 22,171 cells on both, with 2,996.9 um2 on 2cbad58 against 2,998.5 um2 on
+fd11e54. Neither block was laid out again.
+
 Gate-level checks
 -----------------
 

@@ -1135,8 +1135,11 @@ states:
 Figures by seed
 ~~~~~~~~~~~~~~~
 
-Every top-level test ran on seeds 2 and 3 from one build without coverage of
-this revision (``make test-seeds SEEDS="2 3" COVERAGE=0``), and on seed 1 from
+The table below comes from an earlier revision, before the calibration step
+of the package trims, and has not been run again on this one. The figures of
+the package tests on this revision are in the test plan above and in the
+known failures. Every top-level test ran on seeds 2 and 3 from one build
+without coverage of that revision (``make test-seeds SEEDS="2 3" COVERAGE=0``), and on seed 1 from
 the same binary through ``scripts/run_seeds.sh build 2 1``, the script that
 target calls after its build. Each seed passed 62 of the 72 tests, and at two
 jobs each seed took 16 to 17 minutes of wall time. The figures are those the

@@ -178,17 +178,17 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Droop charges counted on either side of a boundary | a count in a t0 cycle judged against the window of the new interval | 8 of 8 cases as the Penalties rule gives them (cuts, `irq_o` cycle, IRQ_STATUS, the penalized bit and EV_DROOP_PENALTY entries), counts in T - 1, T and T + 3 with windows of one and two intervals | `make test` (`dir_blame_boundary`), `make unit-ramp` (`charge_at_boundary`) |
 | Monitor read latency | the specification's bound | `COUNTER_LO` 3 to 4 wait states, `LOG_DATA_LO` 3, errors 2 | `make test` (`dir_mon_read_walk`, `dir_mon_errors`), `make formal` |
 | Critical reading to the emergency level | 3 cycles | 3 cycles | `make test` (`closed_thermal`) |
-| Line and branch coverage of the RTL | 90% each | 98.2% of lines and 98.3% of branches, without the coverage of the ten failing tests, which write none | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 97.9% of lines and 98.3% of branches, without the coverage of the twelve failing tests, which write none | `make coverage` |
 | Cover points | every one hit | 18 of 19; `cover_rail_trip_in_limits` is waived in `dv/coverage/exclusions.txt`, because its only test, `dir_rail_trip_stages`, fails before its limits window (see known issues) | `make coverage` |
-| Formal proofs | every proof decided | 8 of 8 proved by k-induction in 1,022 s of `.ci/run` (allocator budget sum at depth 4 at 8 cores, 4 partitions, 2 rails and a 4-bit power, commit at depth 2, divider 8, hold 24, monitor 4, P-state 4, ramp 1, sequencer 6) | `make formal` |
-| Mutants | every row killed, proved or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent (m12, m15, m24), 2 waived (m25, m26), in 1,112 s after the tests of `.ci/run` | `make mutants` |
+| Formal proofs | every proof decided | 8 of 8 proved by k-induction in 434 s of `.ci/run` (allocator budget sum at depth 4 at 8 cores, 4 partitions, 2 rails and a 4-bit power, commit at depth 2, divider 8, hold 24, monitor 4, P-state 4, ramp 1, sequencer 6) | `make formal` |
+| Mutants | every row killed, proved or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent (m12, m15, m24), 2 waived (m25, m26), in 2,015 s from the start of `.ci/run` | `make mutants` |
 | Lint, default and macro builds | clean | clean, three reasoned waivers in `rtl/lint/verilator.vlt`; no configuration input of the 157 in 33 modules under an unused-signal waiver, and `hrt_cfg_t` taken whole only inside the configuration unit | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none, and no warning | none, and no warning | `make elab` |
 | Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +40.5 ps, BC +1,007.5 ps, 1,164,069 cells and 147,665.6 um2 on commit 2cbad58, whose RTL is the RTL of this revision (register-to-register hold is repaired only in layout) | `make synth` |
 | Hold of the chip outputs against a minimum output delay of -20 ps, synthesis | no negative slack at WC and BC | WC +87.6 ps, BC +10.4 ps over 323 output endpoints with ideal clocks, after 497 hold buffers on the netlist of 2cbad58 | `make output-hold`, the last step of `make synth` |
 | One top-level test on the full netlist | pass | `dir_gate_smoke` passes on the netlist of 8799348, whose RTL differs from this revision's in the leakage selects of the estimator post block, the droop blame and the package loops (31 min 52 s, 10.1 GB at its peak); not run on the netlists of b0bbd2f, 4c3f7d8 and 2cbad58 | `make gate-sim GATE_MEMORY_GB=16 JOBS=2` |
 | Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 4c3f7d8 with its output hold buffers (100,252 reset flops), build 164 s at 10,667 MB and run 260 s beside the mutant runs of a `.ci/run` | `make gate-reset GATE_MEMORY_GB=11` |
-| `.ci/run` wall time | about half an hour | 52 min 5 s from a clean clone of 728e177 with an empty HOME, beside `make output-hold` and `make gate-reset` for its first 25 minutes, which passed: lint 78 s, elab 59 s, coverage 2,012 s (247 passed, 10 failed, all listed), formal 1,022 s, mutants 3,124 s from the start, of which 1,112 s after the tests, since no mutant copy starts before the tests end. Later commits change only documents and the known-failures list | `.ci/run` |
+| `.ci/run` wall time | about half an hour | 33 min 34 s from a clean clone of 1b02344 with an empty HOME: lint 58 s, elab 40 s, coverage 1,368 s (248 passed, 12 failed, all listed), formal 434 s, mutants 2,015 s from the start. That run failed one check, because the coverage exclusion of the PI block's default arm still named the arm's old line. 876152d moves it, and the coverage check of that commit on the same coverage files passes; the whole `.ci/run` was not repeated on it. Later commits change only documents | `.ci/run` |
 
 ## Known issues
 
@@ -272,6 +272,8 @@ Verification:
 Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 
 - The release of the synchronized reset to the 100,252 reset flops is timed by no run (`make synth` runs without recovery and removal checks, the full design does not enter `make pnr`, and a unit's `rst_ni` is a false path), so the integrator must build and time the reset tree within the budget in `doc/implementation.rst` (between about 107 ps and 2,126 ps after the launching edge at WC, from the ASAP7 library's removal and recovery times).
+- The rail loop and the hotspot slice were not laid out again after `hrt_pi_loop` gained its shift input, which they tie to zero; their synthesis gives the same cell counts as before (`make synth UNIT=hrt_rail_loop`, `UNIT=hrt_thermal_hotspot_slice`), and the hotspot slice's area differs by 1.6 um2.
+- The "Figures by seed" table of `doc/verification.rst` comes from an earlier revision; `scripts/run_seeds.sh` on this revision's build gave 64 passed and 13 failed on each of seeds 1 to 3, every failure one of the known issues here, and the table was not rewritten from it.
 - `make pnr` passes for the package block (WC setup +48.9 ps, BC hold +13.9 ps) on 3a74a01 and the calibration rail (+27.2 ps, +13.7 ps) on 2cbad58, for the droop blame (+57.6 ps, +6.9 ps) on 4c3f7d8 and the ramp reclaim block (+97.8 ps, +10.0 ps) on d546185, all of the RTL of this revision, for the monitor (WC setup +105.9 ps, BC hold +11.3 ps) on the RTL of this revision, for the commit check, the grant block and the P-state slice on RTL this revision does not touch, for the actuator slots block and search on 3a3cef7, the allocator bank on 6ef4c22, the estimator's counter slice and MAC and scale slice on a306c82, the estimator post block (WC setup +284.9 ps, BC hold +15.0 ps) and thermal hotspot slice (+500.2 ps, +12.6 ps) on aec044a and the thermal levels block (+288.9 ps, +8.8 ps) on 9d67d63, all of the RTL of this revision, and for the rail model, rail rank and rail loop on earlier commits of unchanged RTL; table in `doc/implementation.rst`.
 - `make pnr UNIT=hrt_config_active_slice` has no routed result. One repair pass of BUFx2 gives each of its 5,121 outputs only about 31 ps of the up to 65 ps of hold delay they need, and with the ASAP7 hold buffers the hold repair meets the 20 ps margin at global route, but detailed routing needs about 17 GB free and has not been run to its end (runs in `doc/implementation.rst`).
 - Not laid out: the allocator's reduced slice, the actuator levels block, the configuration port and shadow slice and the ramp clamp block, because each run takes 30 to 150 minutes and 5 to 17 GB beside the test builds.
