@@ -2454,7 +2454,13 @@ request, PREADY, PSLVERR and the interrupt. Both read ``GATE_NETLIST``, run
 outside CI and run every step under a virtual memory cap
 (``GATE_MEMORY_GB``, 9 GB by default).
 
-``make gate-reset GATE_MEMORY_GB=11`` on the output-hold netlist of 4c3f7d8
+``make gate-reset GATE_MEMORY_GB=11`` on the output-hold netlist of 2cbad58
+passed: all control outputs were known in each of the 64 cycles after the
+release. It rewrote 1,062,747 cells and kept 101,817 flops (100,593 reset
+flops), built in 94 s at 10,701 MB and ran in 113 s at 3,610 MB, alone on the
+machine. ``make gate-sim`` was not run on that netlist.
+
+The same check on the output-hold netlist of 4c3f7d8
 passed: all control outputs were known in each of the 64 cycles after the
 release. It rewrote 1,058,860 cells and kept 101,476 flops (100,252 reset
 flops), built in 164 s at 10,667 MB and ran in 260 s at 3,597 MB, beside the

@@ -187,7 +187,7 @@ stand. Seeds 2 and 3 are in `doc/verification.rst`.
 | Setup slack of the full design at 2,222 ps, synthesis | no negative slack at WC and BC | WC +40.5 ps, BC +1,007.5 ps, 1,164,069 cells and 147,665.6 um2 on commit 2cbad58, whose RTL is the RTL of this revision (register-to-register hold is repaired only in layout) | `make synth` |
 | Hold of the chip outputs against a minimum output delay of -20 ps, synthesis | no negative slack at WC and BC | WC +87.6 ps, BC +10.4 ps over 323 output endpoints with ideal clocks, after 497 hold buffers on the netlist of 2cbad58 | `make output-hold`, the last step of `make synth` |
 | One top-level test on the full netlist | pass | `dir_gate_smoke` passes on the netlist of 8799348, whose RTL differs from this revision's in the leakage selects of the estimator post block, the droop blame and the package loops (31 min 52 s, 10.1 GB at its peak); not run on the netlists of b0bbd2f, 4c3f7d8 and 2cbad58 | `make gate-sim GATE_MEMORY_GB=16 JOBS=2` |
-| Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 4c3f7d8 with its output hold buffers (100,252 reset flops), build 164 s at 10,667 MB and run 260 s beside the mutant runs of a `.ci/run` | `make gate-reset GATE_MEMORY_GB=11` |
+| Control outputs after reset from unknown state, full netlist | every throttle, stretch, P-state request, PREADY, PSLVERR and `irq` known | all known in each of the 64 cycles after the release, netlist of 2cbad58 with its output hold buffers (100,593 reset flops), build 94 s at 10,701 MB and run 113 s | `make gate-reset GATE_MEMORY_GB=11` |
 | `.ci/run` wall time | about half an hour | 33 min 34 s from a clean clone of 1b02344 with an empty HOME: lint 58 s, elab 40 s, coverage 1,368 s (248 passed, 12 failed, all listed), formal 434 s, mutants 2,015 s from the start. That run failed one check, because the coverage exclusion of the PI block's default arm still named the arm's old line. 876152d moves it, and the coverage check of that commit on the same coverage files passes; the whole `.ci/run` was not repeated on it. Later commits change only documents | `.ci/run` |
 
 ## Known issues
