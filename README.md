@@ -271,7 +271,7 @@ Verification:
 
 Synthesis, layout and gate-level checks (details in `doc/implementation.rst`):
 
-- The release of the synchronized reset to the 100,252 reset flops is timed by no run (`make synth` runs without recovery and removal checks, the full design does not enter `make pnr`, and a unit's `rst_ni` is a false path), so the integrator must build and time the reset tree within the budget in `doc/implementation.rst` (between about 107 ps and 2,126 ps after the launching edge at WC, from the ASAP7 library's removal and recovery times).
+- The release of the synchronized reset to the 100,593 reset flops is timed by no run (`make synth` runs without recovery and removal checks, the full design does not enter `make pnr`, and a unit's `rst_ni` is a false path), so the integrator must build and time the reset tree within the budget in `doc/implementation.rst` (between about 107 ps and 2,126 ps after the launching edge at WC, from the ASAP7 library's removal and recovery times).
 - The rail loop and the hotspot slice were not laid out again after `hrt_pi_loop` gained its shift input, which they tie to zero; their synthesis gives the same cell counts as before (`make synth UNIT=hrt_rail_loop`, `UNIT=hrt_thermal_hotspot_slice`), and the hotspot slice's area differs by 1.6 um2.
 - The "Figures by seed" table of `doc/verification.rst` comes from an earlier revision; `scripts/run_seeds.sh` on this revision's build gave 64 passed and 13 failed on each of seeds 1 to 3, every failure one of the known issues here, and the table was not rewritten from it.
 - `make pnr` passes for the package block (WC setup +48.9 ps, BC hold +13.9 ps) on 3a74a01 and the calibration rail (+27.2 ps, +13.7 ps) on 2cbad58, for the droop blame (+57.6 ps, +6.9 ps) on 4c3f7d8 and the ramp reclaim block (+97.8 ps, +10.0 ps) on d546185, all of the RTL of this revision, for the monitor (WC setup +105.9 ps, BC hold +11.3 ps) on the RTL of this revision, for the commit check, the grant block and the P-state slice on RTL this revision does not touch, for the actuator slots block and search on 3a3cef7, the allocator bank on 6ef4c22, the estimator's counter slice and MAC and scale slice on a306c82, the estimator post block (WC setup +284.9 ps, BC hold +15.0 ps) and thermal hotspot slice (+500.2 ps, +12.6 ps) on aec044a and the thermal levels block (+288.9 ps, +8.8 ps) on 9d67d63, all of the RTL of this revision, and for the rail model, rail rank and rail loop on earlier commits of unchanged RTL; table in `doc/implementation.rst`.
